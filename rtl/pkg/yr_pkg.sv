@@ -1,0 +1,335 @@
+// Yarram-SDA shared definitions
+
+package yr_pkg;
+
+  // Tenants, sequences and pages
+  localparam int unsigned NUM_TENANTS = 16;
+  localparam int unsigned TENANT_W = 4;
+  localparam int unsigned NUM_SEQS = 512;
+  localparam int unsigned SEQ_W = 9;
+  localparam int unsigned NUM_PAGES = 65536;
+  localparam int unsigned PAGE_W = 16;
+  localparam int unsigned POOL_PAGES_W = 17;
+  localparam int unsigned PAGE_TOKENS = 16;
+  localparam int unsigned SLOT_IN_PAGE_W = 4;
+  localparam int unsigned MAX_TOKENS = 32768;
+  localparam int unsigned LEN_W = 16;
+  localparam int unsigned MAX_SEQ_PAGES = 2048;
+  localparam int unsigned BLOCK_W = 11;
+  localparam int unsigned NUM_FREE_LISTS = 16;
+  localparam int unsigned LIST_W = 4;
+  localparam int unsigned COUNT_W = 8;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = 8'd255;
+
+  // Attention geometry
+  localparam int unsigned HEAD_DIM = 128;
+  localparam int unsigned MAX_NODES = 64;
+  localparam int unsigned NODE_W = 6;
+  localparam int unsigned NODE_CNT_W = 7;
+  localparam int unsigned MAX_ROWS = 64;
+  localparam int unsigned ROW_W = 6;
+  localparam int unsigned GROUP_TOKENS = 4;
+  localparam int unsigned NUM_CONTEXTS = 4;
+  localparam int unsigned CTX_W = 2;
+  localparam int unsigned BF16_W = 16;
+  localparam int unsigned FP32_W = 32;
+  localparam int unsigned ROW_BITS = HEAD_DIM * BF16_W;
+  localparam int unsigned ACC_ROW_BITS = HEAD_DIM * FP32_W;
+
+  // Memory layout in bytes
+  localparam int unsigned ROW_BYTES = 256;
+  localparam int unsigned KV_HALF_BYTES = 4096;
+  localparam int unsigned PAGE_BYTES = 8192;
+  localparam int unsigned TABLE_BYTES = 4096;
+  localparam int unsigned DESC_BYTES = 64;
+  localparam int unsigned CPL_BYTES = 16;
+  localparam int unsigned SAVE_BYTES = 33 * 1024;
+  localparam int unsigned MAX_TABLE_SLOTS = 1024;
+  localparam int unsigned SLOT_W = 10;
+  localparam int unsigned RING_IDX_W = 12;
+  localparam int unsigned MAX_RING_ENTRIES = 4096;
+
+  // Block-table cache
+  localparam int unsigned BT_LINE_ENTRIES = 16;
+  localparam int unsigned BT_LINES = 256;
+  localparam int unsigned BT_WAYS = 4;
+  localparam int unsigned BT_SETS = 64;
+  localparam int unsigned BT_SET_W = 6;
+  localparam int unsigned BT_LINE_IDX_W = 7;
+  localparam int unsigned BT_LINE_BITS = BT_LINE_ENTRIES * PAGE_W;
+
+  // AXI4 manager
+  localparam int unsigned AXI_ADDR_W = 40;
+  localparam int unsigned AXI_DATA_W = 256;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_RID_W = 4;
+  localparam int unsigned AXI_WID_W = 3;
+  localparam int unsigned AXI_LEN_W = 8;
+  localparam int unsigned NUM_RD_TAGS = 16;
+  localparam int unsigned NUM_WR_TAGS = 8;
+  localparam int unsigned MAX_BURST_BEATS = 64;
+  localparam int unsigned BEATS_W = 6;
+  localparam int unsigned STREAM_TAGS_MAX = 12;
+  localparam int unsigned STREAM_TAGS_HELD = 9;
+  localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
+
+  // Reorder buffer
+  localparam int unsigned ROB_WORD_W = 1024;
+  localparam int unsigned ROB_WORDS = 256;
+  localparam int unsigned ROB_BEATS_PER_WORD = ROB_WORD_W / AXI_DATA_W;
+  localparam int unsigned ROB_WORDS_PER_TAG = MAX_BURST_BEATS / ROB_BEATS_PER_WORD;
+
+  // AXI4-Lite subordinate
+  localparam int unsigned AXIL_ADDR_W = 17;
+  localparam int unsigned AXIL_DATA_W = 32;
+  localparam int unsigned AXIL_STRB_W = AXIL_DATA_W / 8;
+
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [2:0] AXI_SIZE_32B = 3'd5;
+
+  typedef logic [AXI_ADDR_W-1:0] addr_t;
+  typedef logic [TENANT_W-1:0] tenant_t;
+  typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [PAGE_W-1:0] page_t;
+  typedef logic [LEN_W-1:0] len_t;
+  typedef logic [BLOCK_W-1:0] block_t;
+  typedef logic [CTX_W-1:0] ctx_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [RING_IDX_W-1:0] ring_idx_t;
+
+  // Commands
+  typedef enum logic [7:0] {
+    OP_SEQ_NEW = 8'd1,
+    OP_APPEND  = 8'd2,
+    OP_FORK    = 8'd3,
+    OP_TREE    = 8'd4,
+    OP_ACCEPT  = 8'd5,
+    OP_FREE    = 8'd6
+  } opcode_e;
+
+  typedef enum logic [7:0] {
+    ST_OK                = 8'd0,
+    ST_QUOTA_EXCEEDED    = 8'd1,
+    ST_POOL_EMPTY        = 8'd2,
+    ST_FOREIGN_SEQUENCE  = 8'd3,
+    ST_MALFORMED_TREE    = 8'd4,
+    ST_COUNT_OVERFLOW    = 8'd5,
+    ST_AXI_ERROR         = 8'd6,
+    ST_MALFORMED_COMMAND = 8'd7
+  } status_e;
+
+  typedef enum logic [1:0] {
+    LOCK_IDLE     = 2'd0,
+    LOCK_BUSY     = 2'd1,
+    LOCK_READING  = 2'd2,
+    LOCK_DRAINING = 2'd3
+  } lock_e;
+
+  // Submission descriptor, 64 bytes, byte 0 in bits [7:0]
+  typedef struct packed {
+    logic [127:0] reserved;
+    logic [63:0]  addr4;
+    logic [63:0]  addr3;
+    logic [63:0]  addr2;
+    logic [63:0]  addr1;
+    logic [63:0]  addr0;
+    logic [15:0]  count;
+    logic [15:0]  arg;
+    logic [15:0]  seq;
+    logic [7:0]   grp;
+    logic [7:0]   opcode;
+  } desc_t;
+
+  // Completion entry, 16 bytes, byte 0 in bits [7:0]
+  typedef struct packed {
+    logic [55:0] reserved;
+    logic [7:0]  flags;
+    logic [15:0] length;
+    logic [15:0] seq;
+    logic [7:0]  opcode;
+    logic [7:0]  status;
+    logic [15:0] index;
+  } cpl_t;
+
+  localparam int unsigned CPL_FLAG_PHASE = 0;
+
+  // Decoded command from the ring front end
+  typedef struct packed {
+    opcode_e   opcode;
+    tenant_t   tenant;
+    ring_idx_t index;
+    seq_t      seq;
+    seq_t      seq2;
+    len_t      count;
+    logic [NODE_CNT_W-1:0] grp;
+    slot_t     slot;
+    logic [63:0] path;
+    addr_t     addr0;
+    addr_t     addr1;
+    addr_t     addr2;
+    addr_t     addr3;
+    addr_t     addr4;
+    len_t      length;
+  } cmd_t;
+
+  // Command outcome to the completion unit
+  typedef struct packed {
+    tenant_t   tenant;
+    ring_idx_t index;
+    opcode_e   opcode;
+    seq_t      seq;
+    status_e   status;
+    len_t      length;
+  } done_t;
+
+  // Page ticket through the stream
+  typedef struct packed {
+    ctx_t                  ctx;
+    logic [ROW_W-1:0]      rows_m1;
+    logic [4:0]            tokens;
+    logic                  tree;
+    logic [NODE_W-1:0]     node_base;
+    logic                  first;
+    logic                  last;
+  } ticket_t;
+
+  // Read clients of the AXI read path
+  typedef enum logic [2:0] {
+    RD_STREAM = 3'd0,
+    RD_SETUP  = 3'd1,
+    RD_DESC   = 3'd2,
+    RD_CFILL  = 3'd3,
+    RD_WALK   = 3'd4,
+    RD_KVW    = 3'd5
+  } rd_client_e;
+  localparam int unsigned NUM_RD_CLIENTS = 6;
+
+  typedef struct packed {
+    addr_t                addr;
+    logic [BEATS_W-1:0]   beats_m1;
+  } rd_req_t;
+
+  // One reorder-buffer word of up to four beats
+  typedef struct packed {
+    logic [ROB_WORD_W-1:0] data;
+    logic [1:0]            beats_m1;
+    logic                  last;
+    logic                  err;
+  } rd_word_t;
+
+  // Write clients of the AXI write port
+  typedef enum logic [2:0] {
+    WR_CPL   = 3'd0,
+    WR_SPILL = 3'd1,
+    WR_OUT   = 3'd2,
+    WR_WB    = 3'd3,
+    WR_WALK  = 3'd4,
+    WR_KVW   = 3'd5
+  } wr_client_e;
+  localparam int unsigned NUM_WR_CLIENTS = 6;
+  localparam int unsigned WR_COOKIE_W = 8;
+
+  typedef struct packed {
+    addr_t                    addr;
+    logic [BEATS_W-1:0]       beats_m1;
+    logic [WR_COOKIE_W-1:0]   cookie;
+  } wr_req_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } wr_beat_t;
+
+  typedef struct packed {
+    logic [WR_COOKIE_W-1:0] cookie;
+    logic                   err;
+  } wr_rsp_t;
+
+  // Sequence table entry as seen by its users
+  typedef struct packed {
+    logic                  live;
+    lock_e                 lock;
+    logic                  fault;
+    tenant_t               tenant;
+    len_t                  length;
+    logic [NODE_CNT_W-1:0] draft;
+    slot_t                 slot;
+    logic [LIST_W-1:0]     list_offset;
+  } seq_entry_t;
+
+  // Sequence table updates
+  typedef enum logic [2:0] {
+    SEQ_UPD_CREATE  = 3'd0,
+    SEQ_UPD_LOCK    = 3'd1,
+    SEQ_UPD_LENGTH  = 3'd2,
+    SEQ_UPD_DRAFT   = 3'd3,
+    SEQ_UPD_RELEASE = 3'd4,
+    SEQ_UPD_FAULT   = 3'd5
+  } seq_upd_op_e;
+
+  typedef struct packed {
+    seq_upd_op_e op;
+    seq_t        seq;
+    seq_entry_t  entry;
+  } seq_upd_t;
+
+  // Block-table cache access
+  typedef struct packed {
+    logic   write;
+    seq_t   seq;
+    block_t block;
+    page_t  page;
+  } bt_req_t;
+
+  typedef struct packed {
+    page_t page;
+    logic  err;
+  } bt_rsp_t;
+
+  // Page allocator requests
+  typedef struct packed {
+    tenant_t                  tenant;
+    logic [POOL_PAGES_W-1:0]  pages;
+  } reserve_req_t;
+
+  typedef struct packed {
+    status_e status;
+  } reserve_rsp_t;
+
+  typedef struct packed {
+    tenant_t            tenant;
+    logic [LIST_W-1:0]  list;
+  } alloc_req_t;
+
+  typedef enum logic [1:0] {
+    CNT_INC = 2'd0,
+    CNT_DEC = 2'd1,
+    CNT_READ = 2'd2
+  } count_op_e;
+
+  typedef struct packed {
+    count_op_e op;
+    page_t     page;
+    tenant_t   tenant;
+  } count_req_t;
+
+  typedef struct packed {
+    page_t   page;
+    count_t  count;
+    tenant_t owner;
+    logic    overflow;
+    logic    released;
+  } count_rsp_t;
+
+  // Scratch-free helpers
+  function automatic logic [LIST_W-1:0] alloc_list(input logic [LIST_W-1:0] offset,
+                                                    input block_t block);
+    return offset + block[LIST_W-1:0];
+  endfunction
+
+endpackage
