@@ -1,0 +1,570 @@
+Yarram-SDA interface specification
+==================================
+
+Yarram-SDA verifies draft token trees against paged BF16 key-value caches. Software on up to 16
+tenants submits commands through one submission ring per tenant in device memory. The engine
+reads them over its AXI4 manager port, keeps the sequences, block tables and page counts, runs the
+attention jobs, and reports every command with a completion entry and a message-signalled write.
+This document specifies what you see at the two ports. It is the reference for the reference model
+and for every top-level test.
+
+Ports
+-----
+
+The block has one clock and one reset. Every other port belongs to one of the two bus interfaces.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock, 450 MHz target
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low, synchronized on deassertion inside the block
+   * - ``m_axi_aw{valid,ready}``, ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen``,
+       ``m_axi_awsize``, ``m_axi_awburst``
+     - out (ready in)
+     - 3, 40, 8, 3, 2
+     - AXI4 write address
+   * - ``m_axi_w{valid,ready}``, ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``
+     - out (ready in)
+     - 256, 32, 1
+     - AXI4 write data
+   * - ``m_axi_b{valid,ready}``, ``m_axi_bid``, ``m_axi_bresp``
+     - in (ready out)
+     - 3, 2
+     - AXI4 write response
+   * - ``m_axi_ar{valid,ready}``, ``m_axi_arid``, ``m_axi_araddr``, ``m_axi_arlen``,
+       ``m_axi_arsize``, ``m_axi_arburst``
+     - out (ready in)
+     - 4, 40, 8, 3, 2
+     - AXI4 read address
+   * - ``m_axi_r{valid,ready}``, ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``
+     - in (ready out)
+     - 4, 256, 2, 1
+     - AXI4 read data
+   * - ``s_axil_aw{valid,ready}``, ``s_axil_awaddr``, ``s_axil_awprot``
+     - in (ready out)
+     - 17, 3
+     - AXI4-Lite write address
+   * - ``s_axil_w{valid,ready}``, ``s_axil_wdata``, ``s_axil_wstrb``
+     - in (ready out)
+     - 32, 4
+     - AXI4-Lite write data
+   * - ``s_axil_b{valid,ready}``, ``s_axil_bresp``
+     - out (ready in)
+     - 2
+     - AXI4-Lite write response
+   * - ``s_axil_ar{valid,ready}``, ``s_axil_araddr``, ``s_axil_arprot``
+     - in (ready out)
+     - 17, 3
+     - AXI4-Lite read address
+   * - ``s_axil_r{valid,ready}``, ``s_axil_rdata``, ``s_axil_rresp``
+     - out (ready in)
+     - 32, 2
+     - AXI4-Lite read data
+
+Every port name carries the house suffix ``_i`` or ``_o`` for its direction (for example
+``m_axi_arvalid_o`` and ``m_axi_arready_i``).
+
+The manager port issues INCR bursts of 1 to 64 beats of 32 bytes (``awsize`` and ``arsize`` are 5)
+that never cross a 4 KiB boundary. Reads use 16 IDs and writes 8 IDs. A read ID or a write ID is
+reused only after its last R beat or its B response. R beats of different IDs may interleave.
+``m_axi_rready_o`` and ``m_axi_bready_o`` are held high outside reset, so the memory must accept
+that its responses are never back-pressured. Write data follows the order of the write addresses.
+
+The AXI4-Lite port is privileged. It is mapped to the host driver, and each tenant's doorbell
+page can be mapped to that tenant alone. Its registers are given in the Registers document.
+
+Reset
+-----
+
+There is one clock domain, so a reset is a reset of the whole block. While ``rst_ni`` is low and
+for the synchronizer's two cycles after it rises, no port accepts or starts a transfer: all
+valid and ready outputs are low. A reset abandons every command, job and outstanding AXI
+transaction, so the interconnect and memory on ``m_axi`` must be reset with the block. After
+reset every sequence is free, every page is unallocated, every register holds its reset value,
+the rings are disabled, and the engine is disabled (``CTRL.ENABLE`` is 0). Memory contents are
+not changed by a reset, but the engine never relies on them: block tables, save areas and rings
+are rebuilt by software after reset.
+
+Device memory layout
+--------------------
+
+The driver programs four kinds of areas, which must not overlap each other or any tenant's
+operand window. The engine does not check this.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Registers
+     - Layout
+   * - Page pool
+     - ``POOL_BASE``, ``POOL_PAGES``
+     - Page ``p`` (``p < POOL_PAGES``) is the 8 KiB at ``POOL_BASE + 8192 p``. Its first 4 KiB
+       holds the K rows of its 16 token slots, the second 4 KiB the V rows. Slot ``s`` has its K
+       row at offset ``256 s`` and its V row at ``4096 + 256 s``.
+   * - Block-table window
+     - ``TABLE_BASE``, ``TABLE_SLOTS``
+     - ``TABLE_SLOTS`` slots of 4 KiB. A block table holds 2,048 little-endian 16-bit page IDs,
+       entry ``i`` naming the page of tokens ``16 i`` to ``16 i + 15``.
+   * - Save area
+     - ``SAVE_BASE`` per tenant
+     - 33 KiB that the engine uses while the tenant has a TREE job.
+   * - Rings
+     - ``SQ_BASE``, ``CQ_BASE`` per tenant
+     - Submission entries of 64 bytes and completion entries of 16 bytes.
+
+A token row is 128 BF16 values (256 bytes), dimension 0 at the lowest address. The operands of
+TREE and APPEND are contiguous row arrays in the tenant's operand window (``WIN_BASE``,
+``WIN_SIZE``).
+
+The content of a block table in memory is unspecified while its sequence is live, because the
+engine keeps recently used lines in a write-back cache. The engine alone writes block tables.
+
+Rings and completions
+---------------------
+
+Each tenant has a submission ring (``SQ_BASE``, ``SQ_SIZE``) and a completion ring (``CQ_BASE``,
+``CQ_SIZE``). Software writes descriptors at the submission tail and then writes the new tail to
+the tenant's doorbell. The engine fetches descriptors from its head, which it publishes in
+``SQ_HEAD``. A ring is empty when head equals tail, so a ring of N entries holds at most N - 1.
+
+The engine writes one completion entry per command at the completion tail (``CQ_TAIL``) and
+advances it. Software reads entries and writes its new completion head to the doorbell page. The
+phase flag of an entry is 1 during the first pass through the ring and toggles each time the tail
+wraps, so software can find new entries without reading ``CQ_TAIL``. After the completion entry's
+write response, the engine writes ``MSI_DATA`` (32 bits) to ``MSI_ADDR`` when ``MSI_ADDR`` is not 0.
+
+A command is dispatched only while its tenant's completion ring has a free entry for it: the free
+entries (``CQ_SIZE - 1`` minus the entries not yet consumed by software) must exceed the number of
+the tenant's commands already dispatched and not yet completed. Every dispatched command therefore
+has a place for its status, and a tenant that never reads its completions stops only itself.
+
+Descriptor format
+~~~~~~~~~~~~~~~~~
+
+A descriptor is 64 bytes, little endian. Fields not used by the opcode, and the reserved bytes,
+must be zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - SEQ_NEW
+     - APPEND
+     - FORK
+     - TREE
+     - ACCEPT
+     - FREE
+   * - 0
+     - opcode
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+   * - 1
+     - grp
+     -
+     -
+     -
+     - heads per node, 1 to 64
+     -
+     -
+   * - 2 to 3
+     - seq
+     - seq
+     - seq
+     - parent seq
+     - seq
+     - seq
+     - seq
+   * - 4 to 5
+     - arg
+     - ten
+     -
+     - new seq
+     -
+     -
+     -
+   * - 6 to 7
+     - count
+     -
+     - tok, 1 to 32,768
+     -
+     - nodes, 1 to 64
+     -
+     -
+   * - 8 to 15
+     - addr0
+     - bt
+     - k
+     - bt of the new sequence
+     - par
+     - path bitmap
+     -
+   * - 16 to 23
+     - addr1
+     -
+     - v
+     -
+     - q
+     -
+     -
+   * - 24 to 31
+     - addr2
+     -
+     -
+     -
+     - kn
+     -
+     -
+   * - 32 to 39
+     - addr3
+     -
+     -
+     -
+     - vn
+     -
+     -
+   * - 40 to 47
+     - addr4
+     -
+     -
+     -
+     - out
+     -
+     -
+   * - 48 to 63
+     - reserved
+     -
+     -
+     -
+     -
+     -
+     -
+
+Addresses are 40 bits in 64-bit fields. The ACCEPT path is a 64-bit bitmap in which bit ``n``
+selects draft node ``n``, so a path is always strictly ascending.
+
+Completion format
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0 to 1
+     - index
+     - Ring slot of the descriptor (0 to ``SQ_SIZE - 1``)
+   * - 2
+     - status
+     - See the status table
+   * - 3
+     - opcode
+     - Opcode of the descriptor as read
+   * - 4 to 5
+     - seq
+     - The descriptor's seq field as read
+   * - 6 to 7
+     - length
+     - L of ``seq`` after the command, 0 when ``seq`` is not live afterwards
+   * - 8
+     - flags
+     - Bit 0 is the phase flag
+   * - 9 to 15
+     - reserved
+     - 0
+
+Statuses
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Status
+     - Meaning
+   * - 0
+     - OK
+     - The command took full effect
+   * - 1
+     - QUOTA_EXCEEDED
+     - The pages needed would take the tenant over ``LIMIT``
+   * - 2
+     - POOL_EMPTY
+     - The pages needed would leave too few free pages for the unused reserves of all tenants
+   * - 3
+     - FOREIGN_SEQUENCE
+     - A sequence is not live or is owned by another tenant, or a page read by a job has an
+       owner other than the job's tenant
+   * - 4
+     - MALFORMED_TREE
+     - A parent index is not below its node, node 0 is not the root, or there is more than one root
+   * - 5
+     - COUNT_OVERFLOW
+     - A page count would pass 255
+   * - 6
+     - AXI_ERROR
+     - A read or write of the command returned SLVERR or DECERR, or the sequence has a table fault
+   * - 7
+     - MALFORMED_COMMAND
+     - Bad opcode, field, alignment, window or table slot, length limit, pending draft rows or bad path
+
+Commands
+--------
+
+A sequence has a length L (tokens committed) and a count S of pending draft rows, stored at
+positions L to L + S - 1 after a TREE. Its block table names the pages that hold positions 0 to
+L + S - 1. Every page has a reference count (the number of block-table entries that name it) and
+an owner, the tenant that allocated it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Preconditions
+     - Effect
+   * - SEQ_NEW ten seq bt
+     - ``ten`` is the ring's tenant, seq not live, ``bt`` a free table slot
+     - seq live and owned by ``ten``, L = 0, S = 0, table at ``bt``
+   * - APPEND seq tok k v
+     - seq IDLE, S = 0, 1 <= tok, L + tok <= 32,768
+     - Token rows ``k + 256 j`` and ``v + 256 j`` (j < tok) stored at positions L + j, L += tok
+   * - FORK seq new bt
+     - seq IDLE, S = 0, new not live, ``bt`` a free table slot
+     - new live with the parent's table, L and owner, every page count + 1
+   * - TREE seq nodes par q kn vn out grp
+     - seq IDLE, S = 0, 1 <= nodes, 1 <= grp, nodes x grp <= 64, L + nodes <= 32,768, a valid tree
+     - Draft rows stored at L to L + nodes - 1, attention outputs written to ``out``, S = nodes
+   * - ACCEPT seq path
+     - seq IDLE, every path node below S
+     - Accepted rows moved down to L, L + 1, ..., L += path length, S = 0, pages wholly beyond
+       L released
+   * - FREE seq
+     - seq IDLE or READING
+     - Every page of positions 0 to L + S - 1 released once, seq no longer live
+
+Checks at decode
+~~~~~~~~~~~~~~~~
+
+The front end checks each descriptor in this order, and the first failing check gives the status.
+
+1. MALFORMED_COMMAND: unknown opcode; a nonzero reserved byte or unused field; an address with
+   bits above 39 set; ``seq`` or ``new`` of 512 or more; ``ten`` of 16 or more; ``tok``,
+   ``nodes`` or ``grp`` out of range; an operand not aligned (``k``, ``v``, ``q``, ``kn``, ``vn``
+   and ``out`` to 256 bytes, ``par`` to 64 bytes, ``bt`` to 4 KiB); an operand range not wholly
+   inside the tenant's window (APPEND ``k`` and ``v`` of ``256 tok`` bytes, TREE ``par`` of
+   ``nodes`` bytes, ``kn`` and ``vn`` of ``256 nodes`` bytes, ``q`` and ``out`` of
+   ``256 nodes grp`` bytes); a ``bt`` outside the table window.
+2. FOREIGN_SEQUENCE: SEQ_NEW with ``ten`` not the ring's tenant; ``seq`` (the parent for FORK)
+   not live or owned by another tenant, except for SEQ_NEW; SEQ_NEW ``seq`` or FORK ``new``
+   live and owned by another tenant.
+3. Waiting: the command waits at the head of its ring, without a status, while ``seq`` (or
+   SEQ_NEW's ``seq``, or FORK's ``new``) is owned by this tenant and is BUSY, READING or
+   DRAINING, with one exception: FREE proceeds on a READING sequence. A TREE also waits while
+   the tenant has another TREE job. Other tenants are never held up by this.
+4. MALFORMED_COMMAND: SEQ_NEW ``seq`` or FORK ``new`` live; a table slot already held by a live
+   sequence or by one whose FREE has not completed; S not 0 for APPEND, FORK and TREE; L + tok
+   or L + nodes over 32,768; an ACCEPT path bit at or above S.
+5. AXI_ERROR: the sequence has its table-fault flag set, for every command except FREE.
+
+Later statuses come from execution: QUOTA_EXCEEDED and POOL_EMPTY when pages are reserved,
+MALFORMED_TREE after the parent array is read, COUNT_OVERFLOW during a FORK, FOREIGN_SEQUENCE on a
+page owner mismatch during a job, and AXI_ERROR on a failed transfer.
+
+Sequence locks and ordering
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each tenant's descriptors are dispatched in ring order. A command may be dispatched before the
+tenant's earlier commands complete, so completions can arrive out of submission order and carry
+the ring slot. A sequence is IDLE, BUSY (a command is changing it), READING (its TREE job has
+finished all writes and only reads) or DRAINING (freed while READING). Dispatch locks a
+command's sequences BUSY (both for FORK), and completion unlocks them. A TREE sequence becomes
+READING once its draft rows are written, and IDLE when the job retires.
+
+The outcomes where commands meet are these.
+
+* Two commands on one sequence from one tenant run in ring order, because the second waits.
+* FREE of a READING sequence releases the pages at once (their counts drop now) and marks the
+  sequence DRAINING. Its completion is written after the job retires, and only then are the
+  sequence number and the table slot free again.
+* FREE completes, and releases its sequence number and table slot, only after every block-table
+  write-back of that sequence has its write response. A SEQ_NEW or FORK that names the slot
+  before FREE's completion fails with MALFORMED_COMMAND. A new sequence therefore never sees an
+  old table line.
+* FORK reads the parent's table while cache lines of the parent may be waiting for their
+  write-back. The child table always equals the parent's table as of FORK's dispatch.
+* Commands of different tenants are independent, except through the shared page pool, where the
+  order of reservations between tenants is free.
+* Commands of one tenant on different sequences may complete in any order.
+
+Page allocation
+---------------
+
+A command that needs pages reserves all of them in one step, before it changes anything. With
+``used`` the pages charged to the tenant and n the pages needed, the grant requires
+``used + n <= LIMIT``, else QUOTA_EXCEEDED. After the grant the free pages must still cover the
+sum of every tenant's unused reserve ``max(0, RESERVE - used)``, the requester's own counted
+after the grant, else POOL_EMPTY. A request that fits inside the tenant's own unused reserve
+therefore always passes. Pages that the command reserved but did not use are returned when it
+ends.
+
+The pages a command needs are these. APPEND needs the new pages for positions L to L + tok - 1,
+plus one when the partial last page (L not a multiple of 16) is shared (count above 1). TREE
+needs the same for its ``nodes`` draft rows. FORK, ACCEPT and FREE need none.
+
+A page is charged to its owner from allocation until it returns to the free pool. Block ``i`` of a
+sequence is allocated from free list ``(i + offset) mod 16``, where a sequence's list offset is
+its sequence number mod 16 at SEQ_NEW and is inherited by a FORK child. Which page ID is
+allocated is otherwise free, and the reference model must not predict it.
+
+A shared page is copied before it is written (copy-on-write). The valid rows of the old page are
+copied to a new page owned by the writer's tenant, the block-table entry is switched only after
+the copy's writes are acknowledged, and only then is the old page's count decremented. A
+copy-on-write is committed at its switch: a command that fails afterwards keeps the private
+copy, charged to the tenant.
+
+A page whose count reaches zero returns to the free pool at once, unless its owner has a live
+TREE job. It then waits on the owner's deferred list, still charged to the owner, until that job
+retires. A FORK whose increment would take a count past 255 undoes the increments it made and
+fails with COUNT_OVERFLOW.
+
+Failed commands
+~~~~~~~~~~~~~~~
+
+A failed command leaves no change that software can see, with two exceptions. A copy-on-write
+committed before the failure stays. An AXI_ERROR during a data copy may leave page contents
+beyond the length undefined. L, S, counts and charges are otherwise restored.
+
+A TREE job aborted by an AXI error, a page owner mismatch or a failed scratch reservation frees
+its context and its scratch pages wholly beyond L, keeps a committed copy-on-write page, sets
+S = 0 and completes with the status. If the sequence is DRAINING, FREE owns its pages and the
+abort frees only the context.
+
+Traffic that belongs to no command
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Failed transfer
+     - Effect
+   * - Descriptor fetch
+     - The ring halts (``RING_STATUS`` bits 0 and 1). The descriptor is not consumed.
+   * - Completion write
+     - The ring halts (``RING_STATUS`` bits 0 and 2). The completion is lost.
+   * - MSI write
+     - ``RING_STATUS`` bit 3 is set. The ring continues.
+   * - Block-table write-back
+     - The sequence's table-fault flag is set and ``FAULT_SEQ`` records it. Later commands on the
+       sequence, except FREE, complete with AXI_ERROR.
+
+A halted ring fetches and dispatches nothing. Its commands in flight complete. Writing
+``RING_CTRL.CLEAR_HALT`` resumes fetching at ``SQ_HEAD``. Every such fault increments
+``FAULT_COUNT``.
+
+TREE attention
+--------------
+
+A TREE job computes one output row for every query row ``r = n grp + h``, where ``n`` is the node
+and ``h`` the head (``h < grp``). Its query row is at ``q + 256 r`` and its output at
+``out + 256 r``. Node ``n`` has its K row at ``kn + 256 n`` and V row at ``vn + 256 n``, and its
+parent ``par[n]`` (signed byte). Node 0 is the root with ``par[0] = -1`` and every other node has
+``0 <= par[n] < n``.
+
+Row ``r`` attends to the prefix positions 0 to L - 1 of the sequence and to the tree nodes that
+are ancestors of ``n`` or ``n`` itself. With K and V the BF16 rows of those tokens,
+
+``s_j = (q_r . k_j) x SOFTMAX_SCALE``, ``out_r = sum_j softmax(s)_j v_j``,
+
+rounded to BF16 with round to nearest even. Products of BF16 values are exact, sums and
+probabilities are FP32, and the result must lie within 2 BF16 ulps of the same expression
+computed in float64 for at least 99.9% of output elements. The Arithmetic document gives the
+handling of zeros, infinities, NaN and subnormal numbers.
+
+The job also writes the nodes' K and V rows to positions L to L + nodes - 1 of the sequence, so
+that ACCEPT can keep them. The job completes, and the sequence returns to IDLE with
+S = nodes, after every output and draft-row write has its response.
+
+ACCEPT with a path of c nodes ``p_0 < p_1 < ... < p_(c-1)`` copies the rows at position
+``L + p_j`` to ``L + j`` for ascending j, then sets L to L + c and S to 0, and releases the pages
+that hold no position below the new L. An empty path releases the draft rows only.
+
+Scheduling
+----------
+
+The engine keeps four job contexts. A tenant with a TREE job is backlogged. Service is shared by
+deficit round robin in array cycles at page granularity. Each visit adds ``WEIGHT x QUANTUM`` to
+the tenant's deficit. A page costs the larger of its array cycles (4 R for R query rows, counted
+per group of four tokens) and its read beats (16 per token of K and V). A tenant that becomes
+backlogged after a whole round without a job is served at the next page boundary, once per round,
+and charged for it. When more tenants are backlogged than there are contexts, contexts are
+spilled to the tenants' save areas and filled again.
+
+While a tenant without a job has a dispatchable TREE descriptor in fetch, or a new job is in setup
+or fill, the running stream is limited to 9 read IDs and no look-ahead fill starts. A halted ring,
+a ring whose completion ring is full, or a ring waiting on a sequence lock does not count.
+
+Text command format
+-------------------
+
+The test harness reads commands in the form below, one per line, with ``#`` starting a comment.
+Numbers are decimal or hexadecimal with ``0x``, and ``_`` may separate digits. Keywords may be
+separated by any amount of blank space.
+
+.. code-block:: text
+
+   SEQ_NEW ten=3 seq=17 bt=0x40_0010_0000
+   APPEND  seq=17 tok=37 k=0x40_2000_0000 v=0x40_2100_0000
+   FORK    seq=17 new=18
+   TREE    seq=18 nodes=23 par=0x40_3000_0000 q=0x40_3001_0000 kn=0x40_3002_0000 vn=0x40_3003_0000 out=0x40_3004_0000 grp=2
+   ACCEPT  seq=18 path=0,2,7,11
+   FREE    seq=17
+
+FORK's ``bt`` is optional, and the harness chooses a free table slot when it is missing. The
+command goes to the ring of the tenant that owns ``seq`` (for SEQ_NEW, ``ten``), unless the line
+gives ``ten=`` explicitly. ``path=`` with no nodes is the empty path. Harness settings (memory
+latency, error injection, register values, operand data and resets) are described in the
+Verification document.
+
+Performance targets
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Figure
+   * - Read-beat share
+     - At least 85% of cycles carry a read beat during a 64-row tree over an 8,192-token prefix,
+       with 500-cycle memory latency and 10% random R-channel stalls
+   * - Fairness
+     - With 16 tenants backlogged at weights 1 to 4, each tenant's share of array-busy cycles stays
+       within 5% of its weight share over every 200,000-cycle window
+   * - Start latency
+     - A newly backlogged tenant starts within 2,500 cycles (doorbell to first array cycle)
+   * - FORK
+     - Forking a 32,768-token sequence completes in at most 1,500 cycles
+   * - Accuracy
+     - At least 99.9% of output elements within 2 BF16 ulps of a float64 result from the same
+       inputs
+
+Registers
+---------
+
+.. include:: registers.rst
+   :start-line: 2
