@@ -1,0 +1,82 @@
+# Yarram-SDA build, lint and test targets
+
+SHELL := /bin/bash
+BUILD ?= build
+SEED ?= 1
+
+include tools/flow.mk
+
+RTL_F := rtl/yr_engine.f
+LINT_TOPS ?= yr_engine
+VERILATOR ?= verilator
+SLANG ?= slang
+VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-initial unique --x-assign unique -Irtl/include -O2 -CFLAGS -O1
+
+include $(wildcard dv/unit/*/unit.mk)
+
+.PHONY: all lint elab test test-units test-top model clean
+
+all: lint elab test
+
+# Lint every shipped build with both front ends
+lint:
+	@for top in $(LINT_TOPS); do \
+	  echo "lint: $$top (verilator)"; \
+	  $(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module $$top || exit 1; \
+	  echo "lint: $$top (slang)"; \
+	  $(SLANG) -Irtl/include -f $(RTL_F) --top $$top -q || exit 1; \
+	done
+	@echo "lint: PASS"
+
+# Elaborate with the chip rules, no latches, loops or undriven nets
+elab:
+	@for top in $(LINT_TOPS); do \
+	  echo "elab: $$top"; \
+	  $(call ELAB_RUN,$$top,$(RTL_F),$(ELAB_BLACKBOXES)) || exit 1; \
+	done
+	@echo "elab: PASS"
+
+# Unit testbenches: four-state run, random two-state runs and Verilator runs per seed
+define unit_rules
+.PHONY: test-$(1) test-$(1)-sim test-$(1)-vl
+test-$(1): test-$(1)-sim test-$(1)-vl
+
+test-$(1)-sim:
+	@mkdir -p $(BUILD)/unit/$(1)
+	@echo "unit $(1): simulator, four-state, seed $$(firstword $$($(1)_SEEDS))"
+	@$$(call SIM_RUN,dv/unit/$(1)/tb.f,$$($(1)_C),tb_$(1),$$(firstword $$($(1)_SEEDS))) \
+	  > $(BUILD)/unit/$(1)/sim4.log 2>&1 || { tail -40 $(BUILD)/unit/$(1)/sim4.log; echo "unit $(1): FAIL"; exit 1; }
+	@for s in $$($(1)_SEEDS); do \
+	  echo "unit $(1): simulator, random start, seed $$$$s"; \
+	  $$(call SIM_RUN_RANDOM,dv/unit/$(1)/tb.f,$$($(1)_C),tb_$(1),$$$$s,$$($(1)_DUT)) \
+	    > $(BUILD)/unit/$(1)/sim2_$$$$s.log 2>&1 || { tail -40 $(BUILD)/unit/$(1)/sim2_$$$$s.log; echo "unit $(1): FAIL"; exit 1; }; \
+	done
+
+test-$(1)-vl:
+	@echo "unit $(1): verilator build"
+	@mkdir -p $(BUILD)/unit/$(1)
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f dv/unit/$(1)/tb.f $$($(1)_C) --top-module tb_$(1) \
+	  -Mdir $(BUILD)/unit/$(1)/vl -o Vtb > $(BUILD)/unit/$(1)/vl_build.log 2>&1 \
+	  || { tail -40 $(BUILD)/unit/$(1)/vl_build.log; echo "unit $(1): FAIL"; exit 1; }
+	@for s in $$($(1)_SEEDS); do \
+	  echo "unit $(1): verilator, seed $$$$s"; \
+	  $(BUILD)/unit/$(1)/vl/Vtb +verilator+rand+reset+2 +verilator+seed+$$$$s +seed=$$$$s \
+	    > $(BUILD)/unit/$(1)/vl_$$$$s.log 2>&1 || { tail -40 $(BUILD)/unit/$(1)/vl_$$$$s.log; echo "unit $(1): FAIL"; exit 1; }; \
+	done
+	@echo "unit $(1): PASS"
+endef
+$(foreach u,$(UNITS),$(eval $(call unit_rules,$(u))))
+
+test-units: $(addprefix test-,$(UNITS))
+
+test-top:
+	@bash dv/scripts/run_top.sh
+
+test: test-units test-top
+
+model:
+	@bash model/run.sh
+
+clean:
+	rm -rf $(BUILD)
