@@ -262,26 +262,28 @@ package yr_pkg;
     logic [LIST_W-1:0]     list_offset;
   } seq_entry_t;
 
-  // Sequence table updates
-  typedef enum logic [2:0] {
-    SEQ_UPD_CREATE  = 3'd0,
-    SEQ_UPD_LOCK    = 3'd1,
-    SEQ_UPD_LENGTH  = 3'd2,
-    SEQ_UPD_DRAFT   = 3'd3,
-    SEQ_UPD_RELEASE = 3'd4,
-    SEQ_UPD_FAULT   = 3'd5
-  } seq_upd_op_e;
-
+  // Sequence table update; each write flag selects the fields taken from entry
   typedef struct packed {
-    seq_upd_op_e op;
-    seq_t        seq;
-    seq_entry_t  entry;
+    seq_t       seq;
+    logic       write_fields;
+    logic       write_lock;
+    logic       write_live;
+    logic       write_fault;
+    seq_entry_t entry;
   } seq_upd_t;
+
+  // Command handed to an executing unit with the entry read at dispatch
+  typedef struct packed {
+    cmd_t       cmd;
+    seq_entry_t entry;
+  } dispatch_t;
 
   // Block-table cache access
   typedef struct packed {
     logic   write;
+    logic   no_fill;
     seq_t   seq;
+    slot_t  slot;
     block_t block;
     page_t  page;
   } bt_req_t;
@@ -290,6 +292,69 @@ package yr_pkg;
     page_t page;
     logic  err;
   } bt_rsp_t;
+
+  // Table-walk probe of the cache and its write-back buffer
+  typedef struct packed {
+    logic                     invalidate;
+    seq_t                     seq;
+    logic [BT_LINE_IDX_W-1:0] line;
+  } bt_probe_req_t;
+
+  typedef struct packed {
+    logic                   hit;
+    logic [BT_LINE_BITS-1:0] data;
+  } bt_probe_rsp_t;
+
+  // Stream page request from the scheduler to the KV fetch unit
+  typedef struct packed {
+    ctx_t                  ctx;
+    tenant_t               tenant;
+    seq_t                  seq;
+    slot_t                 slot;
+    logic                  tree;
+    block_t                block;
+    addr_t                 key_addr;
+    addr_t                 value_addr;
+    logic [4:0]            tokens;
+    logic [NODE_W-1:0]     node_base;
+    logic [ROW_W-1:0]      rows_m1;
+    logic                  first;
+    logic                  last;
+  } page_req_t;
+
+  // Page that the KV fetch unit refused
+  typedef struct packed {
+    ctx_t    ctx;
+    status_e status;
+  } page_fail_t;
+
+  // Draft-row copy requested by job setup
+  typedef struct packed {
+    tenant_t               tenant;
+    seq_t                  seq;
+    seq_entry_t            entry;
+    addr_t                 key_addr;
+    addr_t                 value_addr;
+    logic [NODE_CNT_W-1:0] nodes;
+  } scratch_req_t;
+
+  typedef enum logic [1:0] {
+    SCRATCH_RESERVED = 2'd0,
+    SCRATCH_WRITTEN  = 2'd1,
+    SCRATCH_RELEASED = 2'd2
+  } scratch_event_e;
+
+  typedef struct packed {
+    seq_t           seq;
+    scratch_event_e event_kind;
+    status_e        status;
+  } scratch_rsp_t;
+
+  // Job retire notice
+  typedef struct packed {
+    tenant_t tenant;
+    seq_t    seq;
+  } retire_t;
 
   // Page allocator requests
   typedef struct packed {
@@ -326,10 +391,10 @@ package yr_pkg;
     logic    released;
   } count_rsp_t;
 
-  // Scratch-free helpers
+  // Free list of block i of a sequence
   function automatic logic [LIST_W-1:0] alloc_list(input logic [LIST_W-1:0] offset,
-                                                    input block_t block);
-    return offset + block[LIST_W-1:0];
+                                                    input logic [LIST_W-1:0] block_low);
+    return offset + block_low;
   endfunction
 
 endpackage
