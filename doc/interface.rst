@@ -484,7 +484,10 @@ A TREE job computes one output row for every query row ``r = n grp + h``, where 
 and ``h`` the head (``h < grp``). Its query row is at ``q + 256 r`` and its output at
 ``out + 256 r``. Node ``n`` has its K row at ``kn + 256 n`` and V row at ``vn + 256 n``, and its
 parent ``par[n]`` (signed byte). Node 0 is the root with ``par[0] = -1`` and every other node has
-``0 <= par[n] < n``.
+``0 <= par[n] < n``. Any other entry fails the job with MALFORMED_TREE before it has any effect: a
+negative entry of a node other than 0 is a second root, an entry of node 0 other than -1 means
+node 0 is not the root, and an entry at or above its own node is a parent not below its node.
+Only the first ``nodes`` bytes of ``par`` are read.
 
 Row ``r`` attends to the prefix positions 0 to L - 1 of the sequence and to the tree nodes that
 are ancestors of ``n`` or ``n`` itself. With K and V the BF16 rows of those tokens,
