@@ -397,4 +397,63 @@ package yr_pkg;
     return offset + block_low;
   endfunction
 
+  // Register block
+  localparam int unsigned TABLE_SLOTS_W = SLOT_W + 1;
+  localparam int unsigned RING_SIZE_W = RING_IDX_W + 1;
+  localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned QUANTUM_W = 16;
+
+  typedef logic [POOL_PAGES_W-1:0] page_count_t;
+  typedef logic [RING_SIZE_W-1:0] ring_size_t;
+
+  typedef struct packed {
+    logic                     enable;
+    addr_t                    pool_base;
+    page_count_t              pool_pages;
+    addr_t                    table_base;
+    logic [TABLE_SLOTS_W-1:0] table_slots;
+    logic [FP32_W-1:0]        softmax_scale;
+    logic [QUANTUM_W-1:0]     quantum;
+  } regs_cfg_t;
+
+  typedef struct packed {
+    logic                   ring_enable;
+    addr_t                  sq_base;
+    ring_size_t             sq_size;
+    ring_idx_t              sq_tail;
+    addr_t                  cq_base;
+    ring_size_t             cq_size;
+    ring_idx_t              cq_head;
+    addr_t                  msi_addr;
+    logic [AXIL_DATA_W-1:0] msi_data;
+    logic [WEIGHT_W-1:0]    weight;
+    page_count_t            reserve;
+    page_count_t            limit;
+    addr_t                  save_base;
+    addr_t                  win_base;
+    addr_t                  win_size;
+  } tenant_cfg_t;
+
+  typedef struct packed {
+    logic msi_error;
+    logic cpl_error;
+    logic desc_error;
+    logic halted;
+  } ring_status_t;
+
+  typedef struct packed {
+    logic valid;
+    seq_t seq;
+  } fault_seq_t;
+
+  // One pulse per event, each counted by its own register
+  typedef struct packed {
+    logic fill;
+    logic spill;
+    logic axi_error;
+    logic cpl_error;
+    logic cpl_written;
+    logic fault;
+  } reg_events_t;
+
 endpackage
