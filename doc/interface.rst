@@ -466,7 +466,8 @@ Traffic that belongs to no command
    * - Descriptor fetch
      - The ring halts (``RING_STATUS`` bits 0 and 1). The descriptor is not consumed.
    * - Completion write
-     - The ring halts (``RING_STATUS`` bits 0 and 2). The completion is lost.
+     - The ring halts (``RING_STATUS`` bits 0 and 2). The entry is undefined, ``CQ_TAIL``
+       still advances over it, and no MSI is sent for it.
    * - MSI write
      - ``RING_STATUS`` bit 3 is set. The ring continues.
    * - Block-table write-back

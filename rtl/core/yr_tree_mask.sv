@@ -5,24 +5,24 @@
 module yr_tree_mask
   import yr_pkg::*;
 (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Parent array of one tree
-  input  logic                           tree_valid_i,
-  input  logic [NODE_CNT_W-1:0]          nodes_i,
-  input  logic [MAX_NODES-1:0][7:0]      parents_i,
-  output logic                           tree_ready_o,
+    // Parent array of one tree
+    input  logic                       tree_valid_i,
+    input  logic [NODE_CNT_W-1:0]      nodes_i,
+    input  logic [ MAX_NODES-1:0][7:0] parents_i,
+    output logic                       tree_ready_o,
 
-  // Ancestor bitmap, one node per cycle
-  output logic                           node_valid_o,
-  output logic [NODE_W-1:0]              node_o,
-  output logic [MAX_NODES-1:0]           ancestors_o,
+    // Ancestor bitmap, one node per cycle
+    output logic                 node_valid_o,
+    output logic [   NODE_W-1:0] node_o,
+    output logic [MAX_NODES-1:0] ancestors_o,
 
-  // Verdict after the last node
-  output logic                           done_valid_o,
-  output status_e                        done_status_o,
-  input  logic                           done_ready_i
+    // Verdict after the last node
+    output logic    done_valid_o,
+    output status_e done_status_o,
+    input  logic    done_ready_i
 );
 
   typedef enum logic [1:0] {
@@ -134,8 +134,9 @@ module yr_tree_mask
   assign done_status_o = malformed_q ? ST_MALFORMED_TREE : ST_OK;
 
   // Checks
-  `YR_ASSERT(a_nodes_in_range, (state_q == IDLE && tree_valid_i) |->
-                               (nodes_i != '0 && nodes_i <= NODE_CNT_W'(MAX_NODES)))
+  `YR_ASSERT(
+      a_nodes_in_range,
+      (state_q == IDLE && tree_valid_i) |-> (nodes_i != '0 && nodes_i <= NODE_CNT_W'(MAX_NODES)))
   `YR_ASSERT(a_self_in_set, node_valid_o |-> ancestors_o[node_o])
   `YR_ASSERT(a_no_later_ancestor, node_valid_o |-> ((ancestors_o >> node_o) == MAX_NODES'(1)))
   `YR_ASSERT_KNOWN(a_state_known, state_q)
