@@ -365,8 +365,8 @@ The front end checks each descriptor in this order, and the first failing check 
 
 1. MALFORMED_COMMAND: unknown opcode; a nonzero reserved byte or unused field; an address with
    bits above 39 set; ``seq`` or ``new`` of 512 or more; ``ten`` of 16 or more; ``tok``,
-   ``nodes`` or ``grp`` out of range; an operand not aligned (``k``, ``v``, ``q``, ``kn``, ``vn``
-   and ``out`` to 256 bytes, ``par`` to 64 bytes, ``bt`` to 4 KiB); an operand range not wholly
+   ``nodes`` or ``grp`` out of range; an operand not aligned (``k``, ``v``, ``q`` and ``out`` to 256 bytes,
+   ``kn`` and ``vn`` to 4 KiB, ``par`` to 64 bytes, ``bt`` to 4 KiB); an operand range not wholly
    inside the tenant's window (APPEND ``k`` and ``v`` of ``256 tok`` bytes, TREE ``par`` of
    ``nodes`` bytes, ``kn`` and ``vn`` of ``256 nodes`` bytes, ``q`` and ``out`` of
    ``256 nodes grp`` bytes); a ``bt`` outside the table window.
