@@ -1,0 +1,412 @@
+// Device memory model
+#include "memory.h"
+
+#include <algorithm>
+#include <cstring>
+#include <sstream>
+
+namespace yr {
+
+namespace {
+
+std::string hex(uint64_t value) {
+  std::ostringstream text;
+  text << "0x" << std::hex << value;
+  return text.str();
+}
+
+}  // namespace
+
+uint8_t SparseMemory::background(uint64_t address) {
+  uint64_t mixed = address * 0x9e3779b97f4a7c15ull;
+  mixed ^= mixed >> 29;
+  return static_cast<uint8_t>(mixed >> 17);
+}
+
+SparseMemory::Page& SparseMemory::page(uint64_t number) {
+  auto& slot = pages_[number];
+  if (!slot) {
+    slot = std::make_unique<Page>(kPageBytes);
+    for (uint64_t offset = 0; offset < kPageBytes; ++offset) {
+      (*slot)[offset] = background(number * kPageBytes + offset);
+    }
+  }
+  return *slot;
+}
+
+void SparseMemory::read(uint64_t address, uint8_t* data, size_t size) const {
+  for (size_t index = 0; index < size; ++index) {
+    uint64_t byte_address = (address + index) & kAddressMask;
+    auto found = pages_.find(byte_address / kPageBytes);
+    data[index] = found == pages_.end() ? background(byte_address)
+                                        : (*found->second)[byte_address % kPageBytes];
+  }
+}
+
+void SparseMemory::write(uint64_t address, const uint8_t* data, size_t size) {
+  size_t index = 0;
+  while (index < size) {
+    uint64_t byte_address = (address + index) & kAddressMask;
+    uint64_t offset = byte_address % kPageBytes;
+    size_t chunk = std::min<size_t>(size - index, kPageBytes - offset);
+    std::memcpy(page(byte_address / kPageBytes).data() + offset, data + index, chunk);
+    index += chunk;
+  }
+}
+
+void SparseMemory::write_masked(uint64_t address, const uint8_t* data, uint32_t strobe,
+                                unsigned lanes) {
+  for (unsigned lane = 0; lane < lanes; ++lane) {
+    if (strobe >> lane & 1) {
+      write(address + lane, data + lane, 1);
+    }
+  }
+}
+
+void SparseMemory::fill(uint64_t address, uint8_t value, size_t size) {
+  std::vector<uint8_t> bytes(size, value);
+  write(address, bytes.data(), size);
+}
+
+uint64_t SparseMemory::read64(uint64_t address) const {
+  uint8_t bytes[8];
+  read(address, bytes, 8);
+  uint64_t value = 0;
+  for (int index = 7; index >= 0; --index) value = value << 8 | bytes[index];
+  return value;
+}
+
+uint32_t SparseMemory::read32(uint64_t address) const {
+  return static_cast<uint32_t>(read64(address));
+}
+
+uint16_t SparseMemory::read16(uint64_t address) const {
+  uint8_t bytes[2];
+  read(address, bytes, 2);
+  return static_cast<uint16_t>(bytes[0] | bytes[1] << 8);
+}
+
+void SparseMemory::write64(uint64_t address, uint64_t value) {
+  uint8_t bytes[8];
+  for (int index = 0; index < 8; ++index) bytes[index] = static_cast<uint8_t>(value >> 8 * index);
+  write(address, bytes, 8);
+}
+
+void SparseMemory::write32(uint64_t address, uint32_t value) {
+  uint8_t bytes[4];
+  for (int index = 0; index < 4; ++index) bytes[index] = static_cast<uint8_t>(value >> 8 * index);
+  write(address, bytes, 4);
+}
+
+bool SparseMemory::touched(uint64_t address) const {
+  return pages_.count((address & kAddressMask) / kPageBytes) != 0;
+}
+
+AxiMemory::AxiMemory(SparseMemory& memory, uint64_t seed)
+    : memory_(memory), random_(seed * 0x2545f4914f6cdd1dull + 7) {}
+
+void AxiMemory::violation(const std::string& text) {
+  violations_.push_back("cycle " + std::to_string(cycle_) + ": " + text);
+}
+
+bool AxiMemory::chance(unsigned percent) {
+  return percent != 0 && random_() % 100 < percent;
+}
+
+unsigned AxiMemory::latency(unsigned low, unsigned high) {
+  if (high <= low) return low;
+  return low + static_cast<unsigned>(random_() % (high - low + 1));
+}
+
+uint64_t AxiMemory::beat_address(uint64_t address, unsigned beat) {
+  return beat == 0 ? address : (address & ~uint64_t{kBeatBytes - 1}) + uint64_t{kBeatBytes} * beat;
+}
+
+unsigned AxiMemory::outstanding_writes() const {
+  unsigned count = 0;
+  for (bool busy : write_id_busy_) count += busy;
+  return count;
+}
+
+void AxiMemory::reset() {
+  reads_.clear();
+  write_addresses_.clear();
+  early_beats_.clear();
+  write_responses_.clear();
+  current_read_ = -1;
+  current_write_ = -1;
+  std::fill(std::begin(read_id_busy_), std::end(read_id_busy_), false);
+  std::fill(std::begin(write_id_busy_), std::end(write_id_busy_), false);
+  in_ = ManagerIn{};
+  last_valid_ = false;
+}
+
+void AxiMemory::check_stable(const ManagerOut& out) {
+  if (last_out_.arvalid && !last_in_.arready) {
+    if (!out.arvalid) {
+      violation("ARVALID dropped before ARREADY");
+    } else if (out.arid != last_out_.arid || out.araddr != last_out_.araddr ||
+               out.arlen != last_out_.arlen || out.arsize != last_out_.arsize ||
+               out.arburst != last_out_.arburst) {
+      violation("AR payload changed while ARVALID waited for ARREADY");
+    }
+  }
+  if (last_out_.awvalid && !last_in_.awready) {
+    if (!out.awvalid) {
+      violation("AWVALID dropped before AWREADY");
+    } else if (out.awid != last_out_.awid || out.awaddr != last_out_.awaddr ||
+               out.awlen != last_out_.awlen || out.awsize != last_out_.awsize ||
+               out.awburst != last_out_.awburst) {
+      violation("AW payload changed while AWVALID waited for AWREADY");
+    }
+  }
+  if (last_out_.wvalid && !last_in_.wready) {
+    if (!out.wvalid) {
+      violation("WVALID dropped before WREADY");
+    } else if (out.wdata != last_out_.wdata || out.wstrb != last_out_.wstrb ||
+               out.wlast != last_out_.wlast) {
+      violation("W payload changed while WVALID waited for WREADY");
+    }
+  }
+}
+
+bool AxiMemory::check_burst(const char* channel, uint8_t id, uint64_t address, uint8_t length,
+                            uint8_t size, uint8_t burst) {
+  std::string where = std::string(channel) + " id " + std::to_string(id) + " address " +
+                      hex(address) + " len " + std::to_string(length);
+  bool ok = true;
+  if (burst != kBurstIncr) {
+    violation(where + ": burst type " + std::to_string(burst) + " is not INCR");
+    ok = false;
+  }
+  if (size != 5) {
+    violation(where + ": size " + std::to_string(size) + " is not 32 bytes");
+    ok = false;
+  }
+  if (length >= kMaxBurstBeats) {
+    violation(where + ": more than 64 beats");
+    ok = false;
+  }
+  uint64_t last_byte = (address & ~uint64_t{kBeatBytes - 1}) + uint64_t{kBeatBytes} * (length + 1) - 1;
+  if ((last_byte >> 12) != (address >> 12)) {
+    violation(where + ": burst crosses a 4 KiB boundary");
+    ok = false;
+  }
+  return ok;
+}
+
+uint8_t AxiMemory::error_response(bool read, uint64_t address, unsigned beats) {
+  uint64_t end = (address & ~uint64_t{kBeatBytes - 1}) + uint64_t{kBeatBytes} * beats;
+  uint8_t response = kRespOkay;
+  for (auto& rule : errors_) {
+    if (rule.spent || (read ? !rule.on_read : !rule.on_write)) continue;
+    if (end <= rule.low || address >= rule.high) continue;
+    if (rule.count != 0) {
+      if (++rule.seen != rule.count) continue;
+      rule.spent = true;
+    }
+    if (response == kRespOkay) response = rule.response;
+  }
+  if (response != kRespOkay) ++errors_injected_;
+  return response;
+}
+
+void AxiMemory::accept_read(const ManagerOut& out) {
+  check_burst("AR", out.arid, out.araddr, out.arlen, out.arsize, out.arburst);
+  uint8_t id = out.arid % kReadIds;
+  if (read_id_busy_[id]) {
+    violation("AR id " + std::to_string(id) + " reused before its last R beat");
+  }
+  read_id_busy_[id] = true;
+
+  ReadBurst burst;
+  burst.id = id;
+  burst.address = out.araddr & kAddressMask;
+  burst.beats = std::min<unsigned>(out.arlen + 1u, kMaxBurstBeats);
+  burst.ready_cycle = cycle_ + latency(settings_.read_latency_min, settings_.read_latency_max);
+  burst.response = error_response(true, burst.address, burst.beats);
+  burst.data.resize(burst.beats);
+  for (unsigned beat = 0; beat < burst.beats; ++beat) {
+    uint64_t aligned = beat_address(burst.address, beat) & ~uint64_t{kBeatBytes - 1};
+    if (burst.response == kRespOkay) {
+      memory_.read(aligned, burst.data[beat].data(), kBeatBytes);
+    } else {
+      for (auto& byte : burst.data[beat]) byte = static_cast<uint8_t>(random_());
+    }
+  }
+  ++read_bursts_;
+  if (on_read) on_read(ReadEvent{cycle_, id, burst.address, burst.beats});
+  reads_.push_back(std::move(burst));
+}
+
+void AxiMemory::accept_write_address(const ManagerOut& out) {
+  check_burst("AW", out.awid, out.awaddr, out.awlen, out.awsize, out.awburst);
+  uint8_t id = out.awid % kWriteIds;
+  if (write_id_busy_[id]) {
+    violation("AW id " + std::to_string(id) + " reused before its B response");
+  }
+  write_id_busy_[id] = true;
+
+  WriteBurst burst;
+  burst.id = id;
+  burst.address = out.awaddr & kAddressMask;
+  burst.beats = std::min<unsigned>(out.awlen + 1u, kMaxBurstBeats);
+  write_addresses_.push_back(std::move(burst));
+  pair_write_data();
+}
+
+void AxiMemory::accept_write_data(const WriteBeat& beat) {
+  early_beats_.push_back(beat);
+  pair_write_data();
+}
+
+void AxiMemory::pair_write_data() {
+  while (!early_beats_.empty() && !write_addresses_.empty()) {
+    WriteBurst& burst = write_addresses_.front();
+    WriteBeat beat = early_beats_.front();
+    early_beats_.pop_front();
+    unsigned index = static_cast<unsigned>(burst.data.size());
+    bool last = index + 1 == burst.beats;
+    if (beat.last != last) {
+      violation("AW id " + std::to_string(burst.id) + " address " + hex(burst.address) +
+                ": WLAST " + (beat.last ? "on" : "missing on") + " beat " +
+                std::to_string(index) + " of " + std::to_string(burst.beats));
+    }
+    if (index == 0) {
+      uint32_t below = (1u << (burst.address % kBeatBytes)) - 1;
+      if (beat.strobe & below) {
+        violation("W strobe below the start address of an unaligned burst at " +
+                  hex(burst.address));
+      }
+    }
+    burst.data.push_back(beat.data);
+    burst.strobe.push_back(beat.strobe);
+    if (last || beat.last) {
+      finish_write(burst);
+      write_addresses_.pop_front();
+    }
+  }
+}
+
+void AxiMemory::finish_write(WriteBurst& burst) {
+  burst.data_done = true;
+  burst.ready_cycle = cycle_ + latency(settings_.write_latency_min, settings_.write_latency_max);
+  burst.response = error_response(false, burst.address, burst.beats);
+  write_responses_.push_back(std::move(burst));
+}
+
+void AxiMemory::plan_read_data() {
+  // Hold a beat that the engine did not take
+  if (in_.rvalid && current_read_ >= 0) return;
+  in_.rvalid = false;
+  current_read_ = -1;
+  if (reads_.empty() || chance(settings_.r_stall_percent)) return;
+
+  std::vector<int> ready;
+  for (size_t index = 0; index < reads_.size(); ++index) {
+    const ReadBurst& burst = reads_[index];
+    if (burst.ready_cycle > cycle_) continue;
+    // Without interleaving a started burst runs to its end
+    if (!settings_.interleave && burst.next != 0) {
+      ready.assign(1, static_cast<int>(index));
+      break;
+    }
+    ready.push_back(static_cast<int>(index));
+  }
+  if (ready.empty()) return;
+  int chosen = settings_.interleave ? ready[random_() % ready.size()] : ready.front();
+
+  const ReadBurst& burst = reads_[chosen];
+  current_read_ = chosen;
+  in_.rvalid = true;
+  in_.rid = burst.id;
+  in_.rdata = burst.data[burst.next];
+  in_.rresp = burst.response;
+  in_.rlast = burst.next + 1 == burst.beats;
+}
+
+void AxiMemory::plan_write_response() {
+  if (in_.bvalid && current_write_ >= 0) return;
+  in_.bvalid = false;
+  current_write_ = -1;
+
+  std::vector<int> ready;
+  for (size_t index = 0; index < write_responses_.size(); ++index) {
+    if (write_responses_[index].ready_cycle <= cycle_) ready.push_back(static_cast<int>(index));
+  }
+  if (ready.empty()) return;
+  int chosen = settings_.reorder_b ? ready[random_() % ready.size()] : ready.front();
+
+  // Commit the data when the response is issued
+  WriteBurst& burst = write_responses_[chosen];
+  if (burst.response == kRespOkay) {
+    for (unsigned beat = 0; beat < burst.data.size(); ++beat) {
+      uint64_t aligned = beat_address(burst.address, beat) & ~uint64_t{kBeatBytes - 1};
+      memory_.write_masked(aligned, burst.data[beat].data(), burst.strobe[beat], kBeatBytes);
+    }
+  }
+  if (on_write) {
+    on_write(WriteEvent{cycle_, burst.id, burst.address, burst.beats, burst.response, burst.data,
+                        burst.strobe});
+  }
+  current_write_ = chosen;
+  in_.bvalid = true;
+  in_.bid = burst.id;
+  in_.bresp = burst.response;
+}
+
+void AxiMemory::step(const ManagerOut& out, ResetPhase phase, uint64_t cycles_running) {
+  ++cycle_;
+
+  // Check quiet outputs in reset and leave every transaction behind
+  if (phase != ResetPhase::kRunning) {
+    if (out.arvalid || out.awvalid || out.wvalid || out.rready || out.bready) {
+      violation(std::string("manager valid or ready output high ") +
+                (phase == ResetPhase::kAsserted ? "in reset" : "in the reset synchronizer cycles"));
+    }
+    reset();
+    return;
+  }
+
+  // Check the ready outputs held high two cycles after the reset window
+  if (cycles_running >= 2 && (!out.rready || !out.bready)) {
+    violation(std::string(out.rready ? "BREADY" : "RREADY") + " low outside reset");
+  }
+  if (last_valid_) check_stable(out);
+
+  // Take the transfers of this edge
+  if (out.arvalid && in_.arready) accept_read(out);
+  if (out.awvalid && in_.awready) accept_write_address(out);
+  if (out.wvalid && in_.wready) accept_write_data(WriteBeat{out.wdata, out.wstrb, out.wlast});
+  if (in_.rvalid && out.rready) {
+    ReadBurst& burst = reads_[current_read_];
+    ++read_beats_;
+    if (++burst.next == burst.beats) {
+      read_id_busy_[burst.id] = false;
+      reads_.erase(reads_.begin() + current_read_);
+    }
+    current_read_ = -1;
+    in_.rvalid = false;
+  }
+  if (in_.bvalid && out.bready) {
+    write_id_busy_[write_responses_[current_write_].id] = false;
+    write_responses_.erase(write_responses_.begin() + current_write_);
+    current_write_ = -1;
+    in_.bvalid = false;
+  }
+  if (write_addresses_.size() + write_responses_.size() > kWriteIds) {
+    violation("more than 8 writes outstanding");
+  }
+  last_out_ = out;
+  last_in_ = in_;
+  last_valid_ = true;
+
+  // Drive the next cycle
+  in_.arready = !chance(settings_.ar_stall_percent);
+  in_.awready = !chance(settings_.aw_stall_percent);
+  in_.wready = !chance(settings_.w_stall_percent) && early_beats_.size() < 4 * kMaxBurstBeats;
+  plan_read_data();
+  plan_write_response();
+}
+
+}  // namespace yr
