@@ -1,20 +1,84 @@
-// Floating-point pipeline latencies
+// Floating-point formats and latencies
 
 package yr_fp_pkg;
+
+  // Calling a package function makes the linter count every constant here as
+  // unused in each module that leaves some of them untouched.
+  /* verilator lint_off UNUSEDPARAM */
 
   // Pipeline depths in cycles, valid_i to valid_o
   localparam int unsigned BF16_MUL_LAT = 2;
   localparam int unsigned FP32_BF16_MUL_LAT = 3;
-  localparam int unsigned FP32_ADD_LAT = 3;
-  localparam int unsigned FP32_MUL_LAT = 3;
+  localparam int unsigned FP32_ADD_LAT = 4;
+  localparam int unsigned FP32_MUL_LAT = 4;
   localparam int unsigned FP32_MAX_LAT = 1;
   localparam int unsigned EXP2_LAT = 8;
   localparam int unsigned RECIP_LAT = 10;
   localparam int unsigned TO_BF16_LAT = 1;
 
-  // Canonical quiet NaN
+  // FP32 fields
+  localparam int unsigned FP32_EXP_W = 8;
+  localparam int unsigned FP32_MAN_W = 23;
+  localparam int unsigned FP32_SIG_W = FP32_MAN_W + 1;
+  localparam int unsigned FP32_BIAS = 127;
+  localparam logic [FP32_EXP_W-1:0] FP32_EXP_MAX = 8'hff;
+
+  // BF16 fields
+  localparam int unsigned BF16_EXP_W = 8;
+  localparam int unsigned BF16_MAN_W = 7;
+  localparam int unsigned BF16_SIG_W = BF16_MAN_W + 1;
+  localparam logic [BF16_EXP_W-1:0] BF16_EXP_MAX = 8'hff;
+
+  typedef struct packed {
+    logic                  sign;
+    logic [FP32_EXP_W-1:0] exp;
+    logic [FP32_MAN_W-1:0] man;
+  } fp32_t;
+
+  typedef struct packed {
+    logic                  sign;
+    logic [BF16_EXP_W-1:0] exp;
+    logic [BF16_MAN_W-1:0] man;
+  } bf16_t;
+
+  // Canonical quiet NaN and other fixed encodings
   localparam logic [31:0] FP32_QNAN = 32'h7fc0_0000;
   localparam logic [15:0] BF16_QNAN = 16'h7fc0;
   localparam logic [31:0] FP32_NEG_INF = 32'hff80_0000;
+  localparam logic [31:0] FP32_POS_INF = 32'h7f80_0000;
+  localparam logic [31:0] FP32_ONE = 32'h3f80_0000;
+
+  /* verilator lint_on UNUSEDPARAM */
+
+  typedef enum logic [1:0] {
+    FP_NORMAL,
+    FP_ZERO,
+    FP_INF,
+    FP_NAN
+  } fp_class_e;
+
+  // Subnormal encodings classify as zero, so every unit flushes its inputs
+  function automatic fp_class_e fp32_class(logic [FP32_EXP_W-1:0] exp, logic [FP32_MAN_W-1:0] man);
+    if (exp == '0) return FP_ZERO;
+    if (exp != FP32_EXP_MAX) return FP_NORMAL;
+    return (man == '0) ? FP_INF : FP_NAN;
+  endfunction
+
+  function automatic fp_class_e bf16_class(logic [BF16_EXP_W-1:0] exp, logic [BF16_MAN_W-1:0] man);
+    if (exp == '0) return FP_ZERO;
+    if (exp != BF16_EXP_MAX) return FP_NORMAL;
+    return (man == '0) ? FP_INF : FP_NAN;
+  endfunction
+
+  // Encode a zero, infinity or NaN result
+  function automatic fp32_t fp32_special(fp_class_e cls, logic sign);
+    fp32_t result;
+    unique case (cls)
+      FP_INF:  result = FP32_POS_INF | {sign, 31'b0};
+      FP_NAN:  result = FP32_QNAN;
+      default: result = {sign, 31'b0};
+    endcase
+    return result;
+  endfunction
 
 endpackage
