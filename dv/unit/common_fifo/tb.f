@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/common/yr_fifo.sv
+dv/unit/common_fifo/tb_common_fifo.sv
