@@ -26,7 +26,7 @@ package fp_tb_pkg;
   import "DPI-C" function int unsigned fp_ref_from_real(input real value);
   import "DPI-C" function real fp_ref_to_real(input int unsigned bits);
 
-  localparam int unsigned NumEdge32 = 30;
+  localparam int unsigned NumEdge32 = 33;
   localparam logic [31:0] Edge32[NumEdge32] = '{
       32'h0000_0000,
       32'h8000_0000,
@@ -57,10 +57,14 @@ package fp_tb_pkg;
       32'h3400_0000,
       32'h1f80_0000,
       32'h5f80_0000,
-      32'hc2fc_0000
+      32'hc2fc_0000,
+      // Products that round up to the smallest normal, and so must flush
+      32'h2000_0001,
+      32'h1fff_fffe,
+      32'h1ffe_03f8
   };
 
-  localparam int unsigned NumEdge16 = 20;
+  localparam int unsigned NumEdge16 = 21;
   localparam logic [15:0] Edge16[NumEdge16] = '{
       16'h0000,
       16'h8000,
@@ -81,7 +85,8 @@ package fp_tb_pkg;
       16'hbf80,
       16'h3f81,
       16'h3fff,
-      16'h1f80
+      16'h1f80,
+      16'h2001
   };
 
   // Power-of-two probabilities are avoided so that every pattern stays reachable
