@@ -105,6 +105,7 @@ module yr_axi_mem #(
   int unsigned aw_bp_pct = 0;
   int unsigned w_bp_pct = 0;
   bit r_interleave = 1'b1;
+  bit r_in_order = 1'b0;
   bit b_out_of_order = 1'b1;
   bit check_awid_unique = 1'b1;
   bit check_ready_high = 1'b1;
@@ -144,6 +145,7 @@ module yr_axi_mem #(
   logic wready_q;
   logic rvalid_q;
   logic bvalid_q;
+  logic reset_seen_q;
 
   // Previous cycle, for the stability rules
   logic prev_arvalid;
@@ -176,42 +178,49 @@ module yr_axi_mem #(
     return default_word(addr);
   endfunction
 
-  task automatic preload(addr_t addr, word_t data);
+  function automatic void preload(addr_t addr, word_t data);
     mem[index_t'(addr>>WORD_SHIFT)] = data;
-  endtask
+  endfunction
 
   // Configuration. Call these after time zero so that they override the plusargs.
-  task automatic set_read_latency(int unsigned min_cycles, int unsigned max_cycles);
+  function automatic void set_read_latency(int unsigned min_cycles, int unsigned max_cycles);
     rd_lat_min = (min_cycles == 0) ? 1 : min_cycles;
     rd_lat_max = (max_cycles < rd_lat_min) ? rd_lat_min : max_cycles;
-  endtask
+  endfunction
 
-  task automatic set_write_latency(int unsigned min_cycles, int unsigned max_cycles);
+  function automatic void set_write_latency(int unsigned min_cycles, int unsigned max_cycles);
     b_lat_min = (min_cycles == 0) ? 1 : min_cycles;
     b_lat_max = (max_cycles < b_lat_min) ? b_lat_min : max_cycles;
-  endtask
+  endfunction
 
-  task automatic set_r_stall(int unsigned pct);
+  function automatic void set_r_stall(int unsigned pct);
     r_stall_pct = pct;
-  endtask
+  endfunction
 
-  task automatic set_backpressure(int unsigned ar_pct, int unsigned aw_pct, int unsigned w_pct);
+  function automatic void set_backpressure(int unsigned ar_pct, int unsigned aw_pct,
+                                           int unsigned w_pct);
     ar_bp_pct = ar_pct;
     aw_bp_pct = aw_pct;
     w_bp_pct  = w_pct;
-  endtask
+  endfunction
 
-  task automatic set_ordering(bit interleave, bit b_reorder);
+  function automatic void set_ordering(bit interleave, bit b_reorder);
     r_interleave   = interleave;
     b_out_of_order = b_reorder;
-  endtask
+  endfunction
 
-  task automatic set_checks(bit awid_unique, bit ready_high);
+  // Return whole R bursts in AR order, as a single-channel memory would
+  function automatic void set_read_in_order(bit in_order);
+    r_in_order = in_order;
+  endfunction
+
+  function automatic void set_checks(bit awid_unique, bit ready_high);
     check_awid_unique = awid_unique;
     check_ready_high  = ready_high;
-  endtask
+  endfunction
 
-  task automatic add_error_range(addr_t lo, addr_t hi, logic [1:0] resp, bit on_read, bit on_write);
+  function automatic void add_error_range(addr_t lo, addr_t hi, logic [1:0] resp, bit on_read,
+                                          bit on_write);
     error_range_t range;
     range.lo = lo;
     range.hi = hi;
@@ -219,33 +228,33 @@ module yr_axi_mem #(
     range.on_read = on_read;
     range.on_write = on_write;
     error_ranges.push_back(range);
-  endtask
+  endfunction
 
   // A negative beat applies the response to every beat of the burst.
-  task automatic add_read_error(int unsigned burst, int beat, logic [1:0] resp);
+  function automatic void add_read_error(int unsigned burst, int beat, logic [1:0] resp);
     rd_error_burst[burst] = resp;
     rd_error_beat[burst]  = beat;
-  endtask
+  endfunction
 
-  task automatic add_write_error(int unsigned burst, logic [1:0] resp);
+  function automatic void add_write_error(int unsigned burst, logic [1:0] resp);
     wr_error_burst[burst] = resp;
-  endtask
+  endfunction
 
-  task automatic clear_errors();
+  function automatic void clear_errors();
     error_ranges.delete();
     rd_error_burst.delete();
     rd_error_beat.delete();
     wr_error_burst.delete();
-  endtask
+  endfunction
 
-  task automatic clear_stats();
+  function automatic void clear_stats();
     cycle_count  = 0;
     r_beat_count = 0;
     ar_count     = 0;
     aw_count     = 0;
     w_beat_count = 0;
     b_count      = 0;
-  endtask
+  endfunction
 
   // Random numbers
   function automatic int unsigned next_rand();
@@ -330,6 +339,7 @@ module yr_axi_mem #(
   function automatic int pick_read();
     int candidates[$];
     bit seen[logic [ARID_W-1:0]];
+    if (r_in_order) return (reads.size() != 0 && reads[0].due <= now) ? 0 : -1;
     if (read_is_locked) begin
       foreach (reads[i]) if (reads[i].serial == read_locked) return i;
     end
@@ -391,6 +401,7 @@ module yr_axi_mem #(
     ar_number = 0;
     aw_number = 0;
     now = 0;
+    reset_seen_q = 1'b0;
     clear_stats();
     if ($value$plusargs("seed=%d", value)) seed = 64'(value);
     rng_state = (seed * 64'h9E37_79B9_7F4A_7C15) ^ SEED_SALT ^ 64'h5851_F42D_4C95_7F2D;
@@ -403,6 +414,7 @@ module yr_axi_mem #(
     if ($value$plusargs("axi_aw_bp=%d", value)) aw_bp_pct = value;
     if ($value$plusargs("axi_w_bp=%d", value)) w_bp_pct = value;
     if ($value$plusargs("axi_interleave=%d", value)) r_interleave = value != 0;
+    if ($value$plusargs("axi_r_in_order=%d", value)) r_in_order = value != 0;
     if ($value$plusargs("axi_b_ooo=%d", value)) b_out_of_order = value != 0;
     if ($value$plusargs("axi_check_awid=%d", value)) check_awid_unique = value != 0;
     if ($value$plusargs("axi_check_ready=%d", value)) check_ready_high = value != 0;
@@ -417,11 +429,16 @@ module yr_axi_mem #(
   assign m_axi_rvalid_o  = rst_ni && rvalid_q;
   assign m_axi_bvalid_o  = rst_ni && bvalid_q;
 
+  // The first edge in reset is skipped, because a manager with a synchronous reset, or one whose
+  // reset was low from time zero, has had no edge yet to clear its VALIDs.
   task automatic in_reset();
     // Check that the manager drives no VALID in reset
-    if (m_axi_arvalid_i === 1'b1) breach("ARVALID asserted in reset");
-    if (m_axi_awvalid_i === 1'b1) breach("AWVALID asserted in reset");
-    if (m_axi_wvalid_i === 1'b1) breach("WVALID asserted in reset");
+    if (reset_seen_q) begin
+      if (m_axi_arvalid_i === 1'b1) breach("ARVALID asserted in reset");
+      if (m_axi_awvalid_i === 1'b1) breach("AWVALID asserted in reset");
+      if (m_axi_wvalid_i === 1'b1) breach("WVALID asserted in reset");
+    end
+    reset_seen_q <= 1'b1;
 
     // Forget everything in flight
     drop_all();
@@ -608,7 +625,10 @@ module yr_axi_mem #(
 
   always @(posedge clk_i) begin
     if (!rst_ni) in_reset();
-    else tick();
+    else begin
+      reset_seen_q <= 1'b0;
+      tick();
+    end
   end
 
 endmodule
