@@ -262,9 +262,11 @@ package yr_pkg;
     logic [LIST_W-1:0]     list_offset;
   } seq_entry_t;
 
-  // Sequence table update; each write flag selects the fields taken from entry
+  // Sequence table update; each write flag selects the fields taken from entry, and
+  // unless_draining drops the whole update when the sequence is DRAINING
   typedef struct packed {
     seq_t       seq;
+    logic       unless_draining;
     logic       write_fields;
     logic       write_lock;
     logic       write_live;
@@ -357,7 +359,16 @@ package yr_pkg;
   } retire_t;
 
   // Page allocator requests
+  localparam int unsigned NUM_COUNT_LANES = 4;
+  localparam int unsigned PAGE_ENTRY_W = PAGE_W - LIST_W;
+
+  typedef enum logic {
+    RSV_RESERVE = 1'b0,
+    RSV_RELEASE = 1'b1
+  } reserve_op_e;
+
   typedef struct packed {
+    reserve_op_e              op;
     tenant_t                  tenant;
     logic [POOL_PAGES_W-1:0]  pages;
   } reserve_req_t;
@@ -380,7 +391,6 @@ package yr_pkg;
   typedef struct packed {
     count_op_e op;
     page_t     page;
-    tenant_t   tenant;
   } count_req_t;
 
   typedef struct packed {
@@ -389,6 +399,7 @@ package yr_pkg;
     tenant_t owner;
     logic    overflow;
     logic    released;
+    logic    deferred;
   } count_rsp_t;
 
   // Free list of block i of a sequence
@@ -455,5 +466,196 @@ package yr_pkg;
     logic cpl_written;
     logic fault;
   } reg_events_t;
+
+  // Stream datapath
+  localparam int unsigned WORDS_PER_ROW = ROW_BITS / ROB_WORD_W;
+  localparam int unsigned GROUP_WORDS = GROUP_TOKENS * WORDS_PER_ROW;
+  localparam int unsigned GROUP_WORD_W = $clog2(GROUP_WORDS);
+  localparam int unsigned PAGE_GROUPS = PAGE_TOKENS / GROUP_TOKENS;
+  localparam int unsigned PAGE_GROUP_W = $clog2(PAGE_GROUPS);
+  localparam int unsigned PAGE_TOKEN_CNT_W = $clog2(PAGE_TOKENS + 1);
+  localparam int unsigned ROW_BEATS = ROW_BYTES / BEAT_BYTES;
+  localparam int unsigned BURST_ROWS = MAX_BURST_BEATS / ROW_BEATS;
+  localparam int unsigned OUT_BUF_ROWS = MAX_ROWS;
+  localparam int unsigned CTX_RAM_LAT = 1;
+
+  typedef logic [ROW_W-1:0] row_idx_t;
+
+  // Slot of one query row in the array pipeline
+  typedef struct packed {
+    ctx_t     ctx;
+    row_idx_t row;
+    logic     fin;
+    logic     first;
+    logic     group_start;
+    logic     page_end;
+    logic     pass_end;
+    logic     err;
+    logic     v_slot;
+  } row_tag_t;
+
+  // Row leaving the QK issue stage
+  typedef struct packed {
+    row_tag_t                tag;
+    logic                    tree;
+    logic [NODE_W-1:0]       node;
+    logic [GROUP_TOKENS-1:0] tokens;
+  } qk_issue_t;
+
+  // Loaded group waiting for issue
+  typedef struct packed {
+    ctx_t                    ctx;
+    row_idx_t                rows_m1;
+    logic                    first;
+    logic                    page_end;
+    logic                    err;
+    logic                    tree;
+    logic [NODE_W-1:0]       node;
+    logic [GROUP_TOKENS-1:0] tokens;
+    logic                    v_slot;
+  } group_desc_t;
+
+  // Scaled and masked scores of one row, log2 domain
+  typedef struct packed {
+    row_tag_t                                 tag;
+    logic [GROUP_TOKENS-1:0]                  visible;
+    logic [GROUP_TOKENS-1:0][FP32_W-1:0]      score;
+  } score_row_t;
+
+  // Rescale factor and probabilities of one row
+  typedef struct packed {
+    row_tag_t                                 tag;
+    logic [GROUP_TOKENS-1:0]                  visible;
+    logic                                     acc_read;
+    logic [FP32_W-1:0]                        alpha;
+    logic [GROUP_TOKENS-1:0][FP32_W-1:0]      prob;
+  } prob_row_t;
+
+  // V word forwarded to the PV load buffers
+  typedef struct packed {
+    logic                    slot;
+    logic [GROUP_WORD_W-1:0] index;
+    logic [ROB_WORD_W-1:0]   data;
+  } v_word_t;
+
+  // Finalize request, also passed to the output writer
+  typedef struct packed {
+    ctx_t     ctx;
+    row_idx_t rows_m1;
+    addr_t    out;
+  } fin_req_t;
+
+  // Page retire and finalize completion
+  typedef struct packed {
+    ctx_t ctx;
+    logic err;
+  } stream_done_t;
+
+  // Context access by the scheduler
+  typedef struct packed {
+    ctx_t                ctx;
+    row_idx_t            row;
+    logic [ROW_BITS-1:0] data;
+  } q_wr_t;
+
+  typedef struct packed {
+    ctx_t                 ctx;
+    row_idx_t             row;
+    logic [MAX_NODES-1:0] mask;
+  } mask_wr_t;
+
+  typedef struct packed {
+    ctx_t     ctx;
+    row_idx_t row;
+  } ctx_row_t;
+
+  typedef struct packed {
+    logic [FP32_W-1:0] m;
+    logic [FP32_W-1:0] l;
+    logic              seen;
+  } row_stat_t;
+
+  typedef struct packed {
+    ctx_t      ctx;
+    row_idx_t  row;
+    row_stat_t stat;
+  } stat_wr_t;
+
+  typedef struct packed {
+    ctx_t                    ctx;
+    row_idx_t                row;
+    logic [ACC_ROW_BITS-1:0] data;
+  } acc_wr_t;
+
+  // Softmax stages, counted from the cycle a row enters
+  typedef struct packed {
+    int unsigned old_ready;
+    int unsigned max_join;
+    int unsigned max_done;
+    int unsigned exp_start;
+    int unsigned exp_done;
+    int unsigned recip_done;
+    int unsigned out;
+    int unsigned sum_join;
+    int unsigned write;
+  } softmax_timing_t;
+
+  // PV stages, counted from the cycle a row enters
+  typedef struct packed {
+    int unsigned mul_start;
+    int unsigned sum_done;
+    int unsigned acc_read;
+    int unsigned acc_ready;
+    int unsigned add_start;
+    int unsigned write;
+    int unsigned out;
+  } pv_timing_t;
+
+  function automatic int unsigned max_of(int unsigned a, int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic softmax_timing_t softmax_timing(
+      int unsigned ram_lat, int unsigned add_lat, int unsigned mul_lat, int unsigned max_lat,
+      int unsigned exp2_lat, int unsigned recip_lat);
+    softmax_timing_t t;
+    t.old_ready = ram_lat + 1;
+    t.max_join = max_of(t.old_ready, 2 * max_lat);
+    t.max_done = t.max_join + max_lat;
+    t.exp_start = t.max_done + add_lat + 1;
+    t.exp_done = t.exp_start + exp2_lat;
+    t.recip_done = t.old_ready + recip_lat;
+    t.out = max_of(t.exp_done, t.recip_done) + 1;
+    t.sum_join = t.out + max_of(mul_lat, 2 * add_lat);
+    t.write = t.sum_join + add_lat;
+    return t;
+  endfunction
+
+  // The accumulator banks need an odd read-to-write distance, so an even one gets a register
+  function automatic pv_timing_t pv_timing(int unsigned ram_lat, int unsigned add_lat,
+                                           int unsigned mul_lat, int unsigned prod_lat,
+                                           int unsigned round_lat);
+    pv_timing_t t;
+    int unsigned span;
+    t.mul_start = 1;
+    t.sum_done = t.mul_start + prod_lat + 2 * add_lat;
+    t.acc_read = (t.sum_done > mul_lat + ram_lat + 1) ? t.sum_done - mul_lat - ram_lat - 1 : 0;
+    t.acc_ready = t.acc_read + ram_lat + 1;
+    t.add_start = max_of(t.sum_done, t.acc_ready + mul_lat);
+    span = t.add_start + add_lat - t.acc_read;
+    t.write = t.add_start + add_lat + ((span & 1) ^ 1);
+    t.out = t.add_start + add_lat + round_lat;
+    return t;
+  endfunction
+
+  // Fewest cycles between two group starts, even, so that each row's statistics and
+  // accumulator are written before the next group reads them
+  function automatic int unsigned stream_group_cycles(int unsigned stat_write,
+                                                      int unsigned acc_read,
+                                                      int unsigned acc_write);
+    int unsigned gap;
+    gap = max_of(stat_write + 1, acc_write - acc_read + 1);
+    return gap + (gap & 1);
+  endfunction
 
 endpackage
