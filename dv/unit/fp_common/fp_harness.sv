@@ -22,7 +22,7 @@ module fp_harness
   localparam int unsigned GapPercent = 25;
   localparam int unsigned ResetCycles = 3;
   localparam int unsigned MaxReports = 10;
-  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned WatchdogCycles = 4 * (NumRandom + 2000);
 
   typedef struct {
     logic [31:0] a;

@@ -89,6 +89,62 @@ package fp_tb_pkg;
       16'h2001
   };
 
+  // Range limits of exp2: -126, -127, -149, -150, 127, 128 and their neighbours
+  localparam int unsigned NumExp2Edge = 26;
+  localparam logic [31:0] Exp2Edge[NumExp2Edge] = '{
+      32'hc2fc_0000,
+      32'hc2fc_0001,
+      32'hc2fb_ffff,
+      32'hc2fe_0000,
+      32'hc315_0000,
+      32'hc316_0000,
+      32'hc316_0001,
+      32'hc317_0000,
+      32'h42fe_0000,
+      32'h42ff_ffff,
+      32'h4300_0000,
+      32'h4300_0001,
+      32'h8040_0000,
+      32'hb380_0000,
+      32'h3380_0000,
+      32'hb300_0000,
+      32'hbf00_0000,
+      32'hbf7f_ffff,
+      32'hc2c8_0000,
+      32'hb000_0000,
+      32'haf80_0000,
+      32'ha000_0000,
+      32'h2f80_0000,
+      32'hc2fd_ffff,
+      32'hc280_0001,
+      32'h3f00_0001
+  };
+
+  // Reciprocals at the flush limit 2^126, powers of two, and the softmax range ends
+  localparam int unsigned NumRecipEdge = 20;
+  localparam logic [31:0] RecipEdge[NumRecipEdge] = '{
+      32'h7e80_0000,
+      32'h7e80_0001,
+      32'h7e7f_ffff,
+      32'hfe80_0000,
+      32'hfe80_0001,
+      32'h7eff_ffff,
+      32'h0080_0001,
+      32'h8080_0000,
+      32'h3fff_ffff,
+      32'h4000_0000,
+      32'h4000_0001,
+      32'h4780_0000,
+      32'h477f_ffff,
+      32'h3fc0_0000,
+      32'h3faa_aaab,
+      32'h4040_0000,
+      32'h3f81_0000,
+      32'h3f80_8000,
+      32'hbf80_0001,
+      32'h4b7f_ffff
+  };
+
   // Power-of-two probabilities are avoided so that every pattern stays reachable
   function automatic logic [31:0] random_fp32();
     logic [31:0] value = $urandom();
@@ -200,7 +256,9 @@ package fp_tb_pkg;
     unique case (op)
       OP_BF16_MUL: return NumEdge16 * NumEdge16;
       OP_FP32_BF16_MUL: return NumEdge32 * NumEdge16;
-      OP_TO_BF16, OP_EXP2, OP_RECIP: return NumEdge32;
+      OP_TO_BF16: return NumEdge32;
+      OP_EXP2: return NumEdge32 + NumExp2Edge;
+      OP_RECIP: return NumEdge32 + NumRecipEdge;
       default: return NumEdge32 * NumEdge32;
     endcase
   endfunction
@@ -217,7 +275,9 @@ package fp_tb_pkg;
         b = {16'b0, Edge16[index%NumEdge16]};
       end
       OP_TO_BF16, OP_EXP2, OP_RECIP: begin
-        a = Edge32[index];
+        if (index < NumEdge32) a = Edge32[index];
+        else if (op == OP_EXP2) a = Exp2Edge[index-NumEdge32];
+        else a = RecipEdge[index-NumEdge32];
         b = '0;
       end
       default: begin
