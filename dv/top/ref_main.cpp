@@ -1,0 +1,127 @@
+// Reference model run on its own
+#include <cstdio>
+#include <cstring>
+#include <string>
+
+#include "command_file.h"
+#include "memory.h"
+#include "operands.h"
+#include "ref_model.h"
+#include "setup.h"
+
+using namespace yr;
+
+namespace {
+
+// Run one command file with every command completing before the next starts
+int run(const std::string& path) {
+  std::vector<Line> lines = read_command_file(path);
+  Setup setup = Setup::defaults();
+  RefModel model;
+  SparseMemory memory;
+  uint64_t seed = 1;
+  int failures = 0;
+  bool expecting = false;
+  Status expected = kOk;
+  std::array<int, kSequences> owner;
+  owner.fill(-1);
+
+  for (const Line& line : lines) {
+    if (line.keyword == "seed") {
+      seed = parse_number(line.words.at(0));
+      continue;
+    }
+    if (Setup::is_config(line)) {
+      setup.apply(line);
+      model.config = setup.model;
+      continue;
+    }
+    if (line.keyword == "data") {
+      double scale = line.has("scale") ? std::stod(line.text("scale")) : 1.0;
+      fill_rows(memory, line.get("addr"), static_cast<uint32_t>(line.get("rows")), line_seed(line, seed),
+                scale);
+      continue;
+    }
+    if (line.keyword == "parents") {
+      write_parents(memory, line.get("addr"), make_parents(line, line_seed(line, seed)));
+      continue;
+    }
+    if (line.keyword == "expect") {
+      if (!line.has("status")) continue;
+      expecting = parse_status(line.text("status"), expected);
+      if (!expecting) throw ParseError(line.where() + ": unknown status");
+      continue;
+    }
+    if (line.keyword == "reset") {
+      model.reset();
+      owner.fill(-1);
+      continue;
+    }
+    if (!line.is_command()) continue;
+
+    // Choose the ring and a free table slot as the harness does
+    model.config = setup.model;
+    uint16_t seq = static_cast<uint16_t>(line.get("seq"));
+    int tenant = line.has("ring") ? static_cast<int>(line.get("ring"))
+                 : line.has("ten") ? static_cast<int>(line.get("ten"))
+                 : seq < kSequences ? owner[seq] : -1;
+    if (tenant < 0) tenant = 0;
+    uint64_t slot = 0;
+    while (slot < setup.model.table_slots && model.slot_held(static_cast<uint32_t>(slot))) ++slot;
+    Descriptor descriptor =
+        build_descriptor(line, setup.model.table_base + uint64_t{kTableSlotBytes} * slot);
+    if (line.has("expect")) {
+      expecting = parse_status(line.text("expect"), expected);
+      if (!expecting) throw ParseError(line.where() + ": unknown status");
+    }
+
+    Operands operands = read_operands(memory, descriptor);
+    Uncertainty uncertainty;
+    if (expecting && expected == kAxiError) uncertainty.axi_error_required = true;
+    Verdict verdict = model.evaluate(static_cast<uint8_t>(tenant), descriptor, operands, uncertainty);
+    Status status = verdict.predicted();
+    model.apply(static_cast<uint8_t>(tenant), descriptor, operands, status, false);
+    if (status == kOk && descriptor.opcode() == kSeqNew) owner[seq] = tenant;
+    if (status == kOk && descriptor.opcode() == kFork) owner[descriptor.arg()] = tenant;
+
+    bool ok = !expecting || status == expected;
+    std::printf("ref: line %d ten %d %s seq %u -> %s length %u%s\n", line.number, tenant,
+                line.keyword.c_str(), seq, verdict.text().c_str(), model.completion_length(descriptor),
+                ok ? "" : "  MISMATCH");
+    if (!ok) {
+      std::printf("ref: FAIL line %d expected %s\n", line.number, status_name(expected));
+      ++failures;
+    }
+    expecting = false;
+    std::string accounting = model.check_accounting();
+    if (!accounting.empty()) {
+      std::printf("ref: FAIL line %d %s\n", line.number, accounting.c_str());
+      ++failures;
+    }
+  }
+
+  for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
+    if (model.used(tenant)) std::printf("ref: tenant %u uses %u pages\n", tenant, model.used(tenant));
+  }
+  std::printf("ref: %s %s\n", failures ? "FAIL" : "PASS", path.c_str());
+  return failures ? 1 : 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  if (argc < 2) {
+    std::fprintf(stderr, "usage: %s CASE.cmd...\n", argv[0]);
+    return 2;
+  }
+  int result = 0;
+  for (int index = 1; index < argc; ++index) {
+    try {
+      result |= run(argv[index]);
+    } catch (const std::exception& error) {
+      std::printf("ref: FAIL %s: %s\n", argv[index], error.what());
+      result = 1;
+    }
+  }
+  return result;
+}

@@ -1,0 +1,485 @@
+// Transaction-level reference model
+#include "ref_model.h"
+
+#include <algorithm>
+#include <sstream>
+
+namespace yr {
+
+namespace {
+
+constexpr uint64_t kHighAddressBits = ~((uint64_t{1} << 40) - 1);
+
+bool aligned(uint64_t address, uint64_t alignment) { return address % alignment == 0; }
+
+}  // namespace
+
+bool Verdict::allows(Status status) const {
+  return std::find(allowed.begin(), allowed.end(), status) != allowed.end();
+}
+
+std::string Verdict::text() const {
+  std::string text;
+  for (Status status : allowed) {
+    if (!text.empty()) text += " or ";
+    text += status_name(status);
+  }
+  if (!detail.empty()) text += " (" + detail + ")";
+  return text;
+}
+
+void RefModel::reset() {
+  sequences_.fill(ModelSequence{});
+  pages_.clear();
+  used_.fill(0);
+  for (auto& list : deferred_) list.clear();
+  tree_live_.fill(false);
+  slots_.clear();
+}
+
+uint32_t RefModel::free_pages() const {
+  uint64_t charged = 0;
+  for (uint32_t used : used_) charged += used;
+  return charged > config.pool_pages ? 0 : static_cast<uint32_t>(config.pool_pages - charged);
+}
+
+bool RefModel::tree_valid(const std::vector<int8_t>& parents) {
+  if (parents.empty() || parents[0] != -1) return false;
+  for (size_t node = 1; node < parents.size(); ++node) {
+    if (parents[node] < 0 || static_cast<size_t>(parents[node]) >= node) return false;
+  }
+  return true;
+}
+
+bool RefModel::in_window(uint8_t tenant, uint64_t address, uint64_t size) const {
+  const TenantConfig& window = config.tenant[tenant];
+  return address >= window.window_base && address - window.window_base <= window.window_size &&
+         size <= window.window_size - (address - window.window_base);
+}
+
+Status RefModel::static_check(uint8_t tenant, const Descriptor& descriptor) const {
+  uint8_t opcode = descriptor.opcode();
+  if (opcode < kSeqNew || opcode > kFree) return kMalformedCommand;
+  for (unsigned offset = 48; offset < kDescriptorBytes; ++offset) {
+    if (descriptor.bytes[offset] != 0) return kMalformedCommand;
+  }
+
+  // Check unused fields are zero
+  bool uses_grp = opcode == kTree;
+  bool uses_arg = opcode == kSeqNew || opcode == kFork;
+  bool uses_count = opcode == kAppend || opcode == kTree;
+  unsigned addresses = opcode == kTree ? 5 : opcode == kAppend ? 2 : opcode == kFree ? 0 : 1;
+  if (!uses_grp && descriptor.grp() != 0) return kMalformedCommand;
+  if (!uses_arg && descriptor.arg() != 0) return kMalformedCommand;
+  if (!uses_count && descriptor.count() != 0) return kMalformedCommand;
+  for (unsigned index = addresses; index < 5; ++index) {
+    if (descriptor.addr(index) != 0) return kMalformedCommand;
+  }
+  if (opcode != kAccept) {
+    for (unsigned index = 0; index < addresses; ++index) {
+      if (descriptor.addr(index) & kHighAddressBits) return kMalformedCommand;
+    }
+  }
+
+  // Check numbers and ranges
+  uint16_t seq = descriptor.seq();
+  if (seq >= kSequences) return kMalformedCommand;
+  if (opcode == kFork && descriptor.arg() >= kSequences) return kMalformedCommand;
+  if (opcode == kSeqNew && descriptor.arg() >= kTenants) return kMalformedCommand;
+  uint32_t count = descriptor.count();
+  uint32_t grp = descriptor.grp();
+  if (opcode == kAppend && (count < 1 || count > kMaxTokens)) return kMalformedCommand;
+  if (opcode == kTree && (count < 1 || count > kMaxRows || grp < 1 || grp > kMaxRows ||
+                          count * grp > kMaxRows)) {
+    return kMalformedCommand;
+  }
+
+  // Check alignment and windows
+  if (opcode == kAppend) {
+    for (unsigned index = 0; index < 2; ++index) {
+      uint64_t address = descriptor.addr(index);
+      if (!aligned(address, kRowBytes)) return kMalformedCommand;
+      if (!in_window(tenant, address, uint64_t{kRowBytes} * count)) return kMalformedCommand;
+    }
+  }
+  if (opcode == kTree) {
+    uint64_t rows = uint64_t{count} * grp;
+    uint64_t par = descriptor.addr(0), q = descriptor.addr(1), kn = descriptor.addr(2);
+    uint64_t vn = descriptor.addr(3), out = descriptor.addr(4);
+    if (!aligned(par, 64) || !aligned(q, kRowBytes) || !aligned(kn, 4096) || !aligned(vn, 4096) ||
+        !aligned(out, kRowBytes)) {
+      return kMalformedCommand;
+    }
+    if (!in_window(tenant, par, count) || !in_window(tenant, q, kRowBytes * rows) ||
+        !in_window(tenant, kn, uint64_t{kRowBytes} * count) ||
+        !in_window(tenant, vn, uint64_t{kRowBytes} * count) || !in_window(tenant, out, kRowBytes * rows)) {
+      return kMalformedCommand;
+    }
+  }
+  if (opcode == kSeqNew || opcode == kFork) {
+    uint64_t bt = descriptor.addr(0);
+    if (!aligned(bt, kTableSlotBytes)) return kMalformedCommand;
+    if (bt < config.table_base || bt - config.table_base >= uint64_t{kTableSlotBytes} * config.table_slots) {
+      return kMalformedCommand;
+    }
+  }
+  return kOk;
+}
+
+uint32_t RefModel::pages_needed(uint16_t seq, uint32_t rows, bool& copy_on_write) const {
+  const ModelSequence& sequence = sequences_[seq];
+  uint32_t end = sequence.length + sequence.pending;
+  uint32_t pages = blocks_for(end + rows) - blocks_for(end);
+  copy_on_write = false;
+  if (end % kTokensPerPage != 0) {
+    const ModelPage& last = pages_.at(sequence.blocks[end / kTokensPerPage]);
+    if (last.count > 1) {
+      copy_on_write = true;
+      ++pages;
+    }
+  }
+  return pages;
+}
+
+bool RefModel::grant(uint8_t tenant, uint32_t pages, int64_t used_shift,
+                     const std::array<int64_t, kTenants>& shift, Status& status) const {
+  std::array<int64_t, kTenants> used{};
+  int64_t charged = 0;
+  for (unsigned index = 0; index < kTenants; ++index) {
+    used[index] = std::max<int64_t>(0, int64_t{used_[index]} + shift[index]);
+  }
+  used[tenant] = std::max<int64_t>(0, int64_t{used_[tenant]} + used_shift);
+  if (used[tenant] + pages > config.tenant[tenant].limit) {
+    status = kQuotaExceeded;
+    return false;
+  }
+  used[tenant] += pages;
+  int64_t reserves = 0;
+  for (unsigned index = 0; index < kTenants; ++index) {
+    charged += used[index];
+    reserves += std::max<int64_t>(0, int64_t{config.tenant[index].reserve} - used[index]);
+  }
+  if (int64_t{config.pool_pages} - charged < reserves) {
+    status = kPoolEmpty;
+    return false;
+  }
+  status = kOk;
+  return true;
+}
+
+Verdict RefModel::evaluate(uint8_t tenant, const Descriptor& descriptor, const Operands& operands,
+                           const Uncertainty& uncertainty) const {
+  Verdict verdict;
+  auto finish = [&](Status status, const std::string& detail) {
+    verdict.allowed.insert(verdict.allowed.begin(), status);
+    verdict.detail = detail;
+    return verdict;
+  };
+
+  // Check the descriptor alone
+  Status status = static_check(tenant, descriptor);
+  if (status != kOk) return finish(status, "decode step 1");
+
+  uint8_t opcode = descriptor.opcode();
+  uint16_t seq = descriptor.seq();
+  const ModelSequence& sequence = sequences_[seq];
+
+  // Check ownership
+  if (opcode == kSeqNew) {
+    if (descriptor.arg() != tenant) return finish(kForeignSequence, "ten is not the ring's tenant");
+    if (sequence.live && sequence.owner != tenant) return finish(kForeignSequence, "seq owned by another tenant");
+  } else if (!sequence.live || sequence.owner != tenant) {
+    return finish(kForeignSequence, sequence.live ? "seq owned by another tenant" : "seq not live");
+  }
+  if (opcode == kFork) {
+    const ModelSequence& child = sequences_[descriptor.arg()];
+    if (child.live && child.owner != tenant) return finish(kForeignSequence, "new owned by another tenant");
+  }
+
+  // Check state after the wait
+  if (opcode == kSeqNew && sequence.live) return finish(kMalformedCommand, "seq live");
+  if (opcode == kFork && sequences_[descriptor.arg()].live) return finish(kMalformedCommand, "new live");
+  if (opcode == kSeqNew || opcode == kFork) {
+    uint32_t slot = static_cast<uint32_t>((descriptor.addr(0) - config.table_base) / kTableSlotBytes);
+    bool held = slots_.count(slot) != 0;
+    if (held && !uncertainty.slots_maybe_free.count(slot)) return finish(kMalformedCommand, "table slot in use");
+    if (held || uncertainty.slots_maybe_held.count(slot)) {
+      verdict.allowed.push_back(kMalformedCommand);
+      verdict.detail = "table slot freed or taken by a command running at the same time";
+    }
+  }
+  if ((opcode == kAppend || opcode == kFork || opcode == kTree) && sequence.pending != 0) {
+    return finish(kMalformedCommand, "pending draft rows");
+  }
+  if ((opcode == kAppend || opcode == kTree) && sequence.length + descriptor.count() > kMaxTokens) {
+    return finish(kMalformedCommand, "length limit");
+  }
+  if (opcode == kAccept) {
+    uint64_t path = descriptor.addr(0);
+    if (sequence.pending < 64 && (path >> sequence.pending) != 0) {
+      return finish(kMalformedCommand, "path bit at or above S");
+    }
+  }
+  if (opcode != kFree && sequence.table_fault) return finish(kAxiError, "table fault");
+  if (opcode != kFree && uncertainty.fault_maybe) verdict.allowed.push_back(kAxiError);
+
+  // Execute
+  verdict.executes = true;
+  Status result = kOk;
+  if (opcode == kAppend || opcode == kTree) {
+    verdict.pages_needed = pages_needed(seq, descriptor.count(), verdict.copy_on_write);
+    if (verdict.pages_needed != 0) {
+      const auto& more = uncertainty.used_more;
+      std::array<int64_t, kTenants> less{};
+      for (unsigned index = 0; index < kTenants; ++index) less[index] = -uncertainty.used_less[index];
+      Status best, worst, mixed_a, mixed_b;
+      grant(tenant, verdict.pages_needed, less[tenant], less, best);
+      grant(tenant, verdict.pages_needed, more[tenant], more, worst);
+      grant(tenant, verdict.pages_needed, less[tenant], more, mixed_a);
+      grant(tenant, verdict.pages_needed, more[tenant], less, mixed_b);
+      result = worst;
+      for (Status other : {best, mixed_a, mixed_b}) {
+        if (other != result && !verdict.allows(other)) verdict.allowed.push_back(other);
+      }
+    }
+    if (opcode == kTree && !tree_valid(operands.parents)) {
+      // The spec gives no order between the grant and the tree check
+      if (result == kOk) {
+        result = kMalformedTree;
+      } else {
+        verdict.allowed.push_back(kMalformedTree);
+      }
+      if (verdict.allows(kOk)) verdict.allowed.erase(std::find(verdict.allowed.begin(), verdict.allowed.end(), kOk));
+    }
+  }
+  if (opcode == kFork) {
+    for (uint32_t serial : sequence.blocks) {
+      if (pages_.at(serial).count >= kMaxCount) {
+        result = kCountOverflow;
+        if (uncertainty.count_maybe_lower) verdict.allowed.push_back(kOk);
+        break;
+      }
+    }
+  }
+  if (uncertainty.axi_error_required && result == kOk) {
+    result = kAxiError;
+  } else if (uncertainty.axi_error_possible || uncertainty.axi_error_required) {
+    verdict.allowed.push_back(kAxiError);
+  }
+  verdict.allowed.erase(std::remove(verdict.allowed.begin(), verdict.allowed.end(), result),
+                        verdict.allowed.end());
+  if (uncertainty.axi_error_required) {
+    verdict.allowed.erase(std::remove(verdict.allowed.begin(), verdict.allowed.end(), kOk),
+                          verdict.allowed.end());
+  }
+  return finish(result, verdict.detail);
+}
+
+uint32_t RefModel::allocate(uint8_t tenant) {
+  ModelPage page;
+  page.serial = next_serial_++;
+  page.owner = tenant;
+  page.count = 1;
+  ++used_[tenant];
+  uint32_t serial = page.serial;
+  pages_.emplace(serial, page);
+  return serial;
+}
+
+void RefModel::release(uint32_t serial, Effect& effect) {
+  ModelPage& page = pages_.at(serial);
+  if (page.count == 0) return;
+  if (--page.count != 0) return;
+  effect.freed_pages.push_back(serial);
+  if (tree_live_[page.owner]) {
+    page.deferred = true;
+    deferred_[page.owner].push_back(serial);
+    return;
+  }
+  ++effect.released[page.owner];
+  --used_[page.owner];
+  pages_.erase(serial);
+}
+
+void RefModel::set_tree_live(uint8_t tenant, bool live) { tree_live_[tenant] = live; }
+
+uint32_t RefModel::release_deferred(uint8_t tenant) {
+  uint32_t count = 0;
+  for (uint32_t serial : deferred_[tenant]) {
+    auto found = pages_.find(serial);
+    if (found == pages_.end() || found->second.count != 0) continue;
+    --used_[tenant];
+    pages_.erase(found);
+    ++count;
+  }
+  deferred_[tenant].clear();
+  return count;
+}
+
+void RefModel::write_row(uint16_t seq, uint32_t position, const Row& key, const Row& value) {
+  ModelSequence& sequence = sequences_[seq];
+  uint32_t block = position / kTokensPerPage;
+  ModelPage& page = pages_.at(sequence.blocks.at(block));
+  page.key[position % kTokensPerPage] = key;
+  page.value[position % kTokensPerPage] = value;
+}
+
+void RefModel::copy_partial(uint16_t seq, uint8_t tenant, Effect& effect) {
+  ModelSequence& sequence = sequences_[seq];
+  uint32_t end = sequence.length + sequence.pending;
+  uint32_t block = end / kTokensPerPage;
+  uint32_t old_serial = sequence.blocks.at(block);
+  uint32_t serial = allocate(tenant);
+  ++effect.allocated[tenant];
+  effect.new_pages.push_back(serial);
+  effect.replaced_page = old_serial;
+  ModelPage& copy = pages_.at(serial);
+  const ModelPage& old = pages_.at(old_serial);
+  for (uint32_t slot = 0; slot < end % kTokensPerPage; ++slot) {
+    copy.key[slot] = old.key[slot];
+    copy.value[slot] = old.value[slot];
+  }
+  sequence.blocks[block] = serial;
+  release(old_serial, effect);
+}
+
+Effect RefModel::apply(uint8_t tenant, const Descriptor& descriptor, const Operands& operands,
+                       Status status, bool copy_committed) {
+  Effect effect;
+  uint8_t opcode = descriptor.opcode();
+  uint16_t seq = descriptor.seq();
+
+  // Keep a committed copy-on-write of a failed command
+  if (status != kOk) {
+    if ((opcode == kAppend || opcode == kTree) && copy_committed) copy_partial(seq, tenant, effect);
+    return effect;
+  }
+
+  ModelSequence& sequence = sequences_[seq];
+  switch (opcode) {
+    case kSeqNew: {
+      sequence = ModelSequence{};
+      sequence.live = true;
+      sequence.owner = tenant;
+      sequence.slot = static_cast<uint32_t>((descriptor.addr(0) - config.table_base) / kTableSlotBytes);
+      sequence.list_offset = static_cast<uint8_t>(seq % 16);
+      slots_[sequence.slot] = seq;
+      break;
+    }
+    case kAppend:
+    case kTree: {
+      bool copy_on_write = false;
+      uint32_t rows = descriptor.count();
+      pages_needed(seq, rows, copy_on_write);
+      if (copy_on_write) copy_partial(seq, tenant, effect);
+      uint32_t start = sequence.length;
+      for (uint32_t row = 0; row < rows; ++row) {
+        uint32_t position = start + row;
+        if (position / kTokensPerPage >= sequence.blocks.size()) {
+          uint32_t serial = allocate(tenant);
+          ++effect.allocated[tenant];
+          effect.new_pages.push_back(serial);
+          sequence.blocks.push_back(serial);
+        }
+        write_row(seq, position, operands.key.at(row), operands.value.at(row));
+      }
+      if (opcode == kAppend) {
+        sequence.length += rows;
+      } else {
+        sequence.pending = rows;
+      }
+      break;
+    }
+    case kFork: {
+      ModelSequence& child = sequences_[descriptor.arg()];
+      child = ModelSequence{};
+      child.live = true;
+      child.owner = sequence.owner;
+      child.length = sequence.length;
+      child.slot = static_cast<uint32_t>((descriptor.addr(0) - config.table_base) / kTableSlotBytes);
+      child.list_offset = sequence.list_offset;
+      child.blocks = sequence.blocks;
+      for (uint32_t serial : child.blocks) ++pages_.at(serial).count;
+      slots_[child.slot] = descriptor.arg();
+      break;
+    }
+    case kAccept: {
+      uint64_t path = descriptor.addr(0);
+      uint32_t kept = 0;
+      for (uint32_t node = 0; node < 64; ++node) {
+        if (!(path >> node & 1)) continue;
+        uint32_t from = sequence.length + node;
+        uint32_t to = sequence.length + kept;
+        Row key = key_at(seq, from);
+        Row value = value_at(seq, from);
+        write_row(seq, to, key, value);
+        ++kept;
+      }
+      sequence.length += kept;
+      sequence.pending = 0;
+      while (sequence.blocks.size() > blocks_for(sequence.length)) {
+        release(sequence.blocks.back(), effect);
+        sequence.blocks.pop_back();
+      }
+      break;
+    }
+    case kFree: {
+      for (uint32_t serial : sequence.blocks) release(serial, effect);
+      slots_.erase(sequence.slot);
+      sequence = ModelSequence{};
+      break;
+    }
+    default:
+      break;
+  }
+  return effect;
+}
+
+uint16_t RefModel::completion_length(const Descriptor& descriptor) const {
+  uint16_t seq = descriptor.seq();
+  if (seq >= kSequences || !sequences_[seq].live) return 0;
+  return static_cast<uint16_t>(sequences_[seq].length);
+}
+
+const Row& RefModel::key_at(uint16_t seq, uint32_t position) const {
+  const ModelSequence& sequence = sequences_[seq];
+  return pages_.at(sequence.blocks.at(position / kTokensPerPage)).key[position % kTokensPerPage];
+}
+
+const Row& RefModel::value_at(uint16_t seq, uint32_t position) const {
+  const ModelSequence& sequence = sequences_[seq];
+  return pages_.at(sequence.blocks.at(position / kTokensPerPage)).value[position % kTokensPerPage];
+}
+
+std::string RefModel::check_accounting() const {
+  std::map<uint32_t, uint32_t> references;
+  for (unsigned seq = 0; seq < kSequences; ++seq) {
+    const ModelSequence& sequence = sequences_[seq];
+    if (!sequence.live) continue;
+    if (sequence.blocks.size() != blocks_for(sequence.length + sequence.pending)) {
+      return "seq " + std::to_string(seq) + " has " + std::to_string(sequence.blocks.size()) +
+             " blocks for " + std::to_string(sequence.length + sequence.pending) + " positions";
+    }
+    for (uint32_t serial : sequence.blocks) ++references[serial];
+  }
+  std::array<uint32_t, kTenants> charged{};
+  for (const auto& entry : pages_) {
+    const ModelPage& page = entry.second;
+    uint32_t expected = references.count(entry.first) ? references[entry.first] : 0;
+    if (page.count != expected) {
+      return "model page " + std::to_string(entry.first) + " count " + std::to_string(page.count) +
+             " but " + std::to_string(expected) + " references";
+    }
+    if (page.count == 0 && !page.deferred) return "model page " + std::to_string(entry.first) + " leaked";
+    ++charged[page.owner];
+  }
+  for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
+    if (charged[tenant] != used_[tenant]) {
+      return "tenant " + std::to_string(tenant) + " charged " + std::to_string(charged[tenant]) +
+             " pages but used is " + std::to_string(used_[tenant]);
+    }
+  }
+  return "";
+}
+
+}  // namespace yr
