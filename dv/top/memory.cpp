@@ -35,11 +35,18 @@ SparseMemory::Page& SparseMemory::page(uint64_t number) {
 }
 
 void SparseMemory::read(uint64_t address, uint8_t* data, size_t size) const {
-  for (size_t index = 0; index < size; ++index) {
+  size_t index = 0;
+  while (index < size) {
     uint64_t byte_address = (address + index) & kAddressMask;
+    uint64_t offset = byte_address % kPageBytes;
+    size_t chunk = std::min<size_t>(size - index, kPageBytes - offset);
     auto found = pages_.find(byte_address / kPageBytes);
-    data[index] = found == pages_.end() ? background(byte_address)
-                                        : (*found->second)[byte_address % kPageBytes];
+    if (found == pages_.end()) {
+      for (size_t part = 0; part < chunk; ++part) data[index + part] = background(byte_address + part);
+    } else {
+      std::memcpy(data + index, found->second->data() + offset, chunk);
+    }
+    index += chunk;
   }
 }
 
@@ -235,7 +242,7 @@ void AxiMemory::accept_read(const ManagerOut& out) {
     }
   }
   ++read_bursts_;
-  if (on_read) on_read(ReadEvent{cycle_, id, burst.address, burst.beats});
+  if (on_read) on_read(ReadEvent{cycle_, id, burst.address, burst.beats, burst.response});
   reads_.push_back(std::move(burst));
 }
 

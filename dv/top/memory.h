@@ -73,6 +73,7 @@ struct ReadEvent {
   uint8_t id;
   uint64_t address;
   unsigned beats;
+  uint8_t response;
 };
 
 struct WriteEvent {

@@ -1,0 +1,130 @@
+// AXI4-Lite register driver
+#include "lite_driver.h"
+
+namespace yr {
+
+void LiteDriver::write(uint32_t address, uint32_t data, std::function<void(uint32_t, uint8_t)> done) {
+  LiteRequest request;
+  request.write = true;
+  request.address = address;
+  request.data = data;
+  request.done = std::move(done);
+  queue_.push_back(std::move(request));
+}
+
+void LiteDriver::read(uint32_t address, std::function<void(uint32_t, uint8_t)> done) {
+  LiteRequest request;
+  request.address = address;
+  request.done = std::move(done);
+  queue_.push_back(std::move(request));
+}
+
+void LiteDriver::abandon() {
+  queue_.clear();
+  active_ = false;
+  out_ = LiteOut{};
+  last_valid_ = false;
+}
+
+void LiteDriver::start() {
+  current_ = std::move(queue_.front());
+  queue_.pop_front();
+  active_ = true;
+  address_done_ = false;
+  data_done_ = false;
+  if (current_.write) {
+    out_.awvalid = true;
+    out_.awaddr = current_.address;
+    out_.awprot = 0;
+    out_.wvalid = true;
+    out_.wdata = current_.data;
+    out_.wstrb = current_.strobe;
+  } else {
+    out_.arvalid = true;
+    out_.araddr = current_.address;
+    out_.arprot = 0;
+  }
+}
+
+void LiteDriver::step(const LiteIn& in, ResetPhase phase) {
+  ++cycle_;
+  auto violation = [&](const std::string& text) {
+    violations_.push_back("cycle " + std::to_string(cycle_) + ": " + text);
+  };
+
+  // Check the subordinate's outputs quiet in reset
+  if (phase != ResetPhase::kRunning) {
+    if (in.awready || in.wready || in.arready || in.bvalid || in.rvalid) {
+      violation(std::string("register port valid or ready high ") +
+                (phase == ResetPhase::kAsserted ? "in reset" : "in the reset synchronizer cycles"));
+    }
+  }
+  // Keep queued requests, so the first one starts in the first cycle after reset
+  if (phase == ResetPhase::kAsserted) {
+    active_ = false;
+    out_ = LiteOut{};
+    last_valid_ = false;
+    return;
+  }
+
+  // Check responses held until taken
+  if (last_valid_) {
+    if (last_in_.bvalid && !last_out_.bready && (!in.bvalid || in.bresp != last_in_.bresp)) {
+      violation("B response changed before BREADY");
+    }
+    if (last_in_.rvalid && !last_out_.rready &&
+        (!in.rvalid || in.rdata != last_in_.rdata || in.rresp != last_in_.rresp)) {
+      violation("R response changed before RREADY");
+    }
+  }
+  last_in_ = in;
+  last_out_ = out_;
+  last_valid_ = true;
+
+  // Take the transfers of this edge
+  bool responded = false;
+  uint32_t data = 0;
+  uint8_t response = 0;
+  if (active_) {
+    if (out_.awvalid && in.awready) {
+      out_.awvalid = false;
+      address_done_ = true;
+    }
+    if (out_.wvalid && in.wready) {
+      out_.wvalid = false;
+      data_done_ = true;
+    }
+    if (out_.arvalid && in.arready) {
+      out_.arvalid = false;
+      address_done_ = true;
+    }
+    if (current_.write && in.bvalid && out_.bready) {
+      if (!address_done_ || !data_done_) violation("B response before the address and data were taken");
+      responded = true;
+      response = in.bresp;
+    }
+    if (!current_.write && in.rvalid && out_.rready) {
+      if (!address_done_) violation("R response before the address was taken");
+      responded = true;
+      data = in.rdata;
+      response = in.rresp;
+    }
+  } else if ((in.bvalid && out_.bready) || (in.rvalid && out_.rready)) {
+    violation("register response with no request outstanding");
+  }
+
+  if (responded) {
+    active_ = false;
+    ++transfers_;
+    auto done = std::move(current_.done);
+    if (done) done(data, response);
+  }
+
+  // Drive the next cycle
+  if (!active_ && !queue_.empty()) start();
+  bool stall = stall_percent_ != 0 && random_() % 100 < stall_percent_;
+  out_.bready = active_ && current_.write && !stall;
+  out_.rready = active_ && !current_.write && !stall;
+}
+
+}  // namespace yr

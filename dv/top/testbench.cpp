@@ -1,0 +1,1505 @@
+// Top-level testbench
+#include "testbench.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstring>
+#include <fstream>
+#include <sstream>
+
+#include "operands.h"
+#include "yr_regs.h"
+
+namespace yr {
+
+namespace {
+
+constexpr unsigned kStartupResetCycles = 8;
+constexpr unsigned kPageInfoPolls = 64;
+constexpr unsigned kPagesCheckedPerCompletion = 48;
+constexpr uint32_t kFullScanPages = 8192;
+
+std::string hex(uint64_t value) {
+  std::ostringstream text;
+  text << "0x" << std::hex << value;
+  return text.str();
+}
+
+bool overlaps(uint64_t first, uint64_t first_bytes, uint64_t second, uint64_t second_bytes) {
+  return first < second + second_bytes && second < first + first_bytes;
+}
+
+bool covers(uint64_t outer, uint64_t outer_bytes, uint64_t inner, uint64_t inner_bytes) {
+  return inner >= outer && inner + inner_bytes <= outer + outer_bytes;
+}
+
+// Operand ranges widened to whole 64-byte lines, since bursts move whole beats
+struct Range {
+  uint64_t base;
+  uint64_t bytes;
+};
+
+Range widen(uint64_t base, uint64_t bytes) {
+  uint64_t start = base & ~uint64_t{63};
+  uint64_t end = (base + bytes + 63) & ~uint64_t{63};
+  return Range{start, end - start};
+}
+
+}  // namespace
+
+Testbench::Testbench(Dut& dut, const Options& options) : dut_(dut), options_(options) {
+  lines_ = read_command_file(options_.case_path);
+  for (const Line& line : lines_) {
+    if (line.keyword == "seed" && !line.words.empty()) seed_ = parse_number(line.words[0]);
+  }
+  if (options_.seed_given) seed_ = options_.seed;
+  axi_ = std::make_unique<AxiMemory>(memory_, seed_);
+  lite_ = std::make_unique<LiteDriver>(seed_);
+  axi_->on_read = [this](const ReadEvent& event) { on_read(event); };
+  axi_->on_write = [this](const WriteEvent& event) { on_write(event); };
+  setup_ = Setup::defaults();
+  model_.config = setup_.model;
+  owner_hint_.fill(-1);
+}
+
+void Testbench::fail(const std::string& text) {
+  ++failures_;
+  std::printf("top: FAIL cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), text.c_str());
+}
+
+void Testbench::note(const std::string& text) {
+  std::printf("top: cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), text.c_str());
+}
+
+ResetPhase Testbench::phase() const {
+  if (!reset_n_) return ResetPhase::kAsserted;
+  if (cycle_ - released_cycle_ < 2) return ResetPhase::kSynchronizing;
+  return ResetPhase::kRunning;
+}
+
+void Testbench::tick() {
+  // Hold every input low while reset is asserted
+  dut_.drive(reset_n_, reset_n_ ? axi_->in() : ManagerIn{}, reset_n_ ? lite_->out() : LiteOut{});
+  dut_.clock(false);
+  ManagerOut manager = dut_.manager();
+  LiteIn lite = dut_.lite();
+  ResetPhase current = phase();
+  uint64_t running = current == ResetPhase::kRunning ? cycle_ - released_cycle_ - 2 : 0;
+
+  // Let the models take this edge's transfers
+  size_t memory_violations = axi_->violations().size();
+  size_t lite_violations = lite_->violations().size();
+  axi_->step(manager, current, running);
+  lite_->step(lite, current);
+  dut_.clock(true);
+  ++cycle_;
+
+  for (size_t index = memory_violations; index < axi_->violations().size(); ++index) {
+    fail("memory port: " + axi_->violations()[index]);
+  }
+  for (size_t index = lite_violations; index < lite_->violations().size(); ++index) {
+    fail("register port: " + lite_->violations()[index]);
+  }
+  if (dut_.assertion_failed()) fail("a concurrent assertion failed");
+
+  if (!reset_n_ && reset_cycles_left_ != 0 && --reset_cycles_left_ == 0) {
+    reset_n_ = true;
+    released_cycle_ = cycle_;
+  }
+}
+
+void Testbench::start_reset(unsigned cycles) {
+  reset_n_ = false;
+  reset_cycles_left_ = std::max(cycles, 1u);
+  ++resets_;
+
+  // Abandon every command and rebuild the software state
+  lite_->abandon();
+  for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
+    rings_[tenant] = Ring{};
+    const TenantSetup& ring = setup_.tenant[tenant];
+    memory_.fill(ring.cq_base, 0, uint64_t{kCompletionBytes} * ring.cq_size);
+    memory_.fill(ring.sq_base, 0, uint64_t{kDescriptorBytes} * ring.sq_size);
+  }
+  arrivals_.clear();
+  scoring_busy_ = false;
+  checks_pending_ = 0;
+  history_.clear();
+  model_.reset();
+  model_.config = setup_.model;
+  owner_hint_.fill(-1);
+  fault_cycle_.fill(0);
+  claimed_slots_.clear();
+  error_events_.clear();
+  pool_written_.clear();
+  physical_.clear();
+  expected_faults_ = 0;
+  axi_->clear_errors();
+
+  // Read the reset values in the first cycle after reset, then program
+  expect_register(YR_ID, 0xffffffffu, YR_ID_RESET, "ID after reset");
+  expect_register(YR_CTRL, 0xffffffffu, YR_CTRL_RESET, "CTRL after reset");
+  expect_register(tenant_register(3, YR_USED), 0xffffffffu, YR_USED_RESET, "USED after reset");
+  program(setup_.program(), true);
+  configured_ = true;
+}
+
+void Testbench::program(const std::vector<RegisterWrite>& writes, bool first_after_reset) {
+  for (const RegisterWrite& write : writes) {
+    uint32_t address = write.address;
+    lite_->write(address, write.value, [this, address](uint32_t, uint8_t response) {
+      if (response != YR_RESP_OKAY) fail("register write to " + hex(address) + " refused");
+    });
+  }
+  (void)first_after_reset;
+  wait_reason_ = "register programming";
+  wait_until_ = [this]() { return lite_->idle() && checks_pending_ == 0 && phase() == ResetPhase::kRunning; };
+}
+
+unsigned Testbench::in_flight() const {
+  unsigned count = 0;
+  for (const Ring& ring : rings_) count += static_cast<unsigned>(ring.in_flight.size());
+  return count;
+}
+
+bool Testbench::quiet() const {
+  return in_flight() == 0 && arrivals_.empty() && !scoring_busy_ && checks_pending_ == 0 && lite_->idle();
+}
+
+int Testbench::run() {
+  std::printf("top: case %s seed %llu\n", options_.case_path.c_str(), static_cast<unsigned long long>(seed_));
+  for (const auto& ring : setup_.tenant) {
+    memory_.fill(ring.cq_base, 0, uint64_t{kCompletionBytes} * ring.cq_size);
+  }
+  // Give the asynchronous reset a falling edge, since flops start from random values
+  dut_.drive(true, ManagerIn{}, LiteOut{});
+  dut_.clock(false);
+  reset_n_ = false;
+  configured_ = false;
+  dut_.drive(false, ManagerIn{}, LiteOut{});
+  dut_.clock(false);
+
+  while (!finished_ && failures_ == 0) {
+    tick();
+    poll_completions();
+    service_arrivals();
+    advance();
+
+    if (cycle_ >= options_.max_cycles) fail("watchdog: " + std::to_string(cycle_) + " cycles");
+    if (in_flight() != 0 && cycle_ - last_progress_cycle_ > options_.hang_cycles) {
+      fail("watchdog: no completion for " + std::to_string(options_.hang_cycles) + " cycles with " +
+           std::to_string(in_flight()) + " commands in flight (waiting on " + wait_reason_ + ")");
+    }
+    if (in_flight() == 0) last_progress_cycle_ = cycle_;
+  }
+
+  std::ofstream summary(options_.out_dir + "/summary.txt");
+  summary << "tree_dumps " << tree_dumps_ << "\n";
+  summary << "completions " << completions_ << "\n";
+  summary << "cycles " << cycle_ << "\n";
+  summary << "result " << (failures_ ? "FAIL" : "PASS") << "\n";
+  std::printf("top: %s %s after %llu cycles, %llu completions, %u TREE dumps\n", failures_ ? "FAIL" : "PASS",
+              options_.case_path.c_str(), static_cast<unsigned long long>(cycle_),
+              static_cast<unsigned long long>(completions_), tree_dumps_);
+  return failures_ ? 1 : 0;
+}
+
+void Testbench::advance() {
+  while (!finished_) {
+    if (wait_until_) {
+      if (!wait_until_()) return;
+      wait_until_ = nullptr;
+      wait_reason_.clear();
+    }
+    if (checks_pending_ != 0 || scoring_busy_ || !arrivals_.empty()) return;
+
+    // Finish with the final check once everything has completed
+    if (next_line_ >= lines_.size()) {
+      if (!configured_) {
+        start_reset(kStartupResetCycles);
+        continue;
+      }
+      if (!final_started_) {
+        final_started_ = true;
+        wait_reason_ = "the last completions";
+        wait_until_ = [this]() { return quiet(); };
+        continue;
+      }
+      final_check();
+      return;
+    }
+
+    const Line& line = lines_[next_line_];
+    static const std::set<std::string> passive = {"seed", "pool", "table", "tenant", "scale",
+                                                  "quantum", "mem", "error", "data", "parents",
+                                                  "lite", "watchdog"};
+    if (!configured_ && !passive.count(line.keyword)) {
+      // Program the collected configuration from reset before the first action
+      start_reset(kStartupResetCycles);
+      continue;
+    }
+    bool done;
+    try {
+      done = execute(line);
+    } catch (const std::exception& error) {
+      fail(std::string("command file: ") + error.what());
+      return;
+    }
+    if (!done) return;
+    ++next_line_;
+  }
+}
+
+bool Testbench::execute(const Line& line) {
+  const std::string& keyword = line.keyword;
+  if (line.is_command()) return submit(line);
+
+  if (keyword == "seed") return true;
+  if (Setup::is_config(line)) {
+    std::vector<RegisterWrite> writes = setup_.apply(line);
+    model_.config = setup_.model;
+    if (configured_) {
+      if (line.has("sq") || line.has("cq") || keyword == "pool" || keyword == "table") {
+        throw ParseError(line.where() + ": rings, pool and table are set before the first command");
+      }
+      program(writes, false);
+    }
+    return true;
+  }
+  if (keyword == "mem") {
+    memory_directive(line);
+    return true;
+  }
+  if (keyword == "error") {
+    error_directive(line);
+    return true;
+  }
+  if (keyword == "lite") {
+    lite_->set_stall_percent(static_cast<unsigned>(line.get("stall", 0)));
+    return true;
+  }
+  if (keyword == "watchdog") {
+    options_.max_cycles = line.get("cycles", options_.max_cycles);
+    options_.hang_cycles = line.get("hang", options_.hang_cycles);
+    return true;
+  }
+  if (keyword == "data") {
+    double scale = line.has("scale") ? std::stod(line.text("scale")) : 1.0;
+    fill_rows(memory_, line.get("addr"), static_cast<uint32_t>(line.get("rows")), line_seed(line, seed_), scale);
+    return true;
+  }
+  if (keyword == "parents") {
+    write_parents(memory_, line.get("addr"), make_parents(line, line_seed(line, seed_)));
+    return true;
+  }
+  if (keyword == "expect") {
+    if (line.has("status")) {
+      if (!parse_status(line.text("status"), expected_)) throw ParseError(line.where() + ": unknown status");
+      expecting_ = true;
+    }
+    if (line.has("pending")) {
+      unsigned tenant = static_cast<unsigned>(line.get("ten"));
+      uint64_t pending = 0;
+      for (const auto& entry : rings_[tenant].in_flight) pending += entry.second->done_cycle == 0;
+      if (pending != line.get("pending")) {
+        fail(line.where() + ": tenant " + std::to_string(tenant) + " has " + std::to_string(pending) +
+             " commands pending, expected " + line.text("pending"));
+      } else {
+        note("tenant " + std::to_string(tenant) + " has " + std::to_string(pending) + " commands pending");
+      }
+    }
+    return true;
+  }
+  if (keyword == "measure") {
+    measure_next_ = true;
+    measure_max_cycles_ = line.get("max_cycles", 0);
+    measure_min_share_ = line.has("min_read_share") ? std::stod(line.text("min_read_share")) : 0.0;
+    return true;
+  }
+  if (keyword == "wait") {
+    wait_directive(line);
+    return true;
+  }
+  if (keyword == "reg") {
+    register_directive(line);
+    return true;
+  }
+  if (keyword == "cq") {
+    unsigned tenant = static_cast<unsigned>(line.get("ten"));
+    Ring& ring = rings_[tenant];
+    if (!line.words.empty() && line.words[0] == "hold") {
+      ring.hold = true;
+      note("tenant " + std::to_string(tenant) + " stops reading completions");
+    } else if (!line.words.empty() && line.words[0] == "release") {
+      ring.hold = false;
+      note("tenant " + std::to_string(tenant) + " reads completions again");
+    } else {
+      throw ParseError(line.where() + ": cq hold or cq release");
+    }
+    return true;
+  }
+  if (keyword == "reset") {
+    reset_directive(line);
+    return true;
+  }
+  if (keyword == "check") {
+    wait_reason_ = "quiet engine for a check";
+    wait_until_ = [this]() {
+      if (!quiet()) return false;
+      note("check of every tenant's pages and charge");
+      for (unsigned tenant = 0; tenant < kTenants; ++tenant) check_tenant_pages(static_cast<uint8_t>(tenant));
+      return true;
+    };
+    return true;
+  }
+  throw ParseError(line.where() + ": unknown keyword");
+}
+
+void Testbench::memory_directive(const Line& line) {
+  MemorySettings settings = axi_->settings();
+  auto range = [&](const std::string& key, unsigned& low, unsigned& high) {
+    if (!line.has(key)) return;
+    const std::string& text = line.text(key);
+    size_t dots = text.find("..");
+    low = static_cast<unsigned>(parse_number(text.substr(0, dots)));
+    high = dots == std::string::npos ? low : static_cast<unsigned>(parse_number(text.substr(dots + 2)));
+  };
+  range("read", settings.read_latency_min, settings.read_latency_max);
+  range("write", settings.write_latency_min, settings.write_latency_max);
+  settings.r_stall_percent = static_cast<unsigned>(line.get("rstall", settings.r_stall_percent));
+  settings.ar_stall_percent = static_cast<unsigned>(line.get("arstall", settings.ar_stall_percent));
+  settings.aw_stall_percent = static_cast<unsigned>(line.get("awstall", settings.aw_stall_percent));
+  settings.w_stall_percent = static_cast<unsigned>(line.get("wstall", settings.w_stall_percent));
+  if (line.has("interleave")) settings.interleave = line.text("interleave") == "on";
+  if (line.has("reorder")) settings.reorder_b = line.text("reorder") == "on";
+  axi_->set_settings(settings);
+  if (configured_) {
+    note("memory latency read " + std::to_string(settings.read_latency_min) + ".." +
+         std::to_string(settings.read_latency_max) + " write " + std::to_string(settings.write_latency_min) +
+         ".." + std::to_string(settings.write_latency_max) + " R stall " +
+         std::to_string(settings.r_stall_percent) + "%");
+  }
+}
+
+void Testbench::error_directive(const Line& line) {
+  if (!line.words.empty() && line.words[0] == "clear") {
+    axi_->clear_errors();
+    return;
+  }
+  ErrorRule rule;
+  std::string kind = line.words.empty() ? "both" : line.words[0];
+  rule.on_read = kind != "write";
+  rule.on_write = kind != "read";
+  if (line.has("range")) {
+    const std::string& text = line.text("range");
+    size_t dots = text.find("..");
+    if (dots == std::string::npos) throw ParseError(line.where() + ": range=LOW..HIGH");
+    rule.low = parse_number(text.substr(0, dots));
+    rule.high = parse_number(text.substr(dots + 2));
+  }
+  rule.count = static_cast<unsigned>(line.get("count", 0));
+  std::string response = line.has("resp") ? line.text("resp") : "slverr";
+  if (response == "slverr") {
+    rule.response = kRespSlvErr;
+  } else if (response == "decerr") {
+    rule.response = kRespDecErr;
+  } else {
+    throw ParseError(line.where() + ": resp must be slverr or decerr");
+  }
+  axi_->add_error(rule);
+}
+
+void Testbench::wait_directive(const Line& line) {
+  if (line.has("cycles")) {
+    uint64_t until = cycle_ + line.get("cycles");
+    wait_reason_ = "a fixed number of cycles";
+    wait_until_ = [this, until]() { return cycle_ >= until; };
+    return;
+  }
+  if (!line.words.empty() && line.words[0] == "fetched") {
+    unsigned tenant = static_cast<unsigned>(line.get("ten"));
+    auto head = std::make_shared<int64_t>(-1);
+    auto poll = std::make_shared<std::function<void()>>();
+    *poll = [this, tenant, head, poll]() {
+      lite_->read(tenant_register(tenant, YR_SQ_HEAD), [head](uint32_t data, uint8_t) { *head = data; });
+    };
+    (*poll)();
+    wait_reason_ = "descriptor fetch";
+    wait_until_ = [this, tenant, head, poll]() {
+      if (!lite_->idle()) return false;
+      if (*head == static_cast<int64_t>(rings_[tenant].sq_tail)) return true;
+      (*poll)();
+      return false;
+    };
+    return;
+  }
+  if (line.has("ten")) {
+    unsigned tenant = static_cast<unsigned>(line.get("ten"));
+    wait_reason_ = "tenant " + std::to_string(tenant) + " completions";
+    wait_until_ = [this, tenant]() { return rings_[tenant].in_flight.empty() && arrivals_.empty() && !scoring_busy_; };
+    return;
+  }
+  wait_reason_ = "every completion";
+  wait_until_ = [this]() { return quiet(); };
+}
+
+void Testbench::register_directive(const Line& line) {
+  if (line.words.size() < 2) throw ParseError(line.where() + ": reg read NAME or reg write NAME value=V");
+  unsigned tenant = static_cast<unsigned>(line.get("ten", 0));
+  uint32_t address;
+  if (!register_address(line.words[1], tenant, address)) {
+    throw ParseError(line.where() + ": unknown register " + line.words[1]);
+  }
+  std::string what = line.words[1] + (tenant ? " of tenant " + std::to_string(tenant) : std::string());
+  auto done = std::make_shared<bool>(false);
+  if (line.words[0] == "write") {
+    uint32_t value = static_cast<uint32_t>(line.get("value"));
+    uint8_t expected = YR_RESP_OKAY;
+    if (line.has("resp")) expected = line.text("resp") == "slverr" ? YR_RESP_SLVERR : YR_RESP_OKAY;
+    lite_->write(address, value, [this, done, expected, what, value](uint32_t, uint8_t response) {
+      if (response != expected) {
+        fail("write of " + hex(value) + " to " + what + " answered " + std::to_string(response) +
+             ", expected " + std::to_string(expected));
+      } else {
+        note("write of " + hex(value) + " to " + what + " answered " + std::to_string(response) + " as expected");
+      }
+      *done = true;
+    });
+  } else if (line.words[0] == "read") {
+    uint32_t mask = static_cast<uint32_t>(line.get("mask", 0xffffffffu));
+    bool model_value = line.has("expect") && line.text("expect") == "model";
+    bool check = line.has("expect");
+    uint32_t expected = 0;
+    if (model_value) {
+      if (line.words[1] != "USED") throw ParseError(line.where() + ": expect=model works for USED only");
+      expected = model_.used(static_cast<uint8_t>(tenant));
+    } else if (check) {
+      expected = static_cast<uint32_t>(line.get("expect"));
+    }
+    lite_->read(address, [this, done, mask, expected, check, what](uint32_t data, uint8_t response) {
+      if (response != YR_RESP_OKAY) fail("read of " + what + " refused");
+      if (check && (data & mask) != (expected & mask)) {
+        fail(what + " reads " + hex(data) + ", expected " + hex(expected) + " under mask " + hex(mask));
+      } else {
+        note(what + " reads " + hex(data));
+      }
+      *done = true;
+    });
+  } else {
+    throw ParseError(line.where() + ": reg read or reg write");
+  }
+  wait_reason_ = "register access";
+  wait_until_ = [done]() { return *done; };
+}
+
+void Testbench::reset_directive(const Line& line) {
+  unsigned cycles = static_cast<unsigned>(line.get("cycles", 4));
+  unsigned dropped = in_flight();
+  note("reset for " + std::to_string(cycles) + " cycles with " + std::to_string(dropped) +
+       " commands in flight, " + std::to_string(axi_->outstanding_reads()) + " reads and " +
+       std::to_string(axi_->outstanding_writes()) + " writes outstanding");
+  start_reset(cycles);
+}
+
+bool Testbench::submit(const Line& line) {
+  // Find the ring
+  uint16_t seq = static_cast<uint16_t>(line.get("seq"));
+  int tenant;
+  if (line.has("ring")) {
+    tenant = static_cast<int>(line.get("ring"));
+  } else if (line.has("ten")) {
+    tenant = static_cast<int>(line.get("ten"));
+  } else {
+    tenant = seq < kSequences ? owner_hint_[seq] : -1;
+    if (tenant < 0) tenant = 0;
+  }
+  if (tenant >= static_cast<int>(kTenants)) throw ParseError(line.where() + ": tenant out of range");
+  Ring& ring = rings_[tenant];
+  const TenantSetup& layout = setup_.tenant[tenant];
+
+  // Wait for room in the submission ring
+  if ((ring.sq_tail + 1) % layout.sq_size == ring.sq_head) {
+    if (!ring.head_read_pending) {
+      ring.head_read_pending = true;
+      lite_->read(tenant_register(static_cast<unsigned>(tenant), YR_SQ_HEAD), [this, tenant](uint32_t data, uint8_t) {
+        rings_[tenant].sq_head = data;
+        rings_[tenant].head_read_pending = false;
+      });
+    }
+    wait_reason_ = "room in the submission ring";
+    return false;
+  }
+
+  // Choose a free table slot where the line gives none
+  uint64_t table_slot = 0;
+  uint32_t slot = 0;
+  while (slot < setup_.model.table_slots && (model_.slot_held(slot) || claimed_slots_.count(slot))) ++slot;
+  table_slot = setup_.model.table_base + uint64_t{kTableSlotBytes} * slot;
+
+  auto command = std::make_shared<Command>();
+  command->serial = ++serial_;
+  command->tenant = static_cast<uint8_t>(tenant);
+  command->slot = static_cast<uint16_t>(ring.sq_tail);
+  command->line = line.number;
+  command->descriptor = build_descriptor(line, table_slot);
+  command->operands = read_operands(memory_, command->descriptor);
+  command->submit_cycle = cycle_;
+  command->expecting = expecting_;
+  command->expected = expected_;
+  if (line.has("expect")) {
+    if (!parse_status(line.text("expect"), command->expected)) throw ParseError(line.where() + ": unknown status");
+    command->expecting = true;
+  }
+  expecting_ = false;
+  command->measure = measure_next_;
+  command->measure_max_cycles = measure_max_cycles_;
+  command->measure_min_share = measure_min_share_;
+  measure_next_ = false;
+
+  // Write the descriptor and ring the doorbell
+  const Descriptor& descriptor = command->descriptor;
+  memory_.write(layout.sq_base + uint64_t{kDescriptorBytes} * ring.sq_tail, descriptor.bytes.data(),
+                kDescriptorBytes);
+  ring.in_flight[command->slot] = command;
+  ring.sq_tail = (ring.sq_tail + 1) % layout.sq_size;
+  uint8_t opcode = descriptor.opcode();
+  if (opcode == kSeqNew && descriptor.arg() < kTenants && seq < kSequences) owner_hint_[seq] = descriptor.arg();
+  if (opcode == kFork && descriptor.arg() < kSequences) owner_hint_[descriptor.arg()] = tenant;
+  if ((opcode == kSeqNew || opcode == kFork) && descriptor.addr(0) >= setup_.model.table_base) {
+    uint64_t claimed = (descriptor.addr(0) - setup_.model.table_base) / kTableSlotBytes;
+    if (claimed < setup_.model.table_slots) claimed_slots_.insert(static_cast<uint32_t>(claimed));
+  }
+  if (opcode == kTree) {
+    ++ring.trees;
+    model_.set_tree_live(static_cast<uint8_t>(tenant), true);
+  }
+  std::weak_ptr<Command> weak = command;
+  lite_->write(doorbell_register(static_cast<unsigned>(tenant), YR_DB_SQ_TAIL), ring.sq_tail,
+               [this, weak](uint32_t, uint8_t response) {
+                 if (response != YR_RESP_OKAY) fail("doorbell write refused");
+                 if (auto command = weak.lock()) {
+                   command->doorbell_cycle = cycle_;
+                   command->beats_at_doorbell = axi_->read_beats();
+                 }
+               });
+  {
+    note("submit line " + std::to_string(line.number) + " tenant " + std::to_string(tenant) + " slot " +
+         std::to_string(command->slot) + " " + line.keyword + " seq " + std::to_string(seq));
+  }
+  last_progress_cycle_ = std::max(last_progress_cycle_, cycle_);
+  return true;
+}
+
+void Testbench::poll_completions() {
+  for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
+    Ring& ring = rings_[tenant];
+    const TenantSetup& layout = setup_.tenant[tenant];
+    if (ring.in_flight.empty() && ring.cq_seen == ring.cq_head) continue;
+
+    // Take every entry whose phase shows it is new
+    while (true) {
+      uint8_t bytes[kCompletionBytes];
+      memory_.read(layout.cq_base + uint64_t{kCompletionBytes} * ring.cq_seen, bytes, kCompletionBytes);
+      if ((bytes[8] & 1u) != ring.phase) {
+        // A lost entry leaves its slot stale, when the engine moved past it
+        if (ring.lost_slot != static_cast<int>(ring.cq_seen)) break;
+        uint32_t next = (ring.cq_seen + 1) % layout.cq_size;
+        uint8_t next_phase = next == 0 ? ring.phase ^ 1u : ring.phase;
+        uint8_t following[kCompletionBytes];
+        memory_.read(layout.cq_base + uint64_t{kCompletionBytes} * next, following, kCompletionBytes);
+        if ((following[8] & 1u) != next_phase) break;
+        note("tenant " + std::to_string(tenant) + " completion slot " + std::to_string(ring.cq_seen) +
+             " left stale by the lost entry");
+        ring.lost_slot = -1;
+        ring.cq_seen = next;
+        ring.phase = next_phase;
+        continue;
+      }
+      if (ring.lost_slot == static_cast<int>(ring.cq_seen)) ring.lost_slot = -1;
+      arrivals_.push_back(Arrival{static_cast<uint8_t>(tenant), Completion::decode(bytes), cycle_, false});
+      ring.cq_seen = (ring.cq_seen + 1) % layout.cq_size;
+      if (ring.cq_seen == 0) ring.phase ^= 1u;
+      last_progress_cycle_ = cycle_;
+    }
+
+    // Publish the new head unless software is holding its completions
+    if (!ring.hold && ring.cq_head != ring.cq_seen) {
+      uint32_t consumed = (ring.cq_seen + layout.cq_size - ring.cq_head) % layout.cq_size;
+      ring.cq_consumed += consumed;
+      ring.cq_head = ring.cq_seen;
+      lite_->write(doorbell_register(tenant, YR_DB_CQ_HEAD), ring.cq_head, [this](uint32_t, uint8_t response) {
+        if (response != YR_RESP_OKAY) fail("completion doorbell write refused");
+      });
+    }
+  }
+}
+
+void Testbench::service_arrivals() {
+  if (scoring_busy_ || arrivals_.empty()) return;
+  Arrival arrival = arrivals_.front();
+  arrivals_.pop_front();
+  Ring& ring = rings_[arrival.tenant];
+  auto found = ring.in_flight.find(arrival.entry.index);
+  if (found == ring.in_flight.end()) {
+    fail("tenant " + std::to_string(arrival.tenant) + " completion " + arrival.entry.text() +
+         " names a ring slot with no command");
+    return;
+  }
+  std::shared_ptr<Command> command = found->second;
+  command->done_cycle = arrival.cycle;
+
+  // A failed write into a shared partial page may have switched to its copy; ask the count
+  const Descriptor& descriptor = command->descriptor;
+  uint8_t opcode = descriptor.opcode();
+  if ((opcode == kAppend || opcode == kTree) && arrival.entry.status != kOk && descriptor.seq() < kSequences) {
+    Verdict verdict = model_.evaluate(command->tenant, descriptor, command->operands, Uncertainty{});
+    const ModelSequence& sequence = model_.sequence(descriptor.seq());
+    if (verdict.copy_on_write && verdict.executes) {
+      uint32_t serial = sequence.blocks.at(sequence.length / kTokensPerPage);
+      const ModelPage& page = model_.pages().at(serial);
+      if (page.physical >= 0) {
+        scoring_busy_ = true;
+        uint32_t count_before = page.count;
+        read_page_info(static_cast<uint32_t>(page.physical), [this, arrival, command, count_before](uint32_t info) {
+          uint32_t count = info & YR_DBG_PAGE_INFO_COUNT_MASK;
+          bool committed = count + 1 == count_before;
+          if (!committed && count != count_before) {
+            fail("shared page count " + std::to_string(count) + " after a failed command, expected " +
+                 std::to_string(count_before) + " or one less");
+          }
+          note(std::string("copy-on-write of the failed command ") + (committed ? "was" : "was not") + " committed");
+          scoring_busy_ = false;
+          score(arrival, command, committed);
+        });
+        return;
+      }
+    }
+  }
+  score(arrival, command, false);
+}
+
+Uncertainty Testbench::uncertainty_for(const Command& command) const {
+  Uncertainty result;
+  auto slot_of = [this](uint64_t bt) -> int64_t {
+    if (bt < setup_.model.table_base) return -1;
+    return static_cast<int64_t>((bt - setup_.model.table_base) / kTableSlotBytes);
+  };
+
+  // Commands still in flight may run before or after this one
+  for (const Ring& ring : rings_) {
+    for (const auto& entry : ring.in_flight) {
+      const Command& other = *entry.second;
+      if (other.serial == command.serial) continue;
+      const Descriptor& descriptor = other.descriptor;
+      uint16_t seq = descriptor.seq();
+      if (seq >= kSequences) continue;
+      const ModelSequence& sequence = model_.sequence(seq);
+      uint8_t opcode = descriptor.opcode();
+      if (opcode == kAppend || opcode == kTree) {
+        result.used_more[other.tenant] += RefModel::blocks_for(descriptor.count()) + 2;
+      }
+      if ((opcode == kFree || opcode == kAccept) && sequence.live) {
+        result.used_less[other.tenant] += static_cast<int64_t>(sequence.blocks.size());
+        if (other.tenant == command.tenant) result.count_maybe_lower = true;
+        if (opcode == kFree) result.slots_maybe_free.insert(sequence.slot);
+      }
+      if (opcode == kSeqNew || opcode == kFork) {
+        int64_t slot = slot_of(descriptor.addr(0));
+        if (slot >= 0) result.slots_maybe_held.insert(static_cast<uint32_t>(slot));
+      }
+    }
+  }
+
+  // Commands that completed after this one was submitted may have run after it
+  for (const auto& other : history_) {
+    if (other->done_cycle <= command.submit_cycle) continue;
+    for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
+      result.used_less[tenant] += other->effect.allocated[tenant];
+      result.used_more[tenant] += other->effect.released[tenant];
+    }
+    uint8_t opcode = other->descriptor.opcode();
+    if (opcode == kFree && other->status == kOk) {
+      result.slots_maybe_held.insert(other->freed_slot);
+      if (other->tenant == command.tenant) result.count_maybe_lower = true;
+    }
+    if (opcode == kAccept && other->tenant == command.tenant) result.count_maybe_lower = true;
+    if ((opcode == kSeqNew || opcode == kFork) && other->status == kOk) {
+      int64_t slot = slot_of(other->descriptor.addr(0));
+      if (slot >= 0) result.slots_maybe_free.insert(static_cast<uint32_t>(slot));
+    }
+  }
+  for (unsigned tenant = 0; tenant < kTenants; ++tenant) result.used_less[tenant] += model_.deferred(tenant);
+  return result;
+}
+
+bool Testbench::command_touches(const Command& command, uint64_t address, bool read) const {
+  const Descriptor& descriptor = command.descriptor;
+  uint8_t opcode = descriptor.opcode();
+  uint32_t count = descriptor.count();
+  uint16_t seq = descriptor.seq();
+
+  // Operands
+  if (opcode == kAppend && read) {
+    for (unsigned index = 0; index < 2; ++index) {
+      Range range = widen(descriptor.addr(index), uint64_t{kRowBytes} * count);
+      if (covers(range.base, range.bytes, address, 1)) return true;
+    }
+  }
+  if (opcode == kTree) {
+    uint64_t rows = uint64_t{count} * descriptor.grp();
+    std::vector<Range> ranges;
+    if (read) {
+      ranges = {widen(descriptor.addr(0), count), widen(descriptor.addr(1), kRowBytes * rows),
+                widen(descriptor.addr(2), uint64_t{kRowBytes} * count), widen(descriptor.addr(3), uint64_t{kRowBytes} * count)};
+    } else {
+      ranges = {widen(descriptor.addr(4), kRowBytes * rows)};
+    }
+    for (const Range& range : ranges) {
+      if (covers(range.base, range.bytes, address, 1)) return true;
+    }
+    const TenantSetup& layout = setup_.tenant[command.tenant];
+    if (covers(layout.save_base, YR_SAVE_AREA_BYTES, address, 1)) return true;
+  }
+
+  // Pages and table of the sequence
+  const ModelConfig& config = setup_.model;
+  if (address >= config.pool_base && address < config.pool_base + uint64_t{kPageBytes} * config.pool_pages) {
+    uint32_t physical = static_cast<uint32_t>((address - config.pool_base) / kPageBytes);
+    int32_t serial = page_serial(physical);
+    if (serial < 0) return opcode == kAppend || opcode == kTree;
+    if (seq < kSequences) {
+      const auto& blocks = model_.sequence(seq).blocks;
+      if (std::find(blocks.begin(), blocks.end(), static_cast<uint32_t>(serial)) != blocks.end()) return true;
+    }
+  }
+  if (address >= config.table_base && address < config.table_base + uint64_t{kTableSlotBytes} * config.table_slots) {
+    uint32_t slot = static_cast<uint32_t>((address - config.table_base) / kTableSlotBytes);
+    if (seq < kSequences && model_.sequence(seq).live && model_.sequence(seq).slot == slot) return true;
+    if ((opcode == kSeqNew || opcode == kFork) && descriptor.addr(0) == config.table_base + uint64_t{kTableSlotBytes} * slot) {
+      return true;
+    }
+  }
+  return false;
+}
+
+void Testbench::attribute_errors(Command& command, bool& possible, bool& required) const {
+  possible = false;
+  required = false;
+  for (const ErrorEvent& event : error_events_) {
+    if (event.cycle < command.submit_cycle || event.cycle > command.done_cycle) continue;
+    if (!command_touches(command, event.address, event.read)) continue;
+    possible = true;
+
+    // The error is this command's alone when no other running command could have made the transfer
+    bool shared = false;
+    for (const Ring& ring : rings_) {
+      for (const auto& entry : ring.in_flight) {
+        const Command& other = *entry.second;
+        if (other.serial != command.serial && command_touches(other, event.address, event.read)) shared = true;
+      }
+    }
+    for (const auto& other : history_) {
+      if (other->done_cycle >= event.cycle && command_touches(*other, event.address, event.read)) shared = true;
+    }
+    if (!shared) required = true;
+  }
+}
+
+void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, bool copy_committed) {
+  Ring& ring = rings_[arrival.tenant];
+  const Completion& entry = arrival.entry;
+  const Descriptor& descriptor = command->descriptor;
+  uint8_t opcode = descriptor.opcode();
+  uint16_t seq = descriptor.seq();
+  std::string name = std::string(opcode_name(opcode)) + " seq " + std::to_string(seq) + " (line " +
+                     std::to_string(command->line) + ", tenant " + std::to_string(arrival.tenant) + ")";
+  ++completions_;
+  last_progress_cycle_ = cycle_;
+
+  // Check the entry against its descriptor
+  if (!entry.reserved_clear) fail(name + ": completion reserved bytes not zero");
+  if (entry.opcode != opcode) fail(name + ": completion opcode " + std::to_string(entry.opcode));
+  if (entry.seq != seq) fail(name + ": completion seq " + std::to_string(entry.seq));
+
+  // Judge the status
+  Uncertainty uncertainty = uncertainty_for(*command);
+  attribute_errors(*command, uncertainty.axi_error_possible, uncertainty.axi_error_required);
+  bool restore_fault = false;
+  if (seq < kSequences && model_.sequence(seq).table_fault && fault_cycle_[seq] > command->submit_cycle) {
+    model_.sequence(seq).table_fault = false;
+    uncertainty.fault_maybe = true;
+    restore_fault = true;
+  }
+  Verdict verdict = model_.evaluate(command->tenant, descriptor, command->operands, uncertainty);
+  if (restore_fault) model_.sequence(seq).table_fault = true;
+  Status status = static_cast<Status>(entry.status);
+  note("done " + name + " slot " + std::to_string(entry.index) + ": " + status_name(status) + ", length " +
+       std::to_string(entry.length) + (arrival.lost ? " (entry lost)" : ""));
+  if (entry.status > kMalformedCommand || !verdict.allows(status)) {
+    fail(name + ": status " + status_name(entry.status) + ", model expects " + verdict.text());
+    status = verdict.predicted();
+  }
+  if (command->expecting && status != command->expected) {
+    fail(name + ": status " + status_name(status) + ", the case expects " + status_name(command->expected));
+  }
+
+  // Check per-sequence order
+  bool ordered = verdict.executes || (status == kMalformedCommand && verdict.detail != "decode step 1") ||
+                 status == kAxiError;
+  if (ordered) {
+    for (const auto& other_entry : ring.in_flight) {
+      const Command& other = *other_entry.second;
+      if (other.serial >= command->serial) continue;
+      std::set<uint16_t> mine = {seq};
+      if (opcode == kFork) mine.insert(descriptor.arg());
+      std::set<uint16_t> theirs = {other.descriptor.seq()};
+      if (other.descriptor.opcode() == kFork) theirs.insert(other.descriptor.arg());
+      for (uint16_t number : mine) {
+        if (theirs.count(number)) {
+          fail(name + " completed before line " + std::to_string(other.line) + ", an earlier command on seq " +
+               std::to_string(number));
+        }
+      }
+    }
+  }
+  ring.in_flight.erase(entry.index);
+
+  // Apply to the model
+  uint32_t length_before = seq < kSequences ? model_.sequence(seq).length : 0;
+  bool was_live = seq < kSequences && model_.sequence(seq).live;
+  if (opcode == kFree && status == kOk && was_live) command->freed_slot = model_.sequence(seq).slot;
+  command->status = status;
+  command->effect = model_.apply(command->tenant, descriptor, command->operands, status, copy_committed);
+  if (opcode == kTree) {
+    if (ring.trees) --ring.trees;
+    model_.set_tree_live(command->tenant, ring.trees != 0);
+    uint32_t released = model_.release_deferred(command->tenant);
+    command->effect.released[command->tenant] += released;
+  }
+  history_.push_back(command);
+  uint64_t oldest = cycle_;
+  for (const Ring& other : rings_) {
+    for (const auto& other_entry : other.in_flight) oldest = std::min(oldest, other_entry.second->submit_cycle);
+  }
+  history_.erase(std::remove_if(history_.begin(), history_.end(),
+                                [oldest](const std::shared_ptr<Command>& old) { return old->done_cycle < oldest; }),
+                 history_.end());
+  if ((opcode == kSeqNew || opcode == kFork) && descriptor.addr(0) >= setup_.model.table_base) {
+    claimed_slots_.erase(static_cast<uint32_t>((descriptor.addr(0) - setup_.model.table_base) / kTableSlotBytes));
+  }
+
+  // Check the reported length
+  uint16_t length = model_.completion_length(descriptor);
+  bool length_ok = entry.length == length;
+  if (!length_ok && status == kForeignSequence && entry.length == 0) length_ok = true;
+  if (!length_ok && opcode == kTree && entry.length == 0) {
+    for (const auto& other_entry : ring.in_flight) {
+      if (other_entry.second->descriptor.opcode() == kFree && other_entry.second->descriptor.seq() == seq) length_ok = true;
+    }
+  }
+  if (!length_ok) fail(name + ": completion length " + std::to_string(entry.length) + ", model " + std::to_string(length));
+
+  // Learn new pages and check the rows that the command wrote
+  if (seq < kSequences && status == kOk) {
+    const ModelSequence& sequence = model_.sequence(seq);
+    if (opcode == kAppend) learn_pages(*command, length_before, sequence.length);
+    if (opcode == kTree) {
+      learn_pages(*command, length_before, length_before + sequence.pending);
+      dump_tree(*command);
+    }
+    if (opcode == kAccept && sequence.length > length_before) {
+      for (uint32_t block = length_before / kTokensPerPage; block < RefModel::blocks_for(sequence.length); ++block) {
+        check_rows(seq, block, name);
+      }
+    }
+  } else if (seq < kSequences && copy_committed) {
+    learn_pages(*command, length_before, length_before);
+  }
+
+  std::string accounting = model_.check_accounting();
+  if (!accounting.empty()) fail(name + ": model accounting: " + accounting);
+
+  // Report a measured command
+  if (command->measure) {
+    uint64_t start = command->doorbell_cycle ? command->doorbell_cycle : command->submit_cycle;
+    uint64_t cycles = arrival.cycle - start;
+    double share = cycles ? static_cast<double>(axi_->read_beats() - command->beats_at_doorbell) / cycles : 0.0;
+    char text[200];
+    std::snprintf(text, sizeof text, "measure: %s took %llu cycles from doorbell to completion, read beats in %.1f%% of them",
+                  name.c_str(), static_cast<unsigned long long>(cycles), 100.0 * share);
+    std::printf("top: %s\n", text);
+    if (command->measure_max_cycles && cycles > command->measure_max_cycles) {
+      fail(name + ": took " + std::to_string(cycles) + " cycles, target " + std::to_string(command->measure_max_cycles));
+    }
+    if (command->measure_min_share > 0.0 && 100.0 * share < command->measure_min_share) {
+      fail(name + ": read beats in " + std::to_string(100.0 * share) + "% of cycles, target " +
+           std::to_string(command->measure_min_share) + "%");
+    }
+  }
+
+  // Check the tenant's pages and charge once it has nothing in flight
+  if (ring.in_flight.empty()) check_tenant_pages(command->tenant);
+}
+
+int32_t Testbench::page_serial(uint32_t physical) const {
+  auto found = physical_.find(physical);
+  if (found == physical_.end()) return -1;
+  auto page = model_.pages().find(found->second);
+  if (page == model_.pages().end() || page->second.physical != static_cast<int32_t>(physical)) return -1;
+  return static_cast<int32_t>(found->second);
+}
+
+void Testbench::learn_pages(const Command& command, uint32_t first_position, uint32_t end_position) {
+  uint16_t seq = command.descriptor.seq();
+  const ModelSequence& sequence = model_.sequence(seq);
+  uint32_t valid_end = sequence.length + sequence.pending;
+  uint32_t first_block = first_position / kTokensPerPage;
+  uint32_t last_block = end_position > first_position ? (end_position - 1) / kTokensPerPage : first_block;
+  const ModelConfig& config = setup_.model;
+
+  // Index the pages written while the command ran by the first row of each slot
+  std::unordered_multimap<uint64_t, uint32_t> index;
+  auto row_key = [](uint32_t slot, const uint8_t* row) {
+    uint64_t key = slot;
+    for (unsigned byte = 0; byte < 16; ++byte) key = key * 1099511628211ull ^ row[byte];
+    return key;
+  };
+  bool indexed = false;
+  auto build_index = [&]() {
+    indexed = true;
+    Row row;
+    for (const auto& written : pool_written_) {
+      if (written.second < command.submit_cycle || page_serial(written.first) >= 0) continue;
+      for (uint32_t slot = 0; slot < kTokensPerPage; ++slot) {
+        memory_.read(config.pool_base + uint64_t{kPageBytes} * written.first + kRowBytes * slot, row.data(), 16);
+        index.emplace(row_key(slot, row.data()), written.first);
+      }
+    }
+  };
+
+  for (uint32_t block = first_block; block <= last_block && block < sequence.blocks.size(); ++block) {
+    uint32_t serial = sequence.blocks[block];
+    ModelPage& page = model_.page(serial);
+    if (page.physical >= 0) {
+      check_rows(seq, block, "page of seq " + std::to_string(seq));
+      continue;
+    }
+    if (!indexed) build_index();
+    uint32_t first_row = std::max(first_position, block * kTokensPerPage) % kTokensPerPage;
+    if (end_position == first_position) first_row = 0;
+    uint32_t rows = std::min(kTokensPerPage, valid_end - block * kTokensPerPage);
+    auto matches = index.equal_range(row_key(first_row, page.key[first_row].data()));
+    int32_t chosen = -1;
+    for (auto candidate = matches.first; candidate != matches.second && chosen < 0; ++candidate) {
+      uint32_t physical = candidate->second;
+      if (page_serial(physical) >= 0) continue;
+      bool same = true;
+      Row row;
+      for (uint32_t slot = 0; slot < rows && same; ++slot) {
+        uint64_t base = config.pool_base + uint64_t{kPageBytes} * physical + kRowBytes * slot;
+        memory_.read(base, row.data(), kRowBytes);
+        same = row == page.key[slot];
+        memory_.read(base + kPageBytes / 2, row.data(), kRowBytes);
+        same = same && row == page.value[slot];
+      }
+      if (same) chosen = static_cast<int32_t>(physical);
+    }
+    if (chosen < 0) {
+      fail("seq " + std::to_string(seq) + " block " + std::to_string(block) + ": no page written by line " +
+           std::to_string(command.line) + " holds the expected K and V rows");
+      continue;
+    }
+    page.physical = chosen;
+    physical_[static_cast<uint32_t>(chosen)] = serial;
+  }
+}
+
+void Testbench::check_rows(uint16_t seq, uint32_t block, const std::string& context) {
+  const ModelSequence& sequence = model_.sequence(seq);
+  const ModelPage& page = model_.pages().at(sequence.blocks.at(block));
+  if (page.physical < 0) {
+    fail(context + ": seq " + std::to_string(seq) + " block " + std::to_string(block) + " has no known page");
+    return;
+  }
+  uint32_t valid_end = sequence.length + sequence.pending;
+  uint32_t rows = std::min(kTokensPerPage, valid_end - block * kTokensPerPage);
+  uint64_t base = setup_.model.pool_base + uint64_t{kPageBytes} * static_cast<uint32_t>(page.physical);
+  Row row;
+  for (uint32_t slot = 0; slot < rows; ++slot) {
+    memory_.read(base + kRowBytes * slot, row.data(), kRowBytes);
+    bool key_ok = row == page.key[slot];
+    memory_.read(base + kPageBytes / 2 + kRowBytes * slot, row.data(), kRowBytes);
+    bool value_ok = row == page.value[slot];
+    if (!key_ok || !value_ok) {
+      fail(context + ": seq " + std::to_string(seq) + " position " + std::to_string(block * kTokensPerPage + slot) +
+           (key_ok ? " V" : " K") + " row in page " + std::to_string(page.physical) + " differs from the model");
+      return;
+    }
+  }
+}
+
+void Testbench::dump_tree(const Command& command) {
+  const Descriptor& descriptor = command.descriptor;
+  uint16_t seq = descriptor.seq();
+  uint32_t nodes = descriptor.count();
+  uint32_t grp = descriptor.grp();
+  uint32_t prefix = model_.sequence(seq).length;
+  uint32_t rows = nodes * grp;
+
+  std::vector<uint8_t> blob(64, 0);
+  auto put32 = [&](size_t offset, uint32_t value) { std::memcpy(&blob[offset], &value, 4); };
+  std::memcpy(blob.data(), "YRTREE01", 8);
+  put32(8, prefix);
+  put32(12, nodes);
+  put32(16, grp);
+  put32(20, command.tenant);
+  put32(24, seq);
+  put32(28, 0);
+  double scale = setup_.scale();
+  std::memcpy(&blob[32], &scale, 8);
+  std::vector<uint8_t> parents(64, 0);
+  for (uint32_t node = 0; node < nodes; ++node) parents[node] = static_cast<uint8_t>(command.operands.parents[node]);
+  blob.insert(blob.end(), parents.begin(), parents.end());
+  auto append = [&](const Row& row) { blob.insert(blob.end(), row.begin(), row.end()); };
+  for (const Row& row : command.operands.query) append(row);
+  for (uint32_t position = 0; position < prefix; ++position) append(model_.key_at(seq, position));
+  for (uint32_t position = 0; position < prefix; ++position) append(model_.value_at(seq, position));
+  for (const Row& row : command.operands.key) append(row);
+  for (const Row& row : command.operands.value) append(row);
+  std::vector<uint8_t> output(uint64_t{kRowBytes} * rows);
+  memory_.read(descriptor.addr(4), output.data(), output.size());
+  blob.insert(blob.end(), output.begin(), output.end());
+
+  char name[64];
+  std::snprintf(name, sizeof name, "/tree_%04u.bin", tree_dumps_++);
+  std::ofstream file(options_.out_dir + name, std::ios::binary);
+  file.write(reinterpret_cast<const char*>(blob.data()), static_cast<std::streamsize>(blob.size()));
+  if (!file) fail(std::string("cannot write ") + options_.out_dir + name);
+}
+
+void Testbench::read_page_info(uint32_t page, std::function<void(uint32_t)> done) {
+  ++checks_pending_;
+  lite_->write(YR_DBG_PAGE, page, [this](uint32_t, uint8_t response) {
+    if (response != YR_RESP_OKAY) fail("DBG_PAGE write refused");
+  });
+  auto polls = std::make_shared<unsigned>(0);
+  auto poll = std::make_shared<std::function<void()>>();
+  std::weak_ptr<std::function<void()>> weak = poll;
+  *poll = [this, page, polls, weak, done]() {
+    auto again = weak.lock();
+    lite_->read(YR_DBG_PAGE_INFO, [this, page, polls, again, done](uint32_t data, uint8_t response) {
+      if (response != YR_RESP_OKAY) fail("DBG_PAGE_INFO read refused");
+      if (data & YR_DBG_PAGE_INFO_DONE) {
+        --checks_pending_;
+        done(data);
+      } else if (++*polls < kPageInfoPolls) {
+        (*again)();
+      } else {
+        --checks_pending_;
+        fail("DBG_PAGE_INFO of page " + std::to_string(page) + " never shows DONE");
+      }
+    });
+  };
+  (*poll)();
+}
+
+void Testbench::expect_register(uint32_t address, uint32_t mask, uint32_t expected, const std::string& what) {
+  ++checks_pending_;
+  lite_->read(address, [this, mask, expected, what](uint32_t data, uint8_t response) {
+    --checks_pending_;
+    if (response != YR_RESP_OKAY) {
+      fail(what + ": read refused");
+    } else if ((data & mask) != (expected & mask)) {
+      fail(what + ": reads " + hex(data) + ", expected " + hex(expected));
+    }
+  });
+}
+
+void Testbench::check_tenant_pages(uint8_t tenant) {
+  if (phase() == ResetPhase::kAsserted) return;
+  expect_register(tenant_register(tenant, YR_USED), YR_USED_MASK, model_.used(tenant),
+                  "USED of tenant " + std::to_string(tenant));
+
+  // Sample the tenant's pages, the newest first
+  unsigned budget = kPagesCheckedPerCompletion;
+  for (auto entry = model_.pages().rbegin(); entry != model_.pages().rend() && budget; ++entry) {
+    const ModelPage& page = entry->second;
+    if (page.owner != tenant || page.physical < 0) continue;
+    --budget;
+    uint32_t expected = page.count | uint32_t{tenant} << YR_DBG_PAGE_INFO_OWNER_SHIFT;
+    uint32_t physical = static_cast<uint32_t>(page.physical);
+    read_page_info(physical, [this, expected, physical](uint32_t info) {
+      uint32_t seen = info & (YR_DBG_PAGE_INFO_COUNT_MASK | YR_DBG_PAGE_INFO_OWNER_MASK);
+      if (seen != expected) {
+        fail("page " + std::to_string(physical) + ": count " + std::to_string(seen & 0xff) + " owner " +
+             std::to_string(seen >> 8 & 0xf) + ", model count " + std::to_string(expected & 0xff) + " owner " +
+             std::to_string(expected >> 8 & 0xf));
+      }
+    });
+  }
+}
+
+void Testbench::final_check() {
+  if (final_checked_) {
+    if (quiet()) finished_ = true;
+    return;
+  }
+  final_checked_ = true;
+  note("final check");
+
+  // Check the model and every row of every live sequence
+  std::string accounting = model_.check_accounting();
+  if (!accounting.empty()) fail("model accounting: " + accounting);
+  std::map<int32_t, uint32_t> seen;
+  for (unsigned seq = 0; seq < kSequences; ++seq) {
+    const ModelSequence& sequence = model_.sequence(static_cast<uint16_t>(seq));
+    if (!sequence.live) continue;
+    for (uint32_t block = 0; block < sequence.blocks.size(); ++block) {
+      check_rows(static_cast<uint16_t>(seq), block, "final check");
+    }
+  }
+  for (const auto& entry : model_.pages()) {
+    if (entry.second.physical < 0) continue;
+    auto inserted = seen.emplace(entry.second.physical, entry.first);
+    if (!inserted.second) fail("page " + std::to_string(entry.second.physical) + " holds two different model pages");
+  }
+
+  // Scan the counts of the pool: referenced pages and free pages must partition it
+  uint32_t pages = setup_.model.pool_pages;
+  if (pages <= kFullScanPages) {
+    note("reading the count and owner of all " + std::to_string(pages) + " pages");
+    for (uint32_t physical = 0; physical < pages; ++physical) {
+      int32_t serial = page_serial(physical);
+      uint32_t expected = 0;
+      bool check_owner = false;
+      if (serial >= 0) {
+        const ModelPage& page = model_.pages().at(static_cast<uint32_t>(serial));
+        expected = page.count | uint32_t{page.owner} << YR_DBG_PAGE_INFO_OWNER_SHIFT;
+        check_owner = true;
+      }
+      read_page_info(physical, [this, physical, expected, check_owner](uint32_t info) {
+        uint32_t mask = YR_DBG_PAGE_INFO_COUNT_MASK | (check_owner ? YR_DBG_PAGE_INFO_OWNER_MASK : 0u);
+        if ((info & mask) != expected) {
+          fail("page " + std::to_string(physical) + ": count " + std::to_string(info & 0xff) + " owner " +
+               std::to_string(info >> 8 & 0xf) + ", model count " + std::to_string(expected & 0xff) +
+               (check_owner ? " owner " + std::to_string(expected >> 8 & 0xf) : std::string(" (free)")));
+        }
+      });
+    }
+  } else {
+    for (unsigned tenant = 0; tenant < kTenants; ++tenant) check_tenant_pages(static_cast<uint8_t>(tenant));
+  }
+  for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
+    expect_register(tenant_register(tenant, YR_USED), YR_USED_MASK, model_.used(tenant),
+                    "USED of tenant " + std::to_string(tenant));
+    const Ring& ring = rings_[tenant];
+    if (setup_.tenant[tenant].msi && ring.msi_count != ring.cq_written) {
+      fail("tenant " + std::to_string(tenant) + " sent " + std::to_string(ring.msi_count) + " MSI writes for " +
+           std::to_string(ring.cq_written) + " completions");
+    }
+  }
+  expect_register(YR_FAULT_COUNT, 0xffffffffu, expected_faults_, "FAULT_COUNT");
+  wait_reason_ = "final register reads";
+  wait_until_ = [this]() { return quiet(); };
+}
+
+bool Testbench::table_slot_allowed(uint32_t slot) const {
+  return model_.slot_held(slot) || claimed_slots_.count(slot) != 0;
+}
+
+bool Testbench::operand_read_allowed(uint64_t address, uint64_t bytes) const {
+  for (const Ring& ring : rings_) {
+    for (const auto& entry : ring.in_flight) {
+      const Descriptor& descriptor = entry.second->descriptor;
+      uint32_t count = descriptor.count();
+      std::vector<Range> ranges;
+      if (descriptor.opcode() == kAppend) {
+        ranges = {widen(descriptor.addr(0), uint64_t{kRowBytes} * count), widen(descriptor.addr(1), uint64_t{kRowBytes} * count)};
+      } else if (descriptor.opcode() == kTree) {
+        uint64_t rows = uint64_t{count} * descriptor.grp();
+        ranges = {widen(descriptor.addr(0), count), widen(descriptor.addr(1), kRowBytes * rows),
+                  widen(descriptor.addr(2), uint64_t{kRowBytes} * count), widen(descriptor.addr(3), uint64_t{kRowBytes} * count)};
+      }
+      for (const Range& range : ranges) {
+        if (covers(range.base, range.bytes, address, bytes)) return true;
+      }
+    }
+  }
+  return false;
+}
+
+bool Testbench::operand_write_allowed(uint64_t address, uint64_t bytes) const {
+  for (const Ring& ring : rings_) {
+    for (const auto& entry : ring.in_flight) {
+      const Descriptor& descriptor = entry.second->descriptor;
+      if (descriptor.opcode() != kTree) continue;
+      Range range = widen(descriptor.addr(4), uint64_t{kRowBytes} * descriptor.count() * descriptor.grp());
+      if (covers(range.base, range.bytes, address, bytes)) return true;
+    }
+  }
+  return false;
+}
+
+bool Testbench::pool_read_allowed(uint32_t page, uint32_t first_slot, uint32_t last_slot, bool value_half) const {
+  (void)value_half;
+  int32_t serial = page_serial(page);
+  for (const Ring& ring : rings_) {
+    for (const auto& entry : ring.in_flight) {
+      const Command& command = *entry.second;
+      uint8_t opcode = command.descriptor.opcode();
+      uint16_t seq = command.descriptor.seq();
+      if (serial < 0) {
+        // A page the model does not know yet must be one the command wrote itself
+        auto written = pool_written_.find(page);
+        if ((opcode == kAppend || opcode == kTree) && written != pool_written_.end() &&
+            written->second >= command.submit_cycle) {
+          return true;
+        }
+        continue;
+      }
+      if (seq >= kSequences) continue;
+      const ModelSequence& sequence = model_.sequence(seq);
+      if (!sequence.live || sequence.owner != command.tenant) continue;
+      uint32_t limit = sequence.length + sequence.pending + (opcode == kTree ? command.descriptor.count() : 0);
+      for (uint32_t block = 0; block < sequence.blocks.size(); ++block) {
+        if (sequence.blocks[block] == static_cast<uint32_t>(serial) && block * kTokensPerPage + last_slot < limit) {
+          return true;
+        }
+      }
+    }
+  }
+  (void)first_slot;
+  return false;
+}
+
+bool Testbench::pool_write_allowed(uint32_t page, uint32_t first_slot, uint32_t last_slot, std::string& why) const {
+  int32_t serial = page_serial(page);
+  bool sharer_leaving = false;
+  bool writer = false;
+  for (const Ring& ring : rings_) {
+    for (const auto& entry : ring.in_flight) {
+      const Command& command = *entry.second;
+      uint8_t opcode = command.descriptor.opcode();
+      uint16_t seq = command.descriptor.seq();
+      if (opcode == kFree || opcode == kAccept) sharer_leaving = true;
+      if (opcode != kAppend && opcode != kTree && opcode != kAccept) continue;
+      if (serial < 0) return true;
+      if (seq >= kSequences) continue;
+      const ModelSequence& sequence = model_.sequence(seq);
+      if (!sequence.live || sequence.owner != command.tenant) continue;
+      for (uint32_t block = 0; block < sequence.blocks.size(); ++block) {
+        if (sequence.blocks[block] != static_cast<uint32_t>(serial)) continue;
+        if (block * kTokensPerPage + first_slot < sequence.length) {
+          why = "rewrites committed position " + std::to_string(block * kTokensPerPage + first_slot) + " of seq " +
+                std::to_string(seq);
+          return false;
+        }
+        writer = true;
+      }
+    }
+  }
+  (void)last_slot;
+  if (serial < 0) {
+    why = "no command that allocates pages is running";
+    return false;
+  }
+  if (!writer) {
+    why = "no command on a sequence holding the page is running";
+    return false;
+  }
+  if (model_.pages().at(static_cast<uint32_t>(serial)).count > 1 && !sharer_leaving) {
+    why = "the page is shared";
+    return false;
+  }
+  return true;
+}
+
+void Testbench::on_read(const ReadEvent& event) {
+  uint64_t address = event.address;
+  uint64_t bytes = uint64_t{kBeatBytes} * event.beats - address % kBeatBytes;
+  std::string where = "read of " + std::to_string(event.beats) + " beats at " + hex(address);
+  const ModelConfig& config = setup_.model;
+
+  if (event.response != kRespOkay) {
+    error_events_.push_back(ErrorEvent{event.cycle + 0, true, address, static_cast<unsigned>(bytes)});
+    note("error response injected on " + where);
+  }
+
+  // Rings
+  for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
+    const TenantSetup& ring = setup_.tenant[tenant];
+    if (covers(ring.sq_base, uint64_t{kDescriptorBytes} * ring.sq_size, address, bytes)) {
+      if (event.response != kRespOkay) {
+        ++expected_faults_;
+        note("tenant " + std::to_string(tenant) + " descriptor fetch failed, ring halts");
+      }
+      return;
+    }
+    if (overlaps(ring.cq_base, uint64_t{kCompletionBytes} * ring.cq_size, address, bytes)) {
+      fail(where + ": the engine reads a completion ring");
+      return;
+    }
+    if (covers(ring.save_base, YR_SAVE_AREA_BYTES, address, bytes)) {
+      if (rings_[tenant].trees == 0) fail(where + ": save area of tenant " + std::to_string(tenant) + " with no TREE");
+      return;
+    }
+  }
+
+  // Block tables
+  if (covers(config.table_base, uint64_t{kTableSlotBytes} * config.table_slots, address, bytes)) {
+    uint32_t slot = static_cast<uint32_t>((address - config.table_base) / kTableSlotBytes);
+    if (!table_slot_allowed(slot)) fail(where + ": table slot " + std::to_string(slot) + " held by no sequence");
+    return;
+  }
+
+  // Pages
+  if (covers(config.pool_base, uint64_t{kPageBytes} * config.pool_pages, address, bytes)) {
+    uint32_t page = static_cast<uint32_t>((address - config.pool_base) / kPageBytes);
+    uint32_t offset = static_cast<uint32_t>((address - config.pool_base) % kPageBytes);
+    bool value_half = offset >= kPageBytes / 2;
+    uint32_t first_slot = offset % (kPageBytes / 2) / kRowBytes;
+    uint32_t last_slot = (offset + static_cast<uint32_t>(bytes) - 1) % (kPageBytes / 2) / kRowBytes;
+    if (!pool_read_allowed(page, first_slot, last_slot, value_half)) {
+      int32_t serial = page_serial(page);
+      std::string owner = "no known sequence";
+      if (serial >= 0) owner = "a page of tenant " + std::to_string(model_.pages().at(static_cast<uint32_t>(serial)).owner);
+      fail(where + ": page " + std::to_string(page) + " slots " + std::to_string(first_slot) + " to " +
+           std::to_string(last_slot) + " (" + owner + ") is read by no running job of its sequence below its length");
+    }
+    return;
+  }
+
+  // Operand windows
+  if (!operand_read_allowed(address, bytes)) fail(where + ": outside every running command's operands");
+}
+
+void Testbench::completion_write(uint8_t tenant, const WriteEvent& event) {
+  Ring& ring = rings_[tenant];
+  const TenantSetup& layout = setup_.tenant[tenant];
+  for (unsigned beat = 0; beat < event.data.size(); ++beat) {
+    uint64_t beat_address = beat == 0 ? event.address & ~uint64_t{kBeatBytes - 1}
+                                      : (event.address & ~uint64_t{kBeatBytes - 1}) + uint64_t{kBeatBytes} * beat;
+    for (unsigned half = 0; half < 2; ++half) {
+      uint32_t strobe = event.strobe[beat] >> (16 * half) & 0xffffu;
+      if (strobe == 0) continue;
+      uint64_t entry_address = beat_address + 16 * half;
+      if (strobe != 0xffffu) fail("completion entry at " + hex(entry_address) + " written in part");
+      uint32_t index = static_cast<uint32_t>((entry_address - layout.cq_base) / kCompletionBytes);
+      uint32_t expected = ring.cq_written % layout.cq_size;
+      if (index != expected) {
+        fail("tenant " + std::to_string(tenant) + " completion written to slot " + std::to_string(index) +
+             ", the tail is at " + std::to_string(expected));
+      }
+      if (ring.cq_written - ring.cq_consumed >= layout.cq_size - 1) {
+        fail("tenant " + std::to_string(tenant) + " completion ring overrun: " +
+             std::to_string(ring.cq_written - ring.cq_consumed) + " entries unread in a ring of " +
+             std::to_string(layout.cq_size));
+      }
+      ++ring.cq_written;
+      if (event.response != kRespOkay) {
+        ++expected_faults_;
+        ring.lost_slot = static_cast<int>(index);
+        Completion entry = Completion::decode(event.data[beat].data() + 16 * half);
+        note("tenant " + std::to_string(tenant) + " completion write failed, ring halts: " + entry.text());
+        arrivals_.push_back(Arrival{tenant, entry, event.cycle, true});
+        last_progress_cycle_ = cycle_;
+      }
+    }
+  }
+}
+
+void Testbench::on_write(const WriteEvent& event) {
+  uint64_t address = event.address;
+  uint64_t bytes = uint64_t{kBeatBytes} * event.beats - address % kBeatBytes;
+  std::string where = "write of " + std::to_string(event.beats) + " beats at " + hex(address);
+  const ModelConfig& config = setup_.model;
+  bool failed = event.response != kRespOkay;
+  if (failed) note("error response injected on " + where);
+
+  for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
+    const TenantSetup& ring = setup_.tenant[tenant];
+    Ring& state = rings_[tenant];
+    if (covers(ring.cq_base, uint64_t{kCompletionBytes} * ring.cq_size, address, bytes)) {
+      completion_write(static_cast<uint8_t>(tenant), event);
+      return;
+    }
+    if (ring.msi && overlaps(ring.msi_address, 4, address, bytes)) {
+      uint32_t lane = static_cast<uint32_t>(ring.msi_address % kBeatBytes);
+      uint32_t data = 0;
+      std::memcpy(&data, event.data[0].data() + lane, 4);
+      if (event.beats != 1 || event.strobe[0] != 0xfu << lane || data != ring.msi_data) {
+        fail("tenant " + std::to_string(tenant) + " MSI write " + hex(data) + " strobe " + hex(event.strobe[0]) +
+             ", expected " + hex(ring.msi_data) + " on four lanes");
+      }
+      ++state.msi_count;
+      if (state.msi_count > state.cq_written) fail("tenant " + std::to_string(tenant) + " MSI before its completion entry");
+      if (failed) ++expected_faults_;
+      return;
+    }
+    if (overlaps(ring.sq_base, uint64_t{kDescriptorBytes} * ring.sq_size, address, bytes)) {
+      fail(where + ": the engine writes a submission ring");
+      return;
+    }
+    if (covers(ring.save_base, YR_SAVE_AREA_BYTES, address, bytes)) {
+      if (state.trees == 0) fail(where + ": save area of tenant " + std::to_string(tenant) + " with no TREE");
+      if (failed) error_events_.push_back(ErrorEvent{event.cycle, false, address, static_cast<unsigned>(bytes)});
+      return;
+    }
+  }
+
+  // Block tables: a failed write-back marks the sequence
+  if (covers(config.table_base, uint64_t{kTableSlotBytes} * config.table_slots, address, bytes)) {
+    uint32_t slot = static_cast<uint32_t>((address - config.table_base) / kTableSlotBytes);
+    if (!table_slot_allowed(slot)) {
+      bool freeing = false;
+      for (const Ring& ring : rings_) {
+        for (const auto& entry : ring.in_flight) {
+          const Descriptor& descriptor = entry.second->descriptor;
+          if (descriptor.opcode() == kFree && descriptor.seq() < kSequences &&
+              model_.sequence(descriptor.seq()).slot == slot) {
+            freeing = true;
+          }
+        }
+      }
+      if (!freeing) fail(where + ": table slot " + std::to_string(slot) + " held by no sequence");
+    }
+    if (failed) {
+      ++expected_faults_;
+      auto held = model_.slots().find(slot);
+      if (held != model_.slots().end()) {
+        model_.set_table_fault(held->second);
+        fault_cycle_[held->second] = event.cycle;
+        note("write-back of seq " + std::to_string(held->second) + " failed, table fault set");
+      }
+    }
+    return;
+  }
+
+  // Pages
+  if (covers(config.pool_base, uint64_t{kPageBytes} * config.pool_pages, address, bytes)) {
+    uint32_t page = static_cast<uint32_t>((address - config.pool_base) / kPageBytes);
+    uint32_t offset = static_cast<uint32_t>((address - config.pool_base) % kPageBytes);
+    uint32_t first_slot = offset % (kPageBytes / 2) / kRowBytes;
+    uint32_t last_slot = (offset + static_cast<uint32_t>(bytes) - 1) % (kPageBytes / 2) / kRowBytes;
+    std::string why;
+    if (!pool_write_allowed(page, first_slot, last_slot, why)) {
+      fail(where + ": page " + std::to_string(page) + " slots " + std::to_string(first_slot) + " to " +
+           std::to_string(last_slot) + ": " + why);
+    }
+    if (failed) {
+      error_events_.push_back(ErrorEvent{event.cycle, false, address, static_cast<unsigned>(bytes)});
+    } else {
+      pool_written_[page] = event.cycle;
+    }
+    return;
+  }
+
+  // Outputs
+  if (!operand_write_allowed(address, bytes)) {
+    fail(where + ": outside every running TREE's output");
+  } else if (failed) {
+    error_events_.push_back(ErrorEvent{event.cycle, false, address, static_cast<unsigned>(bytes)});
+  }
+}
+
+}  // namespace yr

@@ -1,0 +1,198 @@
+// Top-level testbench
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "axi_pins.h"
+#include "command_file.h"
+#include "lite_driver.h"
+#include "memory.h"
+#include "ref_model.h"
+#include "setup.h"
+
+namespace yr {
+
+// The engine as the testbench sees it, so that this file builds without the simulator
+class Dut {
+ public:
+  virtual ~Dut() = default;
+  virtual void drive(bool reset_n, const ManagerIn& manager, const LiteOut& lite) = 0;
+  virtual void clock(bool level) = 0;
+  virtual ManagerOut manager() const = 0;
+  virtual LiteIn lite() const = 0;
+  virtual bool assertion_failed() const = 0;
+};
+
+struct Options {
+  std::string case_path;
+  std::string out_dir = ".";
+  uint64_t seed = 0;
+  bool seed_given = false;
+  uint64_t max_cycles = 20'000'000;
+  uint64_t hang_cycles = 300'000;
+  bool verbose = false;
+};
+
+class Testbench {
+ public:
+  Testbench(Dut& dut, const Options& options);
+  int run();
+
+ private:
+  struct Command {
+    uint64_t serial = 0;
+    uint8_t tenant = 0;
+    uint16_t slot = 0;
+    int line = 0;
+    Descriptor descriptor;
+    Operands operands;
+    bool expecting = false;
+    Status expected = kOk;
+    uint64_t submit_cycle = 0;
+    uint64_t doorbell_cycle = 0;
+    uint64_t done_cycle = 0;
+    bool measure = false;
+    uint64_t measure_max_cycles = 0;
+    double measure_min_share = 0.0;
+    uint64_t beats_at_doorbell = 0;
+    Effect effect;
+    Status status = kOk;
+    uint32_t freed_slot = 0;
+  };
+
+  struct Ring {
+    uint32_t sq_tail = 0;
+    uint32_t sq_head = 0;
+    uint32_t cq_head = 0;
+    uint32_t cq_seen = 0;
+    uint8_t phase = 1;
+    bool hold = false;
+    bool head_read_pending = false;
+    int lost_slot = -1;
+    uint32_t cq_written = 0;
+    uint32_t cq_consumed = 0;
+    uint32_t msi_count = 0;
+    uint32_t trees = 0;
+    std::map<uint16_t, std::shared_ptr<Command>> in_flight;
+  };
+
+  struct Arrival {
+    uint8_t tenant;
+    Completion entry;
+    uint64_t cycle;
+    bool lost;
+  };
+
+  struct ErrorEvent {
+    uint64_t cycle;
+    bool read;
+    uint64_t address;
+    unsigned bytes;
+  };
+
+  // Clocking and reset
+  void tick();
+  void start_reset(unsigned cycles);
+  ResetPhase phase() const;
+
+  // Script
+  void advance();
+  bool execute(const Line& line);
+  bool submit(const Line& line);
+  void program(const std::vector<RegisterWrite>& writes, bool first_after_reset);
+  void register_directive(const Line& line);
+  void memory_directive(const Line& line);
+  void error_directive(const Line& line);
+  void wait_directive(const Line& line);
+  void reset_directive(const Line& line);
+  bool quiet() const;
+  unsigned in_flight() const;
+
+  // Completions and scoring
+  void poll_completions();
+  void service_arrivals();
+  void score(const Arrival& arrival, std::shared_ptr<Command> command, bool copy_committed);
+  Uncertainty uncertainty_for(const Command& command) const;
+  void learn_pages(const Command& command, uint32_t first_position, uint32_t end_position);
+  void check_rows(uint16_t seq, uint32_t block, const std::string& context);
+  void dump_tree(const Command& command);
+  void check_tenant_pages(uint8_t tenant);
+  void read_page_info(uint32_t page, std::function<void(uint32_t)> done);
+  void expect_register(uint32_t address, uint32_t mask, uint32_t expected, const std::string& what);
+  void final_check();
+
+  // Traffic checks
+  void on_read(const ReadEvent& event);
+  void on_write(const WriteEvent& event);
+  bool pool_read_allowed(uint32_t page, uint32_t first_slot, uint32_t last_slot, bool value_half) const;
+  bool pool_write_allowed(uint32_t page, uint32_t first_slot, uint32_t last_slot, std::string& why) const;
+  bool operand_read_allowed(uint64_t address, uint64_t bytes) const;
+  bool operand_write_allowed(uint64_t address, uint64_t bytes) const;
+  bool table_slot_allowed(uint32_t slot) const;
+  void completion_write(uint8_t tenant, const WriteEvent& event);
+  void attribute_errors(Command& command, bool& possible, bool& required) const;
+  bool command_touches(const Command& command, uint64_t address, bool read) const;
+  int32_t page_serial(uint32_t physical) const;
+
+  void fail(const std::string& text);
+  void note(const std::string& text);
+
+  Dut& dut_;
+  Options options_;
+  std::vector<Line> lines_;
+  size_t next_line_ = 0;
+  uint64_t seed_ = 1;
+
+  SparseMemory memory_;
+  std::unique_ptr<AxiMemory> axi_;
+  std::unique_ptr<LiteDriver> lite_;
+  RefModel model_;
+  Setup setup_;
+  bool configured_ = false;
+
+  uint64_t cycle_ = 0;
+  bool reset_n_ = false;
+  unsigned reset_cycles_left_ = 0;
+  uint64_t released_cycle_ = 0;
+  uint64_t resets_ = 0;
+
+  std::array<Ring, kTenants> rings_{};
+  std::deque<Arrival> arrivals_;
+  bool scoring_busy_ = false;
+  unsigned checks_pending_ = 0;
+  std::vector<std::shared_ptr<Command>> history_;
+  uint64_t serial_ = 0;
+  std::array<int, kSequences> owner_hint_{};
+  std::array<uint64_t, kSequences> fault_cycle_{};
+  std::set<uint32_t> claimed_slots_;
+  std::vector<ErrorEvent> error_events_;
+  std::unordered_map<uint32_t, uint64_t> pool_written_;
+  std::unordered_map<uint32_t, uint32_t> physical_;
+
+  bool expecting_ = false;
+  Status expected_ = kOk;
+  bool measure_next_ = false;
+  uint64_t measure_max_cycles_ = 0;
+  double measure_min_share_ = 0.0;
+  std::function<bool()> wait_until_;
+  std::string wait_reason_;
+  uint64_t last_progress_cycle_ = 0;
+
+  uint32_t expected_faults_ = 0;
+  uint32_t tree_dumps_ = 0;
+  uint64_t completions_ = 0;
+  unsigned failures_ = 0;
+  bool finished_ = false;
+  bool final_started_ = false;
+  bool final_checked_ = false;
+};
+
+}  // namespace yr
