@@ -16,47 +16,35 @@ module yr_fp32_mul
 
   localparam int unsigned HalfW = FP32_SIG_W / 2;
   localparam int unsigned PartW = 2 * HalfW;
-  localparam int unsigned ProdW = 2 * FP32_SIG_W;
-  localparam int unsigned ExpW = FP32_EXP_W + 2;
 
   // Classify, split significands into 12-bit halves, add exponents
   fp_class_e class_a, class_b, class_d;
   logic [FP32_SIG_W-1:0] sig_a, sig_b;
 
-  always_comb begin
-    class_a = fp32_class(a_i.exp, a_i.man);
-    class_b = fp32_class(b_i.exp, b_i.man);
-    if (class_a == FP_NAN || class_b == FP_NAN ||
-        (class_a == FP_INF && class_b == FP_ZERO) ||
-        (class_a == FP_ZERO && class_b == FP_INF)) begin
-      class_d = FP_NAN;
-    end else if (class_a == FP_INF || class_b == FP_INF) begin
-      class_d = FP_INF;
-    end else if (class_a == FP_ZERO || class_b == FP_ZERO) begin
-      class_d = FP_ZERO;
-    end else begin
-      class_d = FP_NORMAL;
-    end
-  end
+  assign class_a = fp32_class(a_i.exp, a_i.man);
+  assign class_b = fp32_class(b_i.exp, b_i.man);
+  assign class_d = fp_product_class(class_a, class_b);
 
-  assign sig_a = {1'b1, a_i.man};
-  assign sig_b = {1'b1, b_i.man};
+  assign sig_a   = {1'b1, a_i.man};
+  assign sig_b   = {1'b1, b_i.man};
 
   logic valid_s1_q;
   fp_class_e class_s1_q;
   logic sign_s1_q;
-  logic signed [ExpW-1:0] exp_s1_q;
+  logic signed [FP32_PROD_EXP_W-1:0] exp_s1_q;
   logic [PartW-1:0] high_high_s1_q, high_low_s1_q, low_high_s1_q, low_low_s1_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      class_s1_q     <= class_d;
-      sign_s1_q      <= a_i.sign ^ b_i.sign;
-      exp_s1_q       <= $signed(ExpW'(a_i.exp) + ExpW'(b_i.exp) - ExpW'(FP32_BIAS));
+      class_s1_q <= class_d;
+      sign_s1_q <= a_i.sign ^ b_i.sign;
+      exp_s1_q <= $signed(
+          FP32_PROD_EXP_W'(a_i.exp) + FP32_PROD_EXP_W'(b_i.exp) - FP32_PROD_EXP_W'(FP32_BIAS)
+      );
       high_high_s1_q <= sig_a[FP32_SIG_W-1-:HalfW] * sig_b[FP32_SIG_W-1-:HalfW];
-      high_low_s1_q  <= sig_a[FP32_SIG_W-1-:HalfW] * sig_b[HalfW-1:0];
-      low_high_s1_q  <= sig_a[HalfW-1:0] * sig_b[FP32_SIG_W-1-:HalfW];
-      low_low_s1_q   <= sig_a[HalfW-1:0] * sig_b[HalfW-1:0];
+      high_low_s1_q <= sig_a[FP32_SIG_W-1-:HalfW] * sig_b[HalfW-1:0];
+      low_high_s1_q <= sig_a[HalfW-1:0] * sig_b[FP32_SIG_W-1-:HalfW];
+      low_low_s1_q <= sig_a[HalfW-1:0] * sig_b[HalfW-1:0];
     end
   end
 
@@ -64,7 +52,7 @@ module yr_fp32_mul
   logic valid_s2_q;
   fp_class_e class_s2_q;
   logic sign_s2_q;
-  logic signed [ExpW-1:0] exp_s2_q;
+  logic signed [FP32_PROD_EXP_W-1:0] exp_s2_q;
   logic [PartW-1:0] high_high_s2_q, low_low_s2_q;
   logic [PartW:0] cross_s2_q;
 
@@ -83,57 +71,22 @@ module yr_fp32_mul
   logic valid_s3_q;
   fp_class_e class_s3_q;
   logic sign_s3_q;
-  logic signed [ExpW-1:0] exp_s3_q;
-  logic [ProdW-1:0] prod_s3_q;
+  logic signed [FP32_PROD_EXP_W-1:0] exp_s3_q;
+  logic [FP32_PROD_W-1:0] prod_s3_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_s2_q) begin
       class_s3_q <= class_s2_q;
       sign_s3_q  <= sign_s2_q;
       exp_s3_q   <= exp_s2_q;
-      prod_s3_q  <= {high_high_s2_q, low_low_s2_q} + (ProdW'(cross_s2_q) << HalfW);
+      prod_s3_q  <= {high_high_s2_q, low_low_s2_q} + (FP32_PROD_W'(cross_s2_q) << HalfW);
     end
   end
 
   // Normalize by one bit, round to nearest even, pack
-  logic carry;
-  logic [FP32_MAN_W-1:0] man;
-  logic guard, sticky, round_up;
-  logic [FP32_MAN_W:0] rounded;
-  logic signed [ExpW-1:0] exp_norm, exp_round;
   fp32_t product_d, product_q;
 
-  assign carry = prod_s3_q[ProdW-1];
-  assign exp_norm = exp_s3_q + $signed(ExpW'(carry));
-
-  always_comb begin
-    if (carry) begin
-      man    = prod_s3_q[ProdW-2-:FP32_MAN_W];
-      guard  = prod_s3_q[ProdW-2-FP32_MAN_W];
-      sticky = prod_s3_q[ProdW-3-FP32_MAN_W:0] != '0;
-    end else begin
-      man    = prod_s3_q[ProdW-3-:FP32_MAN_W];
-      guard  = prod_s3_q[ProdW-3-FP32_MAN_W];
-      sticky = prod_s3_q[ProdW-4-FP32_MAN_W:0] != '0;
-    end
-  end
-
-  assign round_up  = guard & (sticky | man[0]);
-  assign rounded   = {1'b0, man} + (FP32_MAN_W + 1)'(round_up);
-  assign exp_round = exp_norm + $signed(ExpW'(rounded[FP32_MAN_W]));
-
-  // Underflow is judged before rounding, overflow after it
-  always_comb begin
-    if (class_s3_q != FP_NORMAL) begin
-      product_d = fp32_special(class_s3_q, sign_s3_q);
-    end else if (exp_norm <= 0) begin
-      product_d = fp32_special(FP_ZERO, sign_s3_q);
-    end else if (exp_round >= $signed(ExpW'(FP32_EXP_MAX))) begin
-      product_d = fp32_special(FP_INF, sign_s3_q);
-    end else begin
-      product_d = {sign_s3_q, exp_round[FP32_EXP_W-1:0], rounded[FP32_MAN_W-1:0]};
-    end
-  end
+  assign product_d = fp32_round_product(class_s3_q, sign_s3_q, exp_s3_q, prod_s3_q);
 
   logic valid_q;
 

@@ -23,21 +23,9 @@ module yr_fp_bf16_mul
   logic [ProdW-1:0] prod_d;
   logic [ ExpW-1:0] exp_sum_d;
 
-  always_comb begin
-    class_a = bf16_class(a_i.exp, a_i.man);
-    class_b = bf16_class(b_i.exp, b_i.man);
-    if (class_a == FP_NAN || class_b == FP_NAN ||
-        (class_a == FP_INF && class_b == FP_ZERO) ||
-        (class_a == FP_ZERO && class_b == FP_INF)) begin
-      class_d = FP_NAN;
-    end else if (class_a == FP_INF || class_b == FP_INF) begin
-      class_d = FP_INF;
-    end else if (class_a == FP_ZERO || class_b == FP_ZERO) begin
-      class_d = FP_ZERO;
-    end else begin
-      class_d = FP_NORMAL;
-    end
-  end
+  assign class_a = bf16_class(a_i.exp, a_i.man);
+  assign class_b = bf16_class(b_i.exp, b_i.man);
+  assign class_d = fp_product_class(class_a, class_b);
 
   assign prod_d = {1'b1, a_i.man} * {1'b1, b_i.man};
   assign exp_sum_d = ExpW'(a_i.exp) + ExpW'(b_i.exp);

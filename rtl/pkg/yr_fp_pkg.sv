@@ -29,6 +29,10 @@ package yr_fp_pkg;
   localparam int unsigned BF16_SIG_W = BF16_MAN_W + 1;
   localparam logic [BF16_EXP_W-1:0] BF16_EXP_MAX = 8'hff;
 
+  // Significand products and their exponents before normalization
+  localparam int unsigned FP32_PROD_W = 2 * FP32_SIG_W;
+  localparam int unsigned FP32_PROD_EXP_W = FP32_EXP_W + 2;
+
   typedef struct packed {
     logic                  sign;
     logic [FP32_EXP_W-1:0] exp;
@@ -70,6 +74,16 @@ package yr_fp_pkg;
     return (man == '0) ? FP_INF : FP_NAN;
   endfunction
 
+  function automatic fp_class_e fp_product_class(fp_class_e a, fp_class_e b);
+    if (a == FP_NAN || b == FP_NAN || (a == FP_INF && b == FP_ZERO) ||
+        (a == FP_ZERO && b == FP_INF)) begin
+      return FP_NAN;
+    end
+    if (a == FP_INF || b == FP_INF) return FP_INF;
+    if (a == FP_ZERO || b == FP_ZERO) return FP_ZERO;
+    return FP_NORMAL;
+  endfunction
+
   // Encode a zero, infinity or NaN result
   function automatic fp32_t fp32_special(fp_class_e cls, logic sign);
     fp32_t result;
@@ -79,6 +93,37 @@ package yr_fp_pkg;
       default: result = {sign, 31'b0};
     endcase
     return result;
+  endfunction
+
+  // Round a significand product in [1, 4), with its binary point below the top two bits,
+  // to nearest even. Underflow is judged before rounding and overflow after it.
+  function automatic fp32_t fp32_round_product(fp_class_e cls, logic sign,
+                                               logic signed [FP32_PROD_EXP_W-1:0] exp,
+                                               logic [FP32_PROD_W-1:0] prod);
+    logic carry, guard, sticky, round_up;
+    logic [FP32_MAN_W-1:0] man;
+    logic [  FP32_MAN_W:0] rounded;
+    logic signed [FP32_PROD_EXP_W-1:0] exp_norm, exp_round;
+
+    carry = prod[FP32_PROD_W-1];
+    exp_norm = exp + $signed(FP32_PROD_EXP_W'(carry));
+    if (carry) begin
+      man    = prod[FP32_PROD_W-2-:FP32_MAN_W];
+      guard  = prod[FP32_PROD_W-2-FP32_MAN_W];
+      sticky = prod[FP32_PROD_W-3-FP32_MAN_W:0] != '0;
+    end else begin
+      man    = prod[FP32_PROD_W-3-:FP32_MAN_W];
+      guard  = prod[FP32_PROD_W-3-FP32_MAN_W];
+      sticky = prod[FP32_PROD_W-4-FP32_MAN_W:0] != '0;
+    end
+    round_up  = guard & (sticky | man[0]);
+    rounded   = {1'b0, man} + (FP32_MAN_W + 1)'(round_up);
+    exp_round = exp_norm + $signed(FP32_PROD_EXP_W'(rounded[FP32_MAN_W]));
+
+    if (cls != FP_NORMAL) return fp32_special(cls, sign);
+    if (exp_norm <= 0) return fp32_special(FP_ZERO, sign);
+    if (exp_round >= $signed(FP32_PROD_EXP_W'(FP32_EXP_MAX))) return fp32_special(FP_INF, sign);
+    return {sign, exp_round[FP32_EXP_W-1:0], rounded[FP32_MAN_W-1:0]};
   endfunction
 
 endpackage
