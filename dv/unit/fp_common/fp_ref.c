@@ -46,7 +46,7 @@ static float flush(float f) {
   return fpclassify(f) == FP_SUBNORMAL ? copysignf(0.0f, f) : f;
 }
 
-/* Round an exact double to FP32; values below the normal range flush to signed zero */
+/* Round an exact double to FP32, flushing values below the normal range to signed zero */
 static uint32_t round_exact(double exact) {
   if (isnan(exact)) return FP32_QNAN;
   if (exact != 0.0 && fabs(exact) < FLT_MIN) return to_bits(copysignf(0.0f, (float)exact));
@@ -87,7 +87,7 @@ static uint32_t ref_to_bf16(float a) {
   return to_bits((float)rounded) >> 16;
 }
 
-/* Exact 2^x as a double, and whether the result is fixed by the number rules */
+/* Results fixed by the number rules, which need no approximation */
 static int exp2_special(float x, uint32_t *result) {
   if (isnan(x)) {
     *result = FP32_QNAN;
