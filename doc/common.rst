@@ -15,6 +15,10 @@ only on the fill level, so a full FIFO refuses a push even in a cycle that pops.
 ``out_valid_o`` come straight from flops, and it passes one transfer per cycle
 while both sides are ready.
 
+Both show ready while they are in reset, although nothing is stored. Place them
+behind logic that shares their reset, or gate the ready where a port must refuse
+transfers in reset.
+
 ``yr_arb_prio`` grants the lowest requesting index. ``yr_arb_rr`` grants the
 first request at or after its pointer, and moves the pointer past the winner
 only in a cycle where you assert ``accept_i``. A grant that is not taken
@@ -100,8 +104,11 @@ macros of one type, in columns that cover ``WIDTH`` and rows that cover
 column are tied low, and a register that holds the row of the last read drives
 the output multiplexer.
 
-Set ``LATENCY`` to 2 when the row multiplexer is deep, for example for more than
-about 16 rows. The extra register sits after the multiplexer.
+Set ``LATENCY`` to 2 when the row multiplexer is deep or its rows are placed far
+apart. The extra register sits after the multiplexer. At the slow corner,
+synthesis estimates that a 65,536 x 16 array (128 rows of ``fakeram_512x8``)
+meets the 2.222 ns clock at latency 1 with about 1.2 ns to spare. That estimate
+is made before placement, so check the routed timing of large arrays.
 
 Macro choice
 ~~~~~~~~~~~~

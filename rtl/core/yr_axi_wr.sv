@@ -303,19 +303,20 @@ module yr_axi_wr
     end
   end
 
-  // Client contract
+  // Assertion helpers
   logic [NUM_WR_TAGS-1:0] tag_outstanding;
   logic unused_order_count;
 
   assign tag_outstanding = tag_busy_q & ~b_free;
   assign unused_order_count = ^order_count;
 
+  // Bound beats_m1 below 64 by its width
   if (MAX_BURST_BEATS != (1 << BEATS_W)) begin : g_bad_beats
     $fatal(1, "yr_axi_wr: beats_m1 must not reach MAX_BURST_BEATS");
   end
 
 `ifndef SYNTHESIS
-  // Count each client's granted bursts whose W is not yet sent
+  // Count the granted bursts of each client whose W is not yet sent
   localparam int unsigned OwedW = $clog2(NUM_WR_TAGS + 1);
 
   logic [OwedW-1:0] owed_q[NUM_WR_CLIENTS];
