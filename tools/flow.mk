@@ -10,5 +10,5 @@ SIM_RUN = poppy sim -f $(1) $(2) --top $(3) --seed $(4) +seed=$(4)
 SIM_RUN_RANDOM = poppy sim -f $(1) $(2) --top $(3) --seed $(4) +seed=$(4) \
   --two-state=random:$(4) --two-state-module $(5)
 
-# $(1) top, $(2) file list, $(3) black-box modules
-ELAB_RUN = gatesyn lint --top $(1) --rules chip --no-latches $(foreach m,$(3),--blackbox $(m)) -f $(2)
+# $(1) top, $(2) file list, $(3) trusted macro models
+ELAB_RUN = gatesyn lint --top $(1) --rules chip --no-latches $(foreach m,$(3),--ours $(m)) -f $(2)
