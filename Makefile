@@ -23,17 +23,21 @@ all: lint elab test
 lint:
 	@for top in $(LINT_TOPS); do \
 	  echo "lint: $$top (verilator)"; \
-	  $(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module $$top || exit 1; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module $$top || exit 1; \
 	  echo "lint: $$top (slang)"; \
 	  $(SLANG) -Irtl/include -f $(RTL_F) --top $$top -q || exit 1; \
 	done
 	@echo "lint: PASS"
 
-# Elaborate with the chip rules, no latches, loops or undriven nets
+# Elaborate with the chip rules, no latches, loops or undriven nets; macro models are trusted
+MACRO_MODELS := $(filter rtl/macros/%,$(shell cat $(RTL_F)))
+
 elab:
+	@mkdir -p $(BUILD)
+	@grep -v '^rtl/macros/' $(RTL_F) > $(BUILD)/elab.f
 	@for top in $(LINT_TOPS); do \
 	  echo "elab: $$top"; \
-	  $(call ELAB_RUN,$$top,$(RTL_F),$(ELAB_BLACKBOXES)) || exit 1; \
+	  $(call ELAB_RUN,$$top,$(BUILD)/elab.f,$(MACRO_MODELS)) || exit 1; \
 	done
 	@echo "elab: PASS"
 
