@@ -1,0 +1,153 @@
+// AXI read path
+
+// The assertions sample rst_ni synchronously in their disable clause
+/* verilator lint_off SYNCASYNCNET */
+module yr_rd_path
+  import yr_pkg::*;
+#(
+    localparam int unsigned TagCountW = $clog2(NUM_RD_TAGS + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic    [NUM_RD_CLIENTS-1:0] req_valid_i,
+    input  rd_req_t [NUM_RD_CLIENTS-1:0] req_i,
+    output logic    [NUM_RD_CLIENTS-1:0] req_ready_o,
+
+    output rd_word_t                      word_o,
+    output logic                          stream_is_v_o,
+    output logic     [NUM_RD_CLIENTS-1:0] word_valid_o,
+    input  logic     [NUM_RD_CLIENTS-1:0] word_ready_i,
+
+    input  logic                 hold_i,
+    output logic [TagCountW-1:0] stream_tags_o,
+
+    output logic                  m_axi_arvalid_o,
+    input  logic                  m_axi_arready_i,
+    output logic [ AXI_RID_W-1:0] m_axi_arid_o,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr_o,
+    output logic [ AXI_LEN_W-1:0] m_axi_arlen_o,
+    output logic [           2:0] m_axi_arsize_o,
+    output logic [           1:0] m_axi_arburst_o,
+    input  logic                  m_axi_rvalid_i,
+    output logic                  m_axi_rready_o,
+    input  logic [ AXI_RID_W-1:0] m_axi_rid_i,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata_i,
+    input  logic [           1:0] m_axi_rresp_i,
+    input  logic                  m_axi_rlast_i
+);
+  `include "yr_assert.svh"
+
+  localparam int unsigned TagW = $clog2(NUM_RD_TAGS);
+  localparam int unsigned ClientW = $clog2(NUM_RD_CLIENTS);
+  localparam int unsigned WordW = $clog2(ROB_WORDS_PER_TAG);
+  localparam int unsigned RobAddrW = $clog2(ROB_WORDS);
+
+  logic grant_valid;
+  logic [TagW-1:0] grant_tag;
+  logic [ClientW-1:0] grant_client;
+  logic [NUM_RD_TAGS-1:0] tag_busy;
+  logic [BEATS_W-1:0] tag_beats_m1[NUM_RD_TAGS];
+  logic free_valid;
+  logic [TagW-1:0] free_tag;
+
+  logic write_valid;
+  logic [TagW-1:0] write_tag;
+  logic [WordW-1:0] write_word;
+  logic [ROB_WORD_W-1:0] write_data;
+  logic write_err;
+
+  logic read_valid;
+  logic [RobAddrW-1:0] read_addr;
+  logic [ROB_WORD_W-1:0] ram_rdata;
+  logic ram_req;
+  logic [RobAddrW-1:0] ram_addr;
+
+  yr_rd_path_issue u_issue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_valid_i    (req_valid_i),
+      .req_i          (req_i),
+      .req_ready_o    (req_ready_o),
+      .hold_i         (hold_i),
+      .stream_tags_o  (stream_tags_o),
+      .grant_valid_o  (grant_valid),
+      .grant_tag_o    (grant_tag),
+      .grant_client_o (grant_client),
+      .tag_busy_o     (tag_busy),
+      .tag_beats_m1_o (tag_beats_m1),
+      .free_valid_i   (free_valid),
+      .free_tag_i     (free_tag),
+      .m_axi_arvalid_o(m_axi_arvalid_o),
+      .m_axi_arready_i(m_axi_arready_i),
+      .m_axi_arid_o   (m_axi_arid_o),
+      .m_axi_araddr_o (m_axi_araddr_o),
+      .m_axi_arlen_o  (m_axi_arlen_o),
+      .m_axi_arsize_o (m_axi_arsize_o),
+      .m_axi_arburst_o(m_axi_arburst_o)
+  );
+
+  yr_rd_path_gather u_gather (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .grant_valid_i (grant_valid),
+      .grant_tag_i   (grant_tag),
+      .tag_busy_i    (tag_busy),
+      .tag_beats_m1_i(tag_beats_m1),
+      .m_axi_rvalid_i(m_axi_rvalid_i),
+      .m_axi_rready_o(m_axi_rready_o),
+      .m_axi_rid_i   (m_axi_rid_i),
+      .m_axi_rdata_i (m_axi_rdata_i),
+      .m_axi_rresp_i (m_axi_rresp_i),
+      .m_axi_rlast_i (m_axi_rlast_i),
+      .write_valid_o (write_valid),
+      .write_tag_o   (write_tag),
+      .write_word_o  (write_word),
+      .write_data_o  (write_data),
+      .write_err_o   (write_err)
+  );
+
+  yr_rd_path_deliver u_deliver (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .grant_valid_i (grant_valid),
+      .grant_tag_i   (grant_tag),
+      .grant_client_i(grant_client),
+      .tag_beats_m1_i(tag_beats_m1),
+      .write_valid_i (write_valid),
+      .write_tag_i   (write_tag),
+      .write_word_i  (write_word),
+      .write_err_i   (write_err),
+      .read_valid_o  (read_valid),
+      .read_addr_o   (read_addr),
+      .read_data_i   (ram_rdata),
+      .word_o        (word_o),
+      .stream_is_v_o (stream_is_v_o),
+      .word_valid_o  (word_valid_o),
+      .word_ready_i  (word_ready_i),
+      .free_valid_o  (free_valid),
+      .free_tag_o    (free_tag)
+  );
+
+  // Give the staged write the port, reads take the idle cycles
+  assign ram_req  = write_valid || read_valid;
+  assign ram_addr = write_valid ? {write_tag, write_word} : read_addr;
+
+  yr_ram_1p #(
+      .WIDTH(ROB_WORD_W),
+      .DEPTH(ROB_WORDS)
+  ) u_rob (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (ram_req),
+      .write_i(write_valid),
+      .addr_i (ram_addr),
+      .wdata_i(write_data),
+      .rdata_o(ram_rdata)
+  );
+
+  `YR_ASSERT_NEVER(port_conflict_a, write_valid && read_valid)
+  `YR_ASSERT_KNOWN(ar_valid_known_a, m_axi_arvalid_o)
+  `YR_ASSERT_KNOWN(req_ready_known_a, req_ready_o)
+
+endmodule

@@ -1,0 +1,252 @@
+// Read tag issue and AR channel
+
+// The assertions sample rst_ni synchronously in their disable clause
+/* verilator lint_off SYNCASYNCNET */
+module yr_rd_path_issue
+  import yr_pkg::*;
+#(
+    localparam int unsigned TagW = $clog2(NUM_RD_TAGS),
+    localparam int unsigned ClientW = $clog2(NUM_RD_CLIENTS),
+    localparam int unsigned TagCountW = $clog2(NUM_RD_TAGS + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic    [NUM_RD_CLIENTS-1:0] req_valid_i,
+    input  rd_req_t [NUM_RD_CLIENTS-1:0] req_i,
+    output logic    [NUM_RD_CLIENTS-1:0] req_ready_o,
+    input  logic                         hold_i,
+    output logic    [     TagCountW-1:0] stream_tags_o,
+
+    output logic                   grant_valid_o,
+    output logic [       TagW-1:0] grant_tag_o,
+    output logic [    ClientW-1:0] grant_client_o,
+    output logic [NUM_RD_TAGS-1:0] tag_busy_o,
+    output logic [    BEATS_W-1:0] tag_beats_m1_o[NUM_RD_TAGS],
+
+    input logic            free_valid_i,
+    input logic [TagW-1:0] free_tag_i,
+
+    output logic                  m_axi_arvalid_o,
+    input  logic                  m_axi_arready_i,
+    output logic [ AXI_RID_W-1:0] m_axi_arid_o,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr_o,
+    output logic [ AXI_LEN_W-1:0] m_axi_arlen_o,
+    output logic [           2:0] m_axi_arsize_o,
+    output logic [           1:0] m_axi_arburst_o
+);
+  `include "yr_assert.svh"
+
+  localparam int unsigned BoundaryBytes = 4096;
+  localparam int unsigned BoundaryW = $clog2(BoundaryBytes);
+  localparam int unsigned BeatShift = $clog2(BEAT_BYTES);
+
+  typedef struct packed {
+    logic [TagW-1:0]    tag;
+    addr_t              addr;
+    logic [BEATS_W-1:0] beats_m1;
+  } ar_t;
+
+  logic active_q;
+  logic [NUM_RD_TAGS-1:0] free_q;
+  logic [NUM_RD_TAGS-1:0] stream_owned_q;
+  logic [BEATS_W-1:0] beats_m1_q[NUM_RD_TAGS];
+  logic [TagCountW-1:0] stream_tags_q;
+  logic stream_turn_q;
+
+  logic ar_valid_q;
+  ar_t ar_q;
+  logic skid_valid_q;
+  ar_t skid_q;
+
+  logic [TagW-1:0] new_tag;
+  logic any_free;
+  logic can_accept;
+  logic [TagCountW-1:0] stream_limit;
+  logic stream_eligible;
+  logic [NUM_RD_CLIENTS-1:0] other_valid;
+  logic [NUM_RD_CLIENTS-1:0] other_grant;
+  logic pick_stream;
+  logic [NUM_RD_CLIENTS-1:0] grant;
+  logic granted;
+  logic [ClientW-1:0] grant_client;
+  rd_req_t grant_req;
+  ar_t new_ar;
+  logic out_free;
+
+  // Find the lowest free tag
+  always_comb begin
+    new_tag = '0;
+    for (int t = NUM_RD_TAGS - 1; t >= 0; t--) begin
+      if (free_q[t]) new_tag = TagW'(t);
+    end
+  end
+  assign any_free = |free_q;
+  assign can_accept = active_q && any_free && !skid_valid_q;
+
+  // Choose between the stream and the fixed-priority clients
+  assign stream_limit = hold_i ? TagCountW'(STREAM_TAGS_HELD) : TagCountW'(STREAM_TAGS_MAX);
+  assign stream_eligible = req_valid_i[RD_STREAM] && (stream_tags_q < stream_limit);
+
+  always_comb begin
+    other_valid = req_valid_i;
+    other_valid[RD_STREAM] = 1'b0;
+    other_grant = '0;
+    for (int c = NUM_RD_CLIENTS - 1; c >= 0; c--) begin
+      if (other_valid[c]) other_grant = NUM_RD_CLIENTS'(1) << c;
+    end
+  end
+
+  // A grant to another client while the stream waits gives the stream the next grant, so that
+  // neither side can starve the other.
+  assign pick_stream = stream_eligible && (other_valid == '0 || stream_turn_q);
+
+  always_comb begin
+    grant = '0;
+    if (can_accept) begin
+      grant = pick_stream ? NUM_RD_CLIENTS'(1) << RD_STREAM : other_grant;
+    end
+  end
+  assign granted = |grant;
+  assign req_ready_o = grant;
+
+  always_comb begin
+    grant_client = '0;
+    grant_req = '0;
+    for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
+      grant_client |= grant[c] ? ClientW'(c) : '0;
+      grant_req |= grant[c] ? req_i[c] : '0;
+    end
+  end
+
+  // Track tags and the stream's share
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      free_q <= '1;
+      stream_owned_q <= '0;
+      stream_tags_q <= '0;
+      stream_turn_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+
+      if (free_valid_i) free_q[free_tag_i] <= 1'b1;
+      if (granted) begin
+        free_q[new_tag] <= 1'b0;
+        stream_owned_q[new_tag] <= pick_stream;
+      end
+
+      case ({
+        granted && pick_stream, free_valid_i && stream_owned_q[free_tag_i]
+      })
+        2'b10:   stream_tags_q <= stream_tags_q + 1'b1;
+        2'b01:   stream_tags_q <= stream_tags_q - 1'b1;
+        default: ;
+      endcase
+
+      if (granted && pick_stream) begin
+        stream_turn_q <= 1'b0;
+      end else if (granted && stream_eligible) begin
+        stream_turn_q <= 1'b1;
+      end else if (!stream_eligible) begin
+        stream_turn_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (granted) beats_m1_q[new_tag] <= grant_req.beats_m1;
+  end
+
+  // Register AR with a skid entry behind it
+  assign new_ar.tag = new_tag;
+  assign new_ar.addr = grant_req.addr;
+  assign new_ar.beats_m1 = grant_req.beats_m1;
+  assign out_free = !ar_valid_q || m_axi_arready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q   <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else if (out_free) begin
+      ar_valid_q   <= skid_valid_q || granted;
+      skid_valid_q <= 1'b0;
+    end else if (granted) begin
+      skid_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_free) begin
+      ar_q <= skid_valid_q ? skid_q : new_ar;
+    end else if (granted) begin
+      skid_q <= new_ar;
+    end
+  end
+
+  assign m_axi_arvalid_o = ar_valid_q;
+  assign m_axi_arid_o = AXI_RID_W'(ar_q.tag);
+  assign m_axi_araddr_o = ar_q.addr;
+  assign m_axi_arlen_o = AXI_LEN_W'(ar_q.beats_m1);
+  assign m_axi_arsize_o = AXI_SIZE_32B;
+  assign m_axi_arburst_o = AXI_BURST_INCR;
+
+  assign grant_valid_o = granted;
+  assign grant_tag_o = new_tag;
+  assign grant_client_o = grant_client;
+  assign tag_busy_o = ~free_q;
+  assign tag_beats_m1_o = beats_m1_q;
+  assign stream_tags_o = stream_tags_q;
+
+  function automatic logic within_boundary(logic [BoundaryW-1:0] offset,
+                                           logic [BEATS_W-1:0] beats_m1);
+    return int'(offset) + (int'(beats_m1) + 1) * BEAT_BYTES <= BoundaryBytes;
+  endfunction
+
+  // Requests
+  for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_req_check
+    `YR_ASSERT_KNOWN(req_valid_known_a, req_valid_i[c])
+    `YR_ASSERT_STABLE(req_stable_a, req_valid_i[c], req_ready_o[c], req_i[c])
+    `YR_ASSERT(req_aligned_a, req_valid_i[c] |-> req_i[c].addr[BeatShift-1:0] == '0)
+    `YR_ASSERT(req_boundary_a,
+               req_valid_i[c] |-> within_boundary(req_i[c].addr[BoundaryW-1:0], req_i[c].beats_m1))
+  end
+
+  // Tag accounting
+  `YR_ASSERT_NEVER(free_of_free_tag_a, free_valid_i && free_q[free_tag_i])
+  `YR_ASSERT_NEVER(grant_without_tag_a, granted && !free_q[new_tag])
+  `YR_ASSERT(stream_count_a, stream_tags_q == TagCountW'($countones(stream_owned_q & ~free_q)))
+  `YR_ASSERT(stream_tags_max_a, stream_tags_q <= TagCountW'(STREAM_TAGS_MAX))
+  `YR_ASSERT_NEVER(stream_over_limit_a, grant[RD_STREAM] && stream_tags_q >= stream_limit)
+
+`ifndef SYNTHESIS
+  // Check that every V burst of the stream matches its K burst
+  logic stream_v_next_q;
+  logic [BEATS_W-1:0] stream_k_beats_m1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_v_next_q <= 1'b0;
+    end else if (grant[RD_STREAM]) begin
+      stream_v_next_q <= !stream_v_next_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant[RD_STREAM] && !stream_v_next_q) stream_k_beats_m1_q <= grant_req.beats_m1;
+  end
+
+  `YR_ASSERT(stream_pair_length_a,
+             grant[RD_STREAM] && stream_v_next_q |-> grant_req.beats_m1 == stream_k_beats_m1_q)
+`endif
+  `YR_ASSERT(one_grant_a, $onehot0(grant))
+
+  // AR channel
+  `YR_ASSERT_STABLE(ar_stable_a, m_axi_arvalid_o, m_axi_arready_i, {m_axi_arid_o, m_axi_araddr_o,
+                                                                    m_axi_arlen_o})
+  `YR_ASSERT(ar_boundary_a, m_axi_arvalid_o |-> within_boundary(ar_q.addr[BoundaryW-1:0],
+                                                                ar_q.beats_m1))
+  `YR_ASSERT(ar_tag_busy_a, m_axi_arvalid_o |-> !free_q[ar_q.tag])
+  `YR_ASSERT_NEVER(skid_overrun_a, granted && skid_valid_q)
+
+endmodule
