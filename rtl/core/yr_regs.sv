@@ -458,9 +458,14 @@ module yr_regs
   // a RESERVE write be checked against POOL_PAGES without adding all sixteen.
   reg_sel_t wr_sel;
   tenant_t  wr_tenant;
+  tenant_t  quota_tenant;
 
   assign wr_sel = decode(aw_addr_q);
   assign wr_tenant = wr_sel.tenant;
+
+  // Take RESERVE and LIMIT straight from the tenant address bits, off the decode
+  // path, because they only exist in the tenant blocks.
+  assign quota_tenant = aw_addr_q[PAGE_OFFSET_W-1:TENANT_OFFSET_W];
 
   always_ff @(posedge clk_i) begin
     if (wr_state_q == WR_DECODE) begin
@@ -468,10 +473,10 @@ module yr_regs
       op_ring_enable_q <= tenant_q[wr_tenant].ring_enable;
       op_sq_size_q <= tenant_q[wr_tenant].sq_size;
       op_cq_size_q <= tenant_q[wr_tenant].cq_size;
-      op_reserve_q <= tenant_q[wr_tenant].reserve;
-      op_limit_q <= tenant_q[wr_tenant].limit;
+      op_reserve_q <= tenant_q[quota_tenant].reserve;
+      op_limit_q <= tenant_q[quota_tenant].limit;
       reserve_room_q <= RESERVE_SUM_W'(cfg_q.pool_pages) - reserve_sum_q +
-          RESERVE_SUM_W'(tenant_q[wr_tenant].reserve);
+          RESERVE_SUM_W'(tenant_q[quota_tenant].reserve);
     end
   end
 
