@@ -163,7 +163,14 @@ unsigned Testbench::in_flight() const {
 }
 
 bool Testbench::quiet() const {
-  return in_flight() == 0 && arrivals_.empty() && !scoring_busy_ && checks_pending_ == 0 && lite_->idle();
+  if (in_flight() != 0 || !arrivals_.empty() || scoring_busy_ || checks_pending_ != 0 || !lite_->idle()) return false;
+
+  // Wait for the message-signalled writes that follow the last completions
+  for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
+    const Ring& ring = rings_[tenant];
+    if (setup_.tenant[tenant].msi && ring.msi_count + ring.cq_lost < ring.cq_written) return false;
+  }
+  return axi_->outstanding_writes() == 0;
 }
 
 int Testbench::run() {
@@ -306,6 +313,24 @@ bool Testbench::execute(const Line& line) {
              " commands pending, expected " + line.text("pending"));
       } else {
         note("tenant " + std::to_string(tenant) + " has " + std::to_string(pending) + " commands pending");
+      }
+    }
+    if (line.has("pages")) {
+      // Read the count of every known page of the sequence
+      uint16_t seq = static_cast<uint16_t>(line.get("seq"));
+      uint32_t expected = static_cast<uint32_t>(line.get("pages"));
+      const ModelSequence& sequence = model_.sequence(seq);
+      note("reading the counts of the " + std::to_string(sequence.blocks.size()) + " pages of seq " + std::to_string(seq));
+      for (uint32_t serial : sequence.blocks) {
+        int32_t physical = model_.pages().at(serial).physical;
+        if (physical < 0) continue;
+        read_page_info(static_cast<uint32_t>(physical), [this, physical, expected, seq](uint32_t info) {
+          uint32_t count = info & YR_DBG_PAGE_INFO_COUNT_MASK;
+          if (count != expected) {
+            fail("page " + std::to_string(physical) + " of seq " + std::to_string(seq) + " has count " +
+                 std::to_string(count) + ", the case expects " + std::to_string(expected));
+          }
+        });
       }
     }
     return true;
@@ -563,8 +588,18 @@ bool Testbench::submit(const Line& line) {
   ring.in_flight[command->slot] = command;
   ring.sq_tail = (ring.sq_tail + 1) % layout.sq_size;
   uint8_t opcode = descriptor.opcode();
-  if (opcode == kSeqNew && descriptor.arg() < kTenants && seq < kSequences) owner_hint_[seq] = descriptor.arg();
-  if (opcode == kFork && descriptor.arg() < kSequences) owner_hint_[descriptor.arg()] = tenant;
+  if (opcode == kSeqNew && descriptor.arg() < kTenants && seq < kSequences) {
+    command->hinted_seq = seq;
+    command->previous_hint = owner_hint_[seq];
+    command->hint_value = descriptor.arg();
+    owner_hint_[seq] = descriptor.arg();
+  }
+  if (opcode == kFork && descriptor.arg() < kSequences) {
+    command->hinted_seq = descriptor.arg();
+    command->previous_hint = owner_hint_[descriptor.arg()];
+    command->hint_value = tenant;
+    owner_hint_[descriptor.arg()] = tenant;
+  }
   if ((opcode == kSeqNew || opcode == kFork) && descriptor.addr(0) >= setup_.model.table_base) {
     uint64_t claimed = (descriptor.addr(0) - setup_.model.table_base) / kTableSlotBytes;
     if (claimed < setup_.model.table_slots) claimed_slots_.insert(static_cast<uint32_t>(claimed));
@@ -763,7 +798,9 @@ bool Testbench::command_touches(const Command& command, uint64_t address, bool r
 
   // Pages and table of the sequence
   const ModelConfig& config = setup_.model;
-  if (address >= config.pool_base && address < config.pool_base + uint64_t{kPageBytes} * config.pool_pages) {
+  bool moves_rows = opcode == kAppend || opcode == kTree || opcode == kAccept;
+  if (moves_rows && address >= config.pool_base &&
+      address < config.pool_base + uint64_t{kPageBytes} * config.pool_pages) {
     uint32_t physical = static_cast<uint32_t>((address - config.pool_base) / kPageBytes);
     int32_t serial = page_serial(physical);
     if (serial < 0) return opcode == kAppend || opcode == kTree;
@@ -884,6 +921,9 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
   history_.erase(std::remove_if(history_.begin(), history_.end(),
                                 [oldest](const std::shared_ptr<Command>& old) { return old->done_cycle < oldest; }),
                  history_.end());
+  if (status != kOk && command->hinted_seq >= 0 && owner_hint_[command->hinted_seq] == command->hint_value) {
+    owner_hint_[command->hinted_seq] = command->previous_hint;
+  }
   if ((opcode == kSeqNew || opcode == kFork) && descriptor.addr(0) >= setup_.model.table_base) {
     claimed_slots_.erase(static_cast<uint32_t>((descriptor.addr(0) - setup_.model.table_base) / kTableSlotBytes));
   }
@@ -1193,7 +1233,7 @@ void Testbench::final_check() {
     expect_register(tenant_register(tenant, YR_USED), YR_USED_MASK, model_.used(tenant),
                     "USED of tenant " + std::to_string(tenant));
     const Ring& ring = rings_[tenant];
-    if (setup_.tenant[tenant].msi && ring.msi_count != ring.cq_written) {
+    if (setup_.tenant[tenant].msi && (ring.msi_count > ring.cq_written || ring.msi_count + ring.cq_lost < ring.cq_written)) {
       fail("tenant " + std::to_string(tenant) + " sent " + std::to_string(ring.msi_count) + " MSI writes for " +
            std::to_string(ring.cq_written) + " completions");
     }
@@ -1398,6 +1438,7 @@ void Testbench::completion_write(uint8_t tenant, const WriteEvent& event) {
       ++ring.cq_written;
       if (event.response != kRespOkay) {
         ++expected_faults_;
+        ++ring.cq_lost;
         ring.lost_slot = static_cast<int>(index);
         Completion entry = Completion::decode(event.data[beat].data() + 16 * half);
         note("tenant " + std::to_string(tenant) + " completion write failed, ring halts: " + entry.text());

@@ -66,6 +66,9 @@ class Testbench {
     Effect effect;
     Status status = kOk;
     uint32_t freed_slot = 0;
+    int hinted_seq = -1;
+    int previous_hint = -1;
+    int hint_value = -1;
   };
 
   struct Ring {
@@ -79,6 +82,7 @@ class Testbench {
     int lost_slot = -1;
     uint32_t cq_written = 0;
     uint32_t cq_consumed = 0;
+    uint32_t cq_lost = 0;
     uint32_t msi_count = 0;
     uint32_t trees = 0;
     std::map<uint16_t, std::shared_ptr<Command>> in_flight;
