@@ -1,0 +1,141 @@
+#!/usr/bin/env bash
+# Top-level test runner
+set -u
+cd "$(dirname "$0")/../.."
+
+BUILD=build/dv/top
+CASES_DIR=dv/tests/cases
+KNOWN=dv/tests/known_issues.txt
+JOBS=${JOBS:-$(nproc)}
+CXXFLAGS="-std=c++17 -O2 -Wall -Idv/top -Isw"
+HARNESS_CPP="dv/top/testbench.cpp dv/top/memory.cpp dv/top/lite_driver.cpp dv/top/ref_model.cpp
+  dv/top/command_file.cpp dv/top/descriptor.cpp dv/top/operands.cpp dv/top/setup.cpp"
+mkdir -p "$BUILD/run"
+
+if [ $# -gt 0 ]; then
+  cases=("$@")
+else
+  cases=("$CASES_DIR"/*.cmd)
+fi
+
+status=0
+declare -A known
+if [ -f "$KNOWN" ]; then
+  while read -r name reason; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    known[$name]="$reason"
+  done < "$KNOWN"
+fi
+
+# Report one result, turning a listed failure into XFAIL
+report() {
+  local name=$1 result=$2 detail=$3
+  if [ "$result" = PASS ]; then
+    if [ -n "${known[$name]:-}" ]; then
+      echo "XPASS $name (listed as a known issue: ${known[$name]})"
+    else
+      echo "PASS  $name"
+    fi
+  elif [ -n "${known[$name]:-}" ]; then
+    echo "XFAIL $name: $detail (known issue: ${known[$name]})"
+  else
+    echo "FAIL  $name: $detail"
+    status=1
+  fi
+}
+
+# Build and run the stand-alone checks of the harness pieces
+echo "run_top: building the memory model self-test and the reference model"
+if g++ $CXXFLAGS -o "$BUILD/memory_selftest" dv/top/memory_selftest.cpp dv/top/memory.cpp \
+     > "$BUILD/selftest_build.log" 2>&1 &&
+   g++ $CXXFLAGS -o "$BUILD/ref_model" dv/top/ref_main.cpp $HARNESS_CPP >> "$BUILD/selftest_build.log" 2>&1; then
+  if "$BUILD/memory_selftest" > "$BUILD/memory_selftest.log" 2>&1; then
+    report memory_selftest PASS ""
+  else
+    report memory_selftest FAIL "see $BUILD/memory_selftest.log"
+  fi
+  if "$BUILD/ref_model" "${cases[@]}" > "$BUILD/ref_model.log" 2>&1; then
+    report ref_model_cases PASS ""
+  else
+    report ref_model_cases FAIL "$(grep -m1 'FAIL' "$BUILD/ref_model.log")"
+  fi
+else
+  report memory_selftest FAIL "build failed, see $BUILD/selftest_build.log"
+  report ref_model_cases FAIL "build failed"
+fi
+if python3 dv/scripts/golden.py selftest --seed 1 > "$BUILD/golden_selftest.log" 2>&1; then
+  report golden_selftest PASS ""
+else
+  report golden_selftest FAIL "see $BUILD/golden_selftest.log"
+fi
+
+# Build the simulation model of the engine once, or reuse the one named by HARNESS
+built=0
+export HARNESS=${HARNESS:-}
+if [ -n "$HARNESS" ]; then
+  built=1
+elif [ -f rtl/yr_engine.f ] && [ -f rtl/core/yr_engine.sv ]; then
+  echo "run_top: building the engine with the testbench"
+  if verilator --cc --exe --build -j "$JOBS" --assert -Wno-fatal -Wno-lint -Wno-style \
+       --x-initial unique --x-assign unique -O2 -CFLAGS "-O1 -std=c++17 -I$PWD/dv/top -I$PWD/sw" \
+       -Irtl/include -f rtl/yr_engine.f dv/top/yr_engine_checks.sv --top-module yr_engine \
+       -Mdir "$BUILD/obj" -o Vharness dv/top/main.cpp $HARNESS_CPP > "$BUILD/build.log" 2>&1; then
+    built=1
+    HARNESS=$BUILD/obj/Vharness
+  else
+    echo "run_top: engine build failed, see $BUILD/build.log"
+  fi
+else
+  echo "run_top: rtl/yr_engine.f or rtl/core/yr_engine.sv is missing"
+fi
+
+# Run one case and score its TREE outputs
+run_case() {
+  local file=$1 name out seed
+  name=$(basename "$file" .cmd)
+  out="$BUILD/run/$name"
+  rm -rf "$out"
+  mkdir -p "$out"
+  seed=$(awk '$1 == "seed" { print $2; exit }' "$file")
+  seed=${seed:-1}
+  if ! "$HARNESS" +case="$file" +out="$out" +seed="$seed" +verilator+seed+"$seed" \
+       +verilator+rand+reset+2 > "$out/sim.log" 2>&1; then
+    echo "$name FAIL $(grep -m1 'FAIL' "$out/sim.log" || tail -1 "$out/sim.log")"
+    return
+  fi
+  local dumps
+  dumps=$(awk '$1 == "tree_dumps" { print $2 }' "$out/summary.txt")
+  if ! python3 dv/scripts/golden.py score "$out" --expect "$dumps" > "$out/golden.log" 2>&1; then
+    echo "$name FAIL $(tail -1 "$out/golden.log")"
+    return
+  fi
+  echo "$name PASS"
+}
+export -f run_case
+export BUILD
+
+if [ "$built" = 1 ]; then
+  echo "run_top: running ${#cases[@]} cases on $JOBS jobs"
+  while read -r name result detail; do
+    report "$name" "$result" "$detail"
+  done < <(printf '%s\n' "${cases[@]}" | xargs -P "$JOBS" -I{} bash -c 'run_case "$@"' _ {})
+else
+  # A missing top level is one known issue for every case, a broken build is not
+  missing=""
+  [ -f rtl/yr_engine.f ] && [ -f rtl/core/yr_engine.sv ] || missing=${known[top_level_missing]:-}
+  for file in "${cases[@]}"; do
+    name=$(basename "$file" .cmd)
+    if [ -n "$missing" ]; then
+      echo "XFAIL $name: the engine could not be built (known issue: $missing)"
+    else
+      report "$name" FAIL "the engine could not be built"
+    fi
+  done
+fi
+
+if [ "$status" = 0 ]; then
+  echo "run_top: PASS"
+else
+  echo "run_top: FAIL"
+fi
+exit "$status"
