@@ -82,6 +82,7 @@ module yr_cpl
   ring_idx_t [NUM_TENANTS-1:0] alloc_tail_q;
   logic [NUM_TENANTS-1:0] alloc_phase_q;
   ring_idx_t [NUM_TENANTS-1:0] pub_tail_q;
+  ring_idx_t [NUM_TENANTS-1:0] mask_q;
 
   // MSI queue
   logic msi_push;
@@ -215,6 +216,7 @@ module yr_cpl
       alloc_tail_q <= '0;
       alloc_phase_q <= '0;
       pub_tail_q <= '0;
+      mask_q <= '0;
       cpl_error_o <= '0;
       msi_error_o <= '0;
     end else begin
@@ -254,6 +256,16 @@ module yr_cpl
           (pub_tail_q[retire_slot.tenant] + ring_idx_t'(1)) & cq_mask_i[retire_slot.tenant];
         if (retire_slot.failed) begin
           cpl_error_o[retire_slot.tenant] <= 1'b1;
+        end
+      end
+
+      // Restart a ring at entry 0 when its size changes
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        mask_q[t] <= cq_mask_i[t];
+        if (cq_mask_i[t] != mask_q[t]) begin
+          alloc_tail_q[t] <= '0;
+          alloc_phase_q[t] <= 1'b0;
+          pub_tail_q[t] <= '0;
         end
       end
     end
