@@ -167,9 +167,10 @@ page.
 Stream
 ------
 
-A page of a TREE job is read as up to four bursts: the K rows in two bursts of at most eight
-tokens, then the V rows likewise. The read path hands the stream its words K group, V group, so
-the arrays see the four K rows and four V rows of one group together. A ticket leads each page
+A page of a TREE job is read as up to four bursts in pairs: the K rows of tokens 0 to 7, the V
+rows of the same tokens, then the K and V rows of tokens 8 to 15. The read path hands the stream
+the words of a pair K group, V group, so the arrays see the four K rows and four V rows of one
+group together. A ticket leads each page
 through the arrays. The scheduler counts tickets in flight per context and spills, fills or
 finalizes a context only when its count is zero.
 
