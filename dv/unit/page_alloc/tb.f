@@ -1,0 +1,23 @@
++incdir+rtl/include
+rtl/pkg/yr_pkg.sv
+rtl/common/yr_ram_pkg.sv
+rtl/macros/fakeram7_2048x39.sv
+rtl/macros/fakeram7_256x256.sv
+rtl/macros/fakeram7_64x256.sv
+rtl/macros/fakeram_256x128.sv
+rtl/macros/fakeram_256x64.sv
+rtl/macros/fakeram7_256x32.sv
+rtl/macros/fakeram7_128x64.sv
+rtl/macros/fakeram_512x8.sv
+rtl/common/yr_ram_1p_macro.sv
+rtl/common/yr_ram_1p.sv
+rtl/common/yr_fifo.sv
+rtl/common/yr_skid.sv
+rtl/common/yr_arb_rr.sv
+rtl/core/yr_page_alloc_list.sv
+rtl/core/yr_page_alloc_take.sv
+rtl/core/yr_page_alloc_count.sv
+rtl/core/yr_page_alloc_quota.sv
+rtl/core/yr_page_alloc.sv
+dv/unit/page_alloc/page_alloc_model_pkg.sv
+dv/unit/page_alloc/tb_page_alloc.sv
