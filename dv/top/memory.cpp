@@ -389,6 +389,7 @@ void AxiMemory::step(const ManagerOut& out, ResetPhase phase, uint64_t cycles_ru
     ReadBurst& burst = reads_[current_read_];
     ++read_beats_;
     if (++burst.next == burst.beats) {
+      if (burst.response != kRespOkay) ++error_responses_;
       read_id_busy_[burst.id] = false;
       reads_.erase(reads_.begin() + current_read_);
     }
@@ -396,6 +397,7 @@ void AxiMemory::step(const ManagerOut& out, ResetPhase phase, uint64_t cycles_ru
     in_.rvalid = false;
   }
   if (in_.bvalid && out.bready) {
+    if (in_.bresp != kRespOkay) ++error_responses_;
     write_id_busy_[write_responses_[current_write_].id] = false;
     write_responses_.erase(write_responses_.begin() + current_write_);
     current_write_ = -1;

@@ -109,6 +109,7 @@ class AxiMemory {
   uint64_t read_bursts() const { return read_bursts_; }
   uint64_t write_bursts() const { return write_bursts_; }
   uint64_t errors_injected() const { return errors_injected_; }
+  uint64_t error_responses() const { return error_responses_; }
 
  private:
   struct ReadBurst {
@@ -177,6 +178,7 @@ class AxiMemory {
   uint64_t read_bursts_ = 0;
   uint64_t write_bursts_ = 0;
   uint64_t errors_injected_ = 0;
+  uint64_t error_responses_ = 0;
 };
 
 }  // namespace yr

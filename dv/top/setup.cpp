@@ -147,8 +147,8 @@ std::vector<RegisterWrite> Setup::program_tenant(unsigned index) const {
       {at(YR_MSI_ADDR_HI), high(msi)},
       {at(YR_MSI_DATA), ring.msi_data},
       {at(YR_WEIGHT), config.weight},
-      {at(YR_RESERVE), config.reserve},
       {at(YR_LIMIT), config.limit},
+      {at(YR_RESERVE), config.reserve},
       {at(YR_SAVE_BASE_LO), low(ring.save_base)},
       {at(YR_SAVE_BASE_HI), high(ring.save_base)},
       {at(YR_WIN_BASE_LO), low(config.window_base)},
@@ -213,14 +213,13 @@ std::vector<RegisterWrite> Setup::apply(const Line& line) {
   TenantSetup& ring = tenant[index];
   auto at = [&](uint32_t offset) { return tenant_register(index, offset); };
   bool rings_changed = false;
-  if (line.has("reserve")) {
-    config.reserve = static_cast<uint32_t>(line.get("reserve"));
-    writes.push_back({at(YR_RESERVE), config.reserve});
-  }
-  if (line.has("limit")) {
-    config.limit = static_cast<uint32_t>(line.get("limit"));
-    writes.push_back({at(YR_LIMIT), config.limit});
-  }
+  // Raise LIMIT before RESERVE and lower RESERVE before LIMIT, or the write is refused
+  uint32_t old_reserve = config.reserve;
+  if (line.has("reserve")) config.reserve = static_cast<uint32_t>(line.get("reserve"));
+  if (line.has("limit")) config.limit = static_cast<uint32_t>(line.get("limit"));
+  if (line.has("limit") && config.limit >= old_reserve) writes.push_back({at(YR_LIMIT), config.limit});
+  if (line.has("reserve")) writes.push_back({at(YR_RESERVE), config.reserve});
+  if (line.has("limit") && config.limit < old_reserve) writes.push_back({at(YR_LIMIT), config.limit});
   if (line.has("weight")) {
     config.weight = static_cast<uint32_t>(line.get("weight"));
     writes.push_back({at(YR_WEIGHT), config.weight});

@@ -134,6 +134,11 @@ void Testbench::start_reset(unsigned cycles) {
   pool_written_.clear();
   physical_.clear();
   expected_faults_ = 0;
+  error_statuses_ = 0;
+  lost_errors_ = 0;
+  page_reads_.clear();
+  page_read_active_ = false;
+  error_responses_at_reset_ = axi_->error_responses();
   axi_->clear_errors();
 
   // Read the reset values in the first cycle after reset, then program
@@ -698,6 +703,9 @@ void Testbench::service_arrivals() {
         read_page_info(static_cast<uint32_t>(page.physical), [this, arrival, command, count_before](uint32_t info) {
           uint32_t count = info & YR_DBG_PAGE_INFO_COUNT_MASK;
           bool committed = count + 1 == count_before;
+          if (committed && arrival.entry.status == kMalformedTree) {
+            fail("a TREE that failed with MALFORMED_TREE switched to a copy of its partial page");
+          }
           if (!committed && count != count_before) {
             fail("shared page count " + std::to_string(count) + " after a failed command, expected " +
                  std::to_string(count_before) + " or one less");
@@ -870,6 +878,10 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
   Verdict verdict = model_.evaluate(command->tenant, descriptor, command->operands, uncertainty);
   if (restore_fault) model_.sequence(seq).table_fault = true;
   Status status = static_cast<Status>(entry.status);
+  if (entry.status != kOk) {
+    ++error_statuses_;
+    if (arrival.lost) ++lost_errors_;
+  }
   note("done " + name + " slot " + std::to_string(entry.index) + ": " + status_name(status) + ", length " +
        std::to_string(entry.length) + (arrival.lost ? " (entry lost)" : ""));
   if (entry.status > kMalformedCommand || !verdict.allows(status)) {
@@ -1119,25 +1131,39 @@ void Testbench::dump_tree(const Command& command) {
 
 void Testbench::read_page_info(uint32_t page, std::function<void(uint32_t)> done) {
   ++checks_pending_;
-  lite_->write(YR_DBG_PAGE, page, [this](uint32_t, uint8_t response) {
-    if (response != YR_RESP_OKAY) fail("DBG_PAGE write refused");
+  page_reads_.push_back(PageRead{page, std::move(done)});
+  if (!page_read_active_) start_page_read();
+}
+
+// One page read at a time, since a DBG_PAGE write is refused until the last read is done
+void Testbench::start_page_read() {
+  if (page_reads_.empty()) return;
+  page_read_active_ = true;
+  uint32_t page = page_reads_.front().page;
+  lite_->write(YR_DBG_PAGE, page, [this, page](uint32_t, uint8_t response) {
+    if (response != YR_RESP_OKAY) fail("DBG_PAGE write of page " + std::to_string(page) + " refused");
   });
   auto polls = std::make_shared<unsigned>(0);
   auto poll = std::make_shared<std::function<void()>>();
   std::weak_ptr<std::function<void()>> weak = poll;
-  *poll = [this, page, polls, weak, done]() {
+  *poll = [this, page, polls, weak]() {
     auto again = weak.lock();
-    lite_->read(YR_DBG_PAGE_INFO, [this, page, polls, again, done](uint32_t data, uint8_t response) {
+    lite_->read(YR_DBG_PAGE_INFO, [this, page, polls, again](uint32_t data, uint8_t response) {
       if (response != YR_RESP_OKAY) fail("DBG_PAGE_INFO read refused");
-      if (data & YR_DBG_PAGE_INFO_DONE) {
-        --checks_pending_;
-        done(data);
-      } else if (++*polls < kPageInfoPolls) {
+      if (!(data & YR_DBG_PAGE_INFO_DONE) && ++*polls < kPageInfoPolls) {
         (*again)();
+        return;
+      }
+      PageRead read = std::move(page_reads_.front());
+      page_reads_.pop_front();
+      --checks_pending_;
+      page_read_active_ = false;
+      if (data & YR_DBG_PAGE_INFO_DONE) {
+        read.done(data);
       } else {
-        --checks_pending_;
         fail("DBG_PAGE_INFO of page " + std::to_string(page) + " never shows DONE");
       }
+      if (!page_read_active_) start_page_read();
     });
   };
   (*poll)();
@@ -1151,6 +1177,21 @@ void Testbench::expect_register(uint32_t address, uint32_t mask, uint32_t expect
       fail(what + ": read refused");
     } else if ((data & mask) != (expected & mask)) {
       fail(what + ": reads " + hex(data) + ", expected " + hex(expected));
+    }
+  });
+}
+
+void Testbench::expect_range(uint32_t address, uint32_t low, uint32_t high, const std::string& what) {
+  ++checks_pending_;
+  lite_->read(address, [this, low, high, what](uint32_t data, uint8_t response) {
+    --checks_pending_;
+    if (response != YR_RESP_OKAY) {
+      fail(what + ": read refused");
+    } else if (data < low || data > high) {
+      fail(what + " reads " + std::to_string(data) + ", expected " + std::to_string(low) +
+           (high != low ? " to " + std::to_string(high) : std::string()));
+    } else {
+      note(what + " reads " + std::to_string(data));
     }
   });
 }
@@ -1233,12 +1274,22 @@ void Testbench::final_check() {
     expect_register(tenant_register(tenant, YR_USED), YR_USED_MASK, model_.used(tenant),
                     "USED of tenant " + std::to_string(tenant));
     const Ring& ring = rings_[tenant];
-    if (setup_.tenant[tenant].msi && (ring.msi_count > ring.cq_written || ring.msi_count + ring.cq_lost < ring.cq_written)) {
+    if (setup_.tenant[tenant].msi && ring.msi_count + ring.cq_lost != ring.cq_written) {
       fail("tenant " + std::to_string(tenant) + " sent " + std::to_string(ring.msi_count) + " MSI writes for " +
            std::to_string(ring.cq_written) + " completions");
     }
   }
   expect_register(YR_FAULT_COUNT, 0xffffffffu, expected_faults_, "FAULT_COUNT");
+  uint32_t written = 0;
+  uint32_t lost = 0;
+  for (const Ring& ring : rings_) {
+    written += ring.cq_written;
+    lost += ring.cq_lost;
+  }
+  expect_range(YR_CMD_COUNT, written - lost, written, "CMD_COUNT");
+  expect_range(YR_ERROR_COUNT, error_statuses_ - lost_errors_, error_statuses_, "ERROR_COUNT");
+  uint32_t axi_errors = static_cast<uint32_t>(axi_->error_responses() - error_responses_at_reset_);
+  expect_range(YR_AXI_ERROR_COUNT, axi_errors, axi_errors, "AXI_ERROR_COUNT");
   wait_reason_ = "final register reads";
   wait_until_ = [this]() { return quiet(); };
 }
@@ -1473,7 +1524,9 @@ void Testbench::on_write(const WriteEvent& event) {
              ", expected " + hex(ring.msi_data) + " on four lanes");
       }
       ++state.msi_count;
-      if (state.msi_count > state.cq_written) fail("tenant " + std::to_string(tenant) + " MSI before its completion entry");
+      if (state.msi_count + state.cq_lost > state.cq_written) {
+        fail("tenant " + std::to_string(tenant) + " MSI without a completion entry written");
+      }
       if (failed) ++expected_faults_;
       return;
     }

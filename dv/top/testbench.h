@@ -95,6 +95,11 @@ class Testbench {
     bool lost;
   };
 
+  struct PageRead {
+    uint32_t page;
+    std::function<void(uint32_t)> done;
+  };
+
   struct ErrorEvent {
     uint64_t cycle;
     bool read;
@@ -130,6 +135,8 @@ class Testbench {
   void dump_tree(const Command& command);
   void check_tenant_pages(uint8_t tenant);
   void read_page_info(uint32_t page, std::function<void(uint32_t)> done);
+  void start_page_read();
+  void expect_range(uint32_t address, uint32_t low, uint32_t high, const std::string& what);
   void expect_register(uint32_t address, uint32_t mask, uint32_t expected, const std::string& what);
   void final_check();
 
@@ -191,6 +198,11 @@ class Testbench {
   uint64_t last_progress_cycle_ = 0;
 
   uint32_t expected_faults_ = 0;
+  uint32_t error_statuses_ = 0;
+  uint32_t lost_errors_ = 0;
+  uint64_t error_responses_at_reset_ = 0;
+  std::deque<PageRead> page_reads_;
+  bool page_read_active_ = false;
   uint32_t tree_dumps_ = 0;
   uint64_t completions_ = 0;
   unsigned failures_ = 0;
