@@ -2,7 +2,7 @@
 
 module tb_common_ram;
 
-  localparam int unsigned NumChecks = 7;
+  localparam int unsigned NumChecks = 8;
   localparam int unsigned Cycles = 20000;
   localparam int unsigned Watchdog = Cycles + 1000;
   localparam int unsigned ResetAt = 12007;
@@ -19,7 +19,8 @@ module tb_common_ram;
       "1p 1024x64 tiled latency 2",
       "1r1w 64x16 flops",
       "1r1w 200x70 tiled",
-      "1r1w 300x100 tiled latency 2"
+      "1r1w 300x100 tiled latency 2",
+      "1r1w 128x64 tiled one row"
   };
 
   always #5 clk_i = ~clk_i;
@@ -107,6 +108,18 @@ module tb_common_ram;
       .rst_ni(rst_ni),
       .errors_o(errors[6]),
       .reads_o(reads[6])
+  );
+
+  // One macro deep, so the row select is a constant
+  ram_1r1w_check #(
+      .WIDTH  (64),
+      .DEPTH  (128),
+      .LATENCY(1)
+  ) u_1r1w_one_row (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .errors_o(errors[7]),
+      .reads_o(reads[7])
   );
 
   // Run, reset once in mid-traffic, and judge
