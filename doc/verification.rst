@@ -1,0 +1,379 @@
+Top-level verification
+======================
+
+The top-level testbench drives ``yr_engine`` at its two ports from a C++ harness around the
+Verilator model of the engine. Software is played by a ring driver that reads command files,
+builds descriptors in device memory, rings the doorbells and collects the completions. Device
+memory is a sparse C++ model of the whole 40-bit space behind an AXI4 subordinate with
+configurable latency, stalls and error injection. Every completion is scored against a
+transaction-level reference model written from the Interface specification and the Registers
+document, and every TREE output is scored against float64 golden values computed by
+``dv/scripts/golden.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/top/memory.{h,cpp}``
+     - Sparse device memory and the AXI4 subordinate with its rule checks
+   * - ``dv/top/lite_driver.{h,cpp}``
+     - AXI4-Lite manager for registers and doorbells
+   * - ``dv/top/ref_model.{h,cpp}``
+     - Reference model of sequences, block tables, pages, charges and statuses
+   * - ``dv/top/testbench.{h,cpp}``
+     - Clocking, reset, command files, ring driver, scoreboard and checkers
+   * - ``dv/top/setup.{h,cpp}``
+     - Default configuration and register programming
+   * - ``dv/top/yr_engine_checks.sv``
+     - Concurrent handshake assertions, bound into ``yr_engine``
+   * - ``dv/top/main.cpp``
+     - Simulator entry point
+   * - ``dv/top/memory_selftest.cpp``, ``dv/top/ref_main.cpp``
+     - Self-test of the memory model, and the reference model run on its own
+   * - ``dv/scripts/golden.py``, ``dv/scripts/run_top.sh``
+     - Golden values and scoring, and the runner
+   * - ``dv/tests/cases/*.cmd``, ``dv/tests/known_issues.txt``
+     - Command files and the known-issues list
+
+Running the tests
+-----------------
+
+``make test-top`` runs ``dv/scripts/run_top.sh``, which you can also run by hand with a list of
+command files. It builds the memory self-test and the stand-alone reference model with the host
+compiler, builds the engine with the testbench once under ``build/dv/top/obj``, runs every case
+with the seed given in its file, and scores the TREE outputs of each run.
+
+.. code-block:: sh
+
+   bash dv/scripts/run_top.sh                                   # every case
+   bash dv/scripts/run_top.sh dv/tests/cases/serving_step.cmd   # one case
+   JOBS=4 bash dv/scripts/run_top.sh                            # four cases at a time
+   HARNESS=build/dv/top/obj/Vharness bash dv/scripts/run_top.sh # reuse a build
+
+Each case prints one line. A case that is listed in ``dv/tests/known_issues.txt`` and fails is
+reported as XFAIL and does not fail the run, a listed case that passes is reported as XPASS, and
+any other failure makes the runner exit with 1. The list holds one case a line, its name followed
+by the reason. The entry ``top_level_missing`` covers every case while ``rtl/core/yr_engine.sv``
+or ``rtl/yr_engine.f`` does not exist. A top level that exists but does not build fails every
+case.
+
+The results of a case are placed in ``build/dv/top/run/<case>/``: ``sim.log`` with the harness
+trace, ``golden.log`` with the scores, ``summary.txt`` and one dump per successful TREE
+(``tree_NNNN.bin``, with the exact values beside it in ``.exact.f64`` and ``.exact.bf16``).
+You can run the harness directly:
+
+.. code-block:: sh
+
+   build/dv/top/obj/Vharness +case=dv/tests/cases/serving_step.cmd +out=DIR +seed=11 \
+       +verilator+seed+11 +verilator+rand+reset+2
+   python3 dv/scripts/golden.py score DIR --expect N
+   build/dv/top/ref_model dv/tests/cases/serving_step.cmd
+
+Every flop of the engine starts from a random value chosen by the seed (``--x-initial unique``
+and ``+verilator+rand+reset+2``), and the reset gets a falling edge before the first clock. Every
+run has a cycle watchdog (20 million cycles by default) and a progress watchdog that fails the
+run when commands are in flight and none completes for 300,000 cycles.
+
+The Python scripts need ``numpy`` and ``ml_dtypes``.
+
+Default configuration
+---------------------
+
+Configuration lines before the first command form the initial configuration. The harness then
+resets the engine, reads ``ID``, ``CTRL`` and tenant 3's ``USED`` in the first cycles after reset,
+and programs every register. The defaults below make the serving step of the requirements legal
+as written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area or setting
+     - Default
+   * - Page pool
+     - ``POOL_BASE`` 0x44_0000_0000, ``POOL_PAGES`` 4,096
+   * - Block-table window
+     - ``TABLE_BASE`` 0x40_0010_0000, ``TABLE_SLOTS`` 1,024 (up to 0x40_0050_0000)
+   * - Submission ring of tenant t
+     - 0x40_0100_0000 + 0x4_0000 t, 64 entries
+   * - Completion ring of tenant t
+     - 0x40_0180_0000 + 0x1_0000 t, 64 entries
+   * - MSI of tenant t
+     - address 0x40_0000_0000 + 0x40 t, data 0x5A00 + t
+   * - Save area of tenant t
+     - 0x40_0200_0000 + 0x1_0000 t
+   * - Operand window of tenant t
+     - 0x40_2000_0000 + 0x2000_0000 ((t - 3) mod 16), 512 MiB, so tenant 3 has
+       0x40_2000_0000 to 0x40_4000_0000
+   * - Tenant settings
+     - ``WEIGHT`` 1, ``RESERVE`` 0, ``LIMIT`` equal to ``POOL_PAGES``, rings enabled
+   * - Engine settings
+     - ``SOFTMAX_SCALE`` 1/sqrt(128), ``QUANTUM`` 0x100, ``CTRL.ENABLE`` 1
+   * - Memory
+     - read and write latency 1, no stalls, R interleaving and B reordering on
+
+Command files
+-------------
+
+Commands follow the text format of the Interface specification. A command goes to the ring of
+the tenant that owns its sequence at submission (for SEQ_NEW, ``ten``), unless the line gives
+``ten=``. The harness adds a few fields so that negative tests can be written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``bt=``
+     - Optional on SEQ_NEW and FORK. When it is missing the harness picks the lowest table slot
+       that no live sequence holds and no command in flight names.
+   * - ``ring=``
+     - Submits to this tenant's ring whatever the other fields say (SEQ_NEW with a foreign
+       ``ten``).
+   * - ``expect=STATUS``
+     - The status that the completion must carry, by name. The model must allow it too.
+   * - ``opcode=``, ``grp=``, ``arg=``, ``count=``, ``addr0=`` to ``addr4=``, ``byteN=``
+     - Raw descriptor fields, applied last, for fields that a command does not use, bad
+       opcodes and reserved bytes.
+
+Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` and may contain
+``_``. A range is written ``LOW..HIGH``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Directive
+     - Effect
+   * - ``seed N``
+     - Seed of the run: operand data, memory randomness and the random initial state
+   * - ``pool base= pages=``, ``table base= slots=``
+     - Pool and table window, only before the first command
+   * - ``tenant T reserve= limit= weight= win=BASE:SIZE sq= cq= msi=on|off enable=on|off``
+     - Tenant settings. Ring sizes, MSI and enable only before the first command, the rest at
+       any time (``LIMIT`` and ``RESERVE`` are written in the order the Registers document asks)
+   * - ``scale bits=``, ``quantum value=``
+     - ``SOFTMAX_SCALE`` as FP32 bits, and ``QUANTUM``
+   * - ``mem read=MIN..MAX write=MIN..MAX rstall= arstall= awstall= wstall= interleave=on|off
+       reorder=on|off``
+     - Memory latency in cycles, R-channel stall and AR, AW and W backpressure in percent, at
+       any time
+   * - ``error [read|write|both] range=LOW..HIGH count=N resp=slverr|decerr``, ``error clear``
+     - Error response on every burst overlapping the range, or with ``count`` on the Nth such
+       burst only
+   * - ``data addr= rows= [seed=] [scale=]``
+     - Rows of 128 BF16 values from a normal distribution, by seed (by default from the case
+       seed and the line number)
+   * - ``parents addr= list=P0,P1,...`` or ``parents addr= nodes= shape=chain|star|random``
+     - A parent array, given or shaped (a random tree draws each parent below its node)
+   * - ``wait``, ``wait ten=T``, ``wait cycles=N``, ``wait fetched ten=T``
+     - Wait until every command has completed and the engine is quiet, until tenant T's have,
+       for N cycles, or until ``SQ_HEAD`` of tenant T reaches its tail
+   * - ``expect status=STATUS``
+     - Expected status of the next command
+   * - ``expect pending=N ten=T``
+     - Tenant T has exactly N commands without a completion
+   * - ``expect seq=S pages=C``
+     - Every page of sequence S reads count C through ``DBG_PAGE_INFO``
+   * - ``reg read NAME [ten=T] [expect=V|model] [mask=M]``, ``reg write NAME value=V [ten=T]
+       [resp=okay|slverr]``
+     - Register access by the names of ``sw/yr_regs.h``. ``expect=model`` on ``USED`` compares
+       with the model.
+   * - ``cq hold ten=T``, ``cq release ten=T``
+     - Software stops and resumes consuming tenant T's completions. The harness still sees the
+       entries arrive.
+   * - ``measure [max_cycles=N] [min_read_share=P]``
+     - Reports the next command's cycles from its doorbell response to its completion, and the
+       share of those cycles that carry a read beat, and fails above N or below P percent
+   * - ``reset [cycles=N]``
+     - Asserts reset now for N cycles whatever is in flight, then rebuilds the rings and
+       programs the registers from the first cycle after reset
+   * - ``check``
+     - Waits for a quiet engine, then reads ``USED`` and the pages of every tenant
+   * - ``lite stall=P``, ``watchdog cycles= hang=``
+     - Random BREADY and RREADY stalls on the register port, and the watchdog limits
+
+At the end of every case the harness waits for the last completions and their MSI writes, then
+runs the final check.
+
+Reference model
+---------------
+
+The model holds, for each of the 512 sequences, whether it is live, its owner, L, S, table slot,
+list offset, table-fault flag and block table. A block table is a list of page objects, and each
+page object carries its owner, its reference count and the K and V rows of its 16 slots, so the
+model knows the content of every position of every sequence. FORK shares page objects, a write to
+a shared partial page creates a copy, and ACCEPT moves rows within the sequence. The model also
+keeps each tenant's charge, deferred pages while the tenant has a TREE in flight, and the table
+slots in use, and applies the grant rule of the Page allocation section.
+
+The engine picks page IDs freely, so the model never predicts them. It learns them instead:
+after a command that wrote rows completes, each new page object is matched with a pool page
+written during the command whose K and V rows equal the model's rows for that block. The match
+also checks the data. A page ID is trusted only while the model's page object is alive, and two
+live page objects may not share one ID.
+
+Commands are applied in the order their completions arrive. Commands on one sequence complete in
+ring order, so their outcome is exact. Commands that run at the same time can meet only through
+the pool, the tenant's charge, a table slot or a count, and there the order is free. For these
+the model computes the status twice, once with every overlapping command taken as before this
+one and once as after, and accepts the statuses in between. The harness then follows the
+engine's status. A failed APPEND or TREE on a shared partial page may have committed its copy,
+so the harness reads the old page's count through ``DBG_PAGE_INFO`` to see which.
+
+An error response is charged to a command when the failed transfer lies in the command's
+operands, its sequence's pages, its table slot or its tenant's save area, and the transfer came
+while the command ran. When no other running command could have made the transfer, the command
+must complete with AXI_ERROR. Failed transfers on rings, MSI writes and table write-backs follow
+the table of traffic that belongs to no command.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - When
+   * - AXI4 rules on the manager port: INCR bursts of 32-byte beats, at most 64 beats, no 4 KiB
+       crossing, a read ID reused only after its last beat, one write outstanding per ID, WLAST
+       on beat AWLEN only, no strobe below an unaligned start, payload held while valid waits
+     - Every transfer, in the memory model
+   * - No valid or ready output in reset and in the two synchronizer cycles after it, and
+       RREADY and BREADY high from two cycles after the synchronizer cycles
+     - Every cycle, in the memory model and the register driver
+   * - Handshake assertions of both ports, burst shape, reset quiet, RREADY and BREADY under
+       responses (``yr_engine_checks.sv``)
+     - Every cycle, as concurrent assertions
+   * - Completion entry: ring slot of a command in flight, opcode, seq, length, phase, reserved
+       bytes, status allowed by the model and by ``expect``
+     - Every completion
+   * - Completions of one sequence in ring order
+     - Every completion of a command that reached the sequence lock
+   * - Completion writes in tail order, never more than ``CQ_SIZE - 1`` entries unread, one MSI
+       with ``MSI_DATA`` on four lanes after each entry, none for a lost entry
+     - Every completion write and MSI write
+   * - Every read lies in a submission ring, a table slot held or named by a command, the save
+       area of a tenant with a TREE, a pool page of a running command's sequence below
+       L + S (plus the TREE's nodes), a page that a running command wrote, or a running
+       command's operands
+     - Every AR handshake
+   * - Every write lies in a completion ring, an MSI address, a table slot, a save area, a
+       running TREE's ``out`` range or a pool page, and a pool write never touches a position
+       below L or a page shared with another sequence
+     - Every write response
+   * - Rows written by APPEND, TREE and ACCEPT equal the model's rows
+     - Every completion that wrote rows, and every row of every live sequence at the end
+   * - The model's counts equal its block-table references, and its charges its pages
+     - Every completion
+   * - ``USED`` of the tenant and ``DBG_PAGE_INFO`` count and owner of up to 48 of its pages
+     - Every completion that leaves its tenant with nothing in flight, and at ``check``
+   * - Count and owner of every pool page (free pages read count 0), ``USED`` of every tenant,
+       ``FAULT_COUNT``, ``CMD_COUNT``, ``ERROR_COUNT`` and ``AXI_ERROR_COUNT``
+     - End of the case (every page when the pool has at most 8,192 pages)
+   * - TREE outputs within 2 BF16 ulps of float64 for at least 99.9% of elements
+     - End of the case, by ``golden.py``
+
+Accuracy
+~~~~~~~~
+
+For each successful TREE the harness dumps the query rows, the K and V rows of the prefix as the
+model holds them, the node rows, the parent array, ``grp``, the scale and the engine's output.
+``golden.py`` computes every output row in float64 from the same BF16 inputs, over the prefix
+and the row's ancestors, and compares.
+
+An output element is within 2 ulps when ``|got - exact| <= 2 ulp(exact)``, where
+``ulp(x) = 2^(e - 7)`` for ``2^e <= |x| < 2^(e+1)`` and ``e >= -126``, and ``2^-133`` for
+``|x| < 2^-126``. An exact NaN requires a NaN and an exact infinity the same infinity. The share
+of elements within 2 ulps over all TREEs of a case must be at least 99.9%. The data directives
+draw values from a normal distribution, so no operand is subnormal.
+
+Test plan
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - What it covers
+   * - ``serving_step``
+     - The serving step of the requirements, as written
+   * - ``append_sizes``
+     - APPEND of 1, 15, 16, 17, 37 and 300 tokens on fresh sequences and stacked on one, with
+       backpressure, then a TREE over the stacked sequence
+   * - ``tree_shapes``
+     - TREE with 1 node, 23 nodes in groups of 2, 64 nodes, 16 nodes in groups of 4, chains,
+       stars and random trees over prefixes of 0, 1, 15, 16 and 17 tokens
+   * - ``tree_prefix_1000``, ``tree_prefix_8192``
+     - The same shapes over prefixes of 1,000 and 8,192 tokens
+   * - ``accept_paths``
+     - ACCEPT of a 64-deep chain across page boundaries, empty, random, single-node and full
+       paths, and ACCEPT with nothing pending
+   * - ``free_during_tree``
+     - FREE of a READING sequence: counts drop at once, pages stay charged, the FREE completes
+       after the TREE, and the sequence and slot are free afterwards
+   * - ``dr2_free_tree_error``
+     - DR-2: FREE during a READING TREE, then an error on a later prefix read, pool whole
+       afterwards
+   * - ``dr3_cow_error``
+     - DR-3: APPEND with a copy-on-write, an error on a later row copy, and the sibling freed
+       and its page reallocated in between
+   * - ``fork_during_cow``
+     - FORK while the parent's copy-on-write is in flight, and writes to both sides afterwards
+   * - ``reset_mid_traffic``
+     - DR-4: resets during APPEND, TREE, FORK and FREE, ACCEPT and doorbell traffic, each
+       followed by a full serving step on the same sequence numbers, with register reads in the
+       first cycles after reset
+   * - ``dr5_deferral``
+     - DR-5: one tenant frees and reallocates its reserve while another's long TREE runs
+   * - ``weight_zero``
+     - DR-5: weight 0 and a weight with reserved bits are refused and change nothing
+   * - ``dr6_many_tenants``
+     - DR-6: eight tenants with TREE jobs at a small quantum and long latency, every output
+       scored
+   * - ``reserve_dr9``
+     - DR-9: multi-page requests at and across the reserve boundary, POOL_EMPTY and
+       QUOTA_EXCEEDED
+   * - ``fork_timing``
+     - DR-8 and DR-10: a 32,768-token sequence built among three others, other tables dirtied
+       just before the FORK, the FORK measured against 1,500 cycles, and the length limit
+   * - ``target_read_beats``
+     - Read-beat share of a 64-row tree over 8,192 tokens at 500-cycle latency and 10% R stalls
+       against 85%
+   * - ``count_overflow``
+     - 255 sharers of a page, COUNT_OVERFLOW on the next FORK with nothing changed, and a
+       copy-on-write from a page with 255 sharers
+   * - ``cq_flow_control``
+     - Completion-ring flow control with 15 of 16 entries unread and three APPENDs queued
+   * - ``slot_reuse``
+     - FREE then FORK naming the same table slot while write-backs are outstanding
+   * - ``decode_malformed``
+     - MALFORMED_COMMAND for opcodes, reserved bytes, unused fields, address width, numbers,
+       alignment, operand windows just outside, straddling and inside (DR-1), table slots in
+       use, pending draft rows, the length limit and path bits
+   * - ``decode_foreign``
+     - FOREIGN_SEQUENCE for every command and its order against MALFORMED_COMMAND
+   * - ``malformed_tree``
+     - MALFORMED_TREE for each rule, nothing changed afterwards, also on a shared partial page
+   * - ``ring_faults``
+     - Failed descriptor fetch, completion write and MSI write, ``RING_STATUS``, clearing a
+       halt and ``FAULT_COUNT``
+   * - ``several_tenants``
+     - Serving steps of eight tenants at once
+   * - ``mem_latency_1``, ``mem_latency_500``
+     - One workload with single-cycle memory, and with latency 1 to 500, 30% R stalls, AR, AW
+       and W backpressure and a change of settings mid-run
+
+The runner also runs the memory model's self-test (legal random traffic with latency, stalls,
+interleaving and reordering, error injection, and one hand-made breach of each rule), the
+reference model alone over every case (its statuses against each ``expect``), and the golden
+script's self-test.
+
+Not covered at the ports
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fairness and start-latency targets, a spill at a job's last page and the assertion that no
+context is spilled with tickets in flight (DR-6) are inside the engine and are left to the unit
+testbenches. The table-fault path is checked whenever a write-back fails, but no case forces a
+write-back, since the specification does not say when one happens. The free-list choice
+(block ``i`` from list ``(i + offset) mod 16``) is not visible at the ports.
