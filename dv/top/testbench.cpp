@@ -792,10 +792,12 @@ bool Testbench::command_touches(const Command& command, uint64_t address, bool r
     uint64_t rows = uint64_t{count} * descriptor.grp();
     std::vector<Range> ranges;
     if (read) {
-      ranges = {widen(descriptor.addr(0), count), widen(descriptor.addr(1), kRowBytes * rows),
-                widen(descriptor.addr(2), uint64_t{kRowBytes} * count), widen(descriptor.addr(3), uint64_t{kRowBytes} * count)};
+      ranges.push_back(widen(descriptor.addr(0), count));
+      ranges.push_back(widen(descriptor.addr(1), kRowBytes * rows));
+      ranges.push_back(widen(descriptor.addr(2), uint64_t{kRowBytes} * count));
+      ranges.push_back(widen(descriptor.addr(3), uint64_t{kRowBytes} * count));
     } else {
-      ranges = {widen(descriptor.addr(4), kRowBytes * rows)};
+      ranges.push_back(widen(descriptor.addr(4), kRowBytes * rows));
     }
     for (const Range& range : ranges) {
       if (covers(range.base, range.bytes, address, 1)) return true;
@@ -1305,11 +1307,14 @@ bool Testbench::operand_read_allowed(uint64_t address, uint64_t bytes) const {
       uint32_t count = descriptor.count();
       std::vector<Range> ranges;
       if (descriptor.opcode() == kAppend) {
-        ranges = {widen(descriptor.addr(0), uint64_t{kRowBytes} * count), widen(descriptor.addr(1), uint64_t{kRowBytes} * count)};
+        ranges.push_back(widen(descriptor.addr(0), uint64_t{kRowBytes} * count));
+        ranges.push_back(widen(descriptor.addr(1), uint64_t{kRowBytes} * count));
       } else if (descriptor.opcode() == kTree) {
         uint64_t rows = uint64_t{count} * descriptor.grp();
-        ranges = {widen(descriptor.addr(0), count), widen(descriptor.addr(1), kRowBytes * rows),
-                  widen(descriptor.addr(2), uint64_t{kRowBytes} * count), widen(descriptor.addr(3), uint64_t{kRowBytes} * count)};
+        ranges.push_back(widen(descriptor.addr(0), count));
+        ranges.push_back(widen(descriptor.addr(1), kRowBytes * rows));
+        ranges.push_back(widen(descriptor.addr(2), uint64_t{kRowBytes} * count));
+        ranges.push_back(widen(descriptor.addr(3), uint64_t{kRowBytes} * count));
       }
       for (const Range& range : ranges) {
         if (covers(range.base, range.bytes, address, bytes)) return true;
