@@ -268,7 +268,8 @@ Checks
    * - ``USED`` of the tenant and ``DBG_PAGE_INFO`` count and owner of up to 48 of its pages
      - Every completion that leaves its tenant with nothing in flight, and at ``check``
    * - Count and owner of every pool page (free pages read count 0), ``USED`` of every tenant,
-       ``FAULT_COUNT``, ``CMD_COUNT``, ``ERROR_COUNT`` and ``AXI_ERROR_COUNT``
+       ``FAULT_COUNT``, ``CMD_COUNT``, ``ERROR_COUNT``, ``AXI_ERROR_COUNT``, and
+       ``STATUS.IDLE`` within 20,000 cycles
      - End of the case (every page when the pool has at most 8,192 pages)
    * - TREE outputs within 2 BF16 ulps of float64 for at least 99.9% of elements
      - End of the case, by ``golden.py``

@@ -18,6 +18,7 @@ constexpr unsigned kStartupResetCycles = 8;
 constexpr unsigned kPageInfoPolls = 64;
 constexpr unsigned kPagesCheckedPerCompletion = 48;
 constexpr uint32_t kFullScanPages = 8192;
+constexpr uint64_t kIdleCycles = 20000;
 
 std::string hex(uint64_t value) {
   std::ostringstream text;
@@ -1198,6 +1199,23 @@ void Testbench::expect_range(uint32_t address, uint32_t low, uint32_t high, cons
   });
 }
 
+// The engine must settle once every command has completed
+void Testbench::poll_idle(uint64_t deadline) {
+  ++checks_pending_;
+  lite_->read(YR_STATUS, [this, deadline](uint32_t data, uint8_t response) {
+    --checks_pending_;
+    if (response != YR_RESP_OKAY) {
+      fail("STATUS read refused");
+    } else if (!(data & YR_STATUS_IDLE)) {
+      if (cycle_ < deadline) {
+        poll_idle(deadline);
+      } else {
+        fail("STATUS.IDLE still 0 " + std::to_string(kIdleCycles) + " cycles after the last completion");
+      }
+    }
+  });
+}
+
 void Testbench::check_tenant_pages(uint8_t tenant) {
   if (phase() == ResetPhase::kAsserted) return;
   expect_register(tenant_register(tenant, YR_USED), YR_USED_MASK, model_.used(tenant),
@@ -1282,6 +1300,7 @@ void Testbench::final_check() {
     }
   }
   expect_register(YR_FAULT_COUNT, 0xffffffffu, expected_faults_, "FAULT_COUNT");
+  poll_idle(cycle_ + kIdleCycles);
   uint32_t written = 0;
   uint32_t lost = 0;
   for (const Ring& ring : rings_) {

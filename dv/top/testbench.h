@@ -136,6 +136,7 @@ class Testbench {
   void check_tenant_pages(uint8_t tenant);
   void read_page_info(uint32_t page, std::function<void(uint32_t)> done);
   void start_page_read();
+  void poll_idle(uint64_t deadline);
   void expect_range(uint32_t address, uint32_t low, uint32_t high, const std::string& what);
   void expect_register(uint32_t address, uint32_t mask, uint32_t expected, const std::string& what);
   void final_check();

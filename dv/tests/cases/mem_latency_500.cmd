@@ -1,6 +1,7 @@
 # The same traffic with latency 1 to 500, R stalls and backpressure, changed mid-run
 seed 57
 mem read=1..500 write=1..500 rstall=30 arstall=30 awstall=30 wstall=30 interleave=on reorder=on
+lite stall=25
 
 data addr=0x40_2000_0000 rows=37
 data addr=0x40_2100_0000 rows=37

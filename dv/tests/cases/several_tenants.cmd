@@ -1,6 +1,7 @@
 # Serving steps of eight tenants at once
 seed 55
 mem read=20..120 write=20..80 rstall=10 arstall=10 wstall=10
+lite stall=25
 
 data addr=0x41_c000_0000 rows=37
 data addr=0x41_c100_0000 rows=37
