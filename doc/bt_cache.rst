@@ -1,0 +1,312 @@
+Block-table cache
+=================
+
+``yr_bt_cache`` sits inside the sequence table and keeps recently used lines of the block tables.
+A line is 16 page IDs (256 bits, one AXI beat). Line ``j`` of the table in slot ``s`` is at
+``TABLE_BASE + 4096 s + 32 j``, and entry ``e`` of a line is in bits ``[16e+15:16e]``. Block
+``i`` of a sequence is therefore entry ``i mod 16`` of line ``i / 16``. The cache holds 256 lines
+in 64 sets of 4 ways, tagged by sequence and line index. It is write-back and write-allocate, and
+an evicted dirty line waits in an 8-entry write-back buffer until its B arrives.
+
+Its users are the KV fetch unit and the KV write unit (client ports, one each), the fork and
+copy-on-write engine (probes, walk and release signals), the read path (fills) and the AXI write
+port (write-backs). The design is split over three files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``yr_bt_cache``
+     - Arbitration, the lookup pipeline, the line RAM, the miss register and the client responses
+   * - ``yr_bt_cache_tags``
+     - Tags, valid and dirty bits, replacement
+   * - ``yr_bt_cache_wb``
+     - Write-back buffer, its write client, ``wb_pending_o`` and the fault report
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1, 1
+     - Clock and asynchronous active-low reset
+   * - ``table_base_i``
+     - in
+     - 40
+     - ``TABLE_BASE`` register
+   * - ``req_valid_i``, ``req_ready_o``, ``req_i``
+     - in, out, in
+     - N, N, N x ``bt_req_t``
+     - Entry read or write per client (``NUM_CLIENTS`` = N)
+   * - ``rsp_valid_o``, ``rsp_ready_i``, ``rsp_o``
+     - out, in, out
+     - N, N, ``bt_rsp_t``
+     - Response per client on a shared payload
+   * - ``probe_valid_i``, ``probe_ready_o``, ``probe_i``
+     - in, out, in
+     - 1, 1, ``bt_probe_req_t``
+     - Probe or invalidation of one line
+   * - ``probe_rsp_valid_o``, ``probe_rsp_o``
+     - out
+     - 1, ``bt_probe_rsp_t``
+     - Probe answer, with no ready
+   * - ``walk_active_i``, ``walk_seq_i``
+     - in
+     - 1, 9
+     - A table walk of ``walk_seq_i`` is reading memory and merging
+   * - ``wb_query_seq_i``, ``wb_pending_o``
+     - in, out
+     - 9, 1
+     - Some write-back of ``wb_query_seq_i`` is buffered or awaits its B
+   * - ``wb_fault_o``, ``wb_fault_seq_o``
+     - out
+     - 1, 9
+     - One-cycle pulse for a write-back that got an error B
+   * - ``fill_req_valid_o``, ``fill_req_ready_i``, ``fill_req_o``
+     - out, in, out
+     - 1, 1, ``rd_req_t``
+     - One-beat read of a line from the read path
+   * - ``fill_word_valid_i``, ``fill_word_ready_o``, ``fill_word_i``
+     - in, out, in
+     - 1, 1, ``rd_word_t``
+     - The line in ``data[255:0]``, with ``err`` for a failed read
+   * - ``wb_req_valid_o``, ``wb_req_ready_i``, ``wb_req_o``
+     - out, in, out
+     - 1, 1, ``wr_req_t``
+     - One-beat write of a line to the AXI write port, cookie = buffer entry
+   * - ``wb_beat_valid_o``, ``wb_beat_ready_i``, ``wb_beat_o``
+     - out, in, out
+     - 1, 1, ``wr_beat_t``
+     - The line, all strobes set, presented from the cycle after the request is taken
+   * - ``wb_rsp_valid_i``, ``wb_rsp_i``
+     - in
+     - 1, ``wr_rsp_t``
+     - B of a write-back with its cookie, with no ready
+
+A ``bt_req_t`` names the sequence, its table slot and the block. A read returns the entry in
+``rsp_o.page``. A write sets the entry to ``page`` and also gets one response, whose page is the
+written value. ``no_fill`` tells the cache that no entry of the line has been written yet, so a
+miss allocates the line without reading memory and the other 15 entries are undefined (the RAM
+gets zeros). You must set ``no_fill`` only when that is true, and no other request of the same line
+may be in flight at that time. ``rsp_o.err`` is set when the line could not be read (see Fills).
+
+Organization
+------------
+
+Line data sits in one single-port RAM of 256 words of 256 bits (``yr_ram_1p``, mapped to
+``fakeram7_256x256``), addressed by set and way. Tags, valid and dirty bits are flops. A line of
+sequence ``q`` and index ``j`` lives in set ``j[5:0] xor q[5:0]``, so line 0 of different
+sequences spreads over the sets. The tag holds the sequence, ``j[6]`` and the table slot, which the
+cache needs for the write-back address. A line is read only while its valid bit is set.
+
+A miss takes an invalid way first, else the way named by the set's round-robin pointer. The
+pointer moves past every way that is allocated.
+
+Lookup
+------
+
+One operation enters the pipeline at most every other cycle. The lookup reads the set and
+searches the write-back buffer, the next stage updates tags and reads the RAM, and the stage after
+that writes the RAM, answers probes and loads responses. The gap between operations lets every
+tag update and RAM write land before the next lookup, so nothing needs forwarding. A fill ready to
+be installed goes first. Otherwise the client ports and the probe port take turns round robin.
+
+Each client has at most one request in the cache. ``req_ready_o`` stays low from acceptance
+until the response is taken, so responses follow request order per client. With no contention:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation accepted in cycle A
+     - Answer
+   * - Client read or write that hits
+     - ``rsp_valid_o`` in cycle A + 4
+   * - Probe
+     - ``probe_rsp_valid_o`` in cycle A + 3
+   * - Client miss
+     - ``fill_req_valid_o`` in cycle A + 3, ``rsp_valid_o`` 5 cycles after the line arrives, or 6
+       when the port is taken in that cycle
+
+A write that hits reads the line, replaces the entry, writes it back one cycle later and sets the
+dirty bit. Responses of different clients share ``rsp_o``. One that is not taken stays on the bus
+until it is, and the other clients' responses wait behind it in their own registers.
+
+Fills
+-----
+
+The cache keeps one miss at a time. Hits of other clients and probes go on while it is out. A
+second miss waits in its client's register and is tried again when the miss register is free.
+Miss handling follows these steps.
+
+1. If the write-back buffer holds the line, its newest copy is taken from the buffer at once.
+   Otherwise, with ``no_fill``, the line starts as zeros. Otherwise a one-beat read of the line is
+   sent, and the beat comes back in ``fill_word_i.data[255:0]``.
+2. The line is installed in the set with the entry written if the request is a write. A line taken
+   from the buffer or memory is clean, a written line is dirty.
+3. If the victim is dirty it moves to the write-back buffer. When the buffer is full, the install
+   waits until an entry is free. It never drops the line.
+
+A read that returns an error answers with ``err`` set and installs nothing, and a write behind it
+is not performed. A later request of the line reads memory again.
+
+Write-back buffer
+-----------------
+
+Each of the 8 entries holds the sequence, line index, slot, data and state of one evicted line.
+An entry is written to memory with a one-beat write whose cookie is the entry index. One write is
+prepared at a time, and every entry waits for its own B. The entry leaves the buffer when its B
+arrives, with one exception.
+
+While ``walk_active_i`` is high, every entry of ``walk_seq_i`` stays, even after its B, until
+``walk_active_i`` drops. A walk reads the table from memory early and merges each line with the
+cache much later. If a write-back of that line lands in between, the walk holds the old line and
+must find the new one here. Entries of other sequences leave at their B as usual.
+
+A line can be evicted again while its first copy still waits for its B. The new copy becomes the
+newest, and its write is sent only after the B of the earlier copy, because two writes to one
+address on different IDs may complete in either order.
+
+``wb_pending_o`` is high while any entry of ``wb_query_seq_i`` is in the buffer in any state. It
+is registered, so it follows a change of the buffer or of ``wb_query_seq_i`` one cycle later. The
+fork engine releases a sequence number and table slot only once it is low, so no old write-back
+can land on a new table.
+
+A B with ``err`` set frees the entry and pulses ``wb_fault_o`` in the next cycle with the
+sequence in ``wb_fault_seq_o``. The sequence table then sets the table fault of that sequence.
+
+Probes and invalidation
+-----------------------
+
+A probe returns the newest copy of its line: the cache line if present, else the newest buffer
+entry, else ``hit = 0``, in which case memory holds the newest line. A probe does not change the
+cache, so a walk can merge every line of a table while other traffic goes on. Probes are answered
+in order, exactly one answer per probe.
+
+An invalidation probe drops the line from the cache and discards its dirty data without a write.
+``hit`` tells whether a line was dropped. Buffer entries of the line are left to drain. If the
+line is being fetched by the miss register at that time, the request is answered but the line is
+not installed.
+
+The fork engine frees a sequence with one invalidation per line index, then waits until
+``wb_pending_o`` is low for it.
+
+Reset
+-----
+
+Valid and dirty bits, replacement pointers, buffer states, the miss register, client and
+response state are reset flops. Tags, line data and buffer data are not reset and are read only
+under those bits. Every ready output is low while ``rst_ni`` is low and in the first cycle after
+it, and a request presented then is accepted from the second cycle. After a reset the cache and
+the buffer are empty, and write-backs in flight are forgotten together with the rest of the
+engine.
+
+Assertions
+----------
+
+The modules check these rules.
+
+* Handshake payloads are stable while valid and not ready, on every port.
+* A client is accepted only when it has nothing in the cache, and a response or probe answer is
+  sent only when one is owed.
+* Operations are spaced by a cycle, and the RAM never reads and writes in one cycle.
+* A line is read from the RAM only while it is valid, and no two valid ways of a set carry the
+  same tag.
+* A buffer entry is allocated only when free, loaded only after its allocation, and a B comes only
+  for an entry that was sent.
+* At most one buffer entry per line is the newest.
+* An entry that is present while ``walk_active_i`` names its sequence is still present in the next
+  cycle.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/bt_cache`` drives the cache with two clients, a walk engine and
+the shared AXI memory model (``dv/common/yr_axi_mem.sv``) with random read and write latency,
+back-pressure, B responses out of order and injected errors. Its reference model holds the newest
+value of every written entry. Every read response and every merged walk line is checked against
+it, and the merged line is the probe data on a hit and a memory snapshot otherwise. A walk takes
+some snapshots at its start and some just before each probe, so write-backs landing in between are
+caught. A bus monitor checks that each write-back goes to a table slot that is held, that no two
+write-backs of one line are open at once, that ``wb_pending_o`` is high while a write-back of the
+queried sequence is open, and that each error B is followed by exactly one fault pulse.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What is checked
+   * - DR-10
+     - A dirty line of ``q`` is evicted and its W held back. A walk probes it and gets the new line
+       in 3 cycles before the B, and a client read of the line is filled from the buffer.
+   * - Walk hold
+     - With a walk of ``q`` active, memory gives the old line, the B of the new one arrives, and a
+       probe 20 cycles later still returns the new line. A line of another sequence leaves at its
+       B, and ``q``'s line leaves once the walk ends.
+   * - Slot reuse
+     - ``wb_pending_o`` is low before the eviction, high while the line is buffered and while its
+       write awaits the B, low within 3 cycles after it. A dirty line dropped by invalidation is
+       never written. The slot is then reused by a new table.
+   * - Full buffer
+     - Eight dirty evictions with AW held fill the buffer. The ninth waits for over 200 cycles
+       while 20 hits of the other client and a probe complete, then finishes when AW is released.
+   * - Errors
+     - An error B sets the fault for its sequence. Failed fills answer ``err`` for a read and for
+       a write, and a line allocated with ``no_fill`` still works.
+   * - Invalidation during a fill
+     - The read is answered, and the line is not in the cache afterwards.
+   * - Second copy
+     - A line evicted again while its first write awaits the B is not written before that B, and
+       memory ends with the newest copy.
+   * - Random traffic
+     - About 60,000 cycles of random reads and writes (``no_fill`` on fresh lines) over 12
+       sequences, random walks and frees of sequences with slot reuse, changing memory settings
+       with stretches of full AW back-pressure, and a reset in the middle of traffic. Every line
+       of every table is checked at the end.
+
+Each reset, alone after the directed cases and in mid-traffic, has a client request and a probe
+waiting at the ports, which must not be accepted in reset and must be answered correctly after
+it. The run fails if a coverage floor is missed (for example no blocked install, no entry held by
+a walk, or fewer than two faults).
+
+Results
+~~~~~~~
+
+``make test-bt_cache`` runs seed 1 in four states, seeds 1 to 3 from a random two-state start in
+the event simulator, and seeds 1 to 3 in Verilator. All seven runs pass, each in about a second.
+Seed 1 in four states gave these figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Seed 1
+   * - Client responses (reads checked against the model)
+     - 7,916 (3,013)
+   * - Shortest client response
+     - 4 cycles
+   * - Probes (hits), longest probe answer
+     - 12,561 (1,135), 3 cycles
+   * - Walks, frees, lines dropped by invalidation
+     - 70, 26, 391
+   * - Write-backs, faults, B responses during a walk of their sequence
+     - 524, 13, 18
+   * - Installs that waited for a full buffer, cycles with the buffer full
+     - 9, 1,383
+   * - Requests parked behind a miss, responses given while another client's miss was out
+     - 677, 2,354
+
+To check that the testbench finds faults, 27 one-line changes of the RTL were each run on seeds
+1 and 2: no hold, ``wb_pending_o`` that ignores sent or held entries, probes or fills that ignore
+the buffer, no write ordering of two copies, lost dirty bits, evictions or invalidations, wrong
+entry, victim line or fill address, missing fault pulses, held entries never released, every
+entry held during any walk, no cancel of a fill on invalidation, and others. The testbench or an
+assertion failed on every one of them. No formal proof or coverage measurement has been run on the
+cache yet, and the cache protocol has no Murphi model in the project.
