@@ -25,6 +25,8 @@ document, and every TREE output is scored against float64 golden values computed
      - Clocking, reset, command files, ring driver, scoreboard and checkers
    * - ``dv/top/setup.{h,cpp}``
      - Default configuration and register programming
+   * - ``dv/top/random_case.{h,cpp}``
+     - Random command streams
    * - ``dv/top/yr_engine_checks.sv``
      - Concurrent handshake assertions, bound into ``yr_engine``
    * - ``dv/top/main.cpp``
@@ -165,6 +167,10 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
        seed and the line number)
    * - ``parents addr= list=P0,P1,...`` or ``parents addr= nodes= shape=chain|star|random``
      - A parent array, given or shaped (a random tree draws each parent below its node)
+   * - ``random count=N tenants=A,B,... seqs=LOW..HIGH [maxtok=M] [bad=P] [waits=P]``
+     - N random commands on the given sequences, each sequence kept by one of the tenants, with
+       fresh operands from the upper half of the tenant's window, APPENDs of up to M tokens, P
+       percent of bad operands or parent arrays and P percent of waits between commands
    * - ``wait``, ``wait ten=T``, ``wait cycles=N``, ``wait fetched ten=T``
      - Wait until every command has completed and the engine is quiet, until tenant T's have,
        for N cycles, or until ``SQ_HEAD`` of tenant T reaches its tail
@@ -361,6 +367,11 @@ Test plan
        halt and ``FAULT_COUNT``
    * - ``several_tenants``
      - Serving steps of eight tenants at once
+   * - ``random_mix``
+     - 300 random commands of four tenants with moderate latency and backpressure
+   * - ``random_stress``
+     - 400 random commands of eight tenants in a pool of 160 pages with reserves and limits,
+       latency up to 400 cycles, heavy backpressure and stalled register responses
    * - ``mem_latency_1``, ``mem_latency_500``
      - One workload with single-cycle memory, and with latency 1 to 500, 30% R stalls, AR, AW
        and W backpressure and a change of settings mid-run

@@ -6,6 +6,7 @@
 #include "command_file.h"
 #include "memory.h"
 #include "operands.h"
+#include "random_case.h"
 #include "ref_model.h"
 #include "setup.h"
 
@@ -26,7 +27,13 @@ int run(const std::string& path) {
   std::array<int, kSequences> owner;
   owner.fill(-1);
 
-  for (const Line& line : lines) {
+  for (size_t index = 0; index < lines.size(); ++index) {
+    if (lines[index].keyword == "random") {
+      std::vector<Line> generated = random_commands(lines[index], seed, setup.model);
+      lines.insert(lines.begin() + static_cast<long>(index) + 1, generated.begin(), generated.end());
+      continue;
+    }
+    const Line& line = lines[index];
     if (line.keyword == "seed") {
       seed = parse_number(line.words.at(0));
       continue;

@@ -8,6 +8,7 @@
 #include <sstream>
 
 #include "operands.h"
+#include "random_case.h"
 #include "yr_regs.h"
 
 namespace yr {
@@ -281,6 +282,12 @@ bool Testbench::execute(const Line& line) {
   }
   if (keyword == "mem") {
     memory_directive(line);
+    return true;
+  }
+  if (keyword == "random") {
+    std::vector<Line> generated = random_commands(line, seed_, setup_.model);
+    note("random stream of " + std::to_string(generated.size()) + " lines");
+    lines_.insert(lines_.begin() + static_cast<long>(next_line_) + 1, generated.begin(), generated.end());
     return true;
   }
   if (keyword == "error") {
@@ -996,11 +1003,27 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
   if (ring.in_flight.empty()) check_tenant_pages(command->tenant);
 }
 
+std::string Testbench::page_holders(uint32_t serial) const {
+  std::string text;
+  for (unsigned seq = 0; seq < kSequences; ++seq) {
+    const ModelSequence& sequence = model_.sequence(static_cast<uint16_t>(seq));
+    if (!sequence.live) continue;
+    for (uint32_t block = 0; block < sequence.blocks.size(); ++block) {
+      if (sequence.blocks[block] != serial) continue;
+      text += (text.empty() ? "" : ", ") + std::string("seq ") + std::to_string(seq) + " block " + std::to_string(block);
+    }
+  }
+  return text.empty() ? "held by no sequence" : text;
+}
+
 int32_t Testbench::page_serial(uint32_t physical) const {
   auto found = physical_.find(physical);
   if (found == physical_.end()) return -1;
   auto page = model_.pages().find(found->second);
   if (page == model_.pages().end() || page->second.physical != static_cast<int32_t>(physical)) return -1;
+
+  // A page the model defers may already be free, since its owner's TREE may not have started
+  if (page->second.count == 0) return -1;
   return static_cast<int32_t>(found->second);
 }
 
@@ -1045,7 +1068,8 @@ void Testbench::learn_pages(const Command& command, uint32_t first_position, uin
     uint32_t rows = std::min(kTokensPerPage, valid_end - block * kTokensPerPage);
     auto matches = index.equal_range(row_key(first_row, page.key[first_row].data()));
     int32_t chosen = -1;
-    for (auto candidate = matches.first; candidate != matches.second && chosen < 0; ++candidate) {
+    unsigned alike = 0;
+    for (auto candidate = matches.first; candidate != matches.second; ++candidate) {
       uint32_t physical = candidate->second;
       if (page_serial(physical) >= 0) continue;
       bool same = true;
@@ -1057,7 +1081,14 @@ void Testbench::learn_pages(const Command& command, uint32_t first_position, uin
         memory_.read(base + kPageBytes / 2, row.data(), kRowBytes);
         same = same && row == page.value[slot];
       }
-      if (same) chosen = static_cast<int32_t>(physical);
+      if (same) {
+        ++alike;
+        if (chosen < 0) chosen = static_cast<int32_t>(physical);
+      }
+    }
+    if (alike > 1) {
+      note("seq " + std::to_string(seq) + " block " + std::to_string(block) + ": " + std::to_string(alike) +
+           " pages hold the same rows, page " + std::to_string(chosen) + " taken");
     }
     if (chosen < 0) {
       fail("seq " + std::to_string(seq) + " block " + std::to_string(block) + ": no page written by line " +
@@ -1229,12 +1260,13 @@ void Testbench::check_tenant_pages(uint8_t tenant) {
     --budget;
     uint32_t expected = page.count | uint32_t{tenant} << YR_DBG_PAGE_INFO_OWNER_SHIFT;
     uint32_t physical = static_cast<uint32_t>(page.physical);
-    read_page_info(physical, [this, expected, physical](uint32_t info) {
+    std::string holders = page_holders(entry->first);
+    read_page_info(physical, [this, expected, physical, holders](uint32_t info) {
       uint32_t seen = info & (YR_DBG_PAGE_INFO_COUNT_MASK | YR_DBG_PAGE_INFO_OWNER_MASK);
       if (seen != expected) {
-        fail("page " + std::to_string(physical) + ": count " + std::to_string(seen & 0xff) + " owner " +
-             std::to_string(seen >> 8 & 0xf) + ", model count " + std::to_string(expected & 0xff) + " owner " +
-             std::to_string(expected >> 8 & 0xf));
+        fail("page " + std::to_string(physical) + " (" + holders + "): count " + std::to_string(seen & 0xff) +
+             " owner " + std::to_string(seen >> 8 & 0xf) + ", model count " + std::to_string(expected & 0xff) +
+             " owner " + std::to_string(expected >> 8 & 0xf));
       }
     });
   }

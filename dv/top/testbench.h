@@ -153,6 +153,7 @@ class Testbench {
   void attribute_errors(Command& command, bool& possible, bool& required) const;
   bool command_touches(const Command& command, uint64_t address, bool read) const;
   int32_t page_serial(uint32_t physical) const;
+  std::string page_holders(uint32_t serial) const;
 
   void fail(const std::string& text);
   void note(const std::string& text);

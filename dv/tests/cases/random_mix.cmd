@@ -1,0 +1,6 @@
+# Random commands of four tenants with moderate latency
+seed 71
+mem read=10..120 write=10..80 rstall=10 arstall=10 awstall=10 wstall=10
+
+random count=300 tenants=1,3,4,6 seqs=300..347 maxtok=80 bad=5 waits=4
+check
