@@ -1,0 +1,200 @@
+Design review
+=============
+
+The architecture plan was reviewed before any RTL was written. The reviewers had only the
+requirements and the plan. They worked concrete cases through it, with operations meeting on the
+same state, full queues, errors and resets in mid-operation, and recomputed its budgets. Every
+finding below came with a failing case, and the plan was changed for each. DR-1 to DR-13 are from
+that review, and R2-1 to R2-6 are from a second review.
+
+A case named below is a top-level command file in ``dv/tests/cases`` and runs under
+``make test-top``. A unit is a testbench in ``dv/unit`` and runs under ``make test-<unit>``. The
+top-level cases do not run until the top level is integrated, and the known-issues list reports
+them as XFAIL until then. The unit testbenches named here pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 7 30 23
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Tenant 3 submits a TREE whose ``kn`` or ``vn`` points at a page of tenant 5 (or an APPEND
+       source, an ``out``, or a ``bt`` inside the pool or another table). The rows are read with
+       no owner check, so tenant 5's V row appears in tenant 3's output. Two sequences given the
+       same ``bt`` alias their tables and break the count invariant.
+     - high
+     - Privileged operand windows per tenant (``WIN_BASE``, ``WIN_SIZE``). Every operand range is
+       checked at decode and fails with MALFORMED_COMMAND. A block table must take a free 4 KiB
+       slot of the table window, tracked by a flop bitmap.
+     - Case ``decode_malformed`` (operands just outside, straddling and just inside the window,
+       ``bt`` outside the table window, SEQ_NEW and FORK on a slot in use), case
+       ``decode_foreign``
+   * - DR-2
+     - A TREE is READING when FREE takes its scratch page X to zero, deferred. A later prefix
+       read returns SLVERR and the abort releases X again, so X is double-freed and later given
+       to two sequences.
+     - high
+     - On a DRAINING sequence the abort frees only the context. FREE owns the pages.
+     - Case ``dr2_free_tree_error`` (invariants checked after both complete), case
+       ``free_during_tree``
+   * - DR-3
+     - An APPEND on a shared partial page commits its copy-on-write (entry switched, old page
+       count down to 1). FREE of the sibling takes the old page to zero and it is reallocated.
+       The APPEND's next row copy gets DECERR, and a rollback would point the sequence at another
+       tenant's page.
+     - high
+     - A copy-on-write is committed at its switch. A failed command keeps the private copy and
+       returns only its unused reserved pages.
+     - Case ``dr3_cow_error``
+   * - DR-4
+     - A reset in the middle of an APPEND leaves the sequence's lock bit BUSY in a RAM that is not
+       reset, so a later SEQ_NEW on that sequence waits forever.
+     - high
+     - The live, lock and fault bits of every sequence, the cache valid and dirty bits, the list
+       pointers and the job and context state are reset flops. RAM fields are read only where
+       these bits allow.
+     - Case ``reset_mid_traffic`` (a reset during every command type, register reads in the
+       first cycles after it, then a full serving step on the same sequences), unit
+       ``page_alloc`` (access in the first cycle after a reset in traffic)
+   * - DR-5
+     - Tenant 1's slow weight-1 TREE lives for millions of cycles. Tenant 2 frees 500 pages,
+       which wait behind tenant 1's job, and tenant 2's next APPEND within its reserve gets
+       POOL_EMPTY. At weight 0 the job never retires and no page is freed again.
+     - high
+     - Owner tags confine page reads to the owner's single job, so deferral is per tenant. Each
+       tenant's deferred list stays charged to it and is spliced onto the free lists when its own
+       job retires. Weight 0 is refused.
+     - Case ``dr5_deferral``, case ``weight_zero``, unit ``page_alloc`` (deferral while a job is
+       live, splice at retire)
+   * - DR-6
+     - With four contexts and a one-page quantum, the look-ahead spills the least recently served
+       context while its last page is still in the arrays. The late PV updates land in the
+       accumulators that the next tenant has filled.
+     - high
+     - Each context counts its page tickets in flight. Only a drained context is spilled, filled
+       or finalized.
+     - Case ``dr6_many_tenants`` (eight tenants at a quantum of 16 with 300 to 500 cycles of
+       latency, every output checked). The assertion that no spill or fill starts on a context
+       with tickets in flight is planned with the scheduler RTL.
+   * - DR-7
+     - A weight-1 tenant sends short TREEs back to back. Each job makes it newly backlogged, so
+       it jumps the round and takes a quantum every time, about half of the engine.
+     - high
+     - The jump is allowed once per round and charged to the deficit, which may go negative and
+       carries over between jobs. Only a tenant idle for a whole round is newly backlogged.
+     - None yet. Planned: a fairness case with one tenant sending short TREEs back to back among
+       backlogged tenants.
+   * - DR-8
+     - Interleaved decoding of four sequences puts every page of each in one count bank under a
+       global allocation rotation, and a single-port bank cannot do a read-modify-write every
+       cycle. FORK of 32,768 tokens then takes 2,000 to 3,500 cycles against 1,500.
+     - high
+     - Four banks of four single-port sub-banks and 16 free lists. Block i of a sequence comes
+       from list (i + offset) mod 16, so a walk gives each sub-bank one update every four cycles.
+     - Case ``fork_timing`` (a 32,768-token sequence built by APPENDs interleaved with three
+       other sequences, at most 1,500 cycles), unit ``page_alloc`` (walks of 2,048 updates on
+       four banks a cycle)
+   * - DR-9
+     - Tenant 3 (reserve 8, holding 7) asks for 3 pages at once and gets them for being below its
+       reserve. Tenant 5 (reserve 4, holding none) then gets POOL_EMPTY with 3 pages free.
+     - high
+     - n pages are granted only if used + n <= LIMIT and the free pages left still cover every
+       tenant's unused reserve.
+     - Case ``reserve_dr9``, unit ``page_alloc`` (the same reserve case)
+   * - DR-10
+     - FORK waits for the B of a write-back of the parent's table (about 500 cycles) before it
+       walks, and misses 1,500 cycles.
+     - high
+     - Evicted dirty lines stay in a write-back buffer until their B. Walks and fills merge from
+       it and never wait.
+     - Partly: case ``fork_timing`` dirties table lines of three other sequences just before the
+       FORK, but does not make sure that a line of the parent is in the write-back buffer then.
+   * - DR-11
+     - The reorder buffer (a write and a read per beat) and the accumulator (a read and a write
+       per cycle) each need two accesses a cycle, which the single-port ASAP7 macros cannot give.
+       The port would run at half rate.
+     - high
+     - A reorder buffer of 256 words of 1,024 bits with a gather register per tag. The
+       accumulator is split into even and odd row banks with an odd update latency.
+     - Case ``target_read_beats`` (64-row tree over 8,192 tokens, 500-cycle latency, 10% R
+       stalls, at least 85%), unit ``rd_path`` (the stream alone at 500-cycle latency and 10% R
+       stalls, at least 85% with bursts returned in order), both on the macro models
+   * - DR-12
+     - A new tenant's ``par`` and Q reads queue behind the stream's 768 outstanding beats and the
+       other tags, and its context waits for a spill. Its first array cycle comes about 2,500
+       cycles after admission and 3,200 after its doorbell.
+     - high
+     - Measured from the doorbell. While a tenant without a job has a doorbell pending or a new
+       job is in setup, the stream is held to 9 tags, look-ahead fills stop and the preempted job
+       keeps at most 3 pages in flight. Contexts are spilled as soon as their visit ends when
+       tenants outnumber contexts.
+     - None yet. Planned: a start-latency case at 500-cycle latency with all four contexts busy,
+       timed from the doorbell to the first array cycle.
+   * - DR-13
+     - The plan read "within 5% of its weight share" as 5 percentage points, which passes a
+       weight-1 tenant that gets nothing in a window. Read as written, the target cannot be met
+       with 16 tenants on four contexts, because each visit costs about 1,568 read beats of fill
+       and a window holds only about five rounds.
+     - high
+     - The target is kept and measured as written. The quantum defaults to one 64-row page per
+       weight unit, and a no-starvation check runs per window. A miss goes into the known issues
+       with this arithmetic.
+     - None yet. Planned: 16 tenants at weights 1 to 4, reporting the worst relative deviation
+       per tenant and 200,000-cycle window.
+   * - R2-1
+     - A FORK or FREE walk reads the table from memory and merges each beat with the cache and
+       the write-back buffer. A beat read before a write-back landed is stale. When that
+       write-back's B frees its buffer entry before the walk merges the beat, the walk keeps the
+       stale entries.
+     - high
+     - Write-back buffer entries of the walked sequence are held until the walk has merged its
+       last beat.
+     - None yet. Planned: a FORK whose parent has evicted dirty lines whose B arrives during the
+       walk, and the same case in the model of the block-table cache.
+   * - R2-2
+     - After FREE, a write-back of the old sequence that is still buffered or waiting for its B
+       lands in the table of a new sequence that took the same slot.
+     - high
+     - FREE completes, and releases its sequence number and table slot, only when no write-back
+       of that sequence is buffered or waiting for its B.
+     - Case ``slot_reuse`` (write responses of 300 to 500 cycles hold the FREE open while a FORK
+       names the same slot)
+   * - R2-3
+     - Dispatch checks only that the completion ring has a free entry. With one entry free,
+       several commands of a tenant are dispatched, and their completions overwrite entries that
+       software has not read.
+     - high
+     - A completion entry is reserved at dispatch. A tenant dispatches only while its free
+       entries exceed its commands in flight.
+     - Partly: case ``cq_flow_control`` holds dispatch with 15 of 16 entries unread, but its
+       commands share one sequence, so only one is ever in flight. Planned: commands on several
+       sequences in flight against the last free entries.
+   * - R2-4
+     - A tenant whose ring is halted, whose completion ring is full or whose TREE waits on a
+       sequence lock counts as a tenant waiting to start. The stream stays at 9 tags for as long
+       as that lasts.
+     - high
+     - The hold applies only while a dispatchable TREE is in fetch or a job is in setup or fill.
+       Halted, completion-full and lock-waiting rings do not count.
+     - None yet. Planned: each of the three blocked rings beside a running TREE, with the
+       read-beat share measured.
+   * - R2-5
+     - A page is charged 4R array cycles, so a job with one query row pays 4 cycles for a page
+       that takes 256 read beats. Jobs with few rows take more than their weighted share of the
+       port.
+     - high
+     - A page costs the larger of its array cycles and its read beats.
+     - None yet. Planned: a fairness case with jobs of one to four query rows beside 64-row jobs.
+   * - R2-6
+     - A chain of FORKs, each child numbered one below its parent and adding one page, keeps
+       i + q constant, so every block of the last sequence comes from one list and sits in one
+       count sub-bank. A FORK of it sends every count update to that one single-port sub-bank.
+     - high
+     - A list offset per sequence, set at SEQ_NEW and inherited at FORK. The allocator
+       arbitrates the sub-bank collisions that remain.
+     - Partly: unit ``page_alloc`` (collisions on one sub-bank from four lanes, a 2,048-page walk
+       rotating from an offset). Planned: FORK timing on a sequence built by such a chain.
