@@ -47,6 +47,7 @@ module yr_ctx_acc_store
   logic sched_pend_q;
   logic sched_rd_fire;
   logic sched_wr_fire;
+  logic run_q;
 
   // Even rows sit in bank 0 and odd rows in bank 1 of each context
   assign rd_bank = {rd_ctx_i, rd_row_i[0]};
@@ -54,10 +55,19 @@ module yr_ctx_acc_store
   assign sched_rd_bank = {sched_rd_i.ctx, sched_rd_i.row[0]};
   assign sched_wr_bank = {sched_wr_i.ctx, sched_wr_i.row[0]};
 
+  // Running flag, low in reset so that no port takes a transfer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
   // The stream wins, the scheduler waits for a cycle in which its bank is idle
-  assign sched_rd_ready_o = !(rd_valid_i && (rd_bank == sched_rd_bank)) &&
+  assign sched_rd_ready_o = run_q && !(rd_valid_i && (rd_bank == sched_rd_bank)) &&
       !(wr_valid_i && (wr_bank == sched_rd_bank)) && !sched_pend_q && !sched_rsp_valid_o;
-  assign sched_wr_ready_o = !(rd_valid_i && (rd_bank == sched_wr_bank)) &&
+  assign sched_wr_ready_o = run_q && !(rd_valid_i && (rd_bank == sched_wr_bank)) &&
       !(wr_valid_i && (wr_bank == sched_wr_bank)) &&
       !(sched_rd_fire && (sched_rd_bank == sched_wr_bank));
   assign sched_rd_fire = sched_rd_valid_i && sched_rd_ready_o;

@@ -23,9 +23,19 @@ module yr_ctx_ram
 
   logic [NUM_CONTEXTS-1:0][WIDTH-1:0] rdata;
   ctx_t rd_ctx_q;
+  logic run_q;
+
+  // Running flag, low in reset so that no port takes a transfer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
 
   // The stream read wins, a write to another context goes ahead
-  assign wr_ready_o = !(rd_valid_i && (rd_ctx_i == wr_ctx_i));
+  assign wr_ready_o = run_q && !(rd_valid_i && (rd_ctx_i == wr_ctx_i));
 
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_ctx
     logic read;

@@ -89,6 +89,16 @@ module yr_qk_array_issue
   logic credit_ok;
   logic issue;
   logic credit_take;
+  logic run_q;
+
+  // Running flag, low in reset so that no port takes a transfer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
 
   // Size of the group being received
   assign remaining = page_q.tokens - {group_q, 2'b00};
@@ -103,7 +113,7 @@ module yr_qk_array_issue
   end
 
   // Accept tickets and words
-  assign ticket_ready_o = !page_active_q;
+  assign ticket_ready_o = run_q && !page_active_q;
   assign ticket_fire = ticket_valid_i && ticket_ready_o;
 
   assign k_ok = (word_q != '0) || !k_busy_q;
@@ -220,7 +230,7 @@ module yr_qk_array_issue
   end
 
   // Start a pass on an even cycle once the spacing has elapsed, finalize first
-  assign start = !pass_active_q && !phase_q && (since_q == SinceFull) &&
+  assign start = run_q && !pass_active_q && !phase_q && (since_q == SinceFull) &&
       (fin_valid_i || desc_valid_q);
   assign start_fin = fin_valid_i;
   assign fin_ready_o = start && start_fin;
