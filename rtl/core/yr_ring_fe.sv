@@ -87,7 +87,8 @@ module yr_ring_fe
     LOOKUP,
     WAIT_LOOKUP,
     DECIDE,
-    CHILD
+    CHILD,
+    FINISH
   } state_e;
 
   // Ring status bits
@@ -445,14 +446,11 @@ module yr_ring_fe
   logic decide_fail;
   logic decide_seq_new;
   logic decide_dispatch;
-  logic child_reserve;
 
-  assign decide_fail = (state_q == DECIDE) && (verdict == VERDICT_FAIL) && done_ready_i;
-  assign decide_seq_new = (state_q == DECIDE) && (verdict == VERDICT_SEQ_NEW) && done_ready_i &&
-                          upd_ready_i;
-  assign decide_dispatch = (state_q == DECIDE) && (verdict == VERDICT_DISPATCH) && unit_ready &&
-                           upd_ready_i;
-  assign child_reserve = (state_q == CHILD) && upd_ready_i;
+  // The front end owns the first update port, so its updates are always taken
+  assign decide_fail = (state_q == DECIDE) && (verdict == VERDICT_FAIL);
+  assign decide_seq_new = (state_q == DECIDE) && (verdict == VERDICT_SEQ_NEW);
+  assign decide_dispatch = (state_q == DECIDE) && (verdict == VERDICT_DISPATCH) && unit_ready;
   assign consume = decide_fail || decide_seq_new || decide_dispatch;
 
   dispatch_t dispatch;
@@ -474,15 +472,21 @@ module yr_ring_fe
   assign tree_o = dispatch;
 
   // Finish failed commands and SEQ_NEW here
-  assign done_valid_o = decide_fail || decide_seq_new;
-  always_comb begin
-    done_o.tenant = tenant_q;
-    done_o.index = cmd_q.index;
-    done_o.opcode = opcode_e'(raw_opcode_q);
-    done_o.seq = cmd_q.seq;
-    done_o.status = decide_fail ? fail_status : ST_OK;
-    done_o.length = (decide_fail && own) ? entry_q.length : '0;
+  done_t done_q;
+
+  always_ff @(posedge clk_i) begin
+    if (decide_fail || decide_seq_new) begin
+      done_q.tenant <= tenant_q;
+      done_q.index <= cmd_q.index;
+      done_q.opcode <= opcode_e'(raw_opcode_q);
+      done_q.seq <= cmd_q.seq;
+      done_q.status <= decide_fail ? fail_status : ST_OK;
+      done_q.length <= (decide_fail && own) ? entry_q.length : '0;
+    end
   end
+
+  assign done_valid_o = (state_q == FINISH);
+  assign done_o = done_q;
 
   // Lock the sequences of a dispatched command
   always_comb begin
@@ -490,7 +494,7 @@ module yr_ring_fe
     upd_o.seq = seq;
     upd_o.entry.tenant = tenant_q;
     upd_valid_o = 1'b0;
-    if (state_q == DECIDE && verdict == VERDICT_SEQ_NEW && done_ready_i) begin
+    if (state_q == DECIDE && verdict == VERDICT_SEQ_NEW) begin
       upd_valid_o = 1'b1;
       upd_o.write_fields = 1'b1;
       upd_o.write_lock = 1'b1;
@@ -555,12 +559,13 @@ module yr_ring_fe
           end else if (verdict == VERDICT_RELOOK) begin
             state_q <= LOOKUP;
           end else if (decide_fail || decide_seq_new) begin
-            state_q <= PICK;
+            state_q <= FINISH;
           end else if (decide_dispatch) begin
             state_q <= (cmd_q.opcode == OP_FORK) ? CHILD : PICK;
           end
         end
-        CHILD: if (child_reserve) state_q <= PICK;
+        CHILD: state_q <= PICK;
+        FINISH: if (done_ready_i) state_q <= PICK;
         default: state_q <= PICK;
       endcase
     end
@@ -630,10 +635,12 @@ module yr_ring_fe
   end
 
   // Checks
-  `YR_ASSERT(a_one_dispatch, $onehot0({kvw_valid_o, fork_valid_o, tree_valid_o, done_valid_o}))
+  `YR_ASSERT(a_one_dispatch, $onehot0({kvw_valid_o, fork_valid_o, tree_valid_o}))
   `YR_ASSERT_NEVER(
       a_dispatch_dropped,
-      (kvw_valid_o && !kvw_ready_i) || (fork_valid_o && !fork_ready_i) || (tree_valid_o && !tree_ready_i) || (done_valid_o && !done_ready_i))
+      (kvw_valid_o && !kvw_ready_i) || (fork_valid_o && !fork_ready_i) || (tree_valid_o && !tree_ready_i))
+  `YR_ASSERT(a_update_taken, upd_valid_o |-> upd_ready_i)
+  `YR_ASSERT_STABLE(a_done_stable, done_valid_o, done_ready_i, done_o)
   `YR_ASSERT(a_lock_with_dispatch,
              (kvw_valid_o || fork_valid_o || tree_valid_o) |-> (upd_valid_o && upd_ready_i))
   `YR_ASSERT(a_dispatch_idle, (kvw_valid_o || tree_valid_o) |-> (lock == LOCK_IDLE))
