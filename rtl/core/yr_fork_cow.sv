@@ -414,10 +414,11 @@ module yr_fork_cow
                        (block < blocks_q) && (!undo_q || raised_q[block[BLOCK_W-1:0]]);
       cnt_req_o[l].op = (is_fork_q && !undo_q) ? CNT_INC : CNT_DEC;
       cnt_req_o[l].page = count_line[block[3:0]*PAGE_W+:PAGE_W];
-      lane_fire[l] = cnt_valid_o[l] && cnt_ready_i[l];
-      lane_rsp[l] = cnt_rsp_valid_i[l];
     end
   end
+
+  assign lane_fire = cnt_valid_o & cnt_ready_i;
+  assign lane_rsp = cnt_rsp_valid_i;
 
   assign cnt_rsp_ready_o = '1;
 
