@@ -15,7 +15,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 
 include $(wildcard dv/unit/*/unit.mk)
 
-.PHONY: all lint elab test test-units test-top model clean
+.PHONY: all lint elab test test-units test-top mutants model clean
 
 all: lint elab test
 
@@ -77,7 +77,11 @@ test-units: $(addprefix test-,$(UNITS))
 test-top:
 	@bash dv/scripts/run_top.sh
 
-test: test-units test-top
+# Planted faults, each in a copy of the tree, against the unit testbench that must catch it
+mutants:
+	@bash dv/mutants/run.sh
+
+test: test-units test-top mutants
 
 model:
 	@bash model/run.sh
