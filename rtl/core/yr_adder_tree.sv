@@ -14,7 +14,7 @@ module yr_adder_tree
 );
   `include "yr_assert.svh"
 
-  // Two halves and one adder, down to a single adder
+  // Split into two halves and one adder, down to a single adder
   if (INPUTS == 2) begin : g_pair
     yr_fp32_add u_add (
         .clk_i  (clk_i),

@@ -49,13 +49,13 @@ module yr_ctx_acc_store
   logic sched_wr_fire;
   logic run_q;
 
-  // Even rows sit in bank 0 and odd rows in bank 1 of each context
+  // Map even rows to bank 0 and odd rows to bank 1 of each context
   assign rd_bank = {rd_ctx_i, rd_row_i[0]};
   assign wr_bank = {wr_ctx_i, wr_row_i[0]};
   assign sched_rd_bank = {sched_rd_i.ctx, sched_rd_i.row[0]};
   assign sched_wr_bank = {sched_wr_i.ctx, sched_wr_i.row[0]};
 
-  // Running flag, low in reset so that no port takes a transfer
+  // Hold the ports off in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q <= 1'b0;
@@ -64,7 +64,7 @@ module yr_ctx_acc_store
     end
   end
 
-  // The stream wins, the scheduler waits for a cycle in which its bank is idle
+  // Give the stream priority, so that the scheduler waits for a cycle in which its bank is idle
   assign sched_rd_ready_o = run_q && !(rd_valid_i && (rd_bank == sched_rd_bank)) &&
       !(wr_valid_i && (wr_bank == sched_rd_bank)) && !sched_pend_q && !sched_rsp_valid_o;
   assign sched_wr_ready_o = run_q && !(rd_valid_i && (rd_bank == sched_wr_bank)) &&

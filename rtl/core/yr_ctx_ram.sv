@@ -25,7 +25,7 @@ module yr_ctx_ram
   ctx_t rd_ctx_q;
   logic run_q;
 
-  // Running flag, low in reset so that no port takes a transfer
+  // Hold the ports off in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q <= 1'b0;
@@ -34,7 +34,7 @@ module yr_ctx_ram
     end
   end
 
-  // The stream read wins, a write to another context goes ahead
+  // Give the stream read priority over a write to the same context
   assign wr_ready_o = run_q && !(rd_valid_i && (rd_ctx_i == wr_ctx_i));
 
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_ctx

@@ -40,7 +40,7 @@ module yr_ctx_stat_store
   logic sched_wr_fire;
   logic run_q;
 
-  // Running flag, low in reset so that no port takes a transfer
+  // Hold the ports off in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q <= 1'b0;
@@ -49,9 +49,9 @@ module yr_ctx_stat_store
     end
   end
 
-  // The stream wins each port, the scheduler waits for a free cycle of its context
-  assign sched_rd_ready_o = run_q && !(rd_valid_i && (rd_ctx_i == sched_rd_i.ctx)) && !sched_pend_q &&
-      !sched_rsp_valid_o;
+  // Give the stream priority, so that the scheduler waits for a free cycle of its context
+  assign sched_rd_ready_o = run_q && !(rd_valid_i && (rd_ctx_i == sched_rd_i.ctx)) &&
+      !sched_pend_q && !sched_rsp_valid_o;
   assign sched_wr_ready_o = run_q && !(wr_valid_i && (wr_ctx_i == sched_wr_i.ctx));
   assign sched_rd_fire = sched_rd_valid_i && sched_rd_ready_o;
   assign sched_wr_fire = sched_wr_valid_i && sched_wr_ready_o;

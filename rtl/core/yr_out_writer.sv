@@ -143,7 +143,7 @@ module yr_out_writer
     end
   end
 
-  // Size the next burst: at most eight rows, within the job and within one 4 KiB page
+  // Size the next burst to at most eight rows, within the job and within one 4 KiB page
   assign head = meta_q[plan_ptr_q[PtrW-1:0]];
   assign head_addr = base_q[head.ctx] + row_addr_t'(head.row);
   assign to_end = {1'b0, rows_m1_q[head.ctx]} - {1'b0, head.row} + 1'b1;
@@ -206,7 +206,7 @@ module yr_out_writer
   assign req_o.cookie = WR_COOKIE_W'(req_head.ctx);
   assign req_fire = req_valid_o && req_ready_i;
 
-  // Granted bursts waiting for their beats
+  // Queue granted bursts until their beats are sent
   yr_fifo #(
       .T    (logic [BEATS_W-1:0]),
       .DEPTH(2)

@@ -134,7 +134,7 @@ module yr_pv_array
     end
   end
 
-  // Weighted V rows added to the rescaled accumulator, one lane per dimension
+  // Add the weighted V rows to the rescaled accumulator, one lane per dimension
   for (genvar d = 0; d < HEAD_DIM; d++) begin : g_dim
     bf16_t [GROUP_TOKENS-1:0] v;
 
@@ -199,7 +199,7 @@ module yr_pv_array
       .sched_wr_ready_o (acc_wr_ready_o)
   );
 
-  // A row with no history starts from zero
+  // Start a row with no history from zero
   always_ff @(posedge clk_i) begin
     if (valid_q[T.acc_ready-1]) begin
       acc_old_q <= stage_q[T.acc_ready-1].acc_read ? acc_rdata : '0;
@@ -237,7 +237,7 @@ module yr_pv_array
     end
   end
 
-  // Output rows of the finalize pass
+  // Write out the rows of the finalize pass
   yr_out_writer u_out (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

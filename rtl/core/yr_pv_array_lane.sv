@@ -42,7 +42,7 @@ module yr_pv_array_lane
   fp32_t sum_join;
   fp32_t scaled_join;
 
-  // Products of visible tokens only, so that a NaN in a hidden V lane never leaks
+  // Keep only the products of visible tokens, so that a NaN in a hidden V lane never leaks
   for (genvar j = 0; j < GROUP_TOKENS; j++) begin : g_token
     yr_fp32_bf16_mul u_mul (
         .clk_i    (clk_i),

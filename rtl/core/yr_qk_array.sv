@@ -92,7 +92,7 @@ module yr_qk_array
   logic [GROUP_TOKENS-1:0] dot_valid;
   logic [GROUP_TOKENS-1:0] scaled_valid;
 
-  // Word intake and row issue
+  // Take in words and issue rows
   yr_qk_array_issue #(
       .GROUP_CYCLES(GroupCycles)
   ) u_issue (
@@ -202,7 +202,7 @@ module yr_qk_array
     end
   end
 
-  // Scale times log2(e), held in the multiplier's output register
+  // Multiply the scale by log2(e) once, held in the multiplier's output register
   yr_fp32_mul u_scale (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -213,7 +213,7 @@ module yr_qk_array
       .product_o(scale)
   );
 
-  // Products of each dimension with the four K rows
+  // Multiply each dimension with the four K rows
   assign mul_valid = {GROUP_TOKENS{valid_q[MulStage]}} & tokens_q[MulStage];
 
   for (genvar d = 0; d < HEAD_DIM; d++) begin : g_dim
@@ -234,7 +234,7 @@ module yr_qk_array
     );
   end
 
-  // Dot products and scaling for each token
+  // Sum and scale each token's products
   for (genvar j = 0; j < GROUP_TOKENS; j++) begin : g_token
     fp32_t [HEAD_DIM-1:0] operands;
     logic  [HEAD_DIM-1:0] operands_valid;

@@ -91,7 +91,7 @@ module yr_qk_array_issue
   logic credit_take;
   logic run_q;
 
-  // Running flag, low in reset so that no port takes a transfer
+  // Hold the ports off in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q <= 1'b0;
@@ -159,7 +159,7 @@ module yr_qk_array_issue
     end
   end
 
-  // The job's last page needs no special handling in the arrays
+  // Ignore the job's last-page flag, which the arrays do not need
   assign unused_last = page_q.last;
 
   // Track the K load buffer and the two V load slots
@@ -229,7 +229,9 @@ module yr_qk_array_issue
     end
   end
 
-  // Start a pass on an even cycle once the spacing has elapsed, finalize first
+  // Start a pass on an even cycle once the spacing has elapsed, finalize first. Every row then
+  // issues on a cycle of its own parity, which keeps accumulator reads and writes of the PV array
+  // in different banks.
   assign start = run_q && !pass_active_q && !phase_q && (since_q == SinceFull) &&
       (fin_valid_i || desc_valid_q);
   assign start_fin = fin_valid_i;
@@ -252,7 +254,7 @@ module yr_qk_array_issue
     end
   end
 
-  // Finalize rows need an output buffer row and the cycle parity of their row
+  // Issue a finalize row only with an output buffer credit and on the parity of its row
   assign credit_ok = (credit_q != '0) && (phase_q == cur_row[0]);
   assign issue = (start || pass_active_q) && (!cur_fin || credit_ok);
   assign credit_take = issue && cur_fin;

@@ -37,7 +37,7 @@ module yr_softmax
   localparam int unsigned SumDone = T.out + 2 * FP32_ADD_LAT;
   localparam int unsigned Alpha = GROUP_TOKENS;
 
-  // Everything a row carries down the pipeline; a field is meaningful from the stage that sets it
+  // Row record, each field valid from the stage that sets it
   typedef struct packed {
     row_tag_t                 tag;
     logic [GROUP_TOKENS-1:0]  visible;
@@ -83,16 +83,24 @@ module yr_softmax
   logic prob_sum_valid;
   fp32_t l_new;
   logic l_new_valid;
-  logic stream_at_out;
+  logic [Last:1] stream;
+  logic [Last:1] final_row;
   row_stat_t wr_stat;
 
-  // Statistics are read for every row except those of a job's first group
+  // Read statistics except in a job's first group
   always_comb begin
     entry = '0;
     entry.tag = score_i.tag;
     entry.visible = score_i.visible;
     entry.score = score_i.score;
     entry.read = score_valid_i && (score_i.tag.fin || !score_i.tag.first);
+  end
+
+  always_comb begin
+    for (int k = 1; k <= Last; k++) begin
+      stream[k] = valid_q[k] && !stage_q[k].tag.fin;
+      final_row[k] = valid_q[k] && stage_q[k].tag.fin;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -110,7 +118,7 @@ module yr_softmax
       stage_q[k] <= stage_q[k-1];
     end
 
-    // Old statistics, or those of an empty row
+    // Take the old statistics, or those of an empty row
     stage_q[T.old_ready].seen_old <= stage_q[T.old_ready-1].read && rd_stat.seen;
     if (stage_q[T.old_ready-1].read && rd_stat.seen) begin
       stage_q[T.old_ready].m_old <= rd_stat.m;
@@ -125,7 +133,7 @@ module yr_softmax
     end
     stage_q[T.max_done+1].m_new <= m_new;
 
-    // Masked tokens and rows with no history get 0 from exp2(-inf)
+    // Force exp2 to 0 for masked tokens and for rows with no history
     for (int j = 0; j < GROUP_TOKENS; j++) begin
       stage_q[SubDone+1].arg[j] <= stage_q[SubDone].visible[j] ? diff[j] : FP32_NEG_INF;
     end
@@ -137,7 +145,7 @@ module yr_softmax
     stage_q[SumDone+1].prob_sum   <= prob_sum;
   end
 
-  // Statistics of all contexts
+  // Keep the statistics of all contexts
   assign wr_stat.m = stage_q[Last].m_new;
   assign wr_stat.l = l_new;
   assign wr_stat.seen = stage_q[Last].seen_old || (stage_q[Last].visible != '0);
@@ -164,7 +172,7 @@ module yr_softmax
       .sched_wr_ready_o (stat_wr_ready_o)
   );
 
-  // Running maximum: scores in pairs, then with the old maximum
+  // Take the maximum of the scores in pairs, then with the old one
   for (genvar i = 0; i < 2; i++) begin : g_pair
     yr_fp32_max u_max (
         .clk_i  (clk_i),
@@ -193,14 +201,14 @@ module yr_softmax
   yr_fp32_max u_row_max (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(valid_q[T.max_join] && !stage_q[T.max_join].tag.fin),
+      .valid_i(stream[T.max_join]),
       .a_i    (m_old_join),
       .b_i    (score_max_join),
       .valid_o(m_new_valid),
       .max_o  (m_new)
   );
 
-  // Distances to the new maximum, then powers of two
+  // Subtract the new maximum and raise 2 to the result
   assign neg_m_new = '{sign: !m_new.sign, exp: m_new.exp, man: m_new.man};
 
   for (genvar j = 0; j <= GROUP_TOKENS; j++) begin : g_power
@@ -225,7 +233,7 @@ module yr_softmax
     yr_fp_exp2 u_exp2 (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .valid_i (valid_q[T.exp_start] && !stage_q[T.exp_start].tag.fin),
+        .valid_i (stream[T.exp_start]),
         .x_i     (stage_q[T.exp_start].arg[j]),
         .valid_o (power_valid[j]),
         .result_o(power[j])
@@ -234,12 +242,11 @@ module yr_softmax
     assign power_out[j] = (T.out - 1 == T.exp_done) ? power[j] : stage_q[T.out-1].power[j];
   end
 
-  // Reciprocal of the sum for the finalize pass
+  // Invert the sum for the finalize pass
   yr_fp_recip u_recip (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .valid_i (valid_q[T.old_ready] && stage_q[T.old_ready].tag.fin &&
-                stage_q[T.old_ready].seen_old),
+      .valid_i(final_row[T.old_ready] && stage_q[T.old_ready].seen_old),
       .x_i(stage_q[T.old_ready].l_old),
       .valid_o(recip_valid),
       .result_o(recip)
@@ -247,7 +254,7 @@ module yr_softmax
 
   assign recip_out = (T.out - 1 == T.recip_done) ? recip : stage_q[T.out-1].recip;
 
-  // Hand the row to the PV array; a row with no visible token so far finalizes to zero
+  // Hand the row to the PV array. A row that never saw a visible token finalizes to zero.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prob_valid_o <= 1'b0;
@@ -272,13 +279,12 @@ module yr_softmax
     end
   end
 
-  // New sum l * alpha + sum of p
-  assign stream_at_out = prob_valid_o && !prob_o.tag.fin;
+  // Update the sum to l * alpha plus the sum of p
 
   yr_fp32_mul u_l_scale (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .valid_i  (stream_at_out),
+      .valid_i  (stream[T.out]),
       .a_i      (stage_q[T.out].l_old),
       .b_i      (prob_o.alpha),
       .valid_o  (l_scaled_valid),
@@ -290,7 +296,7 @@ module yr_softmax
   ) u_prob_sum (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .valid_i   (stream_at_out),
+      .valid_i   (stream[T.out]),
       .operands_i(prob_o.prob),
       .valid_o   (prob_sum_valid),
       .sum_o     (prob_sum)
@@ -299,7 +305,7 @@ module yr_softmax
   yr_fp32_add u_l_new (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(valid_q[T.sum_join] && !stage_q[T.sum_join].tag.fin),
+      .valid_i(stream[T.sum_join]),
       .a_i    ((MulDone == T.sum_join) ? l_scaled : stage_q[T.sum_join].l_scaled),
       .b_i    ((SumDone == T.sum_join) ? prob_sum : stage_q[T.sum_join].prob_sum),
       .valid_o(l_new_valid),
@@ -307,19 +313,16 @@ module yr_softmax
   );
 
   `YR_ASSERT_KNOWN(score_valid_known_a, score_valid_i)
-  `YR_ASSERT(pair_timing_a,
-             score_max_valid == (valid_q[ScoreMaxDone] && !stage_q[ScoreMaxDone].tag.fin))
-  `YR_ASSERT(sub_timing_a, diff_valid[0] == (valid_q[SubDone] && !stage_q[SubDone].tag.fin))
-  `YR_ASSERT(exp_timing_a, power_valid[0] == (valid_q[T.exp_done] && !stage_q[T.exp_done].tag.fin))
-  `YR_ASSERT(
-      recip_timing_a,
-      recip_valid == (valid_q[T.recip_done] && stage_q[T.recip_done].tag.fin && stage_q[T.recip_done].seen_old))
-  `YR_ASSERT(
-      l_timing_a,
-      (l_scaled_valid == (valid_q[MulDone] && !stage_q[MulDone].tag.fin)) && (prob_sum_valid == (valid_q[SumDone] && !stage_q[SumDone].tag.fin)))
-  `YR_ASSERT(write_timing_a, l_new_valid == (valid_q[Last] && !stage_q[Last].tag.fin))
-  `YR_ASSERT(
-      lanes_agree_a,
-      ((diff_valid == '0) || (diff_valid == '1)) && ((power_valid == '0) || (power_valid == '1)) && (pair_valid[0] == pair_valid[1]))
+  `YR_ASSERT(pair_timing_a, score_max_valid == stream[ScoreMaxDone])
+  `YR_ASSERT(sub_timing_a, diff_valid[0] == stream[SubDone])
+  `YR_ASSERT(exp_timing_a, power_valid[0] == stream[T.exp_done])
+  `YR_ASSERT(recip_timing_a,
+             recip_valid == (final_row[T.recip_done] && stage_q[T.recip_done].seen_old))
+  `YR_ASSERT(scale_timing_a, l_scaled_valid == stream[MulDone])
+  `YR_ASSERT(sum_timing_a, prob_sum_valid == stream[SumDone])
+  `YR_ASSERT(write_timing_a, l_new_valid == stream[Last])
+  `YR_ASSERT(diff_lanes_a, (diff_valid == '0) || (diff_valid == '1))
+  `YR_ASSERT(power_lanes_a, (power_valid == '0) || (power_valid == '1))
+  `YR_ASSERT(pair_lanes_a, pair_valid[0] == pair_valid[1])
 
 endmodule
