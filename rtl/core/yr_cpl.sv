@@ -150,7 +150,7 @@ module yr_cpl
     entry.index = 16'(done_pick.index);
     entry.status = done_pick.status;
     entry.opcode = done_pick.opcode;
-    entry.seq = 16'(done_pick.seq);
+    entry.seq = done_pick.seq;
     entry.length = done_pick.length;
     entry.flags[CPL_FLAG_PHASE] = ~alloc_phase_q[new_tenant];
     entry_addr = cq_base_i[new_tenant] + (addr_t'(alloc_tail_q[new_tenant]) << 4);

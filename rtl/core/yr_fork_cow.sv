@@ -640,7 +640,7 @@ module yr_fork_cow
     done_o.tenant = cmd_q.cmd.tenant;
     done_o.index = cmd_q.cmd.index;
     done_o.opcode = cmd_q.cmd.opcode;
-    done_o.seq = cmd_q.cmd.seq;
+    done_o.seq = 16'(cmd_q.cmd.seq);
     done_o.status = (is_fork_q && write_err_q && status_q == ST_OK) ? ST_AXI_ERROR : status_q;
     done_o.length = (!is_fork_q && status_q == ST_OK) ? '0 : cmd_q.entry.length;
   end

@@ -100,6 +100,7 @@ module yr_ring_fe
   state_e state_q;
   tenant_t tenant_q;
   logic [7:0] raw_opcode_q;
+  logic [15:0] raw_seq_q;
   tenant_t named_tenant_q;
   cmd_t cmd_q;
   logic format_bad_q;
@@ -318,6 +319,7 @@ module yr_ring_fe
   always_ff @(posedge clk_i) begin
     if (state_q == CHECK) begin
       raw_opcode_q <= buffer_desc.opcode;
+      raw_seq_q <= buffer_desc.seq;
       named_tenant_q <= buffer_desc.arg[TENANT_W-1:0];
       format_bad_q <= !opcode_known || fields_bad || bits_bad || align_bad || window_bad ||
                       slot_bad;
@@ -479,7 +481,7 @@ module yr_ring_fe
       done_q.tenant <= tenant_q;
       done_q.index <= cmd_q.index;
       done_q.opcode <= opcode_e'(raw_opcode_q);
-      done_q.seq <= cmd_q.seq;
+      done_q.seq <= raw_seq_q;
       done_q.status <= decide_fail ? fail_status : ST_OK;
       done_q.length <= (decide_fail && own) ? entry_q.length : '0;
     end

@@ -176,12 +176,12 @@ package yr_pkg;
     len_t      length;
   } cmd_t;
 
-  // Command outcome to the completion unit
+  // Command outcome to the completion unit; seq is the descriptor's field as read
   typedef struct packed {
-    tenant_t   tenant;
-    ring_idx_t index;
-    opcode_e   opcode;
-    seq_t      seq;
+    tenant_t     tenant;
+    ring_idx_t   index;
+    opcode_e     opcode;
+    logic [15:0] seq;
     status_e   status;
     len_t      length;
   } done_t;
