@@ -11,7 +11,7 @@ LINT_TOPS ?= yr_engine
 VERILATOR ?= verilator
 SLANG ?= slang
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique -Irtl/include -O2 -CFLAGS -O1
+  --x-initial unique --x-assign unique -Irtl/include -O2 -CFLAGS -O1 -j 4
 
 include $(wildcard dv/unit/*/unit.mk)
 
