@@ -12,7 +12,15 @@ namespace {
 
 class VerilatedEngine : public yr::Dut {
  public:
-  explicit VerilatedEngine(VerilatedContext* context) : context_(context), top_(new Vyr_engine(context)) {}
+  // Start with the reset released for one evaluation, so that the reset asserted at time zero is
+  // an edge and clears every flop before the first clock, as the asynchronous reset does in silicon.
+  explicit VerilatedEngine(VerilatedContext* context) : context_(context), top_(new Vyr_engine(context)) {
+    top_->rst_ni = 1;
+    top_->clk_i = 0;
+    top_->eval();
+    top_->rst_ni = 0;
+    top_->eval();
+  }
   ~VerilatedEngine() override { top_->final(); }
 
   void drive(bool reset_n, const yr::ManagerIn& manager, const yr::LiteOut& lite) override {
@@ -91,6 +99,7 @@ class VerilatedEngine : public yr::Dut {
   }
 
   bool assertion_failed() const override { return context_->gotError() || context_->gotFinish(); }
+  void assertions(bool on) override { context_->assertOn(on); }
 
  private:
   VerilatedContext* context_;

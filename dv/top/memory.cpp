@@ -297,6 +297,11 @@ void AxiMemory::pair_write_data() {
 
 void AxiMemory::finish_write(WriteBurst& burst) {
   burst.data_done = true;
+
+  // Report the data in address order, before the response
+  if (on_write_data) {
+    on_write_data(WriteEvent{cycle_, burst.id, burst.address, burst.beats, kRespOkay, burst.data, burst.strobe});
+  }
   burst.ready_cycle = cycle_ + latency(settings_.write_latency_min, settings_.write_latency_max);
   burst.response = error_response(false, burst.address, burst.beats);
   write_responses_.push_back(std::move(burst));

@@ -101,6 +101,7 @@ class AxiMemory {
 
   std::function<void(const ReadEvent&)> on_read;
   std::function<void(const WriteEvent&)> on_write;
+  std::function<void(const WriteEvent&)> on_write_data;
 
   const std::vector<std::string>& violations() const { return violations_; }
   unsigned outstanding_reads() const { return static_cast<unsigned>(reads_.size()); }

@@ -435,6 +435,34 @@ Effect RefModel::apply(uint8_t tenant, const Descriptor& descriptor, const Opera
   return effect;
 }
 
+void RefModel::adopt_copy(uint16_t seq, uint32_t block, uint8_t tenant) {
+  ModelSequence& sequence = sequences_[seq];
+  uint32_t old_serial = sequence.blocks.at(block);
+  uint32_t serial = allocate(tenant);
+  ModelPage& copy = pages_.at(serial);
+  const ModelPage& old = pages_.at(old_serial);
+  copy.key = old.key;
+  copy.value = old.value;
+  sequence.blocks[block] = serial;
+  Effect effect;
+  release(old_serial, effect);
+}
+
+bool RefModel::undo_copy(uint16_t seq, uint32_t block, uint32_t old_serial) {
+  ModelSequence& sequence = sequences_[seq];
+  auto old = pages_.find(old_serial);
+  if (old == pages_.end() || old->second.count == 0) return false;
+  uint32_t serial = sequence.blocks.at(block);
+  const ModelPage& copy = pages_.at(serial);
+  old->second.key = copy.key;
+  old->second.value = copy.value;
+  ++old->second.count;
+  sequence.blocks[block] = old_serial;
+  Effect effect;
+  release(serial, effect);
+  return true;
+}
+
 uint16_t RefModel::completion_length(const Descriptor& descriptor) const {
   uint16_t seq = descriptor.seq();
   if (seq >= kSequences || !sequences_[seq].live) return 0;

@@ -106,6 +106,10 @@ class RefModel {
                bool copy_committed);
   uint16_t completion_length(const Descriptor& descriptor) const;
 
+  // The engine decided a copy-on-write differently, since a sharer left at the same time
+  void adopt_copy(uint16_t seq, uint32_t block, uint8_t tenant);
+  bool undo_copy(uint16_t seq, uint32_t block, uint32_t old_serial);
+
   void set_tree_live(uint8_t tenant, bool live);
   void set_table_fault(uint16_t seq) { sequences_[seq].table_fault = true; }
   uint32_t release_deferred(uint8_t tenant);

@@ -59,6 +59,7 @@ Testbench::Testbench(Dut& dut, const Options& options) : dut_(dut), options_(opt
   lite_ = std::make_unique<LiteDriver>(seed_);
   axi_->on_read = [this](const ReadEvent& event) { on_read(event); };
   axi_->on_write = [this](const WriteEvent& event) { on_write(event); };
+  axi_->on_write_data = [this](const WriteEvent& event) { on_write_data(event); };
   setup_ = Setup::defaults();
   model_.config = setup_.model;
   owner_hint_.fill(-1);
@@ -141,7 +142,6 @@ void Testbench::start_reset(unsigned cycles) {
   page_reads_.clear();
   page_read_active_ = false;
   error_responses_at_reset_ = axi_->error_responses();
-  axi_->clear_errors();
 
   // Read the reset values in the first cycle after reset, then program
   expect_register(YR_ID, 0xffffffffu, YR_ID_RESET, "ID after reset");
@@ -185,13 +185,18 @@ int Testbench::run() {
   for (const auto& ring : setup_.tenant) {
     memory_.fill(ring.cq_base, 0, uint64_t{kCompletionBytes} * ring.cq_size);
   }
-  // Give the asynchronous reset a falling edge, since flops start from random values
+  // Give the reset a falling edge and one clock edge before any check. Flops start from random
+  // values, and a flop whose reset net starts low sees no edge until the first clock.
+  dut_.assertions(false);
   dut_.drive(true, ManagerIn{}, LiteOut{});
   dut_.clock(false);
   reset_n_ = false;
   configured_ = false;
   dut_.drive(false, ManagerIn{}, LiteOut{});
   dut_.clock(false);
+  dut_.clock(true);
+  dut_.clock(false);
+  dut_.assertions(true);
 
   while (!finished_ && failures_ == 0) {
     tick();
@@ -598,7 +603,7 @@ bool Testbench::submit(const Line& line) {
   const Descriptor& descriptor = command->descriptor;
   memory_.write(layout.sq_base + uint64_t{kDescriptorBytes} * ring.sq_tail, descriptor.bytes.data(),
                 kDescriptorBytes);
-  ring.in_flight[command->slot] = command;
+  ring.in_flight.emplace(command->slot, command);
   ring.sq_tail = (ring.sq_tail + 1) % layout.sq_size;
   uint8_t opcode = descriptor.opcode();
   if (opcode == kSeqNew && descriptor.arg() < kTenants && seq < kSequences) {
@@ -687,43 +692,52 @@ void Testbench::service_arrivals() {
   Arrival arrival = arrivals_.front();
   arrivals_.pop_front();
   Ring& ring = rings_[arrival.tenant];
-  auto found = ring.in_flight.find(arrival.entry.index);
-  if (found == ring.in_flight.end()) {
+  // A ring slot can hold a running command and a newer one, so match the opcode and seq too
+  auto range = ring.in_flight.equal_range(arrival.entry.index);
+  if (range.first == range.second) {
     fail("tenant " + std::to_string(arrival.tenant) + " completion " + arrival.entry.text() +
          " names a ring slot with no command");
     return;
   }
-  std::shared_ptr<Command> command = found->second;
+  std::shared_ptr<Command> command = range.first->second;
+  for (auto entry = range.first; entry != range.second; ++entry) {
+    const Descriptor& descriptor = entry->second->descriptor;
+    if (descriptor.opcode() == arrival.entry.opcode && descriptor.seq() == arrival.entry.seq) {
+      command = entry->second;
+      break;
+    }
+  }
   command->done_cycle = arrival.cycle;
 
-  // A failed write into a shared partial page may have switched to its copy; ask the count
+  // A failed write into a shared partial page may have switched to a copy. The copy is private,
+  // so its count tells, where the old page's count could move with a sharer leaving.
   const Descriptor& descriptor = command->descriptor;
   uint8_t opcode = descriptor.opcode();
-  if ((opcode == kAppend || opcode == kTree) && arrival.entry.status != kOk && descriptor.seq() < kSequences) {
-    Verdict verdict = model_.evaluate(command->tenant, descriptor, command->operands, Uncertainty{});
-    const ModelSequence& sequence = model_.sequence(descriptor.seq());
-    if (verdict.copy_on_write && verdict.executes) {
-      uint32_t serial = sequence.blocks.at(sequence.length / kTokensPerPage);
-      const ModelPage& page = model_.pages().at(serial);
-      if (page.physical >= 0) {
-        scoring_busy_ = true;
-        uint32_t count_before = page.count;
-        read_page_info(static_cast<uint32_t>(page.physical), [this, arrival, command, count_before](uint32_t info) {
-          uint32_t count = info & YR_DBG_PAGE_INFO_COUNT_MASK;
-          bool committed = count + 1 == count_before;
-          if (committed && arrival.entry.status == kMalformedTree) {
-            fail("a TREE that failed with MALFORMED_TREE switched to a copy of its partial page");
-          }
-          if (!committed && count != count_before) {
-            fail("shared page count " + std::to_string(count) + " after a failed command, expected " +
-                 std::to_string(count_before) + " or one less");
-          }
-          note(std::string("copy-on-write of the failed command ") + (committed ? "was" : "was not") + " committed");
-          scoring_busy_ = false;
-          score(arrival, command, committed);
-        });
-        return;
-      }
+  uint16_t seq = descriptor.seq();
+  if ((opcode == kAppend || opcode == kTree) && arrival.entry.status != kOk && seq < kSequences &&
+      model_.sequence(seq).live && model_.sequence(seq).owner == command->tenant) {
+    const ModelSequence& sequence = model_.sequence(seq);
+    uint32_t end = sequence.length + sequence.pending;
+    Uncertainty uncertainty = uncertainty_for(*command);
+    Verdict verdict = model_.evaluate(command->tenant, descriptor, command->operands, uncertainty);
+    bool shared = end % kTokensPerPage != 0 && sequence.pending == 0 &&
+                  (model_.pages().at(sequence.blocks.at(end / kTokensPerPage)).count > 1 || uncertainty.count_maybe_lower);
+    int32_t copy = verdict.executes && shared ? find_copy(*command, seq, end / kTokensPerPage) : -1;
+    if (copy >= 0) {
+      scoring_busy_ = true;
+      read_page_info(static_cast<uint32_t>(copy), [this, arrival, command, copy](uint32_t info) {
+        uint32_t count = info & YR_DBG_PAGE_INFO_COUNT_MASK;
+        uint32_t owner = (info & YR_DBG_PAGE_INFO_OWNER_MASK) >> YR_DBG_PAGE_INFO_OWNER_SHIFT;
+        bool committed = count == 1 && owner == command->tenant;
+        if (count > 1) fail("copy page " + std::to_string(copy) + " of a failed command has count " + std::to_string(count));
+        if (committed && arrival.entry.status == kMalformedTree) {
+          fail("a TREE that failed with MALFORMED_TREE switched to a copy of its partial page");
+        }
+        note(std::string("copy-on-write of the failed command ") + (committed ? "was" : "was not") + " committed");
+        scoring_busy_ = false;
+        score(arrival, command, committed);
+      });
+      return;
     }
   }
   score(arrival, command, false);
@@ -921,11 +935,17 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
       }
     }
   }
-  ring.in_flight.erase(entry.index);
+  for (auto found = ring.in_flight.begin(); found != ring.in_flight.end(); ++found) {
+    if (found->second == command) {
+      ring.in_flight.erase(found);
+      break;
+    }
+  }
 
   // Apply to the model
   uint32_t length_before = seq < kSequences ? model_.sequence(seq).length : 0;
   bool was_live = seq < kSequences && model_.sequence(seq).live;
+  uint8_t owner_before = was_live ? model_.sequence(seq).owner : 0;
   if (opcode == kFree && status == kOk && was_live) command->freed_slot = model_.sequence(seq).slot;
   command->status = status;
   command->effect = model_.apply(command->tenant, descriptor, command->operands, status, copy_committed);
@@ -953,7 +973,7 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
   // Check the reported length
   uint16_t length = model_.completion_length(descriptor);
   bool length_ok = entry.length == length;
-  if (!length_ok && status == kForeignSequence && entry.length == 0) length_ok = true;
+  if (!length_ok && entry.length == 0 && was_live && seq < kSequences && owner_before != command->tenant) length_ok = true;
   if (!length_ok && opcode == kTree && entry.length == 0) {
     for (const auto& other_entry : ring.in_flight) {
       if (other_entry.second->descriptor.opcode() == kFree && other_entry.second->descriptor.seq() == seq) length_ok = true;
@@ -964,9 +984,9 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
   // Learn new pages and check the rows that the command wrote
   if (seq < kSequences && status == kOk) {
     const ModelSequence& sequence = model_.sequence(seq);
-    if (opcode == kAppend) learn_pages(*command, length_before, sequence.length);
+    if (opcode == kAppend) learn_pages(*command, length_before, sequence.length, command->effect);
     if (opcode == kTree) {
-      learn_pages(*command, length_before, length_before + sequence.pending);
+      learn_pages(*command, length_before, length_before + sequence.pending, command->effect);
       dump_tree(*command);
     }
     if (opcode == kAccept && sequence.length > length_before) {
@@ -975,7 +995,7 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
       }
     }
   } else if (seq < kSequences && copy_committed) {
-    learn_pages(*command, length_before, length_before);
+    learn_pages(*command, length_before, length_before, command->effect);
   }
 
   std::string accounting = model_.check_accounting();
@@ -1003,6 +1023,39 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
   if (ring.in_flight.empty()) check_tenant_pages(command->tenant);
 }
 
+std::string Testbench::running_commands() const {
+  std::string text;
+  for (const Ring& ring : rings_) {
+    for (const auto& entry : ring.in_flight) {
+      const Command& command = *entry.second;
+      if (!text.empty()) text += ", ";
+      text += std::string(opcode_name(command.descriptor.opcode())) + " seq " + std::to_string(command.descriptor.seq()) +
+              " (line " + std::to_string(command.line) + ", submitted at cycle " + std::to_string(command.submit_cycle) + ")";
+    }
+  }
+  return text.empty() ? "none" : text;
+}
+
+// A page whose holder is being freed, accepted or aborted may already be free in the engine
+bool Testbench::page_leaving(uint32_t serial, uint64_t except) const {
+  for (const Ring& ring : rings_) {
+    for (const auto& entry : ring.in_flight) {
+      if (entry.second->serial == except) continue;
+      const Descriptor& descriptor = entry.second->descriptor;
+      uint8_t opcode = descriptor.opcode();
+      if ((opcode != kFree && opcode != kAccept && opcode != kTree) || descriptor.seq() >= kSequences) continue;
+      const auto& blocks = model_.sequence(descriptor.seq()).blocks;
+      if (std::find(blocks.begin(), blocks.end(), serial) != blocks.end()) return true;
+    }
+  }
+  return false;
+}
+
+bool Testbench::claimable(uint32_t physical) const {
+  int32_t serial = page_serial(physical);
+  return serial < 0 || page_leaving(static_cast<uint32_t>(serial));
+}
+
 std::string Testbench::page_holders(uint32_t serial) const {
   std::string text;
   for (unsigned seq = 0; seq < kSequences; ++seq) {
@@ -1027,12 +1080,54 @@ int32_t Testbench::page_serial(uint32_t physical) const {
   return static_cast<int32_t>(found->second);
 }
 
-void Testbench::learn_pages(const Command& command, uint32_t first_position, uint32_t end_position) {
-  uint16_t seq = command.descriptor.seq();
+bool Testbench::rows_match(uint16_t seq, uint32_t block, uint32_t physical) const {
   const ModelSequence& sequence = model_.sequence(seq);
-  uint32_t valid_end = sequence.length + sequence.pending;
+  const ModelPage& page = model_.pages().at(sequence.blocks.at(block));
+  uint32_t rows = std::min(kTokensPerPage, sequence.length + sequence.pending - block * kTokensPerPage);
+  uint64_t base = setup_.model.pool_base + uint64_t{kPageBytes} * physical;
+  Row row;
+  for (uint32_t slot = 0; slot < rows; ++slot) {
+    memory_.read(base + kRowBytes * slot, row.data(), kRowBytes);
+    if (row != page.key[slot]) return false;
+    memory_.read(base + kPageBytes / 2 + kRowBytes * slot, row.data(), kRowBytes);
+    if (row != page.value[slot]) return false;
+  }
+  return true;
+}
+
+// A page written while the command ran that holds the first rows of the block, as a copy would
+int32_t Testbench::find_copy(const Command& command, uint16_t seq, uint32_t block) const {
+  const ModelSequence& sequence = model_.sequence(seq);
+  const ModelPage& page = model_.pages().at(sequence.blocks.at(block));
+  uint32_t rows = (sequence.length + sequence.pending) % kTokensPerPage;
+  Row row;
+  for (const auto& written : pool_written_) {
+    if (written.second < command.submit_cycle) continue;
+    int32_t holder = page_serial(written.first);
+    if (holder >= 0 && (std::find(sequence.blocks.begin(), sequence.blocks.end(), static_cast<uint32_t>(holder)) !=
+                            sequence.blocks.end() ||
+                        !page_leaving(static_cast<uint32_t>(holder), command.serial))) {
+      continue;
+    }
+    uint64_t base = setup_.model.pool_base + uint64_t{kPageBytes} * written.first;
+    bool same = true;
+    for (uint32_t slot = 0; slot < rows && same; ++slot) {
+      memory_.read(base + kRowBytes * slot, row.data(), kRowBytes);
+      same = row == page.key[slot];
+      memory_.read(base + kPageBytes / 2 + kRowBytes * slot, row.data(), kRowBytes);
+      same = same && row == page.value[slot];
+    }
+    if (same) return static_cast<int32_t>(written.first);
+  }
+  return -1;
+}
+
+void Testbench::learn_pages(const Command& command, uint32_t first_position, uint32_t end_position,
+                            const Effect& effect) {
+  uint16_t seq = command.descriptor.seq();
   uint32_t first_block = first_position / kTokensPerPage;
   uint32_t last_block = end_position > first_position ? (end_position - 1) / kTokensPerPage : first_block;
+  bool partial = first_position % kTokensPerPage != 0;
   const ModelConfig& config = setup_.model;
 
   // Index the pages written while the command ran by the first row of each slot
@@ -1043,60 +1138,83 @@ void Testbench::learn_pages(const Command& command, uint32_t first_position, uin
     return key;
   };
   bool indexed = false;
-  auto build_index = [&]() {
-    indexed = true;
-    Row row;
-    for (const auto& written : pool_written_) {
-      if (written.second < command.submit_cycle || page_serial(written.first) >= 0) continue;
-      for (uint32_t slot = 0; slot < kTokensPerPage; ++slot) {
-        memory_.read(config.pool_base + uint64_t{kPageBytes} * written.first + kRowBytes * slot, row.data(), 16);
-        index.emplace(row_key(slot, row.data()), written.first);
+  auto match = [&](uint32_t block) -> int32_t {
+    if (!indexed) {
+      indexed = true;
+      Row row;
+      const auto& own = model_.sequence(seq).blocks;
+      for (const auto& written : pool_written_) {
+        if (written.second < command.submit_cycle || !claimable(written.first)) continue;
+        int32_t holder = page_serial(written.first);
+        if (holder >= 0 && std::find(own.begin(), own.end(), static_cast<uint32_t>(holder)) != own.end()) continue;
+        for (uint32_t slot = 0; slot < kTokensPerPage; ++slot) {
+          memory_.read(config.pool_base + uint64_t{kPageBytes} * written.first + kRowBytes * slot, row.data(), 16);
+          index.emplace(row_key(slot, row.data()), written.first);
+        }
       }
     }
-  };
-
-  for (uint32_t block = first_block; block <= last_block && block < sequence.blocks.size(); ++block) {
-    uint32_t serial = sequence.blocks[block];
-    ModelPage& page = model_.page(serial);
-    if (page.physical >= 0) {
-      check_rows(seq, block, "page of seq " + std::to_string(seq));
-      continue;
-    }
-    if (!indexed) build_index();
+    const ModelSequence& sequence = model_.sequence(seq);
+    const ModelPage& page = model_.pages().at(sequence.blocks[block]);
     uint32_t first_row = std::max(first_position, block * kTokensPerPage) % kTokensPerPage;
     if (end_position == first_position) first_row = 0;
-    uint32_t rows = std::min(kTokensPerPage, valid_end - block * kTokensPerPage);
     auto matches = index.equal_range(row_key(first_row, page.key[first_row].data()));
     int32_t chosen = -1;
     unsigned alike = 0;
     for (auto candidate = matches.first; candidate != matches.second; ++candidate) {
-      uint32_t physical = candidate->second;
-      if (page_serial(physical) >= 0) continue;
-      bool same = true;
-      Row row;
-      for (uint32_t slot = 0; slot < rows && same; ++slot) {
-        uint64_t base = config.pool_base + uint64_t{kPageBytes} * physical + kRowBytes * slot;
-        memory_.read(base, row.data(), kRowBytes);
-        same = row == page.key[slot];
-        memory_.read(base + kPageBytes / 2, row.data(), kRowBytes);
-        same = same && row == page.value[slot];
-      }
-      if (same) {
-        ++alike;
-        if (chosen < 0) chosen = static_cast<int32_t>(physical);
-      }
+      if (!claimable(candidate->second) || !rows_match(seq, block, candidate->second)) continue;
+      ++alike;
+      if (chosen < 0) chosen = static_cast<int32_t>(candidate->second);
     }
     if (alike > 1) {
       note("seq " + std::to_string(seq) + " block " + std::to_string(block) + ": " + std::to_string(alike) +
            " pages hold the same rows, page " + std::to_string(chosen) + " taken");
     }
-    if (chosen < 0) {
-      fail("seq " + std::to_string(seq) + " block " + std::to_string(block) + ": no page written by line " +
-           std::to_string(command.line) + " holds the expected K and V rows");
+    return chosen;
+  };
+  auto assign = [&](uint32_t block, int32_t physical) {
+    uint32_t serial = model_.sequence(seq).blocks[block];
+    model_.page(serial).physical = physical;
+    physical_[static_cast<uint32_t>(physical)] = serial;
+  };
+
+  for (uint32_t block = first_block; block <= last_block && block < model_.sequence(seq).blocks.size(); ++block) {
+    uint32_t serial = model_.sequence(seq).blocks[block];
+    int32_t known = model_.page(serial).physical;
+    std::string where = "seq " + std::to_string(seq) + " block " + std::to_string(block);
+    if (known >= 0) {
+      if (rows_match(seq, block, static_cast<uint32_t>(known))) continue;
+
+      // The engine copied a page that the model saw unshared after a sharer left
+      if (block == first_block && partial) {
+        int32_t copy = match(block);
+        if (copy >= 0) {
+          model_.adopt_copy(seq, block, command.tenant);
+          assign(block, copy);
+          note(where + ": the engine copied the partial page while its sharer left");
+          continue;
+        }
+      }
+      check_rows(seq, block, "line " + std::to_string(command.line));
       continue;
     }
-    page.physical = chosen;
-    physical_[static_cast<uint32_t>(chosen)] = serial;
+    int32_t physical = match(block);
+    if (physical >= 0) {
+      assign(block, physical);
+      continue;
+    }
+
+    // The engine wrote in place where the model expected a copy
+    if (block == first_block && partial && effect.replaced_page != 0 &&
+        model_.pages().count(effect.replaced_page) != 0) {
+      int32_t old = model_.pages().at(effect.replaced_page).physical;
+      std::string text = where + ": the engine wrote the partial page in place while its sharer left";
+      if (old >= 0 && model_.undo_copy(seq, block, effect.replaced_page) &&
+          rows_match(seq, block, static_cast<uint32_t>(old))) {
+        note(text);
+        continue;
+      }
+    }
+    fail(where + ": no page written by line " + std::to_string(command.line) + " holds the expected K and V rows");
   }
 }
 
@@ -1390,19 +1508,20 @@ bool Testbench::operand_write_allowed(uint64_t address, uint64_t bytes) const {
 bool Testbench::pool_read_allowed(uint32_t page, uint32_t first_slot, uint32_t last_slot, bool value_half) const {
   (void)value_half;
   int32_t serial = page_serial(page);
+  bool leaving = serial >= 0 && page_leaving(static_cast<uint32_t>(serial));
   for (const Ring& ring : rings_) {
     for (const auto& entry : ring.in_flight) {
       const Command& command = *entry.second;
       uint8_t opcode = command.descriptor.opcode();
       uint16_t seq = command.descriptor.seq();
-      if (serial < 0) {
+      if (serial < 0 || leaving) {
         // A page the model does not know yet must be one the command wrote itself
         auto written = pool_written_.find(page);
         if ((opcode == kAppend || opcode == kTree) && written != pool_written_.end() &&
             written->second >= command.submit_cycle) {
           return true;
         }
-        continue;
+        if (serial < 0) continue;
       }
       if (seq >= kSequences) continue;
       const ModelSequence& sequence = model_.sequence(seq);
@@ -1421,6 +1540,7 @@ bool Testbench::pool_read_allowed(uint32_t page, uint32_t first_slot, uint32_t l
 
 bool Testbench::pool_write_allowed(uint32_t page, uint32_t first_slot, uint32_t last_slot, std::string& why) const {
   int32_t serial = page_serial(page);
+  if (serial >= 0 && page_leaving(static_cast<uint32_t>(serial))) serial = -1;
   bool sharer_leaving = false;
   bool writer = false;
   for (const Ring& ring : rings_) {
@@ -1510,8 +1630,11 @@ void Testbench::on_read(const ReadEvent& event) {
       int32_t serial = page_serial(page);
       std::string owner = "no known sequence";
       if (serial >= 0) owner = "a page of tenant " + std::to_string(model_.pages().at(static_cast<uint32_t>(serial)).owner);
+      auto written = pool_written_.find(page);
+      std::string last = written == pool_written_.end() ? "never written" : "last written at cycle " + std::to_string(written->second);
       fail(where + ": page " + std::to_string(page) + " slots " + std::to_string(first_slot) + " to " +
-           std::to_string(last_slot) + " (" + owner + ") is read by no running job of its sequence below its length");
+           std::to_string(last_slot) + " (" + owner + ", " + last + ") is read by no running job of its sequence " +
+           "below its length; running: " + running_commands());
     }
     return;
   }
@@ -1520,38 +1643,64 @@ void Testbench::on_read(const ReadEvent& event) {
   if (!operand_read_allowed(address, bytes)) fail(where + ": outside every running command's operands");
 }
 
-void Testbench::completion_write(uint8_t tenant, const WriteEvent& event) {
+// Entries in the order of their write data, which follows the write addresses
+void Testbench::completion_data(uint8_t tenant, const WriteEvent& event) {
   Ring& ring = rings_[tenant];
   const TenantSetup& layout = setup_.tenant[tenant];
   for (unsigned beat = 0; beat < event.data.size(); ++beat) {
-    uint64_t beat_address = beat == 0 ? event.address & ~uint64_t{kBeatBytes - 1}
-                                      : (event.address & ~uint64_t{kBeatBytes - 1}) + uint64_t{kBeatBytes} * beat;
+    uint64_t beat_address = (event.address & ~uint64_t{kBeatBytes - 1}) + uint64_t{kBeatBytes} * beat;
     for (unsigned half = 0; half < 2; ++half) {
       uint32_t strobe = event.strobe[beat] >> (16 * half) & 0xffffu;
       if (strobe == 0) continue;
       uint64_t entry_address = beat_address + 16 * half;
       if (strobe != 0xffffu) fail("completion entry at " + hex(entry_address) + " written in part");
       uint32_t index = static_cast<uint32_t>((entry_address - layout.cq_base) / kCompletionBytes);
-      uint32_t expected = ring.cq_written % layout.cq_size;
+      uint32_t expected = ring.cq_issued % layout.cq_size;
       if (index != expected) {
         fail("tenant " + std::to_string(tenant) + " completion written to slot " + std::to_string(index) +
              ", the tail is at " + std::to_string(expected));
       }
-      if (ring.cq_written - ring.cq_consumed >= layout.cq_size - 1) {
+      if (ring.cq_issued - ring.cq_consumed >= layout.cq_size - 1) {
         fail("tenant " + std::to_string(tenant) + " completion ring overrun: " +
-             std::to_string(ring.cq_written - ring.cq_consumed) + " entries unread in a ring of " +
+             std::to_string(ring.cq_issued - ring.cq_consumed) + " entries unread in a ring of " +
              std::to_string(layout.cq_size));
       }
+      ++ring.cq_issued;
+    }
+  }
+}
+
+void Testbench::completion_write(uint8_t tenant, const WriteEvent& event) {
+  Ring& ring = rings_[tenant];
+  const TenantSetup& layout = setup_.tenant[tenant];
+  for (unsigned beat = 0; beat < event.data.size(); ++beat) {
+    uint64_t beat_address = (event.address & ~uint64_t{kBeatBytes - 1}) + uint64_t{kBeatBytes} * beat;
+    for (unsigned half = 0; half < 2; ++half) {
+      if ((event.strobe[beat] >> (16 * half) & 0xffffu) == 0) continue;
       ++ring.cq_written;
-      if (event.response != kRespOkay) {
-        ++expected_faults_;
-        ++ring.cq_lost;
-        ring.lost_slot = static_cast<int>(index);
-        Completion entry = Completion::decode(event.data[beat].data() + 16 * half);
-        note("tenant " + std::to_string(tenant) + " completion write failed, ring halts: " + entry.text());
-        arrivals_.push_back(Arrival{tenant, entry, event.cycle, true});
-        last_progress_cycle_ = cycle_;
-      }
+      if (event.response == kRespOkay) continue;
+
+      // A failed entry is lost, but the command behind it still completed
+      uint64_t entry_address = beat_address + 16 * half;
+      uint32_t index = static_cast<uint32_t>((entry_address - layout.cq_base) / kCompletionBytes);
+      ++expected_faults_;
+      ++ring.cq_lost;
+      ring.lost_slot = static_cast<int>(index);
+      Completion entry = Completion::decode(event.data[beat].data() + 16 * half);
+      note("tenant " + std::to_string(tenant) + " completion write failed, ring halts: " + entry.text());
+      arrivals_.push_back(Arrival{tenant, entry, event.cycle, true});
+      last_progress_cycle_ = cycle_;
+    }
+  }
+}
+
+void Testbench::on_write_data(const WriteEvent& event) {
+  uint64_t bytes = uint64_t{kBeatBytes} * event.beats - event.address % kBeatBytes;
+  for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
+    const TenantSetup& ring = setup_.tenant[tenant];
+    if (covers(ring.cq_base, uint64_t{kCompletionBytes} * ring.cq_size, event.address, bytes)) {
+      completion_data(static_cast<uint8_t>(tenant), event);
+      return;
     }
   }
 }
@@ -1634,7 +1783,7 @@ void Testbench::on_write(const WriteEvent& event) {
     std::string why;
     if (!pool_write_allowed(page, first_slot, last_slot, why)) {
       fail(where + ": page " + std::to_string(page) + " slots " + std::to_string(first_slot) + " to " +
-           std::to_string(last_slot) + ": " + why);
+           std::to_string(last_slot) + ": " + why + "; running: " + running_commands());
     }
     if (failed) {
       error_events_.push_back(ErrorEvent{event.cycle, false, address, static_cast<unsigned>(bytes)});

@@ -29,6 +29,7 @@ class Dut {
   virtual ManagerOut manager() const = 0;
   virtual LiteIn lite() const = 0;
   virtual bool assertion_failed() const = 0;
+  virtual void assertions(bool on) = 0;
 };
 
 struct Options {
@@ -81,11 +82,12 @@ class Testbench {
     bool head_read_pending = false;
     int lost_slot = -1;
     uint32_t cq_written = 0;
+    uint32_t cq_issued = 0;
     uint32_t cq_consumed = 0;
     uint32_t cq_lost = 0;
     uint32_t msi_count = 0;
     uint32_t trees = 0;
-    std::map<uint16_t, std::shared_ptr<Command>> in_flight;
+    std::multimap<uint16_t, std::shared_ptr<Command>> in_flight;
   };
 
   struct Arrival {
@@ -130,7 +132,7 @@ class Testbench {
   void service_arrivals();
   void score(const Arrival& arrival, std::shared_ptr<Command> command, bool copy_committed);
   Uncertainty uncertainty_for(const Command& command) const;
-  void learn_pages(const Command& command, uint32_t first_position, uint32_t end_position);
+  void learn_pages(const Command& command, uint32_t first_position, uint32_t end_position, const Effect& effect);
   void check_rows(uint16_t seq, uint32_t block, const std::string& context);
   void dump_tree(const Command& command);
   void check_tenant_pages(uint8_t tenant);
@@ -150,10 +152,18 @@ class Testbench {
   bool operand_write_allowed(uint64_t address, uint64_t bytes) const;
   bool table_slot_allowed(uint32_t slot) const;
   void completion_write(uint8_t tenant, const WriteEvent& event);
+  void completion_data(uint8_t tenant, const WriteEvent& event);
+  void on_write_data(const WriteEvent& event);
+  int32_t find_copy(const Command& command, uint16_t seq, uint32_t block) const;
+  bool rows_match(uint16_t seq, uint32_t block, uint32_t physical) const;
+  int32_t match_page(const Command& command, uint16_t seq, uint32_t block, uint32_t first_position, uint32_t end_position);
   void attribute_errors(Command& command, bool& possible, bool& required) const;
   bool command_touches(const Command& command, uint64_t address, bool read) const;
   int32_t page_serial(uint32_t physical) const;
   std::string page_holders(uint32_t serial) const;
+  bool page_leaving(uint32_t serial, uint64_t except = 0) const;
+  std::string running_commands() const;
+  bool claimable(uint32_t physical) const;
 
   void fail(const std::string& text);
   void note(const std::string& text);

@@ -10,6 +10,7 @@ error read range=0x40_0110_0000..0x40_0110_1000 count=1
 SEQ_NEW ten=4 seq=110
 wait cycles=3000
 expect pending=1 ten=4
+wait cycles=100
 reg read RING_STATUS ten=4 mask=3 expect=3
 reg write RING_CTRL ten=4 value=3
 wait ten=4
@@ -18,6 +19,7 @@ wait ten=4
 error write range=0x40_0184_0000..0x40_0184_0400 count=1
 APPEND seq=110 tok=5 k=0x40_4000_0000 v=0x40_4100_0000 expect=OK
 wait ten=4
+wait cycles=100
 reg read RING_STATUS ten=4 mask=5 expect=5
 reg write RING_CTRL ten=4 value=3
 APPEND seq=110 tok=5 k=0x40_4000_0500 v=0x40_4100_0500 expect=OK
@@ -27,6 +29,7 @@ wait ten=4
 error write range=0x40_0000_0100..0x40_0000_0104 count=1
 APPEND seq=110 tok=5 k=0x40_4000_0a00 v=0x40_4100_0a00 expect=OK
 wait
+wait cycles=100
 reg read RING_STATUS ten=4 mask=9 expect=8
 APPEND seq=110 tok=5 k=0x40_4000_0f00 v=0x40_4100_0f00 expect=OK
 wait
