@@ -1,0 +1,811 @@
+// Tenant scheduler
+
+`include "yr_assert.svh"
+
+module yr_sched
+  import yr_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Settings
+    input logic  [  QUANTUM_W-1:0]               quantum_i,
+    input logic  [NUM_TENANTS-1:0][WEIGHT_W-1:0] weight_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Save areas are used by spill and fill only
+    input addr_t [NUM_TENANTS-1:0]               save_base_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // TREE dispatch
+    input  logic      cmd_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A dispatch carries the fields of every opcode
+    input  dispatch_t cmd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      cmd_ready_o,
+
+    // Jobs
+    output logic [NUM_TENANTS-1:0] has_job_o,
+    output logic [NUM_TENANTS-1:0] job_live_o,
+    output seq_t [NUM_TENANTS-1:0] job_seq_o,
+    input  logic [NUM_TENANTS-1:0] tree_pending_i,
+    output logic                   hold_o,
+
+    // Sequence table
+    input  lock_e    [NUM_SEQS-1:0] seq_lock_i,
+    output logic                    upd_valid_o,
+    output seq_upd_t                upd_o,
+    input  logic                    upd_ready_i,
+
+    // Setup reads
+    output logic     rd_req_valid_o,
+    output rd_req_t  rd_req_o,
+    input  logic     rd_req_ready_i,
+    input  logic     rd_word_valid_i,
+    input  rd_word_t rd_word_i,
+    output logic     rd_word_ready_o,
+
+    // Tree-mask generator
+    output logic                          tm_valid_o,
+    output logic    [NODE_CNT_W-1:0]      tm_nodes_o,
+    output logic    [ MAX_NODES-1:0][7:0] tm_parents_o,
+    input  logic                          tm_ready_i,
+    input  logic                          tm_node_valid_i,
+    input  logic    [    NODE_W-1:0]      tm_node_i,
+    input  logic    [ MAX_NODES-1:0]      tm_ancestors_i,
+    input  logic                          tm_done_valid_i,
+    input  status_e                       tm_done_status_i,
+    output logic                          tm_done_ready_o,
+
+    // Draft rows in the KV write unit
+    output logic         scratch_valid_o,
+    output scratch_req_t scratch_o,
+    input  logic         scratch_ready_i,
+    output logic         scratch_release_valid_o,
+    output scratch_req_t scratch_release_o,
+    input  logic         scratch_release_ready_i,
+    input  logic         scratch_rsp_valid_i,
+    input  scratch_rsp_t scratch_rsp_i,
+
+    // Stream pages
+    output logic         page_valid_o,
+    output page_req_t    page_o,
+    input  logic         page_ready_i,
+    input  logic         page_fail_valid_i,
+    input  page_fail_t   page_fail_i,
+    input  logic         ticket_done_valid_i,
+    input  stream_done_t ticket_done_i,
+
+    // Finalize
+    output logic         fin_valid_o,
+    output fin_req_t     fin_o,
+    input  logic         fin_ready_i,
+    input  logic         fin_done_valid_i,
+    input  stream_done_t fin_done_i,
+
+    // Context loads
+    output logic     q_wr_valid_o,
+    output q_wr_t    q_wr_o,
+    input  logic     q_wr_ready_i,
+    output logic     mask_wr_valid_o,
+    output mask_wr_t mask_wr_o,
+    input  logic     mask_wr_ready_i,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Spill and fill ports, held idle
+    output logic                         stat_rd_valid_o,
+    output ctx_row_t                     stat_rd_o,
+    input  logic                         stat_rd_ready_i,
+    input  logic                         stat_rsp_valid_i,
+    input  row_stat_t                    stat_rsp_i,
+    output logic                         stat_rsp_ready_o,
+    output logic                         stat_wr_valid_o,
+    output stat_wr_t                     stat_wr_o,
+    input  logic                         stat_wr_ready_i,
+    output logic                         acc_rd_valid_o,
+    output ctx_row_t                     acc_rd_o,
+    input  logic                         acc_rd_ready_i,
+    input  logic                         acc_rsp_valid_i,
+    input  logic      [ACC_ROW_BITS-1:0] acc_rsp_i,
+    output logic                         acc_rsp_ready_o,
+    output logic                         acc_wr_valid_o,
+    output acc_wr_t                      acc_wr_o,
+    input  logic                         acc_wr_ready_i,
+    output logic                         spill_req_valid_o,
+    output wr_req_t                      spill_req_o,
+    input  logic                         spill_req_ready_i,
+    output logic                         spill_beat_valid_o,
+    output wr_beat_t                     spill_beat_o,
+    input  logic                         spill_beat_ready_i,
+    input  logic                         spill_rsp_valid_i,
+    input  wr_rsp_t                      spill_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Retire and completion
+    output logic    retire_valid_o,
+    output retire_t retire_o,
+    input  logic    retire_ready_i,
+    output logic    done_valid_o,
+    output done_t   done_o,
+    input  logic    done_ready_i,
+
+    // Counted events
+    output logic spill_event_o,
+    output logic fill_event_o
+);
+
+  localparam int unsigned MaxPages = 4;
+  localparam int unsigned HoldPages = 3;
+  localparam int unsigned TicketW = $clog2(MaxPages + 1);
+  localparam int unsigned TreeCntW = $clog2(MAX_NODES / PAGE_TOKENS) + 1;
+  localparam int unsigned RowsW = 2 * NODE_CNT_W;
+
+  typedef enum logic [4:0] {
+    J_FREE,
+    J_CTX,
+    J_SETUP,
+    J_RESERVE,
+    J_RESERVING,
+    J_STREAM,
+    J_FIN,
+    J_FINISHING,
+    J_WRITTEN,
+    J_DRAIN,
+    J_LOCK,
+    J_CHECK,
+    J_RELEASE,
+    J_RELEASING,
+    J_UNLOCK,
+    J_RETIRE,
+    J_DONE
+  } job_state_e;
+
+  typedef struct packed {
+    ring_idx_t                   index;
+    seq_t                        seq;
+    seq_entry_t                  entry;
+    logic [NODE_CNT_W-1:0]       nodes;
+    logic [NODE_CNT_W-1:0]       grp;
+    row_idx_t                    rows_m1;
+    logic [BLOCK_W:0]            prefix_pages;
+    logic [PAGE_TOKEN_CNT_W-1:0] prefix_last;
+    logic [TreeCntW-1:0]         tree_pages;
+    logic [PAGE_TOKEN_CNT_W-1:0] tree_last;
+    addr_t                       par;
+    addr_t                       q;
+    addr_t                       kn;
+    addr_t                       vn;
+    addr_t                       out;
+  } job_t;
+
+  // Ports stay closed in the first cycle after reset
+  logic alive_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  // Job table, one TREE job per tenant
+  job_state_e [NUM_TENANTS-1:0] state_q;
+  job_state_e [NUM_TENANTS-1:0] state_d;
+  job_t [NUM_TENANTS-1:0] job_q;
+  ctx_t [NUM_TENANTS-1:0] ctx_q;
+  status_e [NUM_TENANTS-1:0] status_q;
+  status_e [NUM_TENANTS-1:0] status_d;
+  logic [NUM_TENANTS-1:0] live_q;
+  logic [NUM_TENANTS-1:0] abort_q;
+  logic [NUM_TENANTS-1:0] abort_d;
+  logic [NUM_TENANTS-1:0] written_q;
+  logic [NUM_TENANTS-1:0] written_d;
+  logic [NUM_TENANTS-1:0] reading_q;
+  logic [NUM_TENANTS-1:0] reading_d;
+
+  // Contexts
+  logic [NUM_CONTEXTS-1:0] ctx_busy_q;
+  tenant_t [NUM_CONTEXTS-1:0] ctx_owner_q;
+  logic [NUM_CONTEXTS-1:0][TicketW-1:0] tickets;
+  logic [NUM_CONTEXTS-1:0] issued_all;
+  logic [NUM_CONTEXTS-1:0] stop;
+
+  // Shared ports, each owned by one job at a time
+  logic [NUM_TENANTS-1:0] upd_req;
+  seq_upd_t [NUM_TENANTS-1:0] upd_payload;
+  logic [NUM_TENANTS-1:0] upd_accept;
+  logic [NUM_TENANTS-1:0] scratch_req;
+  scratch_req_t [NUM_TENANTS-1:0] scratch_payload;
+  logic [NUM_TENANTS-1:0] scratch_accept;
+  logic [NUM_TENANTS-1:0] release_req;
+  logic [NUM_TENANTS-1:0] release_accept;
+  logic [NUM_TENANTS-1:0] fin_req;
+  fin_req_t [NUM_TENANTS-1:0] fin_payload;
+  logic [NUM_TENANTS-1:0] fin_accept;
+  logic [NUM_TENANTS-1:0] retire_req;
+  retire_t [NUM_TENANTS-1:0] retire_payload;
+  logic [NUM_TENANTS-1:0] retire_accept;
+  logic [NUM_TENANTS-1:0] done_req;
+  done_t [NUM_TENANTS-1:0] done_payload;
+  logic [NUM_TENANTS-1:0] done_accept;
+
+  // Accept a dispatch
+  job_t new_job;
+  logic [RowsW-1:0] new_rows;
+  logic [LEN_W:0] length_up;
+  logic [NODE_CNT_W-1:0] nodes_up;
+  logic take;
+
+  // Tokens of the last page of a run, 16 when the run fills it
+  function automatic logic [PAGE_TOKEN_CNT_W-1:0] last_tokens(logic [SLOT_IN_PAGE_W-1:0] low);
+    return (low == '0) ? PAGE_TOKEN_CNT_W'(PAGE_TOKENS) : PAGE_TOKEN_CNT_W'(low);
+  endfunction
+
+  assign cmd_ready_o = alive_q && (state_q[cmd_i.cmd.tenant] == J_FREE);
+  assign take = cmd_valid_i && cmd_ready_o;
+  assign new_rows = RowsW'(cmd_i.cmd.count) * RowsW'(cmd_i.cmd.grp);
+  assign length_up = (LEN_W + 1)'(cmd_i.entry.length) + (LEN_W + 1)'(PAGE_TOKENS - 1);
+  assign nodes_up = NODE_CNT_W'(cmd_i.cmd.count) + NODE_CNT_W'(PAGE_TOKENS - 1);
+
+  always_comb begin
+    new_job.index = cmd_i.cmd.index;
+    new_job.seq = cmd_i.cmd.seq;
+    new_job.entry = cmd_i.entry;
+    new_job.nodes = NODE_CNT_W'(cmd_i.cmd.count);
+    new_job.grp = cmd_i.cmd.grp;
+    new_job.rows_m1 = row_idx_t'(new_rows - RowsW'(1));
+    new_job.prefix_pages = (BLOCK_W + 1)'(length_up >> SLOT_IN_PAGE_W);
+    new_job.prefix_last = last_tokens(cmd_i.entry.length[SLOT_IN_PAGE_W-1:0]);
+    new_job.tree_pages = TreeCntW'(nodes_up >> SLOT_IN_PAGE_W);
+    new_job.tree_last = last_tokens(cmd_i.cmd.count[SLOT_IN_PAGE_W-1:0]);
+    new_job.par = cmd_i.cmd.addr0;
+    new_job.q = cmd_i.cmd.addr1;
+    new_job.kn = cmd_i.cmd.addr2;
+    new_job.vn = cmd_i.cmd.addr3;
+    new_job.out = cmd_i.cmd.addr4;
+  end
+
+  // Give a free context and the setup engine to one waiting job
+  logic [NUM_TENANTS-1:0] claim_req;
+  logic [NUM_TENANTS-1:0] claim_grant;
+  tenant_t claim_tenant;
+  ctx_t claim_ctx;
+  logic claim_ctx_found;
+  logic claim;
+  logic setup_busy;
+  logic setup_done;
+  status_e setup_status;
+  tenant_t setup_owner_q;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      claim_req[t] = (state_q[t] == J_CTX);
+    end
+    claim_ctx = '0;
+    claim_ctx_found = 1'b0;
+    for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
+      if (!ctx_busy_q[c]) begin
+        claim_ctx = ctx_t'(c);
+        claim_ctx_found = 1'b1;
+      end
+    end
+  end
+
+  assign claim = !setup_busy && claim_ctx_found && (claim_req != '0);
+
+  yr_arb_rr #(
+      .N(NUM_TENANTS)
+  ) u_claim_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (claim_req),
+      .accept_i (claim),
+      .gnt_o    (claim_grant),
+      .gnt_idx_o(claim_tenant)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_owner_q <= '0;
+    end else if (claim) begin
+      setup_owner_q <= claim_tenant;
+    end
+  end
+
+  yr_sched_setup u_setup (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (claim),
+      .ctx_i           (claim_ctx),
+      .nodes_i         (job_q[claim_tenant].nodes),
+      .grp_i           (job_q[claim_tenant].grp),
+      .rows_m1_i       (job_q[claim_tenant].rows_m1),
+      .par_i           (job_q[claim_tenant].par),
+      .q_i             (job_q[claim_tenant].q),
+      .busy_o          (setup_busy),
+      .done_o          (setup_done),
+      .status_o        (setup_status),
+      .rd_req_valid_o  (rd_req_valid_o),
+      .rd_req_o        (rd_req_o),
+      .rd_req_ready_i  (rd_req_ready_i),
+      .rd_word_valid_i (rd_word_valid_i),
+      .rd_word_i       (rd_word_i),
+      .rd_word_ready_o (rd_word_ready_o),
+      .tm_valid_o      (tm_valid_o),
+      .tm_nodes_o      (tm_nodes_o),
+      .tm_parents_o    (tm_parents_o),
+      .tm_ready_i      (tm_ready_i),
+      .tm_node_valid_i (tm_node_valid_i),
+      .tm_node_i       (tm_node_i),
+      .tm_ancestors_i  (tm_ancestors_i),
+      .tm_done_valid_i (tm_done_valid_i),
+      .tm_done_status_i(tm_done_status_i),
+      .tm_done_ready_o (tm_done_ready_o),
+      .q_wr_valid_o    (q_wr_valid_o),
+      .q_wr_o          (q_wr_o),
+      .q_wr_ready_i    (q_wr_ready_i),
+      .mask_wr_valid_o (mask_wr_valid_o),
+      .mask_wr_o       (mask_wr_o),
+      .mask_wr_ready_i (mask_wr_ready_i)
+  );
+
+  // Register scratch events, then match each to the job of its sequence
+  logic rsp_valid_q;
+  scratch_rsp_t rsp_q;
+  logic [NUM_TENANTS-1:0] rsp_hit;
+  tenant_t rsp_tenant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= scratch_rsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (scratch_rsp_valid_i) rsp_q <= scratch_rsp_i;
+  end
+
+  always_comb begin
+    rsp_tenant = '0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      rsp_hit[t] = rsp_valid_q && live_q[t] && (job_q[t].seq == rsp_q.seq);
+      if (rsp_hit[t]) rsp_tenant = tenant_t'(t);
+    end
+  end
+
+  // Start the stream once the draft rows are reserved
+  logic stream_start;
+
+  assign stream_start = (rsp_hit != '0) && rsp_q.event_kind == SCRATCH_RESERVED &&
+                        rsp_q.status == ST_OK;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      stop[c] = ctx_busy_q[c] && abort_q[ctx_owner_q[c]];
+    end
+  end
+
+  yr_sched_issue #(
+      .MAX_PAGES (MaxPages),
+      .HOLD_PAGES(HoldPages)
+  ) u_issue (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .quantum_i           (quantum_i),
+      .weight_i            (weight_i),
+      .backlogged_i        (has_job_o),
+      .hold_i              (hold_o),
+      .start_i             (stream_start),
+      .start_ctx_i         (ctx_q[rsp_tenant]),
+      .start_tenant_i      (rsp_tenant),
+      .start_seq_i         (job_q[rsp_tenant].seq),
+      .start_slot_i        (job_q[rsp_tenant].entry.slot),
+      .start_rows_m1_i     (job_q[rsp_tenant].rows_m1),
+      .start_key_i         (job_q[rsp_tenant].kn),
+      .start_value_i       (job_q[rsp_tenant].vn),
+      .start_prefix_pages_i(job_q[rsp_tenant].prefix_pages),
+      .start_prefix_last_i (job_q[rsp_tenant].prefix_last),
+      .start_tree_pages_i  (job_q[rsp_tenant].tree_pages),
+      .start_tree_last_i   (job_q[rsp_tenant].tree_last),
+      .stop_i              (stop),
+      .issued_all_o        (issued_all),
+      .tickets_o           (tickets),
+      .page_valid_o        (page_valid_o),
+      .page_o              (page_o),
+      .page_ready_i        (page_ready_i),
+      .page_fail_valid_i   (page_fail_valid_i),
+      .page_fail_ctx_i     (page_fail_i.ctx),
+      .ticket_done_valid_i (ticket_done_valid_i),
+      .ticket_done_ctx_i   (ticket_done_i.ctx)
+  );
+
+  // Page, ticket and finalize outcomes of each job's context
+  logic [NUM_TENANTS-1:0] holds_ctx;
+  logic [NUM_TENANTS-1:0] fail_hit;
+  logic [NUM_TENANTS-1:0] ticket_err_hit;
+  logic [NUM_TENANTS-1:0] fin_hit;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      holds_ctx[t] = live_q[t] && (state_q[t] != J_CTX);
+      fail_hit[t] = page_fail_valid_i && holds_ctx[t] && (ctx_q[t] == page_fail_i.ctx);
+      ticket_err_hit[t] = ticket_done_valid_i && ticket_done_i.err && holds_ctx[t] &&
+                          (ctx_q[t] == ticket_done_i.ctx);
+      fin_hit[t] = fin_done_valid_i && holds_ctx[t] && (ctx_q[t] == fin_done_i.ctx);
+    end
+  end
+
+  // Find the lock left by a concurrent FREE, one cycle after the BUSY update
+  seq_t check_seq_q;
+  logic check_draining;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_seq_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (state_q[t] == J_LOCK && upd_accept[t]) check_seq_q <= job_q[t].seq;
+      end
+    end
+  end
+
+  assign check_draining = (seq_lock_i[check_seq_q] == LOCK_DRAINING);
+
+  // Step every job
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      logic abort_event;
+      status_e abort_status;
+      logic drained;
+
+      state_d[t] = state_q[t];
+      status_d[t] = status_q[t];
+      abort_d[t] = abort_q[t];
+      written_d[t] = written_q[t];
+      reading_d[t] = reading_q[t];
+      drained = (tickets[ctx_q[t]] == '0);
+
+      // Record the first reason to abort
+      abort_event = 1'b1;
+      abort_status = ST_AXI_ERROR;
+      if (fail_hit[t]) begin
+        abort_status = page_fail_i.status;
+      end else if (ticket_err_hit[t] || (fin_hit[t] && fin_done_i.err)) begin
+        abort_status = ST_AXI_ERROR;
+      end else if (rsp_hit[t] && rsp_q.event_kind == SCRATCH_WRITTEN && rsp_q.status != ST_OK) begin
+        abort_status = rsp_q.status;
+      end else begin
+        abort_event = 1'b0;
+      end
+      if (abort_event && !abort_q[t]) begin
+        abort_d[t]  = 1'b1;
+        status_d[t] = abort_status;
+      end
+
+      // Mark the sequence READING once the draft rows are written
+      if (rsp_hit[t] && rsp_q.event_kind == SCRATCH_WRITTEN) begin
+        written_d[t] = 1'b1;
+        if (rsp_q.status == ST_OK && !abort_q[t] && !abort_event) begin
+          reading_d[t] = 1'b1;
+        end
+      end
+      if (upd_accept[t] && reading_q[t]) begin
+        reading_d[t] = 1'b0;
+      end
+
+      unique case (state_q[t])
+        J_FREE: begin
+          if (take && cmd_i.cmd.tenant == tenant_t'(t)) begin
+            state_d[t]   = J_CTX;
+            status_d[t]  = ST_OK;
+            abort_d[t]   = 1'b0;
+            written_d[t] = 1'b0;
+            reading_d[t] = 1'b0;
+          end
+        end
+        J_CTX: if (claim && claim_grant[t]) state_d[t] = J_SETUP;
+        J_SETUP: begin
+          if (setup_done && setup_owner_q == tenant_t'(t)) begin
+            if (setup_status == ST_OK) begin
+              state_d[t] = J_RESERVE;
+            end else begin
+              status_d[t] = setup_status;
+              state_d[t]  = J_UNLOCK;
+            end
+          end
+        end
+        J_RESERVE: if (scratch_accept[t]) state_d[t] = J_RESERVING;
+        J_RESERVING: begin
+          if (rsp_hit[t] && rsp_q.event_kind == SCRATCH_RESERVED) begin
+            if (rsp_q.status == ST_OK) begin
+              state_d[t] = J_STREAM;
+            end else begin
+              status_d[t] = rsp_q.status;
+              state_d[t]  = J_UNLOCK;
+            end
+          end
+        end
+        J_STREAM: begin
+          if (abort_q[t]) begin
+            state_d[t] = J_DRAIN;
+          end else if (issued_all[ctx_q[t]] && drained) begin
+            state_d[t] = J_FIN;
+          end
+        end
+        J_FIN: if (fin_accept[t]) state_d[t] = J_FINISHING;
+        J_FINISHING: begin
+          if (fin_hit[t]) state_d[t] = (abort_q[t] || abort_event) ? J_DRAIN : J_WRITTEN;
+        end
+        J_WRITTEN: begin
+          if (abort_q[t]) begin
+            state_d[t] = J_DRAIN;
+          end else if (written_q[t] && !reading_q[t]) begin
+            state_d[t] = J_UNLOCK;
+          end
+        end
+        J_DRAIN: if (drained && written_q[t] && !reading_q[t]) state_d[t] = J_LOCK;
+        J_LOCK: if (upd_accept[t]) state_d[t] = J_CHECK;
+        J_CHECK: state_d[t] = check_draining ? J_RETIRE : J_RELEASE;
+        J_RELEASE: if (release_accept[t]) state_d[t] = J_RELEASING;
+        J_RELEASING: begin
+          if (rsp_hit[t] && rsp_q.event_kind == SCRATCH_RELEASED) state_d[t] = J_UNLOCK;
+        end
+        J_UNLOCK: if (upd_accept[t]) state_d[t] = J_RETIRE;
+        J_RETIRE: if (retire_accept[t]) state_d[t] = J_DONE;
+        J_DONE: if (done_accept[t]) state_d[t] = J_FREE;
+        default: state_d[t] = J_FREE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '{default: J_FREE};
+      status_q <= '{default: ST_OK};
+      live_q <= '0;
+      abort_q <= '0;
+      written_q <= '0;
+      reading_q <= '0;
+      ctx_q <= '0;
+      ctx_busy_q <= '0;
+      ctx_owner_q <= '0;
+    end else begin
+      state_q   <= state_d;
+      status_q  <= status_d;
+      abort_q   <= abort_d;
+      written_q <= written_d;
+      reading_q <= reading_d;
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (take && cmd_i.cmd.tenant == tenant_t'(t)) begin
+          live_q[t] <= 1'b1;
+        end else if (retire_accept[t]) begin
+          live_q[t] <= 1'b0;
+          ctx_busy_q[ctx_q[t]] <= 1'b0;
+        end
+      end
+      if (claim) begin
+        ctx_q[claim_tenant] <= claim_ctx;
+        ctx_busy_q[claim_ctx] <= 1'b1;
+        ctx_owner_q[claim_ctx] <= claim_tenant;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      job_q[cmd_i.cmd.tenant] <= new_job;
+    end
+  end
+
+  // Requests of each job on the shared ports
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      upd_req[t] = reading_q[t] || state_q[t] == J_LOCK || state_q[t] == J_UNLOCK;
+      upd_payload[t] = '0;
+      upd_payload[t].seq = job_q[t].seq;
+      upd_payload[t].unless_draining = 1'b1;
+      upd_payload[t].write_lock = 1'b1;
+      if (reading_q[t]) begin
+        upd_payload[t].entry.lock = LOCK_READING;
+      end else if (state_q[t] == J_LOCK) begin
+        upd_payload[t].entry.lock = LOCK_BUSY;
+      end else begin
+        upd_payload[t].entry.lock = LOCK_IDLE;
+      end
+
+      scratch_req[t] = (state_q[t] == J_RESERVE);
+      release_req[t] = (state_q[t] == J_RELEASE);
+      scratch_payload[t].tenant = tenant_t'(t);
+      scratch_payload[t].seq = job_q[t].seq;
+      scratch_payload[t].entry = job_q[t].entry;
+      scratch_payload[t].key_addr = job_q[t].kn;
+      scratch_payload[t].value_addr = job_q[t].vn;
+      scratch_payload[t].nodes = job_q[t].nodes;
+
+      fin_req[t] = (state_q[t] == J_FIN);
+      fin_payload[t].ctx = ctx_q[t];
+      fin_payload[t].rows_m1 = job_q[t].rows_m1;
+      fin_payload[t].out = job_q[t].out;
+
+      retire_req[t] = (state_q[t] == J_RETIRE);
+      retire_payload[t].tenant = tenant_t'(t);
+      retire_payload[t].seq = job_q[t].seq;
+
+      done_req[t] = (state_q[t] == J_DONE);
+      done_payload[t].tenant = tenant_t'(t);
+      done_payload[t].index = job_q[t].index;
+      done_payload[t].opcode = OP_TREE;
+      done_payload[t].seq = $bits(done_payload[t].seq)'(job_q[t].seq);
+      done_payload[t].status = status_q[t];
+      done_payload[t].length = job_q[t].entry.length;
+    end
+  end
+
+  yr_sched_port #(
+      .T(seq_upd_t),
+      .N(NUM_TENANTS)
+  ) u_upd_port (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (upd_req),
+      .payload_i(upd_payload),
+      .valid_o  (upd_valid_o),
+      .payload_o(upd_o),
+      .ready_i  (upd_ready_i),
+      .accept_o (upd_accept)
+  );
+
+  yr_sched_port #(
+      .T(scratch_req_t),
+      .N(NUM_TENANTS)
+  ) u_scratch_port (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (scratch_req),
+      .payload_i(scratch_payload),
+      .valid_o  (scratch_valid_o),
+      .payload_o(scratch_o),
+      .ready_i  (scratch_ready_i),
+      .accept_o (scratch_accept)
+  );
+
+  yr_sched_port #(
+      .T(scratch_req_t),
+      .N(NUM_TENANTS)
+  ) u_release_port (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (release_req),
+      .payload_i(scratch_payload),
+      .valid_o  (scratch_release_valid_o),
+      .payload_o(scratch_release_o),
+      .ready_i  (scratch_release_ready_i),
+      .accept_o (release_accept)
+  );
+
+  yr_sched_port #(
+      .T(fin_req_t),
+      .N(NUM_TENANTS)
+  ) u_fin_port (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (fin_req),
+      .payload_i(fin_payload),
+      .valid_o  (fin_valid_o),
+      .payload_o(fin_o),
+      .ready_i  (fin_ready_i),
+      .accept_o (fin_accept)
+  );
+
+  yr_sched_port #(
+      .T(retire_t),
+      .N(NUM_TENANTS)
+  ) u_retire_port (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (retire_req),
+      .payload_i(retire_payload),
+      .valid_o  (retire_valid_o),
+      .payload_o(retire_o),
+      .ready_i  (retire_ready_i),
+      .accept_o (retire_accept)
+  );
+
+  yr_sched_port #(
+      .T(done_t),
+      .N(NUM_TENANTS)
+  ) u_done_port (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (done_req),
+      .payload_i(done_payload),
+      .valid_o  (done_valid_o),
+      .payload_o(done_o),
+      .ready_i  (done_ready_i),
+      .accept_o (done_accept)
+  );
+
+  // Job flags for the other units
+  logic [NUM_TENANTS-1:0] in_setup;
+  logic [NUM_TENANTS-1:0] in_check;
+  logic [NUM_CONTEXTS-1:0][NUM_TENANTS-1:0] ctx_holders;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      has_job_o[t] = (state_q[t] != J_FREE);
+      job_seq_o[t] = job_q[t].seq;
+      in_setup[t] = (state_q[t] == J_SETUP) || (state_q[t] == J_RESERVE) ||
+                    (state_q[t] == J_RESERVING);
+      in_check[t] = (state_q[t] == J_CHECK);
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        ctx_holders[c][t] = holds_ctx[t] && (ctx_q[t] == ctx_t'(c));
+      end
+    end
+  end
+
+  assign job_live_o = live_q;
+
+  // Hold the stream to fewer tags while a new job is on its way
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_o <= 1'b0;
+    end else begin
+      hold_o <= ((tree_pending_i & ~has_job_o) != '0) || (in_setup != '0);
+    end
+  end
+
+  // Spill and fill are not built, so their ports stay idle
+  assign stat_rd_valid_o = 1'b0;
+  assign stat_rd_o = '0;
+  assign stat_rsp_ready_o = alive_q;
+  assign stat_wr_valid_o = 1'b0;
+  assign stat_wr_o = '0;
+  assign acc_rd_valid_o = 1'b0;
+  assign acc_rd_o = '0;
+  assign acc_rsp_ready_o = alive_q;
+  assign acc_wr_valid_o = 1'b0;
+  assign acc_wr_o = '0;
+  assign spill_req_valid_o = 1'b0;
+  assign spill_req_o = '0;
+  assign spill_beat_valid_o = 1'b0;
+  assign spill_beat_o = '0;
+  assign spill_event_o = 1'b0;
+  assign fill_event_o = 1'b0;
+
+  // Checks
+  `YR_ASSERT(a_cmd_is_tree, (cmd_valid_i && cmd_ready_o) |-> (cmd_i.cmd.opcode == OP_TREE))
+  `YR_ASSERT(a_cmd_rows,
+             (cmd_valid_i && cmd_ready_o) |-> (new_rows != '0 && new_rows <= RowsW'(MAX_ROWS)))
+  `YR_ASSERT_STABLE(a_cmd_stable, cmd_valid_i, cmd_ready_o, cmd_i)
+  `YR_ASSERT(a_fin_drained, fin_valid_o |-> (tickets[fin_o.ctx] == '0))
+  `YR_ASSERT(a_fin_issued, fin_valid_o |-> issued_all[fin_o.ctx])
+  `YR_ASSERT(a_claim_free, claim |-> !ctx_busy_q[claim_ctx])
+  `YR_ASSERT(a_rsp_one_job, rsp_valid_q |-> $onehot(rsp_hit))
+  `YR_ASSERT_NEVER(a_fail_unowned, page_fail_valid_i && !ctx_busy_q[page_fail_i.ctx])
+  `YR_ASSERT_NEVER(a_ticket_unowned, ticket_done_valid_i && !ctx_busy_q[ticket_done_i.ctx])
+  `YR_ASSERT_NEVER(a_fin_unowned, fin_done_valid_i && !ctx_busy_q[fin_done_i.ctx])
+  `YR_ASSERT(a_upd_lock_only, upd_valid_o |-> (upd_o.write_lock && upd_o.unless_draining))
+  `YR_ASSERT_NEVER(a_upd_no_fields,
+                   upd_valid_o && (upd_o.write_fields || upd_o.write_live || upd_o.write_fault))
+  `YR_ASSERT(a_one_check, $onehot0(in_check))
+  `YR_ASSERT_NEVER(a_spill_idle, spill_req_valid_o || spill_beat_valid_o)
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_job_checks
+    `YR_ASSERT(a_has_job_state, has_job_o[t] == (state_q[t] != J_FREE))
+    `YR_ASSERT(a_live_has_job, job_live_o[t] |-> has_job_o[t])
+    `YR_ASSERT(a_ctx_owned,
+               holds_ctx[t] |-> (ctx_busy_q[ctx_q[t]] && ctx_owner_q[ctx_q[t]] == tenant_t'(t)))
+    `YR_ASSERT(a_reading_with_written, reading_q[t] |-> written_q[t])
+    `YR_ASSERT_NEVER(a_reading_in_lock,
+                     reading_q[t] && (state_q[t] == J_LOCK || state_q[t] == J_UNLOCK))
+  end
+
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_ctx_checks
+    `YR_ASSERT(a_ctx_one_owner, ctx_busy_q[c] |-> $onehot(ctx_holders[c]))
+    `YR_ASSERT_NEVER(a_ctx_two_owners, !$onehot0(ctx_holders[c]))
+  end
+
+endmodule

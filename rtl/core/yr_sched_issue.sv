@@ -1,0 +1,426 @@
+// Scheduler page issue
+
+`include "yr_assert.svh"
+
+module yr_sched_issue
+  import yr_pkg::*;
+#(
+    parameter int unsigned MAX_PAGES = 4,
+    parameter int unsigned HOLD_PAGES = 3,
+    localparam int unsigned TicketW = $clog2(MAX_PAGES + 1),
+    localparam int unsigned TreePageW = $clog2(MAX_NODES / PAGE_TOKENS),
+    localparam int unsigned TreeCntW = TreePageW + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Settings and tenant state
+    input logic [  QUANTUM_W-1:0]               quantum_i,
+    input logic [NUM_TENANTS-1:0][WEIGHT_W-1:0] weight_i,
+    input logic [NUM_TENANTS-1:0]               backlogged_i,
+    input logic                                 hold_i,
+
+    // Stream of a job whose draft rows are reserved
+    input logic                            start_i,
+    input ctx_t                            start_ctx_i,
+    input tenant_t                         start_tenant_i,
+    input seq_t                            start_seq_i,
+    input slot_t                           start_slot_i,
+    input row_idx_t                        start_rows_m1_i,
+    input addr_t                           start_key_i,
+    input addr_t                           start_value_i,
+    input logic     [           BLOCK_W:0] start_prefix_pages_i,
+    input logic     [PAGE_TOKEN_CNT_W-1:0] start_prefix_last_i,
+    input logic     [        TreeCntW-1:0] start_tree_pages_i,
+    input logic     [PAGE_TOKEN_CNT_W-1:0] start_tree_last_i,
+
+    // Context state
+    input  logic [NUM_CONTEXTS-1:0]              stop_i,
+    output logic [NUM_CONTEXTS-1:0]              issued_all_o,
+    output logic [NUM_CONTEXTS-1:0][TicketW-1:0] tickets_o,
+
+    // Pages to the KV fetch unit and their outcome
+    output logic      page_valid_o,
+    output page_req_t page_o,
+    input  logic      page_ready_i,
+    input  logic      page_fail_valid_i,
+    input  ctx_t      page_fail_ctx_i,
+    input  logic      ticket_done_valid_i,
+    input  ctx_t      ticket_done_ctx_i
+);
+
+  localparam int unsigned CreditW = WEIGHT_W + QUANTUM_W;
+  localparam int unsigned DeficitW = CreditW + 3;
+  localparam int unsigned CostW = $clog2(MAX_ROWS * PAGE_GROUPS + 1);
+  localparam int unsigned GroupCntW = $clog2(PAGE_GROUPS + 1);
+  localparam int unsigned TotalW = TicketW;
+  localparam int unsigned KeyShift = $clog2(KV_HALF_BYTES);
+  localparam int unsigned BeatShift = $clog2(2 * ROW_BEATS);
+
+  typedef logic signed [DeficitW:0] sum_t;
+
+  localparam sum_t DeficitMax = sum_t'({1'b0, {(DeficitW - 1) {1'b1}}});
+
+  // Stream cursor of each context
+  logic [NUM_CONTEXTS-1:0] active_q;
+  logic [NUM_CONTEXTS-1:0] first_q;
+  logic [NUM_CONTEXTS-1:0] issued_all_q;
+  tenant_t [NUM_CONTEXTS-1:0] tenant_q;
+  seq_t [NUM_CONTEXTS-1:0] seq_q;
+  slot_t [NUM_CONTEXTS-1:0] slot_q;
+  row_idx_t [NUM_CONTEXTS-1:0] rows_m1_q;
+  addr_t [NUM_CONTEXTS-1:0] key_q;
+  addr_t [NUM_CONTEXTS-1:0] value_q;
+  logic [NUM_CONTEXTS-1:0][BLOCK_W:0] block_q;
+  logic [NUM_CONTEXTS-1:0][BLOCK_W:0] prefix_left_q;
+  logic [NUM_CONTEXTS-1:0][PAGE_TOKEN_CNT_W-1:0] prefix_last_q;
+  logic [NUM_CONTEXTS-1:0][TreePageW-1:0] tree_page_q;
+  logic [NUM_CONTEXTS-1:0][TreeCntW-1:0] tree_left_q;
+  logic [NUM_CONTEXTS-1:0][PAGE_TOKEN_CNT_W-1:0] tree_last_q;
+  logic [NUM_CONTEXTS-1:0][TicketW-1:0] tickets_q;
+  logic [TotalW-1:0] total_q;
+
+  // Visit state
+  typedef enum logic [1:0] {
+    V_PICK,
+    V_CREDIT,
+    V_ADD,
+    V_SERVE
+  } visit_e;
+
+  visit_e visit_q;
+  tenant_t cur_q;
+  ctx_t cur_ctx_q;
+  logic jump_q;
+  logic resume_valid_q;
+  tenant_t resume_q;
+  logic [CreditW-1:0] credit_q;
+  logic [NUM_TENANTS-1:0][DeficitW-1:0] deficit_q;
+  logic [NUM_TENANTS-1:0] fresh_q;
+  logic [NUM_TENANTS-1:0] had_job_q;
+  logic charge_cost_q;
+  logic charge_sub_q;
+  logic [CostW-1:0] cost_q;
+
+  // Tenants with a page to issue
+  logic [NUM_CONTEXTS-1:0] ctx_ready;
+  logic [NUM_TENANTS-1:0] tenant_ready;
+  ctx_t [NUM_TENANTS-1:0] ctx_of;
+
+  always_comb begin
+    tenant_ready = '0;
+    ctx_of = '0;
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      ctx_ready[c] = active_q[c] && !stop_i[c];
+      if (ctx_ready[c]) begin
+        tenant_ready[tenant_q[c]] = 1'b1;
+        ctx_of[tenant_q[c]] = ctx_t'(c);
+      end
+    end
+  end
+
+  // Next page of the visited context
+  page_req_t next_page;
+  logic next_prefix;
+
+  assign next_prefix = prefix_left_q[cur_ctx_q] != '0;
+
+  always_comb begin
+    next_page = '0;
+    next_page.ctx = cur_ctx_q;
+    next_page.tenant = tenant_q[cur_ctx_q];
+    next_page.seq = seq_q[cur_ctx_q];
+    next_page.slot = slot_q[cur_ctx_q];
+    next_page.rows_m1 = rows_m1_q[cur_ctx_q];
+    next_page.first = first_q[cur_ctx_q];
+    next_page.tokens = 5'(PAGE_TOKENS);
+    if (next_prefix) begin
+      next_page.block = block_t'(block_q[cur_ctx_q]);
+      if (prefix_left_q[cur_ctx_q] == (BLOCK_W + 1)'(1)) begin
+        next_page.tokens = prefix_last_q[cur_ctx_q];
+      end
+    end else begin
+      next_page.tree = 1'b1;
+      next_page.key_addr = key_q[cur_ctx_q];
+      next_page.value_addr = value_q[cur_ctx_q];
+      next_page.node_base = NODE_W'({tree_page_q[cur_ctx_q], SLOT_IN_PAGE_W'(0)});
+      if (tree_left_q[cur_ctx_q] == TreeCntW'(1)) begin
+        next_page.tokens = tree_last_q[cur_ctx_q];
+        next_page.last   = 1'b1;
+      end
+    end
+  end
+
+  // Decide the visit
+  logic charging;
+  logic deficit_positive;
+  logic [NUM_TENANTS-1:0] jumpers;
+  logic [NUM_TENANTS-1:0] later;
+  logic issue_room;
+  logic load;
+  logic interrupt;
+  logic visit_over;
+
+  assign charging = charge_cost_q || charge_sub_q;
+  assign deficit_positive = !deficit_q[cur_q][DeficitW-1] && (deficit_q[cur_q] != '0);
+  assign jumpers = tenant_ready & fresh_q;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      later[t] = tenant_ready[t] && (tenant_t'(t) > cur_q);
+    end
+  end
+
+  assign issue_room = !page_valid_o && (total_q < TotalW'(MAX_PAGES)) &&
+                      (!hold_i || tickets_q[cur_ctx_q] < TicketW'(HOLD_PAGES));
+  assign visit_over = !tenant_ready[cur_q] || !deficit_positive;
+  assign interrupt = !jump_q && (jumpers != '0);
+  assign load = (visit_q == V_SERVE) && !charging && !visit_over && !interrupt && issue_room;
+
+  function automatic tenant_t lowest(logic [NUM_TENANTS-1:0] set);
+    tenant_t index;
+    index = '0;
+    for (int t = NUM_TENANTS - 1; t >= 0; t--) begin
+      if (set[t]) index = tenant_t'(t);
+    end
+    return index;
+  endfunction
+
+  // Choose the next tenant: a newly backlogged one first, then an interrupted visit, then in turn
+  tenant_t pick;
+  logic pick_valid;
+  logic pick_jump;
+  logic pick_resume;
+  logic round_end;
+
+  always_comb begin
+    pick = lowest(tenant_ready);
+    pick_valid = (tenant_ready != '0);
+    pick_jump = 1'b0;
+    pick_resume = 1'b0;
+    round_end = 1'b0;
+    if (jumpers != '0) begin
+      pick = lowest(jumpers);
+      pick_jump = 1'b1;
+    end else if (resume_valid_q && tenant_ready[resume_q]) begin
+      pick = resume_q;
+      pick_resume = 1'b1;
+    end else if (later != '0) begin
+      pick = lowest(later);
+    end else begin
+      round_end = pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      visit_q <= V_PICK;
+      cur_q <= '0;
+      cur_ctx_q <= '0;
+      jump_q <= 1'b0;
+      resume_valid_q <= 1'b0;
+      resume_q <= '0;
+    end else begin
+      unique case (visit_q)
+        V_PICK: begin
+          if (pick_valid) begin
+            cur_q <= pick;
+            cur_ctx_q <= ctx_of[pick];
+            jump_q <= pick_jump;
+            if (!pick_jump) resume_valid_q <= 1'b0;
+            visit_q <= pick_resume ? V_SERVE : V_CREDIT;
+          end
+        end
+        V_CREDIT: visit_q <= V_ADD;
+        V_ADD: visit_q <= V_SERVE;
+        V_SERVE: begin
+          if (!charging && (visit_over || interrupt)) begin
+            if (!visit_over) begin
+              resume_valid_q <= 1'b1;
+              resume_q <= cur_q;
+            end
+            visit_q <= V_PICK;
+          end
+        end
+        default: visit_q <= V_PICK;
+      endcase
+    end
+  end
+
+  // Credit a visit, charge each page, and clear tenants that sat out a whole round
+  logic [CostW-1:0] array_cost;
+  logic [CostW-1:0] read_cost;
+  logic [GroupCntW-1:0] groups;
+  sum_t credited;
+
+  assign groups = GroupCntW'((page_o.tokens + 5'd3) >> $clog2(GROUP_TOKENS));
+  assign array_cost = CostW'((ROW_W + 1)'(page_o.rows_m1) + (ROW_W + 1)'(1)) * CostW'(groups);
+  assign read_cost = CostW'(page_o.tokens) << BeatShift;
+  assign credited = sum_t'($signed(deficit_q[cur_q])) + sum_t'({1'b0, credit_q});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deficit_q <= '0;
+      fresh_q <= '1;
+      had_job_q <= '0;
+      credit_q <= '0;
+      charge_cost_q <= 1'b0;
+      charge_sub_q <= 1'b0;
+      cost_q <= '0;
+    end else begin
+      charge_cost_q <= load;
+      charge_sub_q  <= charge_cost_q;
+      if (charge_cost_q) begin
+        cost_q <= (array_cost > read_cost) ? array_cost : read_cost;
+      end
+      if (visit_q == V_CREDIT) begin
+        credit_q <= CreditW'(weight_i[cur_q]) * CreditW'(quantum_i);
+      end
+
+      if (visit_q == V_PICK && pick_valid && pick_jump) begin
+        fresh_q[pick] <= 1'b0;
+      end
+      if (visit_q == V_PICK && round_end) begin
+        for (int t = 0; t < NUM_TENANTS; t++) begin
+          if (!had_job_q[t]) begin
+            deficit_q[t] <= '0;
+            fresh_q[t]   <= 1'b1;
+          end
+        end
+        had_job_q <= backlogged_i;
+      end else begin
+        had_job_q <= had_job_q | backlogged_i;
+      end
+
+      if (visit_q == V_ADD) begin
+        deficit_q[cur_q] <= (credited > DeficitMax) ? DeficitW'(DeficitMax) : DeficitW'(credited);
+      end
+      if (charge_sub_q) begin
+        deficit_q[cur_q] <= deficit_q[cur_q] - DeficitW'(cost_q);
+      end
+    end
+  end
+
+  // Load a page and move the cursor
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_valid_o <= 1'b0;
+    end else if (load) begin
+      page_valid_o <= 1'b1;
+    end else if (page_ready_i) begin
+      page_valid_o <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      page_o <= next_page;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= '0;
+      issued_all_q <= '0;
+      first_q <= '0;
+      block_q <= '0;
+      prefix_left_q <= '0;
+      tree_page_q <= '0;
+      tree_left_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (start_i && start_ctx_i == ctx_t'(c)) begin
+          active_q[c] <= 1'b1;
+          issued_all_q[c] <= 1'b0;
+          first_q[c] <= 1'b1;
+          block_q[c] <= '0;
+          prefix_left_q[c] <= start_prefix_pages_i;
+          tree_page_q[c] <= '0;
+          tree_left_q[c] <= start_tree_pages_i;
+        end else if (load && cur_ctx_q == ctx_t'(c)) begin
+          first_q[c] <= 1'b0;
+          if (next_prefix) begin
+            block_q[c] <= block_q[c] + (BLOCK_W + 1)'(1);
+            prefix_left_q[c] <= prefix_left_q[c] - (BLOCK_W + 1)'(1);
+          end else begin
+            tree_page_q[c] <= tree_page_q[c] + TreePageW'(1);
+            tree_left_q[c] <= tree_left_q[c] - TreeCntW'(1);
+          end
+          if (next_page.last) begin
+            active_q[c] <= 1'b0;
+            issued_all_q[c] <= 1'b1;
+          end
+        end else if (stop_i[c]) begin
+          active_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      if (start_i && start_ctx_i == ctx_t'(c)) begin
+        tenant_q[c] <= start_tenant_i;
+        seq_q[c] <= start_seq_i;
+        slot_q[c] <= start_slot_i;
+        rows_m1_q[c] <= start_rows_m1_i;
+        key_q[c] <= start_key_i;
+        value_q[c] <= start_value_i;
+        prefix_last_q[c] <= start_prefix_last_i;
+        tree_last_q[c] <= start_tree_last_i;
+      end else if (load && cur_ctx_q == ctx_t'(c) && !next_prefix) begin
+        key_q[c]   <= key_q[c] + (addr_t'(1) << KeyShift);
+        value_q[c] <= value_q[c] + (addr_t'(1) << KeyShift);
+      end
+    end
+  end
+
+  // Count page tickets in flight, from the request to its retire or refusal
+  logic [NUM_CONTEXTS-1:0] ticket_add;
+  logic [NUM_CONTEXTS-1:0] ticket_done;
+  logic [NUM_CONTEXTS-1:0] ticket_fail;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      ticket_add[c]  = load && cur_ctx_q == ctx_t'(c);
+      ticket_done[c] = ticket_done_valid_i && ticket_done_ctx_i == ctx_t'(c);
+      ticket_fail[c] = page_fail_valid_i && page_fail_ctx_i == ctx_t'(c);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tickets_q <= '0;
+      total_q   <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        tickets_q[c] <= tickets_q[c] + TicketW'(ticket_add[c]) - TicketW'(ticket_done[c]) -
+                        TicketW'(ticket_fail[c]);
+      end
+      total_q <= total_q + TotalW'(load) - TotalW'(ticket_done_valid_i) -
+                 TotalW'(page_fail_valid_i);
+    end
+  end
+
+  assign tickets_o = tickets_q;
+  assign issued_all_o = issued_all_q;
+
+  // Checks
+  `YR_ASSERT_STABLE(a_page_stable, page_valid_o, page_ready_i, page_o)
+  `YR_ASSERT(a_total_limit, total_q <= TotalW'(MAX_PAGES))
+  `YR_ASSERT_NEVER(a_done_underflow, ticket_done_valid_i && tickets_q[ticket_done_ctx_i] == '0)
+  `YR_ASSERT_NEVER(a_fail_underflow, page_fail_valid_i && tickets_q[page_fail_ctx_i] == '0)
+  logic same_ctx_out;
+  assign same_ctx_out = ticket_done_valid_i && page_fail_valid_i &&
+                        (ticket_done_ctx_i == page_fail_ctx_i);
+  `YR_ASSERT_NEVER(a_both_underflow, same_ctx_out && tickets_q[page_fail_ctx_i] < TicketW'(2))
+  `YR_ASSERT_NEVER(a_start_active, start_i && active_q[start_ctx_i])
+  `YR_ASSERT_NEVER(a_start_tickets, start_i && tickets_q[start_ctx_i] != '0)
+  `YR_ASSERT(a_start_pages, start_i |-> (start_tree_pages_i != '0))
+  `YR_ASSERT(a_load_own_context, load |-> (tenant_q[cur_ctx_q] == cur_q && ctx_ready[cur_ctx_q]))
+  `YR_ASSERT(a_credit_nonzero, (visit_q == V_ADD) |-> (credit_q != '0))
+  `YR_ASSERT(a_hold_limit, (hold_i && load) |-> (tickets_q[cur_ctx_q] < TicketW'(HOLD_PAGES)))
+  `YR_ASSERT(a_total_is_sum, total_q == tickets_q[0] + tickets_q[1] + tickets_q[2] + tickets_q[3])
+  `YR_ASSERT_KNOWN(a_visit_known, visit_q)
+
+endmodule
