@@ -1,0 +1,1492 @@
+// Scheduler unit testbench
+
+module tb_sched;
+  import yr_pkg::*;
+
+  localparam int unsigned MaxPages = 4;
+  localparam int unsigned HoldPages = 3;
+  localparam longint unsigned StallLimit = 20_000;
+  localparam longint unsigned CycleLimit = 3_000_000;
+  localparam addr_t JobBase = 40'h10_0000_0000;
+  localparam int unsigned MaxErrors = 20;
+  localparam int EventDelay = 1;
+  localparam int ScratchDelay = 2;
+
+  typedef enum int {
+    ERR_NONE,
+    ERR_TREE_SELF,
+    ERR_TREE_ROOTS,
+    ERR_TREE_ROOT0,
+    ERR_PAR_AXI,
+    ERR_Q_AXI,
+    ERR_QUOTA,
+    ERR_POOL,
+    ERR_FOREIGN,
+    ERR_PAGE_AXI,
+    ERR_TICKET,
+    ERR_FIN,
+    ERR_WRITTEN
+  } err_e;
+
+  // One TREE job and everything the testbench expects of it
+  class job_c;
+    int id;
+    tenant_t tenant;
+    seq_t seq;
+    ring_idx_t index;
+    slot_t slot;
+    int length;
+    int nodes;
+    int grp;
+    int rows;
+    addr_t par;
+    addr_t q;
+    addr_t kn;
+    addr_t vn;
+    addr_t out;
+    logic [7:0] parents[MAX_NODES];
+    logic [MAX_NODES-1:0] ancestors[MAX_NODES];
+    err_e err;
+    int err_page;
+    bit drain;
+    status_e want_status;
+    page_req_t pages[$];
+
+    // Progress
+    longint dispatched;
+    bit setup_started;
+    bit setup_open;
+    addr_t q_next;
+    int ctx;
+    bit has_ctx;
+    bit q_done[MAX_ROWS];
+    bit mask_done[MAX_ROWS];
+    int q_rows;
+    int mask_rows;
+    bit scratch_seen;
+    bit reserved;
+    bit reserve_closed;
+    longint reserve_seen_at;
+    bit written_ok;
+    longint written_at;
+    bit aborted;
+    longint abort_at;
+    int pages_issued;
+    bit fin_seen;
+    bit fin_finished;
+    bit release_seen;
+    bit released;
+    bit busy_seen;
+    bit drained_at_busy;
+    bit drained;
+    lock_e upd_log[$];
+    bit retired;
+    longint first_page_at;
+    longint last_page_at;
+    longint cost_sum;
+
+    function new(int id);
+      this.id = id;
+      ctx = -1;
+      has_ctx = 0;
+      setup_started = 0;
+      setup_open = 0;
+      q_rows = 0;
+      mask_rows = 0;
+      scratch_seen = 0;
+      reserved = 0;
+      reserve_closed = 0;
+      reserve_seen_at = -1;
+      written_ok = 0;
+      written_at = -1;
+      aborted = 0;
+      abort_at = -1;
+      pages_issued = 0;
+      fin_seen = 0;
+      fin_finished = 0;
+      release_seen = 0;
+      released = 0;
+      busy_seen = 0;
+      drained_at_busy = 0;
+      drained = 0;
+      retired = 0;
+      first_page_at = -1;
+      last_page_at = -1;
+      cost_sum = 0;
+      foreach (q_done[r]) q_done[r] = 0;
+      foreach (mask_done[r]) mask_done[r] = 0;
+    endfunction
+  endclass
+
+  typedef lock_e lock_list_t[$];
+
+  typedef struct {
+    longint due;
+    seq_t seq;
+    scratch_event_e kind;
+    status_e status;
+  } scratch_event_t;
+
+  typedef struct {
+    job_c job;
+    int ctx;
+    int page;
+    int cost;
+    longint due;
+  } flight_t;
+
+  typedef struct {
+    addr_t addr;
+    int beats;
+    int sent;
+  } read_t;
+
+  typedef struct {
+    longint due;
+    int ctx;
+    bit err;
+    job_c job;
+  } fin_event_t;
+
+  // Clock and reset
+  logic clk_i;
+  logic rst_ni;
+
+  initial begin
+    clk_i = 1'b0;
+    forever #5 clk_i = !clk_i;
+  end
+
+  // Design under test and its tree-mask generator
+  logic [QUANTUM_W-1:0] quantum;
+  logic [NUM_TENANTS-1:0][WEIGHT_W-1:0] weight;
+  addr_t [NUM_TENANTS-1:0] save_base;
+  logic cmd_valid;
+  dispatch_t cmd;
+  logic cmd_ready;
+  logic [NUM_TENANTS-1:0] has_job;
+  logic [NUM_TENANTS-1:0] job_live;
+  seq_t [NUM_TENANTS-1:0] job_seq;
+  logic [NUM_TENANTS-1:0] tree_pending;
+  logic hold;
+  lock_e [NUM_SEQS-1:0] seq_lock;
+  logic upd_valid;
+  seq_upd_t upd;
+  logic upd_ready;
+  logic rd_req_valid;
+  rd_req_t rd_req;
+  logic rd_req_ready;
+  logic rd_word_valid;
+  rd_word_t rd_word;
+  logic rd_word_ready;
+  logic tm_valid;
+  logic [NODE_CNT_W-1:0] tm_nodes;
+  logic [MAX_NODES-1:0][7:0] tm_parents;
+  logic tm_ready;
+  logic tm_node_valid;
+  logic [NODE_W-1:0] tm_node;
+  logic [MAX_NODES-1:0] tm_ancestors;
+  logic tm_done_valid;
+  status_e tm_done_status;
+  logic tm_done_ready;
+  logic scratch_valid;
+  scratch_req_t scratch;
+  logic scratch_ready;
+  logic release_valid;
+  scratch_req_t release_req;
+  logic release_ready;
+  logic scratch_rsp_valid;
+  scratch_rsp_t scratch_rsp;
+  logic page_valid;
+  page_req_t page;
+  logic page_ready;
+  logic page_fail_valid;
+  page_fail_t page_fail;
+  logic ticket_done_valid;
+  stream_done_t ticket_done;
+  logic fin_valid;
+  fin_req_t fin;
+  logic fin_ready;
+  logic fin_done_valid;
+  stream_done_t fin_done;
+  logic q_wr_valid;
+  q_wr_t q_wr;
+  logic q_wr_ready;
+  logic mask_wr_valid;
+  mask_wr_t mask_wr;
+  logic mask_wr_ready;
+  logic stat_rd_valid;
+  ctx_row_t stat_rd;
+  logic stat_rsp_ready;
+  logic stat_wr_valid;
+  stat_wr_t stat_wr;
+  logic acc_rd_valid;
+  ctx_row_t acc_rd;
+  logic acc_rsp_ready;
+  logic acc_wr_valid;
+  acc_wr_t acc_wr;
+  logic spill_req_valid;
+  wr_req_t spill_req;
+  logic spill_beat_valid;
+  wr_beat_t spill_beat;
+  logic retire_valid;
+  retire_t retire;
+  logic retire_ready;
+  logic done_valid;
+  done_t done;
+  logic done_ready;
+  logic spill_event;
+  logic fill_event;
+
+  yr_sched u_dut (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .quantum_i              (quantum),
+      .weight_i               (weight),
+      .save_base_i            (save_base),
+      .cmd_valid_i            (cmd_valid),
+      .cmd_i                  (cmd),
+      .cmd_ready_o            (cmd_ready),
+      .has_job_o              (has_job),
+      .job_live_o             (job_live),
+      .job_seq_o              (job_seq),
+      .tree_pending_i         (tree_pending),
+      .hold_o                 (hold),
+      .seq_lock_i             (seq_lock),
+      .upd_valid_o            (upd_valid),
+      .upd_o                  (upd),
+      .upd_ready_i            (upd_ready),
+      .rd_req_valid_o         (rd_req_valid),
+      .rd_req_o               (rd_req),
+      .rd_req_ready_i         (rd_req_ready),
+      .rd_word_valid_i        (rd_word_valid),
+      .rd_word_i              (rd_word),
+      .rd_word_ready_o        (rd_word_ready),
+      .tm_valid_o             (tm_valid),
+      .tm_nodes_o             (tm_nodes),
+      .tm_parents_o           (tm_parents),
+      .tm_ready_i             (tm_ready),
+      .tm_node_valid_i        (tm_node_valid),
+      .tm_node_i              (tm_node),
+      .tm_ancestors_i         (tm_ancestors),
+      .tm_done_valid_i        (tm_done_valid),
+      .tm_done_status_i       (tm_done_status),
+      .tm_done_ready_o        (tm_done_ready),
+      .scratch_valid_o        (scratch_valid),
+      .scratch_o              (scratch),
+      .scratch_ready_i        (scratch_ready),
+      .scratch_release_valid_o(release_valid),
+      .scratch_release_o      (release_req),
+      .scratch_release_ready_i(release_ready),
+      .scratch_rsp_valid_i    (scratch_rsp_valid),
+      .scratch_rsp_i          (scratch_rsp),
+      .page_valid_o           (page_valid),
+      .page_o                 (page),
+      .page_ready_i           (page_ready),
+      .page_fail_valid_i      (page_fail_valid),
+      .page_fail_i            (page_fail),
+      .ticket_done_valid_i    (ticket_done_valid),
+      .ticket_done_i          (ticket_done),
+      .fin_valid_o            (fin_valid),
+      .fin_o                  (fin),
+      .fin_ready_i            (fin_ready),
+      .fin_done_valid_i       (fin_done_valid),
+      .fin_done_i             (fin_done),
+      .q_wr_valid_o           (q_wr_valid),
+      .q_wr_o                 (q_wr),
+      .q_wr_ready_i           (q_wr_ready),
+      .mask_wr_valid_o        (mask_wr_valid),
+      .mask_wr_o              (mask_wr),
+      .mask_wr_ready_i        (mask_wr_ready),
+      .stat_rd_valid_o        (stat_rd_valid),
+      .stat_rd_o              (stat_rd),
+      .stat_rd_ready_i        (1'b0),
+      .stat_rsp_valid_i       (1'b0),
+      .stat_rsp_i             ('0),
+      .stat_rsp_ready_o       (stat_rsp_ready),
+      .stat_wr_valid_o        (stat_wr_valid),
+      .stat_wr_o              (stat_wr),
+      .stat_wr_ready_i        (1'b0),
+      .acc_rd_valid_o         (acc_rd_valid),
+      .acc_rd_o               (acc_rd),
+      .acc_rd_ready_i         (1'b0),
+      .acc_rsp_valid_i        (1'b0),
+      .acc_rsp_i              ('0),
+      .acc_rsp_ready_o        (acc_rsp_ready),
+      .acc_wr_valid_o         (acc_wr_valid),
+      .acc_wr_o               (acc_wr),
+      .acc_wr_ready_i         (1'b0),
+      .spill_req_valid_o      (spill_req_valid),
+      .spill_req_o            (spill_req),
+      .spill_req_ready_i      (1'b0),
+      .spill_beat_valid_o     (spill_beat_valid),
+      .spill_beat_o           (spill_beat),
+      .spill_beat_ready_i     (1'b0),
+      .spill_rsp_valid_i      (1'b0),
+      .spill_rsp_i            ('0),
+      .retire_valid_o         (retire_valid),
+      .retire_o               (retire),
+      .retire_ready_i         (retire_ready),
+      .done_valid_o           (done_valid),
+      .done_o                 (done),
+      .done_ready_i           (done_ready),
+      .spill_event_o          (spill_event),
+      .fill_event_o           (fill_event)
+  );
+
+  yr_tree_mask u_tree_mask (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tree_valid_i (tm_valid),
+      .nodes_i      (tm_nodes),
+      .parents_i    (tm_parents),
+      .tree_ready_o (tm_ready),
+      .node_valid_o (tm_node_valid),
+      .node_o       (tm_node),
+      .ancestors_o  (tm_ancestors),
+      .done_valid_o (tm_done_valid),
+      .done_status_o(tm_done_status),
+      .done_ready_i (tm_done_ready)
+  );
+
+  // Test state
+  int unsigned seed;
+  int unsigned errors;
+  longint cycle;
+  longint last_progress;
+  int job_count;
+  int finished;
+  int seq_next;
+  job_c to_dispatch[$];
+  job_c by_tenant[NUM_TENANTS];
+  job_c ctx_owner[NUM_CONTEXTS];
+  job_c setup_job;
+  job_c all_jobs[$];
+
+  // Knobs of the current phase
+  int ready_pct;
+  int word_pct;
+  int fetch_lo;
+  int fetch_hi;
+  int written_lo;
+  int written_hi;
+  int pending_pct;
+  int array_div;
+
+  // Stub models
+  logic [7:0] par_mem[addr_t];
+  bit err_beat[addr_t];
+  read_t reads[$];
+  scratch_event_t scratch_events[$];
+  flight_t fetching[$];
+  flight_t arraying[$];
+  int array_left;
+  fin_event_t fin_events[$];
+  int inflight[NUM_CONTEXTS];
+  int inflight_start[NUM_CONTEXTS];
+  int inflight_prev[NUM_CONTEXTS];
+  int inflight_drop[NUM_CONTEXTS];
+  lock_e locks[NUM_SEQS];
+  bit hold_must_prev;
+  bit hold_may_prev;
+  bit hold_prev;
+  bit page_valid_prev;
+  logic [NUM_TENANTS-1:0] expect_has_job;
+  logic [NUM_TENANTS-1:0] expect_live;
+  bit in_reset;
+  bit running = 0;
+  int seen_hold_limit;
+  int seen_drain_abort;
+  int seen_release;
+
+  // Next values of the inputs, applied after each edge
+  logic n_cmd_valid;
+  dispatch_t n_cmd;
+  logic n_upd_ready;
+  logic n_rd_req_ready;
+  logic n_rd_word_valid;
+  rd_word_t n_rd_word;
+  logic n_scratch_ready;
+  logic n_release_ready;
+  logic n_scratch_rsp_valid;
+  scratch_rsp_t n_scratch_rsp;
+  logic n_page_ready;
+  logic n_page_fail_valid;
+  page_fail_t n_page_fail;
+  logic n_ticket_done_valid;
+  stream_done_t n_ticket_done;
+  logic n_fin_ready;
+  logic n_fin_done_valid;
+  stream_done_t n_fin_done;
+  logic n_q_wr_ready;
+  logic n_mask_wr_ready;
+  logic n_retire_ready;
+  logic n_done_ready;
+  logic [NUM_TENANTS-1:0] n_tree_pending;
+  lock_e [NUM_SEQS-1:0] n_seq_lock;
+
+  function automatic int pick(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int pct);
+    return int'($urandom % 100) < pct;
+  endfunction
+
+  function automatic void fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+    if (errors >= MaxErrors) $fatal(1, "FAIL: tb_sched seed %0d, too many errors", seed);
+  endfunction
+
+  // Memory contents: a hash of the address, or the parent bytes the testbench placed
+  function automatic logic [31:0] hash32(logic [63:0] x);
+    logic [63:0] h;
+    h = x ^ 64'h9e37_79b9_7f4a_7c15;
+    h = h ^ (h >> 31);
+    h = h * 64'hbf58_476d_1ce4_e5b9;
+    h = h ^ (h >> 29);
+    h = h * 64'h94d0_49bb_1331_11eb;
+    h = h ^ (h >> 32);
+    return h[31:0];
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] beat_data(addr_t addr);
+    logic [AXI_DATA_W-1:0] data;
+    for (int w = 0; w < AXI_DATA_W / 32; w++) begin
+      data[32*w+:32] = hash32(64'(addr) + 64'(4 * w));
+    end
+    for (int b = 0; b < BEAT_BYTES; b++) begin
+      if (par_mem.exists(addr + addr_t'(b))) data[8*b+:8] = par_mem[addr+addr_t'(b)];
+    end
+    return data;
+  endfunction
+
+  function automatic logic [ROW_BITS-1:0] row_data(addr_t addr);
+    logic [ROW_BITS-1:0] data;
+    for (int b = 0; b < ROW_BEATS; b++) begin
+      data[AXI_DATA_W*b+:AXI_DATA_W] = beat_data(addr + addr_t'(BEAT_BYTES * b));
+    end
+    return data;
+  endfunction
+
+  function automatic status_e expected_status(err_e err);
+    case (err)
+      ERR_NONE: return ST_OK;
+      ERR_TREE_SELF, ERR_TREE_ROOTS, ERR_TREE_ROOT0: return ST_MALFORMED_TREE;
+      ERR_QUOTA: return ST_QUOTA_EXCEEDED;
+      ERR_POOL: return ST_POOL_EMPTY;
+      ERR_FOREIGN: return ST_FOREIGN_SEQUENCE;
+      default: return ST_AXI_ERROR;
+    endcase
+  endfunction
+
+  function automatic bit setup_fails(job_c job);
+    return job.err inside {ERR_TREE_SELF, ERR_TREE_ROOTS, ERR_TREE_ROOT0, ERR_PAR_AXI, ERR_Q_AXI};
+  endfunction
+
+  function automatic bit malformed(job_c job);
+    return job.err inside {ERR_TREE_SELF, ERR_TREE_ROOTS, ERR_TREE_ROOT0};
+  endfunction
+
+  function automatic int page_cost(page_req_t p);
+    int array_cycles = (int'(p.rows_m1) + 1) * ((int'(p.tokens) + 3) / 4);
+    int read_beats = 16 * int'(p.tokens);
+    return (array_cycles > read_beats) ? array_cycles : read_beats;
+  endfunction
+
+  // Build a job with its tree, operands, expected pages and error plan
+  function automatic job_c new_job(int tenant, int length, int nodes, int grp, err_e err,
+                                   bit drain);
+    job_c job = new(job_count);
+    addr_t base = JobBase + (addr_t'(job_count) << 22);
+    int prefix_pages = (length + PAGE_TOKENS - 1) / PAGE_TOKENS;
+    int tree_pages = (nodes + PAGE_TOKENS - 1) / PAGE_TOKENS;
+    job_count++;
+
+    job.tenant = tenant_t'(tenant);
+    while (seq_in_use(seq_next)) seq_next = (seq_next + 1) % NUM_SEQS;
+    job.seq = seq_t'(seq_next);
+    seq_next = (seq_next + 1) % NUM_SEQS;
+    job.index = ring_idx_t'($urandom);
+    job.slot = slot_t'($urandom);
+    job.length = length;
+    job.nodes = nodes;
+    job.grp = grp;
+    job.rows = nodes * grp;
+    job.err = err;
+    job.drain = drain;
+    job.want_status = expected_status(err);
+    job.par = base + addr_t'(64 * pick(0, 15));
+    job.q = base + 40'h1000 + addr_t'(256 * pick(0, 15));
+    job.kn = base + 40'h10_0000;
+    job.vn = base + 40'h20_0000;
+    job.out = base + 40'h30_0000;
+
+    // A valid tree, then the planted fault
+    job.parents[0] = 8'hff;
+    for (int n = 1; n < MAX_NODES; n++) job.parents[n] = (n < nodes) ? 8'(pick(0, n - 1)) : 8'h55;
+    case (err)
+      ERR_TREE_SELF: begin
+        int n = pick(1, nodes - 1);
+        job.parents[n] = 8'(n + pick(0, 1));
+      end
+      ERR_TREE_ROOTS: job.parents[pick(1, nodes-1)] = 8'(-pick(1, 3));
+      ERR_TREE_ROOT0: job.parents[0] = 8'(pick(0, 1) ? 0 : 8'h80);
+      default: ;
+    endcase
+    for (int b = 0; b < nodes; b++) par_mem[job.par+addr_t'(b)] = job.parents[b];
+    for (int n = 0; n < nodes; n++) begin
+      job.ancestors[n] = '0;
+      if (n > 0 && !malformed(job)) job.ancestors[n] = job.ancestors[job.parents[n]];
+      job.ancestors[n][n] = 1'b1;
+    end
+    if (err == ERR_PAR_AXI) err_beat[job.par] = 1;
+    if (err == ERR_Q_AXI) err_beat[job.q+addr_t'(256*pick(0, job.rows-1)+32*pick(0, 7))] = 1;
+
+    // Pages in issue order
+    for (int b = 0; b < prefix_pages; b++) begin
+      page_req_t p = '0;
+      p.tenant = job.tenant;
+      p.seq = job.seq;
+      p.slot = job.slot;
+      p.block = block_t'(b);
+      p.tokens = 5'((b == prefix_pages - 1) ? length - PAGE_TOKENS * b : PAGE_TOKENS);
+      p.rows_m1 = row_idx_t'(job.rows - 1);
+      job.pages.push_back(p);
+    end
+    for (int m = 0; m < tree_pages; m++) begin
+      page_req_t p = '0;
+      p.tenant = job.tenant;
+      p.seq = job.seq;
+      p.slot = job.slot;
+      p.tree = 1'b1;
+      p.key_addr = job.kn + addr_t'(KV_HALF_BYTES * m);
+      p.value_addr = job.vn + addr_t'(KV_HALF_BYTES * m);
+      p.node_base = NODE_W'(PAGE_TOKENS * m);
+      p.tokens = 5'((m == tree_pages - 1) ? nodes - PAGE_TOKENS * m : PAGE_TOKENS);
+      p.rows_m1 = row_idx_t'(job.rows - 1);
+      job.pages.push_back(p);
+    end
+    job.pages[0].first = 1'b1;
+    job.pages[job.pages.size()-1].last = 1'b1;
+    job.err_page = pick(0, job.pages.size() - 1);
+    if (drain) job.err_page = job.pages.size() - 1;
+    all_jobs.push_back(job);
+    return job;
+  endfunction
+
+  function automatic bit seq_in_use(int s);
+    foreach (all_jobs[i]) begin
+      if (int'(all_jobs[i].seq) == s && !all_jobs[i].retired) return 1;
+    end
+    return locks[s] != LOCK_IDLE;
+  endfunction
+
+  function automatic job_c job_of_seq(seq_t s);
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (by_tenant[t] != null && by_tenant[t].seq == s && !by_tenant[t].retired)
+        return by_tenant[t];
+    end
+    return null;
+  endfunction
+
+  // Lock updates the job must have made by its retire
+  function automatic lock_list_t expected_locks(job_c job);
+    lock_list_t want;
+    if (setup_fails(job) || job.err inside {ERR_QUOTA, ERR_POOL}) begin
+      want.push_back(LOCK_IDLE);
+      return want;
+    end
+    if (job.written_ok && (!job.aborted || job.written_at < job.abort_at)) begin
+      want.push_back(LOCK_READING);
+    end
+    if (job.aborted) begin
+      want.push_back(LOCK_BUSY);
+      if (!job.drained_at_busy) want.push_back(LOCK_IDLE);
+    end else begin
+      want.push_back(LOCK_IDLE);
+    end
+    return want;
+  endfunction
+
+  function automatic string lock_list_text(lock_list_t list);
+    string text = "";
+    foreach (list[i]) text = {text, " ", list[i].name()};
+    return text;
+  endfunction
+
+  function automatic bit same_locks(lock_list_t a, lock_list_t b);
+    if (a.size() != b.size()) return 0;
+    foreach (a[i]) if (a[i] != b[i]) return 0;
+    return 1;
+  endfunction
+
+  // Command dispatch, as the ring front end would do it
+  task automatic drive_dispatch();
+    if (cmd_valid && cmd_ready) begin
+      job_c job = to_dispatch.pop_front();
+      if (by_tenant[job.tenant] != null) fail($sformatf("tenant %0d given two jobs", job.tenant));
+      by_tenant[job.tenant] = job;
+      job.dispatched = cycle;
+      job.setup_open = 1;
+      locks[job.seq] = LOCK_BUSY;
+      expect_has_job[job.tenant] = 1'b1;
+      expect_live[job.tenant] = 1'b1;
+      last_progress = cycle;
+      n_cmd_valid = 1'b0;
+    end
+    if (!n_cmd_valid) begin
+      for (int i = 0; i < to_dispatch.size(); i++) begin
+        job_c job = to_dispatch[i];
+        if (by_tenant[job.tenant] == null && !has_job[job.tenant] && !job_live[job.tenant]) begin
+          to_dispatch.delete(i);
+          to_dispatch.push_front(job);
+          n_cmd = '0;
+          n_cmd.cmd.opcode = OP_TREE;
+          n_cmd.cmd.tenant = job.tenant;
+          n_cmd.cmd.index = job.index;
+          n_cmd.cmd.seq = job.seq;
+          n_cmd.cmd.count = len_t'(job.nodes);
+          n_cmd.cmd.grp = NODE_CNT_W'(job.grp);
+          n_cmd.cmd.addr0 = job.par;
+          n_cmd.cmd.addr1 = job.q;
+          n_cmd.cmd.addr2 = job.kn;
+          n_cmd.cmd.addr3 = job.vn;
+          n_cmd.cmd.addr4 = job.out;
+          n_cmd.cmd.length = len_t'(job.length);
+          n_cmd.entry.live = 1'b1;
+          n_cmd.entry.lock = LOCK_IDLE;
+          n_cmd.entry.tenant = job.tenant;
+          n_cmd.entry.length = len_t'(job.length);
+          n_cmd.entry.slot = job.slot;
+          n_cmd.entry.list_offset = job.seq[LIST_W-1:0];
+          n_cmd_valid = 1'b1;
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Setup reads: check the requests and return words from the memory model
+  task automatic model_reads();
+    if (rd_req_valid && rd_req_ready) begin
+      addr_t addr = rd_req.addr;
+      int beats = int'(rd_req.beats_m1) + 1;
+      last_progress = cycle;
+      if (addr[4:0] != '0) fail("setup read not beat aligned");
+      if (int'(addr[11:0]) + BEAT_BYTES * beats > TABLE_BYTES) fail("setup read crosses 4 KiB");
+      if (setup_job == null || setup_job.q_next == setup_job.q + addr_t'(ROW_BYTES * setup_job.rows))
+      begin
+        job_c found = null;
+        foreach (all_jobs[i])
+        if (all_jobs[i].par == addr && !all_jobs[i].setup_started) found = all_jobs[i];
+        if (found == null) begin
+          fail($sformatf("setup read of %h names no waiting job", addr));
+        end else begin
+          if (setup_job != null && (setup_job.q_rows != setup_job.rows ||
+                                    setup_job.mask_rows != setup_job.rows)) begin
+            fail("a setup began before the previous one finished");
+          end
+          setup_job = found;
+          found.setup_started = 1;
+          found.q_next = found.q;
+          if (by_tenant[found.tenant] != found) fail("setup read for a job not dispatched");
+          if (beats != (found.nodes + BEAT_BYTES - 1) / BEAT_BYTES) fail("parent read length");
+        end
+      end else begin
+        if (addr != setup_job.q_next)
+          fail($sformatf("query read at %h, expected %h", addr, setup_job.q_next));
+        if (beats % ROW_BEATS != 0) fail("query read not whole rows");
+        setup_job.q_next += addr_t'(BEAT_BYTES * beats);
+      end
+      reads.push_back('{addr: addr, beats: beats, sent: 0});
+    end
+
+    if (rd_word_valid && rd_word_ready) begin
+      n_rd_word_valid = 1'b0;
+      last_progress   = cycle;
+    end
+    if (!n_rd_word_valid && reads.size() != 0 && chance(word_pct)) begin
+      read_t head = reads[0];
+      int count = head.beats - head.sent;
+      if (count > ROB_BEATS_PER_WORD) count = ROB_BEATS_PER_WORD;
+      n_rd_word = '0;
+      for (int b = 0; b < count; b++) begin
+        addr_t beat = head.addr + addr_t'(BEAT_BYTES * (head.sent + b));
+        n_rd_word.data[AXI_DATA_W*b+:AXI_DATA_W] = beat_data(beat);
+        if (err_beat.exists(beat)) n_rd_word.err = 1'b1;
+      end
+      n_rd_word.beats_m1 = 2'(count - 1);
+      head.sent += count;
+      n_rd_word.last = (head.sent == head.beats);
+      if (n_rd_word.last) void'(reads.pop_front());
+      else reads[0] = head;
+      n_rd_word_valid = 1'b1;
+    end
+  endtask
+
+  // Context loads of the job in setup
+  task automatic model_loads();
+    if (q_wr_valid && q_wr_ready) begin
+      job_c job = setup_job;
+      int   r = int'(q_wr.row);
+      last_progress = cycle;
+      if (job == null) begin
+        fail("query row written with no setup");
+      end else begin
+        take_ctx(job, int'(q_wr.ctx));
+        if (r >= job.rows || job.q_done[r]) fail($sformatf("query row %0d unexpected", r));
+        else if (q_wr.data != row_data(job.q + addr_t'(ROW_BYTES * r)))
+          fail($sformatf("query row %0d data", r));
+        job.q_done[r] = 1;
+        job.q_rows++;
+      end
+    end
+    if (mask_wr_valid && mask_wr_ready) begin
+      job_c job = setup_job;
+      int   r = int'(mask_wr.row);
+      last_progress = cycle;
+      if (job == null) begin
+        fail("mask row written with no setup");
+      end else begin
+        take_ctx(job, int'(mask_wr.ctx));
+        if (r >= job.rows || job.mask_done[r]) begin
+          fail($sformatf("mask row %0d unexpected", r));
+        end else if (!malformed(job) && mask_wr.mask != job.ancestors[r/job.grp]) begin
+          fail($sformatf("mask row %0d: %h, expected %h", r, mask_wr.mask, job.ancestors[r/job.grp]
+               ));
+        end
+        job.mask_done[r] = 1;
+        job.mask_rows++;
+      end
+    end
+  endtask
+
+  function automatic void take_ctx(job_c job, int ctx);
+    if (!job.has_ctx) begin
+      if (ctx_owner[ctx] != null) fail($sformatf("context %0d given to a second job", ctx));
+      ctx_owner[ctx] = job;
+      job.ctx = ctx;
+      job.has_ctx = 1;
+    end else if (job.ctx != ctx) begin
+      fail("job wrote two contexts");
+    end
+  endfunction
+
+  // KV write unit: reservations, draft-row writes and releases
+  task automatic model_scratch();
+    if (scratch_valid && scratch_ready) begin
+      job_c job = job_of_seq(scratch.seq);
+      last_progress = cycle;
+      if (job == null) begin
+        fail("scratch request names no job");
+      end else begin
+        if (job.scratch_seen || setup_fails(job)) fail("scratch request not expected");
+        if (job.q_rows != job.rows || job.mask_rows != job.rows)
+          fail("scratch request before setup finished");
+        if (scratch.tenant != job.tenant || scratch.key_addr != job.kn || scratch.value_addr != job.vn ||
+            int'(scratch.nodes) != job.nodes || scratch.entry.length != len_t'(job.length) ||
+            scratch.entry.slot != job.slot) begin
+          fail("scratch request fields");
+        end
+        job.scratch_seen = 1;
+        scratch_events.push_back('{due: cycle + pick(3, 40), seq: job.seq,
+                                 kind: SCRATCH_RESERVED,
+                                 status:
+                                 (
+                                 job.err == ERR_QUOTA
+                                 ) ?
+                                 ST_QUOTA_EXCEEDED
+                                 : (
+                                 job.err == ERR_POOL
+                                 ) ?
+                                 ST_POOL_EMPTY
+                                 :
+                                 ST_OK
+                                 });
+      end
+    end
+    if (release_valid && release_ready) begin
+      job_c job = job_of_seq(release_req.seq);
+      last_progress = cycle;
+      if (job == null) begin
+        fail("release names no job");
+      end else begin
+        if (!job.aborted || job.release_seen || !job.busy_seen || job.drained_at_busy)
+          fail("release not expected");
+        if (release_req.tenant != job.tenant || release_req.key_addr != job.kn)
+          fail("release fields");
+        job.release_seen = 1;
+        seen_release++;
+        scratch_events.push_back('{due: cycle + pick(2, 30), seq: job.seq,
+                                 kind: SCRATCH_RELEASED, status: ST_OK});
+      end
+    end
+
+    // One event a cycle
+    n_scratch_rsp_valid = 1'b0;
+    for (int i = 0; i < scratch_events.size(); i++) begin
+      if (scratch_events[i].due <= cycle) begin
+        scratch_event_t ev = scratch_events[i];
+        job_c job = job_of_seq(ev.seq);
+        scratch_events.delete(i);
+        n_scratch_rsp_valid = 1'b1;
+        n_scratch_rsp = '{seq: ev.seq, event_kind: ev.kind, status: ev.status};
+        if (job == null) begin
+          fail("scratch event for a job that is gone");
+        end else if (ev.kind == SCRATCH_RESERVED) begin
+          job.reserve_closed  = 1;
+          job.reserve_seen_at = cycle + ScratchDelay;
+          if (ev.status == ST_OK) begin
+            job.reserved = 1;
+            scratch_events.push_back('{due: cycle + 1 + pick(written_lo, written_hi),
+                                     seq: job.seq, kind: SCRATCH_WRITTEN,
+                                     status: (job.err == ERR_WRITTEN) ? ST_AXI_ERROR : ST_OK});
+          end
+        end else if (ev.kind == SCRATCH_WRITTEN) begin
+          job.written_at = cycle + ScratchDelay;
+          if (ev.status == ST_OK) job.written_ok = 1;
+          else mark_abort_at(job, cycle + ScratchDelay);
+        end else begin
+          job.released = 1;
+        end
+        break;
+      end
+    end
+  endtask
+
+  // Events are driven after this edge, and the design registers scratch events once more
+  function automatic void mark_abort_at(job_c job, longint at);
+    if (!job.aborted || at < job.abort_at) begin
+      job.aborted  = 1;
+      job.abort_at = at;
+    end
+  endfunction
+
+  // KV fetch and arrays: refuse or retire pages in order
+  task automatic model_stream();
+    if (page_valid && page_ready) begin
+      job_c job = by_tenant[page.tenant];
+      page_req_t want;
+      last_progress = cycle;
+      if (job == null || job.pages_issued >= job.pages.size()) begin
+        fail("page for no job");
+      end else begin
+        want = job.pages[job.pages_issued];
+        want.ctx = ctx_t'(job.ctx);
+        if (!job.reserved) fail("page before the reservation");
+        if (page.tree == 1'b0) begin
+          want.key_addr   = page.key_addr;
+          want.value_addr = page.value_addr;
+        end
+        if (page != want) begin
+          fail($sformatf("job %0d page %0d: %p, expected %p", job.id, job.pages_issued, page, want
+               ));
+        end
+        if (job.first_page_at < 0) job.first_page_at = cycle;
+        job.last_page_at = cycle;
+        job.cost_sum += page_cost(page);
+        fetching.push_back('{job: job, ctx: job.ctx, page: job.pages_issued,
+                           cost: page_cost(page), due: cycle + pick(fetch_lo, fetch_hi)});
+        inflight[job.ctx]++;
+        job.pages_issued++;
+      end
+    end
+
+    n_page_fail_valid = 1'b0;
+    if (fetching.size() != 0 && fetching[0].due <= cycle) begin
+      flight_t f = fetching.pop_front();
+      if (f.job.err inside {ERR_FOREIGN, ERR_PAGE_AXI} && f.page == f.job.err_page) begin
+        n_page_fail_valid = 1'b1;
+        n_page_fail = '{ctx: ctx_t'(f.ctx), status: expected_status(f.job.err)};
+        inflight_drop[f.ctx]++;
+        mark_abort_at(f.job, cycle + EventDelay);
+      end else begin
+        arraying.push_back(f);
+      end
+    end
+
+    n_ticket_done_valid = 1'b0;
+    if (arraying.size() != 0) begin
+      if (array_left < 0) array_left = (arraying[0].cost + array_div - 1) / array_div;
+      array_left--;
+      if (array_left <= 0) begin
+        flight_t f = arraying.pop_front();
+        bit err = (f.job.err == ERR_TICKET && f.page == f.job.err_page);
+        n_ticket_done_valid = 1'b1;
+        n_ticket_done = '{ctx: ctx_t'(f.ctx), err: err};
+        inflight_drop[f.ctx]++;
+        if (err) mark_abort_at(f.job, cycle + EventDelay);
+        array_left = -1;
+      end
+    end
+
+    if (fin_valid && fin_ready) begin
+      job_c job = ctx_owner[fin.ctx];
+      last_progress = cycle;
+      if (job == null) begin
+        fail("finalize of a free context");
+      end else begin
+        if (job.pages_issued != job.pages.size()) fail("finalize before the last page");
+        if (inflight[fin.ctx] != 0) fail("finalize with tickets in flight");
+        if (job.fin_seen || job.aborted) fail("finalize not expected");
+        if (fin.out != job.out || int'(fin.rows_m1) != job.rows - 1) fail("finalize fields");
+        job.fin_seen = 1;
+        fin_events.push_back('{due: cycle + pick(5, 60), ctx: int'(fin.ctx),
+                             err: job.err == ERR_FIN, job: job});
+      end
+    end
+    n_fin_done_valid = 1'b0;
+    if (fin_events.size() != 0 && fin_events[0].due <= cycle) begin
+      fin_event_t ev = fin_events.pop_front();
+      n_fin_done_valid = 1'b1;
+      n_fin_done = '{ctx: ctx_t'(ev.ctx), err: ev.err};
+      ev.job.fin_finished = 1;
+      if (ev.err) mark_abort_at(ev.job, cycle + EventDelay);
+    end
+  endtask
+
+  // Sequence table, allocator and completion unit
+  task automatic model_tail();
+    if (upd_valid && upd_ready) begin
+      job_c  job = job_of_seq(upd.seq);
+      lock_e lock_before = locks[upd.seq];
+      last_progress = cycle;
+      if (job == null) begin
+        fail("lock update names no job");
+      end else begin
+        if (!upd.write_lock || upd.write_fields || upd.write_live || !upd.unless_draining)
+          fail("lock update flags");
+        job.upd_log.push_back(upd.entry.lock);
+        if (upd.entry.lock == LOCK_BUSY) begin
+          job.busy_seen = 1;
+          job.drained_at_busy = (lock_before == LOCK_DRAINING);
+          if (job.drained_at_busy) seen_drain_abort++;
+        end
+        if (job.setup_open) job.setup_open = 0;
+      end
+      if (!(upd.unless_draining && lock_before == LOCK_DRAINING)) locks[upd.seq] = upd.entry.lock;
+    end
+
+    // A FREE takes over a READING sequence of a job planned to drain
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      job_c job = by_tenant[t];
+      if (job != null && job.drain && !job.drained && locks[job.seq] == LOCK_READING) begin
+        locks[job.seq] = LOCK_DRAINING;
+        job.drained = 1;
+      end
+    end
+
+    if (retire_valid && retire_ready) begin
+      job_c job = by_tenant[retire.tenant];
+      lock_list_t want;
+      last_progress = cycle;
+      if (job == null || job.retired) begin
+        fail("retire of no job");
+      end else begin
+        want = expected_locks(job);
+        if (retire.seq != job.seq) fail("retire sequence");
+        if (!job_live[job.tenant]) fail("retire without a live job");
+        if (!same_locks(job.upd_log, want)) begin
+          fail($sformatf(
+               "job %0d (%s) lock updates%s, expected%s",
+               job.id,
+               job.err.name(),
+               lock_list_text(
+                   job.upd_log
+               ),
+               lock_list_text(
+                   want
+               )
+               ));
+        end
+        if (job.aborted && !job.drained_at_busy && !job.released) fail("retire before the release");
+        if (job.reserved && job.fin_seen == 0 && !job.aborted) fail("retire without finalize");
+        if (job.reserved && !job.written_ok && job.written_at < 0)
+          fail("retire before the draft rows are written");
+        if (job.has_ctx && inflight[job.ctx] != 0) fail("retire with tickets in flight");
+        if (job.fin_seen && !job.fin_finished) fail("retire during finalize");
+        job.retired = 1;
+        expect_live[job.tenant] = 1'b0;
+        if (job.has_ctx) ctx_owner[job.ctx] = null;
+        if (job.drained) locks[job.seq] = LOCK_IDLE;
+      end
+    end
+
+    if (done_valid && done_ready) begin
+      job_c job = by_tenant[done.tenant];
+      last_progress = cycle;
+      if (job == null || !job.retired) begin
+        fail("completion before retire");
+      end else begin
+        if (done.opcode != OP_TREE || done.seq != job.seq || done.index != job.index ||
+            done.length != len_t'(job.length)) begin
+          fail("completion fields");
+        end
+        if (done.status != job.want_status) begin
+          fail($sformatf(
+               "job %0d status %s, expected %s", job.id, done.status.name(), job.want_status.name()
+               ));
+        end
+        if (locks[job.seq] != LOCK_IDLE) fail("sequence still locked at completion");
+        by_tenant[done.tenant] = null;
+        expect_has_job[done.tenant] = 1'b0;
+        finished++;
+      end
+    end
+  endtask
+
+  // Checks of every cycle
+  task automatic check_cycle();
+    bit hold_must = 0;
+    bit hold_may = 0;
+    int total = 0;
+
+    if (has_job != expect_has_job)
+      fail($sformatf("has_job %h, expected %h", has_job, expect_has_job));
+    if (job_live != expect_live) fail($sformatf("job_live %h, expected %h", job_live, expect_live));
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (by_tenant[t] != null && job_live[t] && job_seq[t] != by_tenant[t].seq) fail("job_seq");
+    end
+
+    // The stream is held while a tenant waits to dispatch or a job is set up
+    if (hold_must_prev && !hold) fail("hold low while a new job is on its way");
+    if (!hold_may_prev && hold) fail("hold high with no new job");
+    hold_must = ((tree_pending & ~has_job) != '0);
+    hold_may  = hold_must;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      job_c job = by_tenant[t];
+      if (job != null && job.setup_started && !job.scratch_seen && !setup_fails(job)) hold_must = 1;
+      if (job != null && job.setup_open && (!job.reserve_closed || cycle <= job.reserve_seen_at)) begin
+        hold_may = 1;
+      end
+    end
+    hold_must_prev = hold_must;
+    hold_may_prev  = hold_may;
+
+    // Pages loaded in the previous cycle met the limits
+    // Count a ticket out in the cycle the design sees it go
+    foreach (inflight_start[c]) begin
+      inflight_prev[c]  = inflight_start[c];
+      inflight_start[c] = inflight[c];
+      inflight[c] -= inflight_drop[c];
+      inflight_drop[c] = 0;
+    end
+    if (page_valid && !page_valid_prev) begin
+      foreach (inflight_prev[c]) total += inflight_prev[c];
+      if (total >= MaxPages) fail("page loaded with four in flight");
+      if (hold_prev && inflight_prev[page.ctx] >= HoldPages)
+        fail("page loaded over the hold limit");
+      if (hold_prev && inflight_prev[page.ctx] == HoldPages - 1) seen_hold_limit++;
+    end
+    hold_prev = hold;
+    page_valid_prev = page_valid;
+
+    if (spill_req_valid || spill_beat_valid || stat_rd_valid || stat_wr_valid || acc_rd_valid ||
+        acc_wr_valid || spill_event || fill_event) begin
+      fail("spill or fill port active");
+    end
+  endtask
+
+  task automatic randomize_inputs();
+    n_upd_ready = chance(ready_pct);
+    n_rd_req_ready = chance(ready_pct);
+    n_scratch_ready = chance(ready_pct);
+    n_release_ready = chance(ready_pct);
+    n_page_ready = chance(ready_pct);
+    n_fin_ready = chance(ready_pct);
+    n_q_wr_ready = chance(ready_pct);
+    n_mask_wr_ready = chance(ready_pct);
+    n_retire_ready = chance(ready_pct);
+    n_done_ready = chance(ready_pct);
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (chance(5)) n_tree_pending[t] = chance(pending_pct);
+    end
+  endtask
+
+  task automatic apply_inputs();
+    cmd_valid <= n_cmd_valid;
+    cmd <= n_cmd;
+    upd_ready <= n_upd_ready;
+    rd_req_ready <= n_rd_req_ready;
+    rd_word_valid <= n_rd_word_valid;
+    rd_word <= n_rd_word;
+    scratch_ready <= n_scratch_ready;
+    release_ready <= n_release_ready;
+    scratch_rsp_valid <= n_scratch_rsp_valid;
+    scratch_rsp <= n_scratch_rsp;
+    page_ready <= n_page_ready;
+    page_fail_valid <= n_page_fail_valid;
+    page_fail <= n_page_fail;
+    ticket_done_valid <= n_ticket_done_valid;
+    ticket_done <= n_ticket_done;
+    fin_ready <= n_fin_ready;
+    fin_done_valid <= n_fin_done_valid;
+    fin_done <= n_fin_done;
+    q_wr_ready <= n_q_wr_ready;
+    mask_wr_ready <= n_mask_wr_ready;
+    retire_ready <= n_retire_ready;
+    done_ready <= n_done_ready;
+    tree_pending <= n_tree_pending;
+    for (int s = 0; s < NUM_SEQS; s++) n_seq_lock[s] = locks[s];
+    seq_lock <= n_seq_lock;
+  endtask
+
+  task automatic step();
+    cycle++;
+    if (in_reset) begin
+      if (cmd_ready || rd_word_ready || upd_valid || page_valid || fin_valid || retire_valid ||
+          done_valid || scratch_valid || release_valid || rd_req_valid || q_wr_valid ||
+          mask_wr_valid || tm_valid) begin
+        fail("port active in reset");
+      end
+      return;
+    end
+    check_cycle();
+    drive_dispatch();
+    model_reads();
+    model_loads();
+    model_scratch();
+    model_stream();
+    model_tail();
+    randomize_inputs();
+    if (cycle - last_progress > StallLimit)
+      $fatal(1, "FAIL: no progress for %0d cycles", StallLimit);
+    if (cycle > CycleLimit) $fatal(1, "FAIL: cycle limit reached");
+  endtask
+
+  // Run the models once per edge, in one place
+  always @(posedge clk_i) begin
+    if (running) begin
+      step();
+      apply_inputs();
+    end
+  end
+
+  task automatic next_cycle();
+    @(posedge clk_i);
+  endtask
+
+  task automatic clear_model();
+    to_dispatch.delete();
+    reads.delete();
+    scratch_events.delete();
+    fetching.delete();
+    arraying.delete();
+    fin_events.delete();
+    array_left = -1;
+    setup_job  = null;
+    foreach (by_tenant[t]) by_tenant[t] = null;
+    foreach (ctx_owner[c]) ctx_owner[c] = null;
+    foreach (inflight[c]) begin
+      inflight[c] = 0;
+      inflight_start[c] = 0;
+      inflight_prev[c] = 0;
+      inflight_drop[c] = 0;
+    end
+    foreach (locks[s]) locks[s] = LOCK_IDLE;
+    foreach (all_jobs[i]) all_jobs[i].retired = 1;
+    expect_has_job = '0;
+    expect_live = '0;
+    hold_must_prev = 0;
+    hold_may_prev = 1;
+    hold_prev = 0;
+    page_valid_prev = 0;
+    n_cmd_valid = 1'b0;
+    n_rd_word_valid = 1'b0;
+    n_scratch_rsp_valid = 1'b0;
+    n_page_fail_valid = 1'b0;
+    n_ticket_done_valid = 1'b0;
+    n_fin_done_valid = 1'b0;
+    n_tree_pending = '0;
+  endtask
+
+  task automatic set_knobs(int ready, int word, int f_lo, int f_hi, int w_lo, int w_hi,
+                           int pending);
+    array_div = 16;
+    ready_pct = ready;
+    word_pct = word;
+    fetch_lo = f_lo;
+    fetch_hi = f_hi;
+    written_lo = w_lo;
+    written_hi = w_hi;
+    pending_pct = pending;
+  endtask
+
+  task automatic run_until_done(string phase);
+    while (to_dispatch.size() != 0 || busy_jobs() != 0) next_cycle();
+    repeat (4) next_cycle();
+    $display("%s: %s, %0d jobs finished, %0d errors so far", (errors == 0) ? "PASS" : "FAIL",
+             phase, finished, errors);
+  endtask
+
+  function automatic int busy_jobs();
+    int n = 0;
+    foreach (by_tenant[t]) if (by_tenant[t] != null) n++;
+    return n;
+  endfunction
+
+  function automatic void queue_job(job_c job);
+    to_dispatch.push_back(job);
+  endfunction
+
+  // Random shape with nodes x grp <= 64
+  function automatic void random_shape(output int nodes, output int grp);
+    nodes = chance(30) ? pick(1, 16) : pick(1, MAX_NODES);
+    grp   = pick(1, MAX_ROWS / nodes);
+    if (chance(30)) grp = MAX_ROWS / nodes;
+  endfunction
+
+  task automatic phase_directed();
+    set_knobs(100, 100, 4, 4, 30, 30, 0);
+    queue_job(new_job(3, 100, 23, 2, ERR_NONE, 0));
+    run_until_done("one job, 100 tokens, 23 nodes, 2 heads");
+    queue_job(new_job(5, 0, 64, 1, ERR_NONE, 0));
+    run_until_done("empty prefix, 64 nodes");
+    queue_job(new_job(7, 32, 1, 64, ERR_NONE, 0));
+    run_until_done("one node, 64 heads, full last page");
+  endtask
+
+  task automatic phase_shapes();
+    int lengths[] = '{0, 1, 15, 16, 17, 31, 33, 255, 1000};
+    set_knobs(70, 70, 2, 40, 0, 400, 0);
+    foreach (lengths[i]) begin
+      int nodes;
+      int grp;
+      random_shape(nodes, grp);
+      queue_job(new_job(i % NUM_TENANTS, lengths[i], nodes, grp, ERR_NONE, 0));
+    end
+    run_until_done("prefix and tree shapes");
+  endtask
+
+  task automatic phase_errors();
+    err_e kinds[] = '{
+        ERR_TREE_SELF,
+        ERR_TREE_ROOTS,
+        ERR_TREE_ROOT0,
+        ERR_PAR_AXI,
+        ERR_Q_AXI,
+        ERR_QUOTA,
+        ERR_POOL,
+        ERR_FOREIGN,
+        ERR_PAGE_AXI,
+        ERR_TICKET,
+        ERR_FIN,
+        ERR_WRITTEN
+    };
+    set_knobs(80, 80, 2, 30, 0, 300, 0);
+    foreach (kinds[i]) begin
+      int nodes = pick(2, 40);
+      queue_job(new_job(i % NUM_TENANTS, pick(0, 300), nodes, 1, kinds[i], 0));
+      run_until_done($sformatf("error %s", kinds[i].name()));
+    end
+  endtask
+
+  task automatic phase_drain();
+    set_knobs(90, 90, 20, 40, 5, 10, 0);
+    queue_job(new_job(2, 600, 8, 4, ERR_NONE, 1));
+    run_until_done("FREE of a READING job that completes");
+    queue_job(new_job(2, 600, 8, 4, ERR_PAGE_AXI, 1));
+    run_until_done("FREE of a READING job, then a read error");
+    queue_job(new_job(4, 600, 8, 4, ERR_TICKET, 1));
+    run_until_done("FREE of a READING job, then a ticket error");
+    if (seen_drain_abort < 2) fail("the drained aborts did not find DRAINING");
+  endtask
+
+  task automatic phase_random(int jobs, int error_pct);
+    set_knobs(60, 60, 2, 80, 0, 600, 40);
+    for (int i = 0; i < jobs; i++) begin
+      int   nodes;
+      int   grp;
+      err_e err = ERR_NONE;
+      random_shape(nodes, grp);
+      if (chance(error_pct)) begin
+        err = err_e'(pick(int'(ERR_TREE_SELF), int'(ERR_WRITTEN)));
+        if (nodes == 1 && err inside {ERR_TREE_SELF, ERR_TREE_ROOTS}) err = ERR_TREE_ROOT0;
+      end
+      queue_job(new_job(pick(0, 11), chance(20) ? pick(0, 40) : pick(0, 1500), nodes, grp, err, 0));
+    end
+    run_until_done($sformatf("%0d random jobs on 12 tenants", jobs));
+    n_tree_pending = '0;
+    if (seen_hold_limit == 0) fail("no page met the hold limit");
+    if (seen_release == 0) fail("no abort released its rows");
+  endtask
+
+  // Array shares of three backlogged tenants at weights 1, 2 and 3
+  task automatic phase_fair();
+    job_c jobs[3];
+    longint start;
+    longint stop;
+    longint cost[3];
+    longint total = 0;
+    set_knobs(100, 100, 10, 10, 10, 10, 0);
+    weight[8]  = 8'd1;
+    weight[9]  = 8'd2;
+    weight[10] = 8'd3;
+    for (int i = 0; i < 3; i++) begin
+      jobs[i] = new_job(8 + i, 2048, 64, 1, ERR_NONE, 0);
+      queue_job(jobs[i]);
+    end
+    while (!(jobs[0].first_page_at >= 0 && jobs[1].first_page_at >= 0 && jobs[2].first_page_at >= 0)) begin
+      next_cycle();
+    end
+    start = cycle;
+    foreach (cost[i]) cost[i] = jobs[i].cost_sum;
+    while (jobs[0].pages_issued < jobs[0].pages.size() && jobs[1].pages_issued < jobs[1].pages.size() &&
+           jobs[2].pages_issued < jobs[2].pages.size()) begin
+      next_cycle();
+    end
+    stop = cycle;
+    foreach (cost[i]) begin
+      cost[i] = jobs[i].cost_sum - cost[i];
+      total += cost[i];
+    end
+    for (int i = 0; i < 3; i++) begin
+      real share = real'(cost[i]) / real'(total);
+      real want = real'(i + 1) / 6.0;
+      $display("fair: tenant %0d weight %0d, share %0.4f, weight share %0.4f, cycles %0d to %0d",
+               8 + i, i + 1, share, want, start, stop);
+      if (share < want * 0.95 || share > want * 1.05)
+        fail("array share outside 5% of the weight share");
+    end
+    run_until_done("weighted shares");
+    weight[8]  = 8'd1;
+    weight[9]  = 8'd1;
+    weight[10] = 8'd1;
+  endtask
+
+  // Back-to-back short jobs of one tenant must not take more than its share
+  task automatic phase_short_jobs();
+    job_c long_job;
+    job_c first_short = null;
+    longint long_base = -1;
+    longint short_cost = 0;
+    int short_jobs = 0;
+    set_knobs(100, 100, 10, 10, 10, 10, 0);
+    array_div = 1;
+    long_job  = new_job(12, 1200, 64, 1, ERR_NONE, 0);
+    queue_job(long_job);
+    while (long_job.first_page_at < 0) next_cycle();
+    while (long_job.pages_issued < long_job.pages.size() - 8) begin
+      if (by_tenant[13] == null && to_dispatch.size() == 0) begin
+        job_c job = new_job(13, 48, 16, 4, ERR_NONE, 0);
+        if (first_short == null) first_short = job;
+        queue_job(job);
+        short_jobs++;
+      end
+      if (long_base < 0 && first_short != null && first_short.first_page_at >= 0) begin
+        long_base = long_job.cost_sum;
+      end
+      next_cycle();
+    end
+    foreach (all_jobs[i]) if (all_jobs[i].tenant == 13) short_cost += all_jobs[i].cost_sum;
+    $display("short jobs: %0d jobs of tenant 13 took %0d cost units, the long job %0d meanwhile",
+             short_jobs, short_cost, long_job.cost_sum - long_base);
+    if (real'(short_cost) > 1.1 * real'(long_job.cost_sum - long_base)) begin
+      fail("short jobs took more than an equal share");
+    end
+    run_until_done("back-to-back short jobs");
+  endtask
+
+  // A newly backlogged tenant starts at the next page boundary
+  task automatic phase_jump();
+    job_c   a;
+    job_c   b;
+    job_c   c;
+    longint reserved_at;
+    set_knobs(100, 100, 10, 10, 10, 10, 0);
+    array_div = 1;
+    weight[0] = 8'd4;
+    a = new_job(0, 4000, 64, 1, ERR_NONE, 0);
+    b = new_job(1, 4000, 64, 1, ERR_NONE, 0);
+    queue_job(a);
+    queue_job(b);
+    while (a.pages_issued < 200) next_cycle();
+    c = new_job(6, 200, 8, 8, ERR_NONE, 0);
+    queue_job(c);
+    while (!c.reserved) next_cycle();
+    reserved_at = cycle;
+    while (c.first_page_at < 0) next_cycle();
+    $display("jump: first page %0d cycles after the reservation", c.first_page_at - reserved_at);
+    if (c.first_page_at - reserved_at > 400)
+      fail("newly backlogged tenant waited past a page boundary");
+    run_until_done("newly backlogged tenant");
+    weight[0] = 8'd1;
+  endtask
+
+  // Reset with jobs in every stage, then dispatch in the first cycle after it
+  task automatic phase_reset();
+    set_knobs(70, 70, 2, 60, 0, 300, 0);
+    for (int i = 0; i < 8; i++) begin
+      int nodes;
+      int grp;
+      random_shape(nodes, grp);
+      queue_job(new_job(i, pick(0, 800), nodes, grp, ERR_NONE, 0));
+    end
+    repeat (pick(300, 1500)) next_cycle();
+    @(negedge clk_i);
+    rst_ni   = 1'b0;
+    in_reset = 1;
+    clear_model();
+    apply_inputs();
+    repeat (3) next_cycle();
+    @(negedge clk_i);
+    rst_ni   = 1'b1;
+    in_reset = 0;
+    set_knobs(70, 70, 2, 60, 0, 300, 0);
+    for (int i = 0; i < 4; i++) queue_job(new_job(i, pick(0, 100), 4, 2, ERR_NONE, 0));
+    run_until_done("reset in mid-traffic, then four jobs");
+  endtask
+
+  initial begin
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("tb_sched: seed %0d", seed);
+    errors = 0;
+    cycle = 0;
+    last_progress = 0;
+    job_count = 0;
+    finished = 0;
+    seq_next = 1;
+    seen_hold_limit = 0;
+    seen_drain_abort = 0;
+    seen_release = 0;
+    quantum = 16'd256;
+    weight = '{default: 8'd1};
+    save_base = '0;
+    clear_model();
+    set_knobs(100, 100, 4, 4, 30, 30, 0);
+    randomize_inputs();
+    in_reset = 1;
+    apply_inputs();
+    running = 1;
+
+    // Assert reset with an edge, as the flops start from random state
+    rst_ni  = 1'b1;
+    #1 rst_ni = 1'b0;
+    repeat (5) next_cycle();
+    @(negedge clk_i);
+    rst_ni   = 1'b1;
+    in_reset = 0;
+
+    phase_directed();
+    phase_shapes();
+    phase_errors();
+    phase_drain();
+    phase_random(60, 35);
+    phase_fair();
+    phase_short_jobs();
+    phase_jump();
+    phase_reset();
+
+    if (errors == 0) begin
+      $display("PASS: tb_sched seed %0d, %0d jobs finished", seed, finished);
+    end else begin
+      $fatal(1, "FAIL: tb_sched seed %0d, %0d errors", seed, errors);
+    end
+    $finish;
+  end
+
+endmodule
