@@ -1,0 +1,458 @@
+Scheduler
+=========
+
+``yr_sched`` runs the TREE jobs. It holds one job per tenant and four job contexts, sets each job
+up (parent array, query rows and ancestor masks), asks the KV write unit for the draft rows, issues
+the job's pages to the KV fetch unit, finalizes the outputs, and retires and completes the job. It
+also owns the sequence lock changes of a running job, and it tells the allocator and the walk
+engine which tenant has a live job on which sequence.
+
+A job keeps its context from setup to retire. Spill and fill are not built yet, so a job whose
+context cannot be claimed waits until one is free, and at most four tenants share the stream at
+any time.
+
+Ports
+-----
+
+Every channel is a valid and ready handshake carrying a ``yr_pkg`` type, except the scratch
+events, page refusals, ticket and finalize completions and tree-mask nodes, which have no ready
+and are taken in the cycle they are valid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``quantum_i``, ``weight_i``
+     - in
+     - 16, 16 x 8
+     - ``QUANTUM`` and each tenant's ``WEIGHT``
+   * - ``save_base_i``
+     - in
+     - 16 x ``addr_t``
+     - ``SAVE_BASE`` per tenant, unused until spill and fill are built
+   * - ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``
+     - in, out, in
+     - ``dispatch_t``
+     - TREE dispatch from the ring front end, sequence already locked BUSY
+   * - ``has_job_o``
+     - out
+     - 16
+     - Tenant has a job, from the cycle after dispatch to the cycle after its completion is taken
+   * - ``job_live_o``, ``job_seq_o``
+     - out
+     - 16, 16 x ``seq_t``
+     - Tenant has a live job and its sequence, from the cycle after dispatch to the cycle after
+       its retire is taken
+   * - ``tree_pending_i``
+     - in
+     - 16
+     - Tenant without a job has a dispatchable TREE on its way
+   * - ``hold_o``
+     - out
+     - 1
+     - Hold the stream to 9 read tags and the preempted contexts to 3 pages in flight
+   * - ``seq_lock_i``
+     - in
+     - 512 x ``lock_e``
+     - Lock flops of every sequence
+   * - ``upd_valid_o``, ``upd_ready_i``, ``upd_o``
+     - out, in, out
+     - ``seq_upd_t``
+     - Lock updates, always with ``write_lock`` and ``unless_draining`` set
+   * - ``rd_req_*``, ``rd_word_*``
+     - out, in
+     - ``rd_req_t``, ``rd_word_t``
+     - The ``RD_SETUP`` read client
+   * - ``tm_*``
+     - out, in
+     - see ``yr_tree_mask``
+     - Parent array to the tree-mask generator, ancestor rows and verdict back
+   * - ``scratch_valid_o``, ``scratch_ready_i``, ``scratch_o``
+     - out, in, out
+     - ``scratch_req_t``
+     - Reserve and write the draft rows of a job
+   * - ``scratch_release_valid_o``, ``scratch_release_ready_i``, ``scratch_release_o``
+     - out, in, out
+     - ``scratch_req_t``
+     - Release the draft rows of an aborted job
+   * - ``scratch_rsp_valid_i``, ``scratch_rsp_i``
+     - in
+     - ``scratch_rsp_t``
+     - SCRATCH_RESERVED, SCRATCH_WRITTEN and SCRATCH_RELEASED events, matched to a job by sequence
+   * - ``page_valid_o``, ``page_ready_i``, ``page_o``
+     - out, in, out
+     - ``page_req_t``
+     - Stream pages to the KV fetch unit
+   * - ``page_fail_valid_i``, ``page_fail_i``
+     - in
+     - ``page_fail_t``
+     - A page refused by the KV fetch unit
+   * - ``ticket_done_valid_i``, ``ticket_done_i``
+     - in
+     - ``stream_done_t``
+     - A page retired by the arrays, with its error flag
+   * - ``fin_valid_o``, ``fin_ready_i``, ``fin_o``
+     - out, in, out
+     - ``fin_req_t``
+     - Finalize a context into ``out``
+   * - ``fin_done_valid_i``, ``fin_done_i``
+     - in
+     - ``stream_done_t``
+     - Output rows written and acknowledged, with the error flag
+   * - ``q_wr_*``, ``mask_wr_*``
+     - out, in
+     - ``q_wr_t``, ``mask_wr_t``
+     - Query and mask rows of a context
+   * - ``stat_*``, ``acc_*``, ``spill_*``
+     - out, in
+     - see ``yr_pkg``
+     - Spill and fill ports, held idle (valid low, response ready high)
+   * - ``retire_valid_o``, ``retire_ready_i``, ``retire_o``
+     - out, in, out
+     - ``retire_t``
+     - Job retire to the allocator (deferred-list splice)
+   * - ``done_valid_o``, ``done_ready_i``, ``done_o``
+     - out, in, out
+     - ``done_t``
+     - TREE completion
+   * - ``spill_event_o``, ``fill_event_o``
+     - out
+     - 1, 1
+     - Counted events, held low
+
+Job states
+----------
+
+Each tenant's entry of the job table steps through the states below. A state that needs a shared
+port (lock update, scratch request, release, finalize, retire, completion) asks for it, and the
+port takes one job at a time by round robin, so the payload is held stable until the handshake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - The job waits for
+     - Next
+   * - ``J_FREE``
+     - A dispatch
+     - ``J_CTX``
+   * - ``J_CTX``
+     - A free context and the setup engine
+     - ``J_SETUP``
+   * - ``J_SETUP``
+     - The end of setup
+     - ``J_RESERVE``, or ``J_UNLOCK`` on a failure
+   * - ``J_RESERVE``, ``J_RESERVING``
+     - The scratch request to be taken, then SCRATCH_RESERVED
+     - ``J_STREAM``, or ``J_UNLOCK`` on a failed reservation
+   * - ``J_STREAM``
+     - The last page to be issued and its context to have no ticket in flight
+     - ``J_FIN``, or ``J_DRAIN`` on an abort
+   * - ``J_FIN``, ``J_FINISHING``
+     - The finalize request to be taken, then its completion
+     - ``J_WRITTEN``, or ``J_DRAIN`` on an abort
+   * - ``J_WRITTEN``
+     - SCRATCH_WRITTEN and the READING update
+     - ``J_UNLOCK``, or ``J_DRAIN`` on an abort
+   * - ``J_DRAIN``
+     - No ticket in flight, SCRATCH_WRITTEN, and the READING update if one is due
+     - ``J_LOCK``
+   * - ``J_LOCK``, ``J_CHECK``
+     - The BUSY update, then one cycle to read the lock
+     - ``J_RETIRE`` if DRAINING, else ``J_RELEASE``
+   * - ``J_RELEASE``, ``J_RELEASING``
+     - The release request to be taken, then SCRATCH_RELEASED
+     - ``J_UNLOCK``
+   * - ``J_UNLOCK``
+     - The IDLE update
+     - ``J_RETIRE``
+   * - ``J_RETIRE``
+     - The retire to be taken
+     - ``J_DONE``
+   * - ``J_DONE``
+     - The completion to be taken
+     - ``J_FREE``
+
+``cmd_ready_o`` is high while the dispatched tenant's entry is ``J_FREE``, and low in reset and in
+the first cycle after it. The ring front end does not dispatch a second TREE of a tenant while
+``has_job_o`` is high, so a dispatch is normally taken at once.
+
+Setup
+-----
+
+When a context is free and the setup engine is idle, one waiting job (round robin over tenants)
+claims the lowest free context. Setup runs one job at a time.
+
+The engine first reads the parent array as one burst of ``ceil(nodes / 32)`` beats at ``par``,
+then the R = ``nodes x grp`` query rows at ``q + 256 r`` in bursts of up to 8 rows (64 beats) that
+are cut at every 4 KiB boundary. The read client returns its words in request order. The parent
+word goes to the tree-mask generator, whose parent ``n`` is byte ``n`` of the word. Each query row
+arrives as two words and is written to the context as one ``q_wr`` (word 0 holds dimensions 0 to
+63 in the low half). The generator returns one node per cycle with no back-pressure, so each
+node's ancestor row is kept in a 64 x 64 store, and rows ``n grp`` to ``n grp + grp - 1`` of the
+context mask are written from it, one row per cycle.
+
+Setup ends when every word has been taken, the generator has given its verdict and every query and
+mask row has been written. A read error gives AXI_ERROR, which wins over MALFORMED_TREE because the
+parent array is then meaningless. A failed setup has no side effect: the job sets the lock IDLE,
+retires, frees its context and completes with the status.
+
+Draft rows
+----------
+
+After a good setup the job sends its scratch request (tenant, sequence, the entry read at
+dispatch, ``kn``, ``vn`` and ``nodes``). Scratch events are registered on arrival and matched to
+the live job of their sequence. SCRATCH_RESERVED with OK makes the job runnable. Any other status
+(QUOTA_EXCEEDED or POOL_EMPTY) fails the job as a failed setup does. SCRATCH_WRITTEN with OK sets
+the sequence READING, unless the job is already aborting, and SCRATCH_WRITTEN with an error aborts
+the job.
+
+Page issue
+----------
+
+A runnable job issues its prefix pages, then its tree pages, in this order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Page
+     - ``tree``
+     - ``block``
+     - ``key_addr``, ``value_addr``
+     - ``node_base``
+     - ``tokens``
+   * - Prefix ``b``, ``0 <= b < ceil(L / 16)``
+     - 0
+     - ``b``
+     - 0
+     - 0
+     - 16, the last ``L - 16 b``
+   * - Tree ``m``, ``0 <= m < ceil(nodes / 16)``
+     - 1
+     - 0
+     - ``kn + 4096 m``, ``vn + 4096 m``
+     - ``16 m``
+     - 16, the last ``nodes - 16 m``
+
+Every page also carries the context, tenant, sequence, table slot and ``rows_m1 = R - 1``.
+``first`` is set on the job's first page and ``last`` on its last, which is always a tree page.
+An empty prefix (L = 0) starts with tree page 0.
+
+A page holds a ticket from the cycle it is loaded into the page register until a
+``ticket_done`` or a ``page_fail`` names its context. The scheduler keeps a count per context and
+loads a page only while these rules hold:
+
+* at most 4 tickets are in flight over all contexts,
+* while ``hold_o`` is high, the context has fewer than 3 tickets in flight,
+* the page register is empty and the previous page has been charged.
+
+The scheduler therefore loads at most one page every three cycles, which is well above the rate of
+the KV fetch unit.
+
+Service order
+-------------
+
+Pages are shared by deficit round robin over tenants. Each tenant has a signed deficit in array
+cycles, which saturates at its largest value and may go negative. A page costs the larger of its
+array cycles and its read beats, ``max(R x ceil(tokens / 4), 16 x tokens)``, charged when the page
+is loaded. A full page therefore costs 256 for any R up to 64.
+
+A visit starts by adding ``WEIGHT x QUANTUM`` to the tenant's deficit (three cycles: pick,
+multiply, add). It issues the tenant's pages while the deficit is positive and the job has pages
+left, and then passes to the next tenant in index order that has a runnable job. A visit that
+finds the page limits reached waits for a ticket to come back. When the pick wraps around past the
+highest index, a round ends, and every tenant that had no job at any time during that round gets a
+deficit of 0 and is marked newly backlogged. At reset every tenant is newly backlogged.
+
+A newly backlogged tenant whose job becomes runnable takes the next page decision: the current
+visit is interrupted, the new tenant gets a visit of its own with its credit, and the interrupted
+visit then resumes without new credit. The mark is cleared when the jump is taken, so a tenant
+jumps at most once per round, and a tenant that sends short jobs back to back keeps its deficit
+and its place in the round (DR-7).
+
+Hold
+----
+
+``hold_o`` is a register. It is high in the cycle after any cycle in which a tenant without a job
+has ``tree_pending_i`` set, or a job is between claiming its context and the answer to its
+reservation. A job that waits for a free context does not count, because it does not read yet. The
+KV fetch unit then limits the stream to 9 read tags, and the scheduler loads a page of a context
+only while that context has fewer than 3 tickets in flight.
+
+Finalize and retire
+-------------------
+
+When a job's last page has been loaded and its context has no ticket in flight, the job sends
+``fin`` (context, ``rows_m1``, ``out``) and waits for ``fin_done``. It then waits for
+SCRATCH_WRITTEN and its READING update, and retires in this order:
+
+#. The lock is set IDLE. The sequence table drops the update if a FREE has made the sequence
+   DRAINING, and the FREE then owns the sequence.
+#. The retire is sent to the allocator, which splices the tenant's deferred pages.
+#. In the cycle after the retire is taken, the context is free and ``job_live_o`` falls, so a
+   parked FREE of the sequence can finish.
+#. The completion is sent (TREE, the descriptor's index and sequence, the status, length L), and
+   ``has_job_o`` falls in the cycle after it is taken.
+
+Aborts
+------
+
+A job aborts on the first of these events. Later events leave the status unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Status
+   * - ``page_fail`` of the job's context
+     - the status it carries (FOREIGN_SEQUENCE or AXI_ERROR)
+   * - ``ticket_done`` of the job's context with ``err``
+     - AXI_ERROR
+   * - ``fin_done`` of the job's context with ``err``
+     - AXI_ERROR
+   * - SCRATCH_WRITTEN with a status other than OK
+     - that status
+
+An aborting job issues no more pages. It waits until its context has no ticket in flight, any
+finalize has finished, SCRATCH_WRITTEN has arrived and a READING update already due has been made,
+so that no array and no draft-row write still uses the context or the scratch pages (DR-6). It then
+sets the lock BUSY with ``unless_draining`` and reads the lock one cycle after the update is taken.
+
+* If the lock is DRAINING, a FREE has already released the pages, so the job only retires, frees
+  its context and completes with its status (DR-2).
+* Otherwise the job sends its scratch request again on the release port. The KV write unit
+  releases the draft pages wholly beyond L, keeps a committed copy-on-write page, sets S = 0 and
+  answers SCRATCH_RELEASED. The job then sets the lock IDLE, retires and completes.
+
+The BUSY update keeps a FREE from taking the sequence between the lock read and the release.
+
+.. list-table:: Lock updates of a job
+   :header-rows: 1
+
+   * - Outcome
+     - Updates, in order
+   * - Completed
+     - READING, IDLE
+   * - Failed setup or reservation
+     - IDLE
+   * - Aborted after SCRATCH_WRITTEN with OK
+     - READING, BUSY, IDLE
+   * - Aborted before SCRATCH_WRITTEN, or by it
+     - BUSY, IDLE
+   * - Aborted while DRAINING
+     - READING, BUSY (dropped by the table)
+
+Spill and fill
+--------------
+
+Spill and fill are not built. The statistics, accumulator and ``WR_SPILL`` ports are held idle,
+``save_base_i`` is unused, and ``spill_event_o`` and ``fill_event_o`` stay low. A job waits in
+``J_CTX`` while all four contexts are busy, so the look-ahead fill, the spill of a context whose
+visit has ended and the spill at a job's last page do not happen, and a fifth backlogged tenant is
+served only when a job retires. The fairness target with 16 backlogged tenants and the start
+latency with all contexts busy cannot be met until spill and fill are added.
+
+Reset
+-----
+
+Every job state, flag, context owner, ticket count, deficit, visit register and port valid is
+reset. The job table's fields and the setup buffers are not, and they are read only for jobs that
+were dispatched after reset. ``cmd_ready_o`` and ``rd_word_ready_o`` are low in reset and in the
+first cycle after it.
+
+Implementation
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``yr_sched``
+     - Job table, context claim, job state machines, abort handling, hold, port requests
+   * - ``yr_sched_setup``
+     - Setup reads, query row assembly, tree-mask hand-off, ancestor store and mask rows
+   * - ``yr_sched_issue``
+     - Stream cursor and ticket count per context, deficit round robin, page register
+   * - ``yr_sched_port``
+     - One shared request port with round-robin choice and a held payload
+
+A synthesis of ``yr_sched`` alone at the ASAP7 slow corner (RVT cells, 2.222 ns clock, 600 ps
+input and output delays) gives about 56,700 cells, 15,000 of them flops, and meets the clock by
+an estimate of the layout. The flops are mostly the job table (16 jobs), the setup buffers (parent
+word, half query row, query row register) and the 4 Kbit ancestor store, which the RAM wrapper
+keeps in flops at that size.
+
+Verification
+------------
+
+The unit testbench ``dv/unit/sched`` drives the scheduler with stub models of the ring front end,
+the setup read client, the KV write unit, the KV fetch unit and arrays (a page latency, then a
+serial array that takes ``cost / 16`` cycles per page), the sequence table's lock flops, the
+allocator and the completion unit. It uses the real tree-mask generator. Expected values come
+from the testbench's own model: the query rows from the memory model, the mask rows from the
+parent array, the page list from L and ``nodes``, and the lock updates and status from the error
+plan of each job. It checks every page field, every query and mask row, ticket counts against the
+limits (under hold too), finalize only of drained contexts, one owner per context, release only
+when expected, the lock update sequence at retire, retire before completion, and ``has_job_o``,
+``job_live_o``, ``job_seq_o`` and ``hold_o`` every cycle. A watchdog stops a run after 20,000
+cycles without a handshake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Contents
+   * - Directed
+     - L = 100 with 23 nodes and 2 heads, an empty prefix with 64 nodes, one node with 64 heads
+   * - Shapes
+     - Prefixes of 0, 1, 15, 16, 17, 31, 33, 255 and 1,000 tokens with random trees
+   * - Errors
+     - Each malformed tree, a read error on the parent array and on a query row, both failed
+       reservations, both page refusals, a ticket error, a finalize error and a draft-row error
+   * - FREE of a READING job
+     - Completes normally, then aborts by a read error and by a ticket error while DRAINING
+   * - Random
+     - 60 jobs on 12 tenants, 35% with an error, random back-pressure and ``tree_pending_i``
+   * - Shares
+     - Three tenants at weights 1, 2 and 3 with 2,048-token prefixes
+   * - Short jobs
+     - One tenant sends 4-page jobs back to back against a long job at the same weight
+   * - Newly backlogged
+     - A third tenant arrives while two long jobs stream with pages of 256 array cycles
+   * - Reset
+     - Reset with eight jobs in every stage, then four jobs dispatched from the first cycle after
+
+``make test-sched`` runs seed 1 in the simulator with four states, seeds 1 to 3 in the simulator
+from a random two-state start, and seeds 1 to 3 in Verilator. All seven runs pass, with these
+figures over all of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Seeds 1 to 3
+     - Checked
+   * - Share of weight 1, 2, 3 tenants (weight share 0.167, 0.333, 0.500)
+     - 0.162 to 0.165, 0.330 to 0.332, 0.504 to 0.508
+     - within 5% of the weight share
+   * - Short-job tenant against the long job, cost units in the same window
+     - 9,216 against 17,408 in every run
+     - at most 1.1 times the long job
+   * - Newly backlogged tenant, reservation to first page
+     - 78 to 109 cycles
+     - at most 400 cycles (a page takes 256)
+
+Ten planted faults were each caught by the testbench: no hold limit, no total limit, no DRAINING
+check, no READING update, finalize without drained tickets, credit without the weight, a jump that
+is never used up, a wrong mask row count per node, aborts that do not stop the stream, and a wrong
+token count on the last tree page.
+
+The top-level harness built with the scheduler runs ``serving_step``, ``tree_shapes`` and
+``malformed_tree`` to PASS, and their outputs are within 2 BF16 ulps of the golden values. The
+cases that FREE a sequence while its TREE job reads it fail at the top level, because the KV fetch
+unit refuses a page whose count is 0, which is the state of every page that such a FREE has
+deferred.
