@@ -45,7 +45,7 @@ module yr_kv_fetch
     input  logic       cnt_ready_i,
     input  logic       cnt_rsp_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // An owner read needs only the owner and the count
+    // An owner read needs only the owner
     input  count_rsp_t cnt_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic       cnt_rsp_ready_o,
@@ -127,7 +127,7 @@ module yr_kv_fetch
         RES_OWNER: if (cnt_ready_i) res_state_q <= RES_OWNER_WAIT;
         RES_OWNER_WAIT: begin
           if (cnt_rsp_valid_i) begin
-            if (cnt_rsp_i.owner != page_q.tenant || cnt_rsp_i.count == '0) begin
+            if (cnt_rsp_i.owner != page_q.tenant) begin
               fail_status_q <= ST_FOREIGN_SEQUENCE;
               res_state_q   <= RES_FAIL;
             end else begin
