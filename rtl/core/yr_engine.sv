@@ -1000,12 +1000,44 @@ module yr_engine
       .m_axi_bresp_i  (m_axi_bresp_i)
   );
 
-  // Counted events and the idle flag
-  logic axi_error_done;
-  always_comb begin
-    axi_error_done = 1'b0;
-    for (int s = 0; s < NUM_DONE; s++) begin
-      if (done_valid[s] && done_ready[s] && done[s].status == ST_AXI_ERROR) axi_error_done = 1'b1;
+  // Count failed bursts on the manager port: a read burst once at its last beat, a write at its B
+  logic [NUM_RD_TAGS-1:0] read_failed_q;
+  logic read_burst_failed;
+  logic write_burst_failed;
+
+  assign read_burst_failed = m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i &&
+                             (read_failed_q[m_axi_rid_i] || m_axi_rresp_i != AXI_RESP_OKAY);
+  assign write_burst_failed = m_axi_bvalid_i && m_axi_bready_o && m_axi_bresp_i != AXI_RESP_OKAY;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      read_failed_q <= '0;
+    end else if (m_axi_rvalid_i && m_axi_rready_o) begin
+      if (m_axi_rlast_i) begin
+        read_failed_q[m_axi_rid_i] <= 1'b0;
+      end else if (m_axi_rresp_i != AXI_RESP_OKAY) begin
+        read_failed_q[m_axi_rid_i] <= 1'b1;
+      end
+    end
+  end
+
+  // Pass coinciding events to the counters one per cycle
+  logic [3:0] axi_error_pending_q;
+  logic [3:0] fault_pending_q;
+  logic axi_error_pulse;
+  logic fault_pulse;
+
+  assign axi_error_pulse = (axi_error_pending_q != '0);
+  assign fault_pulse = (fault_pending_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_error_pending_q <= '0;
+      fault_pending_q <= '0;
+    end else begin
+      axi_error_pending_q <= axi_error_pending_q + 4'(read_burst_failed) +
+                             4'(write_burst_failed) - 4'(axi_error_pulse);
+      fault_pending_q <= fault_pending_q + 4'(fe_fault) + 4'(table_fault) - 4'(fault_pulse);
     end
   end
 
@@ -1013,10 +1045,10 @@ module yr_engine
     events = '0;
     events.fill = fill_event;
     events.spill = spill_event;
-    events.axi_error = axi_error_done;
+    events.axi_error = axi_error_pulse;
     events.cpl_error = cpl_written_error;
     events.cpl_written = cpl_written;
-    events.fault = fe_fault || table_fault;
+    events.fault = fault_pulse;
   end
 
   assign idle = !(|has_job) && (sq_head == sq_tail) && !(|done_valid);
