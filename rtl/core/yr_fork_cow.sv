@@ -399,7 +399,7 @@ module yr_fork_cow
 
   // Count only merged lines, and for FREE only once the whole table has arrived
   assign count_limit = undo_q ? undo_limit_q : blocks_q;
-  assign count_go = (state_q == WALK || state_q == UNDO) && !overflow_q &&
+  assign count_go = (state_q == WALK || state_q == UNDO) && (undo_q || !overflow_q) &&
                     (undo_q || is_fork_q || (merged_q == lines_q && !walk_err_q)) &&
                     (issue_block_q < count_limit);
   assign count_read = count_go && !count_line_ready_q &&
