@@ -49,6 +49,7 @@ rtl/core/yr_kv_write.sv
 rtl/core/yr_kv_write_ctx.sv
 rtl/core/yr_kv_write_draft.sv
 rtl/core/yr_kv_write_move.sv
+rtl/core/yr_kv_write_path.sv
 rtl/core/yr_kv_write_run.sv
 rtl/core/yr_kv_write_share.sv
 rtl/core/yr_out_writer.sv
