@@ -451,8 +451,12 @@ check, no READING update, finalize without drained tickets, credit without the w
 is never used up, a wrong mask row count per node, aborts that do not stop the stream, and a wrong
 token count on the last tree page.
 
-The top-level harness built with the scheduler runs ``serving_step``, ``tree_shapes`` and
-``malformed_tree`` to PASS, and their outputs are within 2 BF16 ulps of the golden values. The
-cases that FREE a sequence while its TREE job reads it fail at the top level, because the KV fetch
-unit refuses a page whose count is 0, which is the state of every page that such a FREE has
-deferred.
+The top-level harness, built with the scheduler and the other units, was run on 16 of its cases.
+These 14 pass, and every TREE output of them is within 2 BF16 ulps of the golden values:
+``serving_step``, ``tree_shapes``, ``malformed_tree``, ``several_tenants``, ``dr5_deferral``,
+``dr6_many_tenants``, ``tree_prefix_1000``, ``tree_prefix_8192``, ``random_mix``,
+``reset_mid_traffic``, ``weight_zero``, ``mem_latency_1``, ``mem_latency_500`` and
+``target_read_beats``. In the last one, 87.2% of the cycles of a 64-row tree over an 8,192-token
+prefix carry a read beat (500-cycle latency, 10% R stalls, target 85%). ``free_during_tree`` and
+``dr2_free_tree_error`` fail with FOREIGN_SEQUENCE, because the KV fetch unit refuses a page whose
+count is 0, which is the state of every page that a FREE of a READING sequence has deferred.
