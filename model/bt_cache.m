@@ -1,0 +1,659 @@
+-- Block-table cache pipeline
+
+const
+  SEQS: 2;
+  LINES: 2;
+  WAYS: 2;
+  WB_SLOTS: 2;
+  CLIENTS: 2;
+
+  -- Keep every write-back entry of a walked sequence until the walk has
+  -- merged its last beat. With false an entry leaves at its B.
+  HOLD_WALKED_WRITEBACKS: true;
+
+  -- Release a freed sequence only when none of its write-backs is buffered
+  -- or awaiting B. With false FREE completes right after its probes.
+  FREE_WAITS_FOR_WRITEBACKS: true;
+
+  -- Send the write of a line's newer copy only after the older copy's B.
+  -- With false two writes of one line may land in either order.
+  ORDER_WRITEBACKS_PER_LINE: true;
+
+type
+  seq_t: scalarset(SEQS);
+  way_t: scalarset(WAYS);
+  slot_t: scalarset(WB_SLOTS);
+  client_t: 0..CLIENTS-1;
+  line_t: 0..LINES-1;
+  nline_t: 0..LINES;
+
+  seq_state_t: enum { S_FREE, S_LIVE, S_FORKING, S_CHILD, S_FREEING, S_DRAIN };
+  wb_state_t: enum { WB_QUEUED, WB_LANDED, WB_HELD };
+  req_kind_t: enum { R_LOOKUP, R_UPDATE };
+  fill_state_t: enum { F_MEMORY, F_READY };
+  walk_kind_t: enum { W_FORK, W_FREE };
+  turn_t: enum { T_MERGE, T_PROBE, T_STREAM, T_UPDATE };
+
+  -- A copy is fresh when it holds every entry written to its line since the
+  -- sequence was created. Leftovers of an earlier sequence count as fresh,
+  -- because no entry beyond the length is ever read.
+  way_rec: record
+    valid: boolean;
+    dirty: boolean;
+    seq: seq_t;
+    line: line_t;
+    fresh: boolean;
+  end;
+
+  slot_rec: record
+    state: wb_state_t;
+    seq: seq_t;
+    line: line_t;
+    fresh: boolean;
+    newest: boolean;
+  end;
+
+  req_rec: record
+    kind: req_kind_t;
+    seq: seq_t;
+    line: line_t;
+  end;
+
+  miss_rec: record
+    client: client_t;
+    way: way_t;
+    fill: fill_state_t;
+    fresh: boolean;
+  end;
+
+  walk_rec: record
+    kind: walk_kind_t;
+    seq: seq_t;
+    child: seq_t;
+    sampled: nline_t;
+    merged: nline_t;
+    beat: array[line_t] of boolean;
+    probed: nline_t;
+    child_write: array[line_t] of boolean;
+  end;
+
+var
+  cache: array[way_t] of way_rec;
+  wb: array[slot_t] of slot_rec;
+  mem: array[seq_t] of array[line_t] of boolean;
+  seqs: array[seq_t] of seq_state_t;
+  client: array[client_t] of req_rec;
+  miss: miss_rec;
+  walk: walk_rec;
+
+-- Query the cache and the buffer
+
+function holds_line(w: way_t; q: seq_t; i: line_t): boolean;
+begin
+  return cache[w].valid & cache[w].seq = q & cache[w].line = i;
+end;
+
+function buffers_line(k: slot_t; q: seq_t; i: line_t): boolean;
+begin
+  return !isundefined(wb[k].state) & wb[k].seq = q & wb[k].line = i;
+end;
+
+function newest_entry(k: slot_t; q: seq_t; i: line_t): boolean;
+begin
+  return buffers_line(k, q, i) & wb[k].newest;
+end;
+
+function buffers_seq(q: seq_t): boolean;
+begin
+  return exists k: slot_t do !isundefined(wb[k].state) & wb[k].seq = q end;
+end;
+
+function cached(q: seq_t; i: line_t): boolean;
+begin
+  return exists w: way_t do holds_line(w, q, i) end;
+end;
+
+function buffered(q: seq_t; i: line_t): boolean;
+begin
+  return exists k: slot_t do buffers_line(k, q, i) end;
+end;
+
+function walking(): boolean;
+begin
+  return !isundefined(walk.kind) & walk.merged < LINES;
+end;
+
+function busy(c: client_t): boolean;
+begin
+  return !isundefined(client[c].kind);
+end;
+
+function client_on(c: client_t; q: seq_t): boolean;
+begin
+  return busy(c) & client[c].seq = q;
+end;
+
+function missing(c: client_t): boolean;
+begin
+  return !isundefined(miss.client) & miss.client = c;
+end;
+
+-- Arbitrate the port. A fill ready to install goes first, then the walk's
+-- merges, its FREE probes and the two clients take turns in any order. The
+-- probes of a FREE wait for the last lookup of its sequence, because the
+-- entry is freed only after its job.
+function install_now(): boolean;
+begin
+  return !isundefined(miss.client) & miss.fill = F_READY;
+end;
+
+function client_of(turn: turn_t): client_t;
+begin
+  if turn = T_UPDATE then
+    return 1;
+  end;
+  return 0;
+end;
+
+function ready(turn: turn_t): boolean;
+begin
+  switch turn
+  case T_MERGE:
+    return !isundefined(walk.kind) & walk.merged < walk.sampled;
+  case T_PROBE:
+    return !isundefined(walk.kind) & walk.kind = W_FREE
+           & walk.merged = LINES & walk.probed < LINES & !client_on(0, walk.seq);
+  else
+    return busy(client_of(turn)) & !missing(client_of(turn));
+  end;
+end;
+
+function is_client(turn: turn_t): boolean;
+begin
+  return turn = T_STREAM | turn = T_UPDATE;
+end;
+
+function hits(c: client_t): boolean;
+begin
+  return cached(client[c].seq, client[c].line);
+end;
+
+-- A victim is any way outside the walked sequence. A dirty victim needs an
+-- empty write-back slot.
+function victim_ok(v: way_t; s: slot_t): boolean;
+begin
+  if walking() & cache[v].valid & cache[v].seq = walk.seq then
+    return false;
+  end;
+  if !cache[v].valid | !cache[v].dirty then
+    return true;
+  end;
+  return isundefined(wb[s].state);
+end;
+
+function miss_possible(): boolean;
+begin
+  return isundefined(miss.client)
+         & exists v: way_t do exists s: slot_t do victim_ok(v, s) end end;
+end;
+
+-- Take the newest buffer entry of a line, else any entry left, else memory.
+function outside_copy(q: seq_t; i: line_t): boolean;
+var fresh: boolean;
+begin
+  fresh := mem[q][i];
+  for k: slot_t do
+    if buffers_line(k, q, i) then
+      fresh := wb[k].fresh;
+    end;
+  end;
+  for k: slot_t do
+    if newest_entry(k, q, i) then
+      fresh := wb[k].fresh;
+    end;
+  end;
+  return fresh;
+end;
+
+-- Track fresh copies
+
+procedure make_others_stale(q: seq_t; i: line_t);
+begin
+  mem[q][i] := false;
+  for k: slot_t do
+    if buffers_line(k, q, i) then
+      wb[k].fresh := false;
+    end;
+  end;
+end;
+
+procedure start_generation(q: seq_t);
+begin
+  for i: line_t do
+    mem[q][i] := true;
+  end;
+  for k: slot_t do
+    if !isundefined(wb[k].state) & wb[k].seq = q then
+      wb[k].fresh := true;
+    end;
+  end;
+  for w: way_t do
+    if cache[w].valid & cache[w].seq = q then
+      cache[w].fresh := true;
+    end;
+  end;
+end;
+
+procedure clear_way(w: way_t);
+begin
+  undefine cache[w];
+  cache[w].valid := false;
+end;
+
+procedure release_held(q: seq_t);
+begin
+  for k: slot_t do
+    if !isundefined(wb[k].state) & wb[k].seq = q & wb[k].state = WB_HELD then
+      undefine wb[k];
+    end;
+  end;
+end;
+
+-- Run port operations
+
+procedure answer(c: client_t; fresh: boolean);
+begin
+  if !fresh then
+    if client[c].kind = R_LOOKUP then
+      error "a lookup returns an old table line";
+    else
+      error "an update merges into an old table line";
+    end;
+  end;
+  undefine client[c];
+end;
+
+procedure complete_at(c: client_t; w: way_t);
+var fresh: boolean;
+begin
+  fresh := cache[w].fresh;
+  if client[c].kind = R_UPDATE then
+    make_others_stale(client[c].seq, client[c].line);
+    cache[w].dirty := true;
+  end;
+  answer(c, fresh);
+end;
+
+procedure merge_beat();
+var i: line_t;
+var q: seq_t;
+var fresh: boolean;
+begin
+  i := walk.merged;
+  q := walk.seq;
+  if cached(q, i) then
+    for w: way_t do
+      if holds_line(w, q, i) then
+        fresh := cache[w].fresh;
+      end;
+    end;
+  elsif buffered(q, i) then
+    cover "a FORK merges a parent line from the write-back buffer before its B"
+      walk.kind = W_FORK
+      & exists k: slot_t do newest_entry(k, q, i) & wb[k].state != WB_HELD end;
+    fresh := outside_copy(q, i);
+  else
+    fresh := walk.beat[i];
+  end;
+  if !fresh then
+    error "a walk merges an old table line";
+  end;
+
+  if walk.kind = W_FORK then
+    make_others_stale(walk.child, i);
+    for w: way_t do
+      if holds_line(w, walk.child, i) then
+        cache[w].fresh := false;
+      end;
+    end;
+    walk.child_write[i] := true;
+  end;
+
+  undefine walk.beat[i];
+  walk.merged := walk.merged + 1;
+  if walk.merged = LINES then
+    release_held(q);
+  end;
+end;
+
+procedure install_fill();
+var w: way_t;
+var c: client_t;
+begin
+  w := miss.way;
+  c := miss.client;
+  cache[w].valid := true;
+  cache[w].dirty := false;
+  cache[w].seq := client[c].seq;
+  cache[w].line := client[c].line;
+  cache[w].fresh := miss.fresh;
+  undefine miss;
+  complete_at(c, w);
+end;
+
+procedure probe();
+begin
+  for w: way_t do
+    if holds_line(w, walk.seq, walk.probed) then
+      clear_way(w);
+    end;
+  end;
+  walk.probed := walk.probed + 1;
+end;
+
+procedure tag_check(c: client_t);
+begin
+  for w: way_t do
+    if holds_line(w, client[c].seq, client[c].line) then
+      complete_at(c, w);
+      return;
+    end;
+  end;
+end;
+
+procedure take_miss(c: client_t; v: way_t; s: slot_t);
+var q: seq_t;
+var i: line_t;
+begin
+  q := client[c].seq;
+  i := client[c].line;
+  if cache[v].valid & cache[v].dirty then
+    cover "a dirty line is evicted while a walk is running" walking();
+    cover "a line is evicted again while its older copy awaits its B"
+      exists k: slot_t do
+        buffers_line(k, cache[v].seq, cache[v].line) & wb[k].state != WB_HELD
+      end;
+    for k: slot_t do
+      if buffers_line(k, cache[v].seq, cache[v].line) then
+        wb[k].newest := false;
+      end;
+    end;
+    wb[s].state := WB_QUEUED;
+    wb[s].seq := cache[v].seq;
+    wb[s].line := cache[v].line;
+    wb[s].fresh := cache[v].fresh;
+    wb[s].newest := true;
+  end;
+  clear_way(v);
+  miss.client := c;
+  miss.way := v;
+  if buffered(q, i) then
+    cover "a fill is served from the write-back buffer" true;
+    miss.fill := F_READY;
+    miss.fresh := outside_copy(q, i);
+  else
+    miss.fill := F_MEMORY;
+  end;
+end;
+
+-- Complete walks and FREEs at the end of every cycle
+procedure finish_cycle();
+begin
+  if !isundefined(walk.kind) then
+    if walk.kind = W_FORK & walk.merged = LINES
+       & forall i: line_t do !walk.child_write[i] end then
+      seqs[walk.seq] := S_LIVE;
+      seqs[walk.child] := S_LIVE;
+      undefine walk;
+    elsif walk.kind = W_FREE & walk.probed = LINES then
+      if FREE_WAITS_FOR_WRITEBACKS then
+        cover "FREE waits for a write-back of its sequence" buffers_seq(walk.seq);
+        seqs[walk.seq] := S_DRAIN;
+      else
+        seqs[walk.seq] := S_FREE;
+      end;
+      undefine walk;
+    end;
+  end;
+
+  for q: seq_t do
+    if seqs[q] = S_DRAIN & !buffers_seq(q) then
+      seqs[q] := S_FREE;
+    end;
+  end;
+end;
+
+-- Step the clock
+
+-- Turns that change nothing are pinned to T_MERGE, to avoid duplicate
+-- successors.
+function turn_ok(turn: turn_t): boolean;
+begin
+  if install_now() then
+    return turn = T_MERGE;
+  end;
+  if ready(turn) then
+    return true;
+  end;
+  return turn = T_MERGE & forall t: turn_t do !ready(t) end;
+end;
+
+function takes_miss(turn: turn_t): boolean;
+begin
+  return !install_now() & is_client(turn) & ready(turn)
+         & !hits(client_of(turn)) & isundefined(miss.client);
+end;
+
+ruleset turn: turn_t do
+  rule "cycle"
+    turn_ok(turn) & !(takes_miss(turn) & miss_possible())
+  ==>
+  begin
+    if install_now() then
+      install_fill();
+    elsif ready(turn) then
+      switch turn
+      case T_MERGE:
+        merge_beat();
+      case T_PROBE:
+        probe();
+      else
+        cover "a second miss waits for the miss register"
+          !hits(client_of(turn)) & !isundefined(miss.client);
+        tag_check(client_of(turn));
+      end;
+    end;
+    finish_cycle();
+  end;
+end;
+
+ruleset turn: turn_t; v: way_t; s: slot_t do
+  rule "cycle with a miss"
+    takes_miss(turn) & victim_ok(v, s)
+  ==>
+  begin
+    take_miss(client_of(turn), v, s);
+    finish_cycle();
+  end;
+end;
+
+-- Serve memory
+
+ruleset k: slot_t do
+  rule "write-back lands"
+    !isundefined(wb[k].state) & wb[k].state = WB_QUEUED
+    & !(ORDER_WRITEBACKS_PER_LINE
+        & exists j: slot_t do
+            j != k & buffers_line(j, wb[k].seq, wb[k].line) & !wb[j].newest
+            & wb[j].state != WB_HELD
+          end)
+  ==>
+  begin
+    mem[wb[k].seq][wb[k].line] := wb[k].fresh;
+    wb[k].state := WB_LANDED;
+  end;
+
+  rule "write-back B"
+    !isundefined(wb[k].state) & wb[k].state = WB_LANDED
+  ==>
+  begin
+    if HOLD_WALKED_WRITEBACKS & walking() & walk.seq = wb[k].seq then
+      cover "a write-back B arrives while its sequence is under walk" true;
+      wb[k].state := WB_HELD;
+    else
+      undefine wb[k];
+    end;
+  end;
+end;
+
+rule "fill data returns"
+  !isundefined(miss.client) & miss.fill = F_MEMORY
+==>
+begin
+  miss.fresh := mem[client[miss.client].seq][client[miss.client].line];
+  miss.fill := F_READY;
+end;
+
+rule "walk beat is read"
+  !isundefined(walk.kind) & walk.sampled < LINES
+==>
+begin
+  cover "a walk beat is read while a write-back of its line is outstanding"
+    exists k: slot_t do
+      buffers_line(k, walk.seq, walk.sampled) & wb[k].state = WB_QUEUED
+    end;
+  walk.beat[walk.sampled] := mem[walk.seq][walk.sampled];
+  walk.sampled := walk.sampled + 1;
+end;
+
+-- A child table write is modelled as landing and returning its B at once.
+ruleset i: line_t do
+  rule "child table write completes"
+    !isundefined(walk.kind) & walk.kind = W_FORK
+    & !isundefined(walk.child_write[i]) & walk.child_write[i]
+  ==>
+  begin
+    mem[walk.child][i] := true;
+    walk.child_write[i] := false;
+  end;
+end;
+
+-- Accept commands and requests
+
+ruleset q: seq_t; i: line_t do
+  rule "stream lookup"
+    !busy(0)
+    & (seqs[q] = S_LIVE
+       | (seqs[q] = S_FREEING & walk.seq = q & walk.merged < LINES))
+  ==>
+  begin
+    client[0].kind := R_LOOKUP;
+    client[0].seq := q;
+    client[0].line := i;
+  end;
+
+  rule "entry update"
+    !busy(1) & seqs[q] = S_LIVE
+  ==>
+  begin
+    client[1].kind := R_UPDATE;
+    client[1].seq := q;
+    client[1].line := i;
+  end;
+end;
+
+ruleset q: seq_t do
+  rule "SEQ_NEW"
+    seqs[q] = S_FREE
+  ==>
+  begin
+    seqs[q] := S_LIVE;
+    start_generation(q);
+  end;
+
+  rule "FREE"
+    seqs[q] = S_LIVE & isundefined(walk.kind) & !client_on(1, q)
+  ==>
+  begin
+    seqs[q] := S_FREEING;
+    walk.kind := W_FREE;
+    walk.seq := q;
+    walk.sampled := 0;
+    walk.merged := 0;
+    walk.probed := 0;
+  end;
+end;
+
+ruleset q: seq_t; n: seq_t do
+  rule "FORK"
+    q != n & seqs[q] = S_LIVE & seqs[n] = S_FREE & isundefined(walk.kind)
+    & !client_on(0, q) & !client_on(1, q)
+  ==>
+  begin
+    cover "FORK starts while a write-back of the parent awaits its B"
+      buffers_seq(q);
+    seqs[q] := S_FORKING;
+    seqs[n] := S_CHILD;
+    start_generation(n);
+    walk.kind := W_FORK;
+    walk.seq := q;
+    walk.child := n;
+    walk.sampled := 0;
+    walk.merged := 0;
+  end;
+end;
+
+startstate
+begin
+  for w: way_t do
+    clear_way(w);
+  end;
+  undefine wb;
+  for q: seq_t do
+    seqs[q] := S_FREE;
+    for i: line_t do
+      mem[q][i] := true;
+    end;
+  end;
+  undefine client;
+  undefine miss;
+  undefine walk;
+end;
+
+-- Check order
+
+invariant "a line is held by at most one way"
+  forall q: seq_t do
+    forall i: line_t do
+      forall w: way_t do
+        forall x: way_t do
+          (holds_line(w, q, i) & holds_line(x, q, i)) -> w = x
+        end
+      end
+    end
+  end;
+
+invariant "a buffered line has at most one newest entry"
+  forall k: slot_t do
+    forall j: slot_t do
+      (k != j & !isundefined(wb[k].state) & wb[k].newest)
+      -> !newest_entry(j, wb[k].seq, wb[k].line)
+    end
+  end;
+
+invariant "no update is lost"
+  forall q: seq_t do
+    (seqs[q] = S_LIVE | seqs[q] = S_FORKING) ->
+      forall i: line_t do
+        (cached(q, i) ->
+          forall w: way_t do !holds_line(w, q, i) | cache[w].fresh end)
+        & (!cached(q, i) -> outside_copy(q, i))
+      end
+  end;
+
+-- Check progress
+
+liveness "every request, walk and FREE completes"
+  forall c: client_t do !busy(c) end
+  & isundefined(walk.kind)
+  & forall q: seq_t do seqs[q] = S_FREE | seqs[q] = S_LIVE end;
