@@ -560,7 +560,7 @@ module yr_fork_cow
           end
         end
         UNDO: begin
-          if (issue_block_q >= count_limit && counts_out_q == '0 && !count_line_ready_q) begin
+          if (issue_block_q >= count_limit && counts_out_q == '0) begin
             state_q <= CHILD;
           end
         end
