@@ -72,6 +72,9 @@ You can run the harness directly:
    python3 dv/scripts/golden.py score DIR --expect N
    build/dv/top/ref_model dv/tests/cases/serving_step.cmd
 
+Add ``+keep_going=N`` to carry on past up to N failures, so that one run shows several faults.
+A watchdog always ends the run.
+
 Every flop of the engine starts from a random value chosen by the seed (``--x-initial unique``
 and ``+verilator+rand+reset+2``), and the reset gets a falling edge before the first clock. Every
 run has a cycle watchdog (20 million cycles by default) and a progress watchdog that fails the
@@ -343,7 +346,8 @@ Test plan
        QUOTA_EXCEEDED
    * - ``fork_timing``
      - DR-8 and DR-10: a 32,768-token sequence built among three others, other tables dirtied
-       just before the FORK, the FORK measured against 1,500 cycles, and the length limit
+       with slow write-backs just before the FORK, the FORK measured against 1,500 cycles, the
+       same FORK measured beside three APPENDs for information, and the length limit
    * - ``target_read_beats``
      - Read-beat share of a 64-row tree over 8,192 tokens at 500-cycle latency and 10% R stalls
        against 85%

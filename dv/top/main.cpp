@@ -124,6 +124,7 @@ int main(int argc, char** argv) {
       options.seed_given = true;
     }
     if (argument.rfind("+max_cycles=", 0) == 0) options.max_cycles = std::stoull(value("+max_cycles="));
+    if (argument.rfind("+keep_going=", 0) == 0) options.keep_going = static_cast<unsigned>(std::stoul(value("+keep_going=")));
   }
   if (options.case_path.empty()) {
     std::fprintf(stderr, "usage: %s +case=FILE.cmd [+out=DIR] [+seed=N] [+verilator+seed+N]\n", argv[0]);

@@ -198,16 +198,22 @@ int Testbench::run() {
   dut_.clock(false);
   dut_.assertions(true);
 
-  while (!finished_ && failures_ == 0) {
+  while (!finished_ && failures_ <= options_.keep_going) {
     tick();
     poll_completions();
     service_arrivals();
     advance();
 
-    if (cycle_ >= options_.max_cycles) fail("watchdog: " + std::to_string(cycle_) + " cycles");
+    // A watchdog ends the run even when failures are allowed to accumulate
+    if (cycle_ >= options_.max_cycles) {
+      fail("watchdog: " + std::to_string(cycle_) + " cycles");
+      break;
+    }
     if (in_flight() != 0 && cycle_ - last_progress_cycle_ > options_.hang_cycles) {
       fail("watchdog: no completion for " + std::to_string(options_.hang_cycles) + " cycles with " +
-           std::to_string(in_flight()) + " commands in flight (waiting on " + wait_reason_ + ")");
+           std::to_string(in_flight()) + " commands in flight (waiting on " + wait_reason_ + "); running: " +
+           running_commands());
+      break;
     }
     if (in_flight() == 0) last_progress_cycle_ = cycle_;
   }

@@ -40,6 +40,7 @@ struct Options {
   uint64_t max_cycles = 20'000'000;
   uint64_t hang_cycles = 300'000;
   bool verbose = false;
+  unsigned keep_going = 0;
 };
 
 class Testbench {

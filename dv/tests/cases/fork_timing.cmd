@@ -79,11 +79,24 @@ APPEND seq=3 tok=64 k=0x40_3003_c000 v=0x40_3103_c000
 APPEND seq=4 tok=64 k=0x40_3003_c000 v=0x40_3103_c000
 wait
 
-# Dirty table lines of the other sequences just before the FORK
+# Dirty table lines of the other sequences just before the FORK, with slow write-backs
+mem write=400..500
 APPEND seq=2 tok=100 k=0x40_3000_0000 v=0x40_3100_0000
 APPEND seq=3 tok=100 k=0x40_3000_0000 v=0x40_3100_0000
 APPEND seq=4 tok=100 k=0x40_3000_0000 v=0x40_3100_0000
+wait ten=3
+mem write=20..60
 measure max_cycles=1500
+FORK seq=1 new=5 expect=OK
+wait
+
+# The same FORK while three APPENDs run beside it, reported without a limit
+FREE seq=5 expect=OK
+wait
+APPEND seq=2 tok=100 k=0x40_3000_0000 v=0x40_3100_0000
+APPEND seq=3 tok=100 k=0x40_3000_0000 v=0x40_3100_0000
+APPEND seq=4 tok=100 k=0x40_3000_0000 v=0x40_3100_0000
+measure
 FORK seq=1 new=5 expect=OK
 wait
 expect seq=1 pages=2
