@@ -74,6 +74,7 @@ module yr_engine
   localparam int unsigned BT_KVW = 1;
   localparam int unsigned SINGLE_KVW = 0;
   localparam int unsigned SINGLE_FETCH = 1;
+  localparam int unsigned DISPATCH_QUEUE = 4;
 
   // Reset synchronizer
   logic rst_n;
@@ -227,6 +228,12 @@ module yr_engine
   logic [3:0] upd_ready;
 
   // Dispatch
+  logic kvw_push_valid;
+  dispatch_t kvw_push;
+  logic kvw_push_ready;
+  logic fork_push_valid;
+  dispatch_t fork_push;
+  logic fork_push_ready;
   logic kvw_cmd_valid;
   dispatch_t kvw_cmd;
   logic kvw_cmd_ready;
@@ -304,12 +311,12 @@ module yr_engine
       .upd_ready_i         (upd_ready[UPD_FE]),
       .has_job_i           (has_job),
       .tree_pending_o      (tree_pending),
-      .kvw_valid_o         (kvw_cmd_valid),
-      .kvw_o               (kvw_cmd),
-      .kvw_ready_i         (kvw_cmd_ready),
-      .fork_valid_o        (fork_cmd_valid),
-      .fork_o              (fork_cmd),
-      .fork_ready_i        (fork_cmd_ready),
+      .kvw_valid_o         (kvw_push_valid),
+      .kvw_o               (kvw_push),
+      .kvw_ready_i         (kvw_push_ready),
+      .fork_valid_o        (fork_push_valid),
+      .fork_o              (fork_push),
+      .fork_ready_i        (fork_push_ready),
       .tree_valid_o        (tree_cmd_valid),
       .tree_o              (tree_cmd),
       .tree_ready_i        (tree_cmd_ready),
@@ -318,6 +325,37 @@ module yr_engine
       .done_ready_i        (done_ready[DONE_FE]),
       .slot_release_valid_i(slot_release_valid),
       .slot_release_i      (slot_release)
+  );
+
+  // Queue commands per unit so that one busy unit does not hold a ring's later commands
+  yr_fifo #(
+      .T    (dispatch_t),
+      .DEPTH(DISPATCH_QUEUE)
+  ) u_kvw_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .push_valid_i(kvw_push_valid),
+      .push_i      (kvw_push),
+      .push_ready_o(kvw_push_ready),
+      .pop_valid_o (kvw_cmd_valid),
+      .pop_o       (kvw_cmd),
+      .pop_ready_i (kvw_cmd_ready),
+      .count_o     ()
+  );
+
+  yr_fifo #(
+      .T    (dispatch_t),
+      .DEPTH(DISPATCH_QUEUE)
+  ) u_fork_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .push_valid_i(fork_push_valid),
+      .push_i      (fork_push),
+      .push_ready_o(fork_push_ready),
+      .pop_valid_o (fork_cmd_valid),
+      .pop_o       (fork_cmd),
+      .pop_ready_i (fork_cmd_ready),
+      .count_o     ()
   );
 
   yr_cpl #(
