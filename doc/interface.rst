@@ -443,6 +443,28 @@ TREE job. It then waits on the owner's deferred list, still charged to the owner
 retires. A FORK whose increment would take a count past 255 undoes the increments it made and
 fails with COUNT_OVERFLOW.
 
+Rules settled by the protocol models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The Murphi models described in the Protocol models document fixed these rules, which the engine
+follows and the reference model assumes.
+
+* A tenant has a live job from the dispatch of its TREE until that TREE's completion is handed
+  to the completion unit. A page reaching zero is deferred exactly while its owner has a live
+  job, and the deferred pages return to the pool, and leave the owner's charge, when the job ends
+  by retirement or abort.
+* A copy-on-write is decided when the pages are reserved. A page whose count is 1 is written in
+  place, because its count cannot rise while the sequence is locked.
+* A FORK that fails undoes exactly the increments that succeeded, so every count returns to its
+  value before the FORK.
+* An aborted TREE releases its draft pages only after its outstanding draft-row writes have their
+  responses.
+* FREE of a READING sequence releases the pages at once and completes when both its own table
+  walk and the job have ended, in either order.
+* A table walk and a cache fill always see the newest copy of a table line, whether it is in the
+  cache, in the write-back buffer or in memory, and a line written back twice reaches memory in
+  the order of its evictions.
+
 Failed commands
 ~~~~~~~~~~~~~~~
 
