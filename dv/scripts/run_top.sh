@@ -120,16 +120,8 @@ if [ "$built" = 1 ]; then
     report "$name" "$result" "$detail"
   done < <(printf '%s\n' "${cases[@]}" | xargs -P "$JOBS" -I{} bash -c 'run_case "$@"' _ {})
 else
-  # A missing top level is one known issue for every case, a broken build is not
-  missing=""
-  [ -f rtl/yr_engine.f ] && [ -f rtl/core/yr_engine.sv ] || missing=${known[top_level_missing]:-}
   for file in "${cases[@]}"; do
-    name=$(basename "$file" .cmd)
-    if [ -n "$missing" ]; then
-      echo "XFAIL $name: the engine could not be built (known issue: $missing)"
-    else
-      report "$name" FAIL "the engine could not be built"
-    fi
+    report "$(basename "$file" .cmd)" FAIL "the engine could not be built"
   done
 fi
 
