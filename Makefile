@@ -15,7 +15,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 
 include $(wildcard dv/unit/*/unit.mk)
 
-.PHONY: all lint elab test test-units test-top mutants model clean
+.PHONY: all lint elab test test-units test-top mutants perf model clean
 
 all: lint elab test
 
@@ -82,6 +82,11 @@ mutants:
 	@bash dv/mutants/run.sh
 
 test: test-units test-top mutants
+
+# Measured targets: read-beat share of a 64-row tree over 8,192 tokens, and FORK of 32,768 tokens
+perf:
+	@bash dv/scripts/run_top.sh dv/tests/cases/target_read_beats.cmd dv/tests/cases/fork_timing.cmd
+	@grep -h "measure:" $(BUILD)/dv/top/run/target_read_beats/sim.log $(BUILD)/dv/top/run/fork_timing/sim.log
 
 model:
 	@bash model/run.sh
