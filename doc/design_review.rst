@@ -78,8 +78,8 @@ them as XFAIL until then. The unit testbenches named here pass.
      - Each context counts its page tickets in flight. Only a drained context is spilled, filled
        or finalized.
      - Case ``dr6_many_tenants`` (eight tenants at a quantum of 16 with 300 to 500 cycles of
-       latency, every output checked). The assertion that no spill or fill starts on a context
-       with tickets in flight is planned with the scheduler RTL.
+       latency, every output checked), and the scheduler's assertion that no context is finalized
+       with tickets in flight. Spill and fill are not built yet.
    * - DR-7
      - A weight-1 tenant sends short TREEs back to back. Each job makes it newly backlogged, so
        it jumps the round and takes a quantum every time, about half of the engine.
@@ -153,8 +153,9 @@ them as XFAIL until then. The unit testbenches named here pass.
      - high
      - Write-back buffer entries of the walked sequence are held until the walk has merged its
        last beat.
-     - None yet. Planned: a FORK whose parent has evicted dirty lines whose B arrives during the
-       walk, and the same case in the model of the block-table cache.
+     - ``make model`` (the block-table cache model passes with the rule and finds the stale merge
+       without it), unit ``bt_cache`` (a directed walk with the B arriving mid-walk). Planned: the
+       same case at the top level.
    * - R2-2
      - After FREE, a write-back of the old sequence that is still buffered or waiting for its B
        lands in the table of a new sequence that took the same slot.
@@ -162,7 +163,8 @@ them as XFAIL until then. The unit testbenches named here pass.
      - FREE completes, and releases its sequence number and table slot, only when no write-back
        of that sequence is buffered or waiting for its B.
      - Case ``slot_reuse`` (write responses of 300 to 500 cycles hold the FREE open while a FORK
-       names the same slot)
+       names the same slot), unit ``bt_cache`` (the pending flag through the buffer and the B),
+       ``make model`` (the rule off gives the counterexample)
    * - R2-3
      - Dispatch checks only that the completion ring has a free entry. With one entry free,
        several commands of a tenant are dispatched, and their completions overwrite entries that
@@ -180,15 +182,17 @@ them as XFAIL until then. The unit testbenches named here pass.
      - high
      - The hold applies only while a dispatchable TREE is in fetch or a job is in setup or fill.
        Halted, completion-full and lock-waiting rings do not count.
-     - None yet. Planned: each of the three blocked rings beside a running TREE, with the
-       read-beat share measured.
+     - Partly: unit ``sched`` checks the hold output against the rule in random traffic. Planned:
+       each of the three blocked rings beside a running TREE, with the read-beat share measured.
    * - R2-5
      - A page is charged 4R array cycles, so a job with one query row pays 4 cycles for a page
        that takes 256 read beats. Jobs with few rows take more than their weighted share of the
        port.
      - high
      - A page costs the larger of its array cycles and its read beats.
-     - None yet. Planned: a fairness case with jobs of one to four query rows beside 64-row jobs.
+     - Partly: the scheduler charges a page the larger of its array cycles and its read beats,
+       and unit ``sched`` checks weighted shares. Planned: a fairness case with jobs of one to four
+       query rows beside 64-row jobs.
    * - R2-6
      - A chain of FORKs, each child numbered one below its parent and adding one page, keeps
        i + q constant, so every block of the last sequence comes from one list and sits in one

@@ -1,0 +1,57 @@
+Known issues
+============
+
+Every top-level case and unit testbench in ``make test`` passes. The list below holds the missed
+or unmeasured targets, the features not built yet and the weaknesses found by tests or by
+reading the design. The test cases that fail and are allowed to are listed, with their reasons,
+in ``dv/tests/known_issues.txt``, which is empty at present.
+
+Features not built
+------------------
+
+* Spill and fill of job contexts are not built. A job of a fifth backlogged tenant waits until
+  one of the four contexts is free, so a long job can delay other tenants' jobs without bound.
+  The scheduler's spill ports and the save area are unused.
+* For the same reason the fairness target (16 tenants at weights 1 to 4) and the start-latency
+  target with all contexts busy have no test and no figure.
+
+Targets not fully measured
+--------------------------
+
+* FORK of 32,768 tokens is measured at 20 to 60 cycles of memory latency only. At 500 cycles the
+  reads of the table and the final write responses alone take about 1,000 cycles, so the
+  1,500-cycle figure is open there.
+* The read path alone reaches 85% of cycles with a read beat only when the memory returns the
+  stream's bursts in order. With beats of all bursts interleaved it reaches 80% to 84%, and with
+  whole bursts in random order 73% to 78%. The top-level case meets the target (87.2%) with the
+  harness's memory model.
+
+Weaknesses
+----------
+
+* If the cache refill read fails during the undo of an APPEND or the release of draft pages, the
+  KV write unit cannot find that page and leaves it charged until reset.
+* Two ring faults in the same cycle raise ``FAULT_COUNT`` by one.
+* APPEND copies rows at about 43 cycles per token at 500 cycles of latency, because its copy
+  buffer holds 256 beats.
+* A score that overflows FP32 propagates infinity or NaN into the rows that see that token.
+* The AXI4-Lite protection bits are not checked. Isolation of the doorbell pages relies on the
+  interconnect.
+* The tenant of a live job is marked live from the dispatch of its TREE, earlier than the
+  models' rule (from its reservation), so pages it frees during job setup are deferred. This is
+  safe and only holds pages longer.
+
+Verification not done yet
+-------------------------
+
+* The 12 planted faults whose catching test is the top-level suite (front end, walk engine,
+  completion unit, count-lane sharing) are not run in CI, and the table has no rows in the
+  scheduler, KV write unit, block-table cache, page allocator or datapath, which landed after
+  the draw.
+* Design review cases without a covering test: DR-7, DR-12, DR-13, R2-4 and R2-5 (see the design
+  review table).
+* Line and branch coverage, formal proofs, synthesis and layout have not been run on the whole
+  design. Unit-level synthesis estimates were taken by hand and are not part of the project.
+* The Murphi models were cut to 3 pages and a count limit of 2 to stay within five minutes, as
+  the Protocol models document describes.
+* ``make test`` takes longer than ten minutes, mostly the Verilator build of the whole design.
