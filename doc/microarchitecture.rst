@@ -132,6 +132,14 @@ happens in a cycle where both are high. Responses return in request order per cl
      - ``wr_req_t``, ``wr_beat_t``, ``wr_rsp_t``
      - Six write clients (completions, spill, outputs, write-backs, walks, kv write)
 
+Dispatch
+--------
+
+The front end decodes one descriptor at a time, taking the rings in turn and skipping a ring
+whose head command waits on a sequence lock. Commands for the KV write unit and for the walk
+engine pass through queues of four, so a long APPEND does not hold a later FORK of the same
+tenant. The front end finishes SEQ_NEW and every command that fails its checks itself.
+
 Sequence state
 --------------
 
