@@ -369,6 +369,17 @@ Test plan
        halt and ``FAULT_COUNT``
    * - ``several_tenants``
      - Serving steps of eight tenants at once
+   * - ``wb_walk_merge``
+     - A FORK whose table walk meets a line just evicted with a slow write-back (the R2-1
+       counterexample of the Protocol models document)
+   * - ``slot_number_reuse``
+     - FREE then FORK onto the same sequence number and table slot while a write-back waits
+       (R2-2)
+   * - ``wb_twice``
+     - Two write-backs of one table line open at once, with reordered responses
+   * - ``table_fault``
+     - A failed write-back: FAULT_SEQ, AXI_ERROR for later commands, FREE of the faulted
+       sequence, and the slot and number used again
    * - ``random_mix``
      - 300 random commands of four tenants with moderate latency and backpressure
    * - ``random_stress``
@@ -388,7 +399,8 @@ Results
 
 The whole list was run on 8 jobs against the committed top level, from building the engine to
 the last score, in about 20 minutes. Building the engine takes most of 10 minutes from a clean
-``build/``. Every case passed, with the figures below.
+``build/``. Every case passed except ``table_fault``, which is in the known-issues list, with the figures
+below.
 
 .. list-table::
    :header-rows: 1
@@ -417,6 +429,5 @@ Not covered at the ports
 
 The fairness and start-latency targets, a spill at a job's last page and the assertion that no
 context is spilled with tickets in flight (DR-6) are inside the engine and are left to the unit
-testbenches. The table-fault path is checked whenever a write-back fails, but no case forces a
-write-back, since the specification does not say when one happens. The free-list choice
+testbenches. The free-list choice
 (block ``i`` from list ``(i + offset) mod 16``) is not visible at the ports.

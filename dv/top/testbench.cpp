@@ -103,7 +103,10 @@ void Testbench::tick() {
   for (size_t index = lite_violations; index < lite_->violations().size(); ++index) {
     fail("register port: " + lite_->violations()[index]);
   }
-  if (dut_.assertion_failed()) fail("a concurrent assertion failed");
+  if (dut_.assertion_failed() && !assertion_reported_) {
+    assertion_reported_ = true;
+    fail("a concurrent assertion failed");
+  }
 
   if (!reset_n_ && reset_cycles_left_ != 0 && --reset_cycles_left_ == 0) {
     reset_n_ = true;
@@ -204,7 +207,8 @@ int Testbench::run() {
     service_arrivals();
     advance();
 
-    // A watchdog ends the run even when failures are allowed to accumulate
+    // A failed assertion or a watchdog ends the run even when failures may accumulate
+    if (assertion_reported_) break;
     if (cycle_ >= options_.max_cycles) {
       fail("watchdog: " + std::to_string(cycle_) + " cycles");
       break;
@@ -1402,7 +1406,8 @@ void Testbench::final_check() {
     return;
   }
   final_checked_ = true;
-  note("final check");
+  note("final check after " + std::to_string(table_reads_) + " block-table reads and " +
+       std::to_string(table_writes_) + " block-table writes");
 
   // Check the model and every row of every live sequence
   std::string accounting = model_.check_accounting();
@@ -1621,6 +1626,7 @@ void Testbench::on_read(const ReadEvent& event) {
   // Block tables
   if (covers(config.table_base, uint64_t{kTableSlotBytes} * config.table_slots, address, bytes)) {
     uint32_t slot = static_cast<uint32_t>((address - config.table_base) / kTableSlotBytes);
+    ++table_reads_;
     if (!table_slot_allowed(slot)) fail(where + ": table slot " + std::to_string(slot) + " held by no sequence");
     return;
   }
@@ -1755,6 +1761,7 @@ void Testbench::on_write(const WriteEvent& event) {
   // Block tables: a failed write-back marks the sequence
   if (covers(config.table_base, uint64_t{kTableSlotBytes} * config.table_slots, address, bytes)) {
     uint32_t slot = static_cast<uint32_t>((address - config.table_base) / kTableSlotBytes);
+    ++table_writes_;
     if (!table_slot_allowed(slot)) {
       bool freeing = false;
       for (const Ring& ring : rings_) {

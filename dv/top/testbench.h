@@ -217,11 +217,14 @@ class Testbench {
   std::deque<PageRead> page_reads_;
   bool page_read_active_ = false;
   uint32_t tree_dumps_ = 0;
+  uint64_t table_reads_ = 0;
+  uint64_t table_writes_ = 0;
   uint64_t completions_ = 0;
   unsigned failures_ = 0;
   bool finished_ = false;
   bool final_started_ = false;
   bool final_checked_ = false;
+  bool assertion_reported_ = false;
 };
 
 }  // namespace yr
