@@ -1,10 +1,20 @@
 Known issues
 ============
 
-Every top-level case and unit testbench in ``make test`` passes. The list below holds the missed
-or unmeasured targets, the features not built yet and the weaknesses found by tests or by
-reading the design. The test cases that fail and are allowed to are listed, with their reasons,
-in ``dv/tests/known_issues.txt``, which is empty at present.
+Every unit testbench in ``make test`` passes, and every top-level case but one. The list below
+holds that failing case, the missed or unmeasured targets, the features not built yet and the
+weaknesses found by tests or by reading the design. Failing cases that do not fail CI are listed,
+with their reasons, in ``dv/tests/known_issues.txt``.
+
+Failing case
+------------
+
+* ``table_fault``: when the write-back of a table line fails, the line is lost, and a later FREE
+  of that sequence walks the old table in memory. It then decrements pages that the sequence no
+  longer references, which the allocator's count assertion reports. This corrupts page counts
+  on an error path. The fix is to let FREE of a sequence with a table fault release the sequence
+  and its slot without walking the table, leaving its pages charged, and to state that in the
+  specification.
 
 Features not built
 ------------------
