@@ -398,9 +398,9 @@ Results
 ~~~~~~~
 
 The whole list was run on 8 jobs against the committed top level, from building the engine to
-the last score, in about 20 minutes. Building the engine takes most of 10 minutes from a clean
-``build/``. Every case passed except ``table_fault``, which is in the known-issues list, with the figures
-below.
+the last score, in about 15 minutes, of which building the engine from a clean ``build/`` takes
+up to 10. Every case passed except ``table_fault``, which is in the known-issues list, with the
+figures below.
 
 .. list-table::
    :header-rows: 1
@@ -410,19 +410,19 @@ below.
      - Measured
    * - FORK of 32,768 tokens, write-backs of other tables outstanding
      - 1,500 cycles
-     - 788 cycles
+     - 789 cycles
    * - The same FORK beside three APPENDs
      - none
-     - 5,132 cycles
+     - 965 cycles
    * - Read-beat share, 64-row tree over 8,192 tokens, 500-cycle latency, 10% R stalls
      - 85%
-     - 87.0%
+     - 87.2%
    * - Output elements within 2 ulps, worst case (``dr6_many_tenants``)
      - 99.9%
      - 99.995% (3 of 65,536 elements beyond, the worst at 4.1 ulps)
    * - Output elements within 2 ulps, ``random_mix`` and ``random_stress``
      - 99.9%
-     - 100% (worst 1.9 ulps)
+     - 100% and 99.9995% (the worst at 4.9 ulps)
 
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
