@@ -142,7 +142,8 @@ The engine writes one completion entry per command at the completion tail (``CQ_
 advances it. Software reads entries and writes its new completion head to the doorbell page. The
 phase flag of an entry is 1 during the first pass through the ring and toggles each time the tail
 wraps, so software can find new entries without reading ``CQ_TAIL``. After the completion entry's
-write response, the engine writes ``MSI_DATA`` (32 bits) to ``MSI_ADDR`` when ``MSI_ADDR`` is not 0.
+write response, the engine writes ``MSI_DATA`` (32 bits) to ``MSI_ADDR`` when ``MSI_ADDR`` is not 0,
+as one beat whose strobes cover exactly those four bytes.
 
 A command is dispatched only while its tenant's completion ring has a free entry for it: the free
 entries (``CQ_SIZE - 1`` minus the entries not yet consumed by software) must exceed the number of
@@ -281,7 +282,8 @@ Completion format
      - The descriptor's seq field as read
    * - 6 to 7
      - length
-     - L of ``seq`` after the command, 0 when ``seq`` is not live afterwards
+     - L of ``seq`` after the command, 0 when ``seq`` is not live afterwards or is owned by
+       another tenant. A TREE reports the L it ran over.
    * - 8
      - flags
      - Bit 0 is the phase flag
@@ -376,7 +378,9 @@ The front end checks each descriptor in this order, and the first failing check 
 3. Waiting: the command waits at the head of its ring, without a status, while ``seq`` (or
    SEQ_NEW's ``seq``, or FORK's ``new``) is owned by this tenant and is BUSY, READING or
    DRAINING, with one exception: FREE proceeds on a READING sequence. A TREE also waits while
-   the tenant has another TREE job. Other tenants are never held up by this.
+   the tenant has another TREE job. Other tenants are never held up by this. A command that
+   leaves the wait is checked again from step 1, so a command queued behind FREE of its
+   sequence fails with FOREIGN_SEQUENCE.
 4. MALFORMED_COMMAND: SEQ_NEW ``seq`` or FORK ``new`` live; a table slot already held by a live
    sequence or by one whose FREE has not completed; S not 0 for APPEND, FORK and TREE; L + tok
    or L + nodes over 32,768; an ACCEPT path bit at or above S.
@@ -494,7 +498,8 @@ Traffic that belongs to no command
      - ``RING_STATUS`` bit 3 is set. The ring continues.
    * - Block-table write-back
      - The sequence's table-fault flag is set and ``FAULT_SEQ`` records it. Later commands on the
-       sequence, except FREE, complete with AXI_ERROR.
+       sequence, except FREE, complete with AXI_ERROR. A failed table read (a cache fill or a
+       walk) fails only its own command, with AXI_ERROR.
 
 A halted ring fetches and dispatches nothing. Its commands in flight complete. Writing
 ``RING_CTRL.CLEAR_HALT`` resumes fetching at ``SQ_HEAD``. Every such fault increments

@@ -148,12 +148,12 @@ address bits 39 to 32 in its bits 7 to 0.
      - ``CMD_COUNT``
      - RO
      - 0
-     - Completion entries written.
+     - Completion entries whose write succeeded.
    * - ``0x048``
      - ``ERROR_COUNT``
      - RO
      - 0
-     - Completion entries written with a status other than OK.
+     - Completion entries whose write succeeded, with a status other than OK.
    * - ``0x04C``
      - ``AXI_ERROR_COUNT``
      - RO
