@@ -130,7 +130,10 @@ Results
 
 The results below were measured with ``bash dv/mutants/run.sh`` (the command behind
 ``make mutants``) on eight jobs, which took 27 seconds. All 18 selected mutants were killed. The
-12 ``test-top`` rows were not run, because the top level is not yet integrated.
+12 ``test-top`` rows are not run by ``make mutants``, because each needs its own build of the
+whole design (five to ten minutes). M01 was run once by hand on a copy against the case
+``serving_step`` alone, and a concurrent assertion stopped that run at cycle 1,744, so it counts
+as killed by that case. The other 11 have not been run.
 
 .. list-table::
    :header-rows: 1
@@ -146,7 +149,7 @@ The results below were measured with ``bash dv/mutants/run.sh`` (the command beh
      - data
      - equal
      - ``test-top``
-     - not run
+     - killed (``serving_step``, by hand)
    * - M02
      - ``yr_fork_cow``
      - control
