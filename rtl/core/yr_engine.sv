@@ -1092,10 +1092,8 @@ module yr_engine
   assign idle = !(|has_job) && (sq_head == sq_tail) && !(|done_valid);
 
   // Checks
-  `define rst_ni rst_n
   `YR_ASSERT_KNOWN(a_arvalid_known, m_axi_arvalid_o)
   `YR_ASSERT_KNOWN(a_awvalid_known, m_axi_awvalid_o)
   `YR_ASSERT_KNOWN(a_wvalid_known, m_axi_wvalid_o)
-  `undef rst_ni
 
 endmodule
