@@ -278,6 +278,9 @@ All ports are valid and ready handshakes except where the table says otherwise.
    * - ``score_valid_o``, ``score_o``
      - out
      - ``score_row_t`` to the softmax, no ready
+   * - ``busy_valid_o``, ``busy_tenant_o``
+     - out
+     - One query row of a page taken, with the tenant of its ticket, registered, no ready
 
 .. list-table:: yr_softmax
    :header-rows: 1
@@ -359,7 +362,9 @@ The first four jobs run at once with gaps in the word stream. The 46-row job is 
 context through the statistics and accumulator ports while the others stream. Output rows cross
 4 KiB boundaries. The two timed jobs get their words without gaps, and the test checks that their
 30 groups leave the QK array in exactly 64 cycles each. The rows that see the NaN node must come
-out as NaN, and they are left out of the share. During the reset no port may be ready.
+out as NaN, and they are left out of the share. During the reset no port may be ready. Every
+job's tickets carry a tenant of its own, and after each of the three streams the array-busy
+cycles reported per tenant must equal the rows times the groups of that tenant's pages.
 
 .. list-table:: Results of ``make test-datapath``
    :header-rows: 1

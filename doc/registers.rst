@@ -194,7 +194,7 @@ Tenant blocks
 ~~~~~~~~~~~~~
 
 Tenant ``t`` has the registers below at ``0x01000 + 0x100 t`` plus the offset. Offsets from
-``0x68`` to ``0xFC`` are unmapped.
+``0x6C`` to ``0xFC`` are unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -343,6 +343,11 @@ Tenant ``t`` has the registers below at ``0x01000 + 0x100 t`` plus the offset. O
      - 0
      - [8:0] ``SEQ`` of the last sequence that took a table fault from a failed block-table
        write-back, [31] ``VALID`` once there has been one.
+   * - ``0x68``
+     - ``ARRAY_CYCLES``
+     - RO
+     - 0
+     - Array-busy cycles of the tenant's jobs.
 
 ``LIMIT`` and ``RESERVE`` both reset to 0, so a tenant can allocate no page until you raise its
 ``LIMIT``. Raise ``LIMIT`` before ``RESERVE`` and lower ``RESERVE`` before ``LIMIT``. Because the
@@ -351,6 +356,15 @@ always finds its pages.
 
 Every operand range of a command must lie inside ``[WIN_BASE, WIN_BASE + WIN_SIZE)``. A window
 of size 0 lets the tenant name no operand.
+
+An array-busy cycle is a clock cycle in which the QK array takes one query row of a page into its
+multipliers. The cycle is charged to the tenant named in the ticket of that page. Finalize passes,
+cycles in which the array waits for words and the PV array's cycles are not counted. A page of
+``g`` groups for a job of ``r`` query rows therefore adds ``g r`` to the tenant's count, whether
+or not its reads failed. ``ARRAY_CYCLES`` is 32 bits wide, wraps from ``0xFFFF_FFFF`` to 0 and
+follows the read rule of the global counters. The scheduler's fairness target is stated in
+array-busy cycles, so you can measure each tenant's share by reading ``ARRAY_CYCLES`` of all
+tenants at the start and end of a window.
 
 A write of ``RING_CTRL`` with ``CLEAR_HALT`` set clears ``HALTED`` and the three error bits, and
 the ring resumes fetching at ``SQ_HEAD``. Write ``0x3`` to clear a halt and keep the ring on.
@@ -458,6 +472,10 @@ cycle in which the new value first appears on the settings.
      - in
      - One pulse per counted event (``reg_events_t``): ``fault``, ``cpl_written``,
        ``cpl_error``, ``axi_error``, ``spill`` and ``fill``, in counter order.
+   * - ``busy_valid_i``, ``busy_tenant_i``
+     - in
+     - One array-busy cycle of the tenant given, counted in its ``ARRAY_CYCLES``. The tenant is
+       read only while the valid is high.
    * - ``dbg_req_valid_o``, ``dbg_page_o``, ``dbg_req_ready_i``
      - out, in
      - Page count read started by ``DBG_PAGE``. The page is held until the request is taken.

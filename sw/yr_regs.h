@@ -60,6 +60,7 @@
 #define YR_RING_CTRL               0x5Cu
 #define YR_RING_STATUS             0x60u
 #define YR_FAULT_SEQ               0x64u
+#define YR_ARRAY_CYCLES            0x68u
 
 /* Doorbell pages, one 4 KiB page per tenant, offsets from YR_DOORBELL(t) */
 #define YR_DOORBELL_BASE           0x10000u
@@ -122,6 +123,7 @@
 #define YR_RING_CTRL_RESET         0x00000000u
 #define YR_RING_STATUS_RESET       0x00000000u
 #define YR_FAULT_SEQ_RESET         0x00000000u
+#define YR_ARRAY_CYCLES_RESET      0x00000000u
 
 #define YR_DB_SQ_TAIL_RESET        0x00000000u
 #define YR_DB_CQ_HEAD_RESET        0x00000000u
@@ -174,6 +176,7 @@
 #define YR_RING_CTRL_MASK          0x00000003u
 #define YR_RING_STATUS_MASK        0x0000000Fu
 #define YR_FAULT_SEQ_MASK          0x800001FFu
+#define YR_ARRAY_CYCLES_MASK       0xFFFFFFFFu
 
 #define YR_DB_SQ_TAIL_MASK         0x00000FFFu
 #define YR_DB_CQ_HEAD_MASK         0x00000FFFu

@@ -101,6 +101,8 @@ module yr_engine
   ring_status_t [NUM_TENANTS-1:0] ring_status;
   fault_seq_t [NUM_TENANTS-1:0] fault_seq_q;
   reg_events_t events;
+  logic array_busy_valid;
+  tenant_t array_busy_tenant;
   logic idle;
   logic dbg_req_valid;
   page_t dbg_page;
@@ -142,6 +144,8 @@ module yr_engine
       .fault_seq_i     (fault_seq_q),
       .idle_i          (idle),
       .events_i        (events),
+      .busy_valid_i    (array_busy_valid),
+      .busy_tenant_i   (array_busy_tenant),
       .dbg_req_valid_o (dbg_req_valid),
       .dbg_page_o      (dbg_page),
       .dbg_req_ready_i (dbg_req_ready),
@@ -952,7 +956,9 @@ module yr_engine
       .fin_job_o        (fin_job),
       .out_credit_i     (out_credit),
       .score_valid_o    (score_valid),
-      .score_o          (score)
+      .score_o          (score),
+      .busy_valid_o     (array_busy_valid),
+      .busy_tenant_o    (array_busy_tenant)
   );
 
   yr_softmax u_softmax (

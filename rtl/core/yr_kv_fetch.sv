@@ -173,6 +173,7 @@ module yr_kv_fetch
 
   always_comb begin
     resolved.ticket.ctx = page_q.ctx;
+    resolved.ticket.tenant = page_q.tenant;
     resolved.ticket.rows_m1 = page_q.rows_m1;
     resolved.ticket.tokens = page_q.tokens;
     resolved.ticket.tree = page_q.tree;

@@ -40,7 +40,10 @@ module yr_qk_array
     input  logic     out_credit_i,
 
     output logic       score_valid_o,
-    output score_row_t score_o
+    output score_row_t score_o,
+
+    output logic    busy_valid_o,
+    output tenant_t busy_tenant_o
 );
   `include "yr_assert.svh"
 
@@ -119,7 +122,9 @@ module yr_qk_array
       .fin_job_o        (fin_job_o),
       .out_credit_i     (out_credit_i),
       .issue_valid_o    (issue_valid),
-      .issue_o          (issue)
+      .issue_o          (issue),
+      .busy_valid_o     (busy_valid_o),
+      .busy_tenant_o    (busy_tenant_o)
   );
 
   // Carry the row tag down the pipeline

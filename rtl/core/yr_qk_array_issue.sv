@@ -36,7 +36,10 @@ module yr_qk_array_issue
     input  logic     out_credit_i,
 
     output logic      issue_valid_o,
-    output qk_issue_t issue_o
+    output qk_issue_t issue_o,
+
+    output logic    busy_valid_o,
+    output tenant_t busy_tenant_o
 );
   `include "yr_assert.svh"
 
@@ -218,6 +221,7 @@ module yr_qk_array_issue
   always_ff @(posedge clk_i) begin
     if (group_done) begin
       desc_q.ctx <= page_q.ctx;
+      desc_q.tenant <= page_q.tenant;
       desc_q.rows_m1 <= page_q.rows_m1;
       desc_q.first <= page_q.first && (group_q == '0);
       desc_q.page_end <= last_group;
@@ -303,9 +307,11 @@ module yr_qk_array_issue
     if (!rst_ni) begin
       issue_valid_o   <= 1'b0;
       fin_job_valid_o <= 1'b0;
+      busy_valid_o    <= 1'b0;
     end else begin
       issue_valid_o   <= issue;
       fin_job_valid_o <= start && start_fin;
+      busy_valid_o    <= issue && !cur_fin;
     end
   end
 
@@ -327,6 +333,9 @@ module yr_qk_array_issue
     if (start && start_fin) begin
       fin_job_o <= fin_i;
     end
+    if (issue && !cur_fin) begin
+      busy_tenant_o <= cur.tenant;
+    end
   end
 
   `YR_ASSERT_KNOWN(ticket_valid_known_a, ticket_valid_i)
@@ -343,5 +352,6 @@ module yr_qk_array_issue
   `YR_ASSERT_NEVER(k_copy_idle_a, k_copy_i && !k_busy_q)
   `YR_ASSERT_NEVER(desc_overrun_a, group_done && desc_valid_q && !(start && !start_fin))
   `YR_ASSERT(issue_parity_a, issue |-> (phase_q == cur_row[0]))
+  `YR_ASSERT(busy_row_a, busy_valid_o == (issue_valid_o && !issue_o.tag.fin))
 
 endmodule

@@ -44,6 +44,8 @@ module yr_regs
     input fault_seq_t   [NUM_TENANTS-1:0] fault_seq_i,
     input logic                           idle_i,
     input reg_events_t                    events_i,
+    input logic                           busy_valid_i,
+    input tenant_t                        busy_tenant_i,
 
     // Page count read for DBG_PAGE
     output logic       dbg_req_valid_o,
@@ -110,6 +112,7 @@ module yr_regs
   localparam logic [TENANT_OFFSET_W-1:0] OFF_RING_CTRL = 8'h5c;
   localparam logic [TENANT_OFFSET_W-1:0] OFF_RING_STATUS = 8'h60;
   localparam logic [TENANT_OFFSET_W-1:0] OFF_FAULT_SEQ = 8'h64;
+  localparam logic [TENANT_OFFSET_W-1:0] OFF_ARRAY_CYCLES = 8'h68;
 
   localparam logic [PAGE_OFFSET_W-1:0] OFF_DB_SQ_TAIL = 12'h000;
   localparam logic [PAGE_OFFSET_W-1:0] OFF_DB_CQ_HEAD = 12'h004;
@@ -226,6 +229,7 @@ module yr_regs
     REG_RING_CTRL,
     REG_RING_STATUS,
     REG_FAULT_SEQ,
+    REG_ARRAY_CYCLES,
     REG_DB_SQ_TAIL,
     REG_DB_CQ_HEAD
   } reg_e;
@@ -328,6 +332,7 @@ module yr_regs
         OFF_RING_CTRL: sel.id = REG_RING_CTRL;
         OFF_RING_STATUS: sel.id = REG_RING_STATUS;
         OFF_FAULT_SEQ: sel.id = REG_FAULT_SEQ;
+        OFF_ARRAY_CYCLES: sel.id = REG_ARRAY_CYCLES;
         default: sel.id = REG_NONE;
       endcase
     end
@@ -348,6 +353,9 @@ module yr_regs
   logic [RESERVE_SUM_W-1:0] reserve_sum_q, reserve_sum_d;
   logic [NUM_COUNTERS-1:0] events_q;
   word_t [NUM_COUNTERS-1:0] counter_q;
+  logic array_busy_q;
+  tenant_t array_busy_tenant_q;
+  word_t [NUM_TENANTS-1:0] array_cycles_q;
   logic idle_q;
 
   logic [NUM_TENANTS-1:0] sq_doorbell_q, sq_doorbell_d;
@@ -704,6 +712,23 @@ module yr_regs
     end
   end
 
+  // Count array-busy cycles per tenant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      array_busy_q   <= 1'b0;
+      array_cycles_q <= '0;
+    end else begin
+      array_busy_q <= busy_valid_i;
+      if (array_busy_q) begin
+        array_cycles_q[array_busy_tenant_q] <= array_cycles_q[array_busy_tenant_q] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    array_busy_tenant_q <= busy_tenant_i;
+  end
+
   // Step the read channel
   always_comb begin
     rd_state_d = rd_state_q;
@@ -800,6 +825,7 @@ module yr_regs
         rdata_d[SEQ_W-1:0] = fault_seq.seq;
         rdata_d[FLAG_BIT]  = fault_seq.valid;
       end
+      REG_ARRAY_CYCLES: rdata_d = array_cycles_q[sel.tenant];
       default: hit = 1'b0;
     endcase
 
@@ -865,6 +891,8 @@ module yr_regs
   `YR_ASSERT_NEVER(r_early_a, s_axil_rvalid_o && rd_state_q != RD_RESP)
   `YR_ASSERT_NEVER(aw_ready_full_a, s_axil_awready_o && aw_full_q)
   `YR_ASSERT_NEVER(w_ready_full_a, s_axil_wready_o && w_full_q)
+  `YR_ASSERT_KNOWN(array_busy_known_a, busy_valid_i)
+  `YR_ASSERT(array_busy_tenant_known_a, busy_valid_i |-> !$isunknown(busy_tenant_i))
   `YR_ASSERT_NEVER(dbg_rsp_unexpected_a, dbg_rsp_valid_i && dbg_state_q != DBG_WAIT)
   `YR_ASSERT(dbg_rsp_page_a, dbg_rsp_valid_i |-> dbg_rsp_i.page == dbg_page_q)
 

@@ -189,6 +189,7 @@ package yr_pkg;
   // Page ticket through the stream
   typedef struct packed {
     ctx_t                  ctx;
+    tenant_t               tenant;
     logic [ROW_W-1:0]      rows_m1;
     logic [4:0]            tokens;
     logic                  tree;
@@ -505,6 +506,7 @@ package yr_pkg;
   // Loaded group waiting for issue
   typedef struct packed {
     ctx_t                    ctx;
+    tenant_t                 tenant;
     row_idx_t                rows_m1;
     logic                    first;
     logic                    page_end;

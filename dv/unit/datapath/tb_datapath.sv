@@ -60,6 +60,7 @@ module tb_datapath;
     int grp;
     int rows;
     int ctx;
+    int tenant;
     addr_t out;
     int pages;
     int done_pages;
@@ -109,6 +110,9 @@ module tb_datapath;
   int move_to = 0;
   int feed_gap = 0;
 
+  int busy_expected[NUM_TENANTS];
+  int busy_seen[NUM_TENANTS];
+
   logic [AXI_DATA_W-1:0] memory[longint unsigned];
   burst_t granted[$];
   int beat_count = 0;
@@ -123,6 +127,8 @@ module tb_datapath;
   logic ticket_valid = 1'b0;
   ticket_t ticket;
   logic ticket_ready;
+  logic busy_valid;
+  tenant_t busy_tenant;
   logic word_valid = 1'b0;
   rd_word_t word;
   logic word_is_v;
@@ -214,8 +220,31 @@ module tb_datapath;
       .fin_job_o        (fin_job),
       .out_credit_i     (out_credit),
       .score_valid_o    (score_valid),
-      .score_o          (score)
+      .score_o          (score),
+      .busy_valid_o     (busy_valid),
+      .busy_tenant_o    (busy_tenant)
   );
+
+  // Count array-busy cycles per tenant
+  always @(posedge clk) begin
+    if (rst_n && busy_valid === 1'b1) busy_seen[busy_tenant]++;
+  end
+
+  task automatic check_busy(string phase);
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (busy_seen[t] != busy_expected[t]) begin
+        fail($sformatf(
+             "%s: tenant %0d had %0d array-busy cycles, expected %0d",
+             phase,
+             t,
+             busy_seen[t],
+             busy_expected[t]
+             ));
+      end
+      busy_seen[t] = 0;
+      busy_expected[t] = 0;
+    end
+  endtask
 
   yr_softmax u_softmax (
       .clk_i           (clk),
@@ -309,6 +338,7 @@ module tb_datapath;
     job.grp = grp;
     job.rows = nodes * grp;
     job.ctx = ctx;
+    job.tenant = (5 * num_jobs + 3) % NUM_TENANTS;
     job.out = out;
     job.pages = (prefix + PAGE_TOKENS - 1) / PAGE_TOKENS + (nodes + PAGE_TOKENS - 1) / PAGE_TOKENS;
     job.done_pages = 0;
@@ -434,6 +464,7 @@ module tb_datapath;
     if (tokens > PAGE_TOKENS) tokens = PAGE_TOKENS;
     ticket = '{
         ctx: ctx_t'(jobs[j].ctx),
+        tenant: tenant_t'(jobs[j].tenant),
         rows_m1: ROW_W'(jobs[j].rows - 1),
         tokens: 5'(tokens),
         tree: tree,
@@ -442,6 +473,7 @@ module tb_datapath;
         last: p == jobs[j].pages - 1
     };
     expect_done[jobs[j].ctx].push_back('{job: j, err: p == jobs[j].err_page});
+    busy_expected[jobs[j].tenant] += jobs[j].rows * ((tokens + GROUP_TOKENS - 1) / GROUP_TOKENS);
     `HANDSHAKE(ticket_valid, ticket_ready);
     count = 0;
     for (int g = 0; g < tokens; g += GROUP_TOKENS) begin
@@ -716,6 +748,7 @@ module tb_datapath;
       mover();
     join
     for (int j = 0; j <= 3; j++) check_outputs(j);
+    check_busy("mixed stream");
 
     // Two 64-row jobs with words always ready, timed at the QK output
     void'(add_job(64, 1, 64, 0, 40'h40_3004_0000, 1'b0));
@@ -737,6 +770,7 @@ module tb_datapath;
     join
     measure = 1'b0;
     for (int j = 4; j <= 5; j++) check_outputs(j);
+    check_busy("timed stream");
 
     // Reset in the middle of two jobs, then the same jobs again from the start
     void'(add_job(40, 8, 4, 2, 40'h40_3006_0800, 1'b0));
@@ -758,6 +792,10 @@ module tb_datapath;
     $display("tb_datapath: cycle %0d, reset with %0d and %0d pages of jobs 6 and 7 retired", cycle,
              jobs[6].done_pages, jobs[7].done_pages);
     restart(6, 7);
+    foreach (busy_seen[t]) begin
+      busy_seen[t] = 0;
+      busy_expected[t] = 0;
+    end
     load_context(6, 2);
     load_context(7, 3);
     make_plan(6, 7, 1'b0);
@@ -766,6 +804,7 @@ module tb_datapath;
       finalize_jobs(6, 7, 1'b0);
     join
     for (int j = 6; j <= 7; j++) check_outputs(j);
+    check_busy("stream after reset");
 
     if (rows_seen != groups * MAX_ROWS) begin
       fail($sformatf("timed stream issued %0d rows, expected %0d", rows_seen, groups * MAX_ROWS));

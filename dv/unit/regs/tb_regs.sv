@@ -72,6 +72,8 @@ module tb_regs;
   fault_seq_t [NUM_TENANTS-1:0] fault_seq_i;
   logic idle_i;
   reg_events_t events_i;
+  logic busy_valid_i;
+  tenant_t busy_tenant_i;
   logic dbg_req_valid_o;
   page_t dbg_page_o;
   logic dbg_req_ready_i;
@@ -112,6 +114,8 @@ module tb_regs;
       .fault_seq_i(fault_seq_i),
       .idle_i(idle_i),
       .events_i(events_i),
+      .busy_valid_i(busy_valid_i),
+      .busy_tenant_i(busy_tenant_i),
       .dbg_req_valid_o(dbg_req_valid_o),
       .dbg_page_o(dbg_page_o),
       .dbg_req_ready_i(dbg_req_ready_i),
@@ -186,6 +190,7 @@ module tb_regs;
 
     int unsigned value[64][NUM_TENANTS];
     int unsigned counter[NUM_COUNTERS];
+    int unsigned array_cycles[NUM_TENANTS];
     bit dbg_pending;
     int unsigned dbg_info;
     int sq_pulses[NUM_TENANTS];
@@ -247,6 +252,7 @@ module tb_regs;
       add("RING_CTRL", SCOPE_TENANT, 'h5c, 0, 'h3, ACCESS_RW);
       add("RING_STATUS", SCOPE_TENANT, 'h60, 0, 'hf, ACCESS_RO);
       add("FAULT_SEQ", SCOPE_TENANT, 'h64, 0, 'h8000_01ff, ACCESS_RO);
+      add("ARRAY_CYCLES", SCOPE_TENANT, 'h68, 0, 'hffff_ffff, ACCESS_RO);
       add("DB_SQ_TAIL", SCOPE_DOORBELL, 'h0, 0, 'hfff, ACCESS_DOORBELL);
       add("DB_CQ_HEAD", SCOPE_DOORBELL, 'h4, 0, 'hfff, ACCESS_DOORBELL);
       counter_names = '{
@@ -329,6 +335,7 @@ module tb_regs;
         for (int t = 0; t < tenants_of(i); t++) set(regs[i].name, t, regs[i].reset);
       end
       foreach (counter[i]) counter[i] = 0;
+      foreach (array_cycles[t]) array_cycles[t] = 0;
       dbg_pending = 1'b0;
       dbg_info = 0;
     endfunction
@@ -455,6 +462,7 @@ module tb_regs;
         end
         "FAULT_SEQ": data = (fault_seq[t].valid ? FLAG_BIT31 : 0) | fault_seq[t].seq;
         "DBG_PAGE_INFO": data = dbg_info;
+        "ARRAY_CYCLES": data = array_cycles[t];
         "DB_SQ_TAIL": data = get("SQ_TAIL", t);
         "DB_CQ_HEAD": data = get("CQ_HEAD", t);
         default: begin
@@ -913,6 +921,8 @@ module tb_regs;
       fault_seq_i = '0;
       idle_i = 1'b1;
       events_i = '0;
+      busy_valid_i = 1'b0;
+      busy_tenant_i = '0;
       mirror_inputs();
     endfunction
 
@@ -936,6 +946,7 @@ module tb_regs;
       s_axil_bready_i = 1'b0;
       s_axil_rready_i = 1'b0;
       events_i = '0;
+      busy_valid_i = 1'b0;
       idle_cycles(cycles);
       rst_ni = 1'b1;
       model.reset();
@@ -949,9 +960,13 @@ module tb_regs;
         for (int i = 0; i < $bits(reg_events_t); i++) begin
           if (events_i[i]) model.counter[i]++;
         end
+        busy_valid_i  = 1'($urandom());
+        busy_tenant_i = tenant_t'($urandom());
+        if (busy_valid_i) model.array_cycles[busy_tenant_i]++;
         @(negedge clk_i);
       end
       events_i = '0;
+      busy_valid_i = 1'b0;
       idle_cycles(3);
     endtask
 
@@ -1139,10 +1154,10 @@ module tb_regs;
           'h2000,
           'h8000,
           'hfffc,
-          'h1068,
+          'h1070,
           'h106c,
           'h10fc,
-          'h1f68,
+          'h1f6c,
           'h1ffc,
           'h10008,
           'h1000c,
@@ -1538,6 +1553,49 @@ module tb_regs;
       end_test();
     endtask
 
+    task automatic read_array_cycles();
+      for (int t = 0; t < NUM_TENANTS; t++) check_read(model.addr("ARRAY_CYCLES", t));
+    endtask
+
+    task automatic test_array_cycles();
+      begin_test("array-busy cycles per tenant");
+      read_array_cycles();
+      for (int round = 0; round < 4; round++) begin
+        pulse_events(model.pick(1, 200));
+        read_array_cycles();
+      end
+
+      // Every cycle on one tenant
+      busy_tenant_i = tenant_t'(random_tenant());
+      for (int c = 0; c < 300; c++) begin
+        busy_valid_i = 1'b1;
+        model.array_cycles[busy_tenant_i]++;
+        @(negedge clk_i);
+      end
+      busy_valid_i = 1'b0;
+      idle_cycles(3);
+      read_array_cycles();
+
+      // A cycle sampled one edge before the AR handshake must be counted
+      for (int k = 0; k < 16; k++) begin
+        int t = random_tenant();
+        busy_valid_i  = 1'b1;
+        busy_tenant_i = tenant_t'(t);
+        model.array_cycles[t]++;
+        @(negedge clk_i);
+        busy_valid_i  = 1'b0;
+        busy_tenant_i = tenant_t'($urandom());
+        check_read(model.addr("ARRAY_CYCLES", t));
+      end
+
+      // Read-only
+      for (int t = 0; t < NUM_TENANTS; t += 5) begin
+        check_write(model.addr("ARRAY_CYCLES", t), $urandom());
+        check_read(model.addr("ARRAY_CYCLES", t));
+      end
+      end_test();
+    endtask
+
     task automatic test_status_inputs();
       string names[$] = '{"SQ_HEAD", "CQ_TAIL", "USED", "RING_STATUS", "FAULT_SEQ"};
       begin_test("status inputs");
@@ -1926,6 +1984,7 @@ module tb_regs;
     bench.test_doorbells();
     bench.test_debug_page();
     bench.test_counters();
+    bench.test_array_cycles();
     bench.test_status_inputs();
     bench.test_reset_mid_write();
     bench.test_access_after_reset();
