@@ -80,8 +80,11 @@ reused only after its last R beat or its B response. R beats of different IDs ma
 ``m_axi_rready_o`` and ``m_axi_bready_o`` are held high outside reset, so the memory must accept
 that its responses are never back-pressured. Write data follows the order of the write addresses.
 
-The AXI4-Lite port is privileged. It is mapped to the host driver, and each tenant's doorbell
-page can be mapped to that tenant alone. Its registers are given in the Registers document.
+The AXI4-Lite port serves the host driver and the tenants. Bit 0 of ``s_axil_awprot_i`` and
+``s_axil_arprot_i`` marks a privileged access. The global block and the tenant blocks take only
+privileged accesses, and the doorbell pages take accesses with any protection, so each tenant's
+doorbell page can be mapped to that tenant alone. Bits 1 and 2 are ignored. The registers and the
+response to an unprivileged access are given in the Registers document.
 
 Reset
 -----

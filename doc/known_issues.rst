@@ -45,8 +45,6 @@ Weaknesses
 * APPEND copies rows at about 43 cycles per token at 500 cycles of latency, because its copy
   buffer holds 256 beats.
 * A score that overflows FP32 propagates infinity or NaN into the rows that see that token.
-* The AXI4-Lite protection bits are not checked. Isolation of the doorbell pages relies on the
-  interconnect.
 * The tenant of a live job is marked live from the dispatch of its TREE, earlier than the
   models' rule (from its reservation), so pages it frees during job setup are deferred. This is
   safe and only holds pages longer.

@@ -5,7 +5,9 @@ The engine is programmed through its AXI4-Lite subordinate port, which decodes 1
 (128 KiB). The space holds one global block, one block of registers per tenant and one 4 KiB
 doorbell page per tenant. Map the whole space to the host driver or hypervisor, and map each
 tenant's doorbell page into that tenant's own address space, so that a tenant can ring its
-doorbell but can change no setting.
+doorbell but can change no setting. The block itself refuses unprivileged accesses outside the
+doorbell pages, so a tenant whose accesses are unprivileged cannot reach the settings even where
+the interconnect maps them.
 
 .. list-table::
    :header-rows: 1
@@ -27,11 +29,17 @@ Access rules
 ~~~~~~~~~~~~
 
 Every register is 32 bits wide. Address bits 1 and 0 are ignored, so a byte address selects the
-word that contains it. ``AWPROT`` and ``ARPROT`` are not checked.
+word that contains it.
+
+The global block and the tenant blocks accept only privileged accesses, those with bit 0 of
+``AWPROT`` or ``ARPROT`` set. An unprivileged access there completes with SLVERR. A write then
+has no effect, and a read returns 0. The doorbell pages accept any protection. Bits 1 (secure)
+and 2 (instruction) are ignored everywhere.
 
 A write takes effect only when all four byte strobes are set. A write is refused when any of the
 following holds:
 
+* it is unprivileged and outside the doorbell pages,
 * its strobes are not all set,
 * the address is unmapped or the register is read-only,
 * it sets a bit outside the register's fields (reserved bits must be written as 0),
@@ -39,8 +47,8 @@ following holds:
 * the register is locked, as the tables state.
 
 A refused write returns SLVERR and changes nothing: no register, no doorbell and no pulse to the
-engine. An accepted write returns OKAY. A read of an unmapped address returns 0 with SLVERR.
-Reserved bits read as 0.
+engine. An accepted write returns OKAY. A read of an unmapped address, or an unprivileged read
+outside the doorbell pages, returns 0 with SLVERR. Reserved bits read as 0.
 
 The block serves one write and one read at a time, and holds ``AWREADY``, ``WREADY`` or ``ARREADY``
 low until the response of the previous transfer on that channel has been taken. You can present

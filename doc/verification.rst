@@ -18,7 +18,8 @@ document, and every TREE output is scored against float64 golden values computed
    * - ``dv/top/memory.{h,cpp}``
      - Sparse device memory and the AXI4 subordinate with its rule checks
    * - ``dv/top/lite_driver.{h,cpp}``
-     - AXI4-Lite manager for registers and doorbells
+     - AXI4-Lite manager for registers and doorbells, privileged (protection 1) for the register
+       blocks and unprivileged (protection 0) for the doorbell pages
    * - ``dv/top/ref_model.{h,cpp}``
      - Reference model of sequences, block tables, pages, charges and statuses
    * - ``dv/top/testbench.{h,cpp}``

@@ -41,6 +41,7 @@ class LiteDriver {
 
  private:
   void start();
+  static uint8_t protection(uint32_t address);
 
   std::mt19937_64 random_;
   std::deque<LiteRequest> queue_;

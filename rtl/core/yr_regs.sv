@@ -59,6 +59,7 @@ module yr_regs
 
   // Address map
   localparam int unsigned DOORBELL_BIT = 16;
+  localparam int unsigned PROT_PRIVILEGED = 0;
   localparam int unsigned PAGE_OFFSET_W = 12;
   localparam int unsigned TENANT_OFFSET_W = 8;
   localparam int unsigned REGION_W = DOORBELL_BIT - PAGE_OFFSET_W;
@@ -375,6 +376,7 @@ module yr_regs
   logic aw_full_q, aw_full_d;
   logic w_full_q, w_full_d;
   logic [AXIL_ADDR_W-1:0] aw_addr_q;
+  logic aw_privileged_q;
   word_t w_data_q;
   logic [AXIL_STRB_W-1:0] w_strb_q;
   reg_sel_t wr_sel_q;
@@ -395,6 +397,7 @@ module yr_regs
   rd_state_e rd_state_q, rd_state_d;
   logic arready_q, arready_d;
   logic [AXIL_ADDR_W-1:0] ar_addr_q;
+  logic ar_privileged_q;
   logic rvalid_q, rvalid_d;
   word_t rdata_q, rdata_d;
   logic [1:0] rresp_q, rresp_d;
@@ -455,6 +458,7 @@ module yr_regs
   always_ff @(posedge clk_i) begin
     if (s_axil_awvalid_i && awready_q) begin
       aw_addr_q <= s_axil_awaddr_i;
+      aw_privileged_q <= s_axil_awprot_i[PROT_PRIVILEGED];
     end
     if (s_axil_wvalid_i && wready_q) begin
       w_data_q <= s_axil_wdata_i;
@@ -544,8 +548,8 @@ module yr_regs
       default: wr_legal_d = 1'b0;
     endcase
 
-    // Refuse partial strobes
-    if (w_strb_q != '1) begin
+    // Refuse partial strobes, and unprivileged writes outside the doorbell pages
+    if (w_strb_q != '1 || (!aw_privileged_q && !aw_addr_q[DOORBELL_BIT])) begin
       wr_legal_d = 1'b0;
     end
   end
@@ -829,6 +833,12 @@ module yr_regs
       default: hit = 1'b0;
     endcase
 
+    // Hide the global and tenant blocks from unprivileged reads
+    if (!ar_privileged_q && !ar_addr_q[DOORBELL_BIT]) begin
+      rdata_d = '0;
+      hit = 1'b0;
+    end
+
     rresp_d = hit ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
   end
 
@@ -851,6 +861,7 @@ module yr_regs
   always_ff @(posedge clk_i) begin
     if (s_axil_arvalid_i && arready_q) begin
       ar_addr_q <= s_axil_araddr_i;
+      ar_privileged_q <= s_axil_arprot_i[PROT_PRIVILEGED];
     end
     if (rd_state_q == RD_LOOKUP) begin
       rdata_q <= rdata_d;
@@ -874,14 +885,16 @@ module yr_regs
   assign dbg_req_valid_o = dbg_state_q == DBG_REQ;
   assign dbg_page_o = dbg_page_q;
 
-  // Protection bits and unused response fields
+  // Secure and instruction bits of the protection, and unused response fields
   logic unused_inputs;
-  assign unused_inputs = ^{s_axil_awprot_i, s_axil_arprot_i, aw_addr_q[1:0], dbg_rsp_i};
+  assign unused_inputs = ^{s_axil_awprot_i[2:1], s_axil_arprot_i[2:1], aw_addr_q[1:0], dbg_rsp_i};
 
   // Handshakes
-  `YR_ASSERT_STABLE(aw_stable_a, s_axil_awvalid_i, s_axil_awready_o, s_axil_awaddr_i)
+  `YR_ASSERT_STABLE(aw_stable_a, s_axil_awvalid_i, s_axil_awready_o, {s_axil_awaddr_i,
+                                                                      s_axil_awprot_i})
   `YR_ASSERT_STABLE(w_stable_a, s_axil_wvalid_i, s_axil_wready_o, {s_axil_wdata_i, s_axil_wstrb_i})
-  `YR_ASSERT_STABLE(ar_stable_a, s_axil_arvalid_i, s_axil_arready_o, s_axil_araddr_i)
+  `YR_ASSERT_STABLE(ar_stable_a, s_axil_arvalid_i, s_axil_arready_o, {s_axil_araddr_i,
+                                                                      s_axil_arprot_i})
   `YR_ASSERT_STABLE(b_stable_a, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o)
   `YR_ASSERT_STABLE(r_stable_a, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o, s_axil_rresp_o})
   `YR_ASSERT_STABLE(dbg_req_stable_a, dbg_req_valid_o, dbg_req_ready_i, dbg_page_o)

@@ -22,6 +22,7 @@ module tb_regs;
   localparam int unsigned DOORBELL_STRIDE = 32'h1000;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
+  localparam logic [2:0] PROT_PRIVILEGED = 3'b001;
 
   import "DPI-C" function int hdr_reg_count();
   import "DPI-C" function string hdr_reg_name(input int i);
@@ -351,7 +352,8 @@ module tb_regs;
     endfunction
 
     // Apply a write and tell whether the map accepts it
-    function bit write(int unsigned byte_addr, int unsigned data, logic [3:0] strb);
+    function bit write(int unsigned byte_addr, int unsigned data, logic [3:0] strb,
+                       logic [2:0] prot = PROT_PRIVILEGED);
       int index;
       int t;
       string name;
@@ -361,6 +363,7 @@ module tb_regs;
 
       if (!lookup(byte_addr, index, t)) return 1'b0;
       if (strb != 4'hf) return 1'b0;
+      if (!prot[0] && regs[index].scope != SCOPE_DOORBELL) return 1'b0;
       if (regs[index].access == ACCESS_RO) return 1'b0;
       name = regs[index].name;
       enabled = (get("CTRL") & CTRL_ENABLE) != 0;
@@ -438,13 +441,15 @@ module tb_regs;
     endfunction
 
     // Expected read data, and whether the address is mapped
-    function bit read(int unsigned byte_addr, output int unsigned data);
+    function bit read(int unsigned byte_addr, output int unsigned data,
+                      input logic [2:0] prot = PROT_PRIVILEGED);
       int index;
       int t;
       string name;
 
       data = 0;
       if (!lookup(byte_addr, index, t)) return 1'b0;
+      if (!prot[0] && regs[index].scope != SCOPE_DOORBELL) return 1'b0;
       name = regs[index].name;
       case (name)
         "ID", "VERSION": data = regs[index].reset;
@@ -706,11 +711,19 @@ module tb_regs;
       repeat (n) @(negedge clk_i);
     endtask
 
-    task automatic send_aw(int unsigned addr);
+    // A privileged protection with random secure and instruction bits, or now and then an
+    // unprivileged one when the test asks for it
+    int unprivileged_percent = 0;
+
+    function automatic logic [2:0] pick_prot();
+      return {2'($urandom()), $urandom_range(0, 99) >= unprivileged_percent};
+    endfunction
+
+    task automatic send_aw(int unsigned addr, logic [2:0] prot = PROT_PRIVILEGED);
       int n = 0;
       s_axil_awvalid_i = 1'b1;
       s_axil_awaddr_i  = addr[AXIL_ADDR_W-1:0];
-      s_axil_awprot_i  = 3'($urandom());
+      s_axil_awprot_i  = prot;
       while (!s_axil_awready_o) begin
         @(negedge clk_i);
         if (++n > HANDSHAKE_TIMEOUT) $fatal(1, "FAIL: %s: AW not accepted", test_name);
@@ -718,6 +731,7 @@ module tb_regs;
       @(negedge clk_i);
       s_axil_awvalid_i = 1'b0;
       s_axil_awaddr_i  = AXIL_ADDR_W'($urandom());
+      s_axil_awprot_i  = 3'($urandom());
     endtask
 
     task automatic send_w(int unsigned data, logic [3:0] strb);
@@ -735,11 +749,11 @@ module tb_regs;
       s_axil_wstrb_i  = 4'($urandom());
     endtask
 
-    task automatic send_ar(int unsigned addr);
+    task automatic send_ar(int unsigned addr, logic [2:0] prot = PROT_PRIVILEGED);
       int n = 0;
       s_axil_arvalid_i = 1'b1;
       s_axil_araddr_i  = addr[AXIL_ADDR_W-1:0];
-      s_axil_arprot_i  = 3'($urandom());
+      s_axil_arprot_i  = prot;
       while (!s_axil_arready_o) begin
         @(negedge clk_i);
         if (++n > HANDSHAKE_TIMEOUT) $fatal(1, "FAIL: %s: AR not accepted", test_name);
@@ -747,6 +761,7 @@ module tb_regs;
       @(negedge clk_i);
       s_axil_arvalid_i = 1'b0;
       s_axil_araddr_i  = AXIL_ADDR_W'($urandom());
+      s_axil_arprot_i  = 3'($urandom());
     endtask
 
     function automatic int unsigned stall();
@@ -802,11 +817,12 @@ module tb_regs;
 
     // Write orders: 0 AW with W, 1 AW first, 2 W first
     task automatic bus_write(int unsigned addr, int unsigned data, logic [3:0] strb, int order,
-                             int gap, output logic [1:0] resp);
+                             int gap, output logic [1:0] resp,
+                             input logic [2:0] prot = PROT_PRIVILEGED);
       fork
         begin
           if (order == 2) idle_cycles(gap);
-          send_aw(addr);
+          send_aw(addr, prot);
         end
         begin
           if (order == 1) idle_cycles(gap);
@@ -816,8 +832,9 @@ module tb_regs;
       get_b(resp);
     endtask
 
-    task automatic bus_read(int unsigned addr, output int unsigned data, output logic [1:0] resp);
-      send_ar(addr);
+    task automatic bus_read(int unsigned addr, output int unsigned data, output logic [1:0] resp,
+                            input logic [2:0] prot = PROT_PRIVILEGED);
+      send_ar(addr, prot);
       get_r(data, resp);
     endtask
 
@@ -831,21 +848,24 @@ module tb_regs;
     int writes_refused = 0;
 
     task automatic check_write(int unsigned addr, int unsigned data, logic [3:0] strb = 4'hf,
-                               int order = -1, int gap = -1);
+                               int order = -1, int gap = -1, int prot = -1);
       logic [1:0] resp;
+      logic [2:0] prot_bits;
       bit ok;
       if (order < 0) order = $urandom_range(0, 2);
       if (gap < 0) gap = $urandom_range(0, 3);
-      ok = model.write(addr, data, strb);
-      bus_write(addr, data, strb, order, gap, resp);
+      prot_bits = prot < 0 ? pick_prot() : 3'(prot);
+      ok = model.write(addr, data, strb, prot_bits);
+      bus_write(addr, data, strb, order, gap, resp, prot_bits);
       if (resp != (ok ? OKAY : SLVERR)) begin
         fail($sformatf(
-             "write %s = %h strb %h: resp %0d, expected %0d",
+             "write %s = %h strb %h prot %0d: resp %0d, expected %0d",
              model.describe(
                  addr
              ),
              data,
              strb,
+             prot_bits,
              resp,
              ok ? OKAY : SLVERR
              ));
@@ -855,18 +875,20 @@ module tb_regs;
       check_outputs($sformatf("after write %s = %h", model.describe(addr), data));
     endtask
 
-    task automatic check_read(int unsigned addr);
+    task automatic check_read(int unsigned addr, int prot = -1);
       int unsigned data;
       int unsigned expected;
       logic [1:0] resp;
-      bit mapped = model.read(addr, expected);
-      bus_read(addr, data, resp);
+      logic [2:0] prot_bits = prot < 0 ? pick_prot() : 3'(prot);
+      bit mapped = model.read(addr, expected, prot_bits);
+      bus_read(addr, data, resp, prot_bits);
       if (resp != (mapped ? OKAY : SLVERR) || data != expected) begin
         fail($sformatf(
-             "read %s: %h resp %0d, expected %h resp %0d",
+             "read %s prot %0d: %h resp %0d, expected %h resp %0d",
              model.describe(
                  addr
              ),
+             prot_bits,
              data,
              resp,
              expected,
@@ -1596,6 +1618,50 @@ module tb_regs;
       end_test();
     endtask
 
+    // Every register with each protection; only the doorbell pages take unprivileged accesses
+    task automatic test_protection();
+      int unprivileged_refused = 0;
+      int doorbells_taken = 0;
+      begin_test("protection bits");
+      rings_off();
+      for (int t = 0; t < NUM_TENANTS; t += 3) begin
+        check_write(model.addr("SQ_SIZE", t), 64);
+        check_write(model.addr("CQ_SIZE", t), 32);
+      end
+      randomize_inputs();
+      idle_cycles(2);
+      foreach (model.regs[i]) begin
+        string name = model.regs[i].name;
+        int t = model.regs[i].scope == SCOPE_GLOBAL ? 0 : 3 * $urandom_range(0, 5);
+        int unsigned addr = model.addr(name, t);
+        for (int prot = 0; prot < 8; prot++) begin
+          int unsigned expected;
+          bit taken = model.read(addr, expected, 3'(prot));
+          check_read(addr, prot);
+          check_write(addr, model.legal_value(name, t), 4'hf, -1, -1, prot);
+          if (model.dbg_pending) wait_dbg_done();
+          check_read(addr, PROT_PRIVILEGED);
+          if (!prot[0] && !taken) unprivileged_refused++;
+          if (!prot[0] && taken) doorbells_taken++;
+        end
+      end
+
+      // Unmapped words are refused with either protection
+      for (int k = 0; k < 20; k++) begin
+        int unsigned any = $urandom_range(0, 'h1ffff);
+        check_read(any, $urandom_range(0, 7));
+        check_write(any, $urandom(), 4'hf, -1, -1, $urandom_range(0, 7));
+      end
+      $display("INFO: %0d unprivileged accesses refused, %0d doorbell accesses taken",
+               unprivileged_refused, doorbells_taken);
+      if (unprivileged_refused == 0 || doorbells_taken == 0) begin
+        fail("no unprivileged access was refused, or no doorbell access was taken");
+      end
+      set_inputs_reset();
+      idle_cycles(2);
+      end_test();
+    endtask
+
     task automatic test_status_inputs();
       string names[$] = '{"SQ_HEAD", "CQ_TAIL", "USED", "RING_STATUS", "FAULT_SEQ"};
       begin_test("status inputs");
@@ -1616,6 +1682,7 @@ module tb_regs;
     task automatic raise_aw(int unsigned addr);
       s_axil_awvalid_i = 1'b1;
       s_axil_awaddr_i  = addr[AXIL_ADDR_W-1:0];
+      s_axil_awprot_i  = PROT_PRIVILEGED;
     endtask
 
     task automatic raise_w(int unsigned data);
@@ -1723,6 +1790,7 @@ module tb_regs;
       for (int delay = 0; delay < 3; delay++) begin
         s_axil_arvalid_i = 1'b1;
         s_axil_araddr_i  = model.addr("ID");
+        s_axil_arprot_i  = PROT_PRIVILEGED;
         wait_ar_accept();
         idle_cycles(delay);
         apply_reset(2);
@@ -1896,6 +1964,7 @@ module tb_regs;
       int unsigned refused_before = writes_refused;
       begin_test("random accesses");
       backpressure = 1'b1;
+      unprivileged_percent = 10;
       for (int op = 0; op < RANDOM_OPS; op++) begin
         int choice = $urandom_range(0, 99);
         int index = $urandom_range(0, model.regs.size() - 1);
@@ -1938,6 +2007,7 @@ module tb_regs;
       end
       set_inputs_reset();
       backpressure = 1'b0;
+      unprivileged_percent = 0;
       end_test();
     endtask
   endclass
@@ -1985,6 +2055,7 @@ module tb_regs;
     bench.test_debug_page();
     bench.test_counters();
     bench.test_array_cycles();
+    bench.test_protection();
     bench.test_status_inputs();
     bench.test_reset_mid_write();
     bench.test_access_after_reset();
