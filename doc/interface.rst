@@ -505,8 +505,8 @@ Traffic that belongs to no command
        walk) fails only its own command, with AXI_ERROR.
 
 A halted ring fetches and dispatches nothing. Its commands in flight complete. Writing
-``RING_CTRL.CLEAR_HALT`` resumes fetching at ``SQ_HEAD``. Every such fault increments
-``FAULT_COUNT``.
+``RING_CTRL.CLEAR_HALT`` resumes fetching at ``SQ_HEAD``. Every such fault adds one to
+``FAULT_COUNT``, also when several happen in the same cycle.
 
 TREE attention
 --------------

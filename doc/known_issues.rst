@@ -41,7 +41,6 @@ Weaknesses
 
 * If the cache refill read fails during the undo of an APPEND or the release of draft pages, the
   KV write unit cannot find that page and leaves it charged until reset.
-* Two ring faults in the same cycle raise ``FAULT_COUNT`` by one.
 * APPEND copies rows at about 43 cycles per token at 500 cycles of latency, because its copy
   buffer holds 256 beats.
 * A score that overflows FP32 propagates infinity or NaN into the rows that see that token.

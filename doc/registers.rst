@@ -190,6 +190,9 @@ address bits 39 to 32 in its bits 7 to 0.
      - [7:0] ``COUNT``, [11:8] ``OWNER`` and [31] ``DONE`` of the last ``DBG_PAGE`` read.
 
 The six counters are 32 bits wide, count up by one per event and wrap from ``0xFFFF_FFFF`` to 0.
+Events that meet in one cycle are all counted in that cycle, so two faults in one cycle raise
+``FAULT_COUNT`` by 2, and a failed read burst and a failed write burst raise ``AXI_ERROR_COUNT``
+by 2.
 They are read-only and only a reset clears them, so take the difference of two readings. An
 event is seen by every read whose AR handshake comes at least one clock edge after the edge that
 sampled the event.
@@ -478,8 +481,9 @@ cycle in which the new value first appears on the settings.
      - Shown in ``STATUS.IDLE``.
    * - ``events_i``
      - in
-     - One pulse per counted event (``reg_events_t``): ``fault``, ``cpl_written``,
-       ``cpl_error``, ``axi_error``, ``spill`` and ``fill``, in counter order.
+     - Events of the cycle (``reg_events_t``), in counter order: ``fault`` (a count of up to
+       34), ``cpl_written``, ``cpl_error``, ``axi_error`` (a count of up to 2), ``spill`` and
+       ``fill``. Each value is added to its counter.
    * - ``busy_valid_i``, ``busy_tenant_i``
      - in
      - One array-busy cycle of the tenant given, counted in its ``ARRAY_CYCLES``. The tenant is

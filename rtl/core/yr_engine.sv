@@ -270,7 +270,7 @@ module yr_engine
   logic [NUM_TENANTS-1:0] msi_error;
   logic cpl_written;
   logic cpl_written_error;
-  logic fe_fault;
+  fault_count_t fe_faults;
 
   yr_ring_fe u_ring_fe (
       .clk_i               (clk_i),
@@ -289,7 +289,7 @@ module yr_engine
       .clear_halt_i        (clear_halt),
       .sq_head_o           (sq_head),
       .ring_status_o       (fe_ring_status),
-      .fault_o             (fe_fault),
+      .fault_count_o       (fe_faults),
       .cq_tail_i           (cq_tail),
       .cpl_retire_valid_i  (cpl_retire_valid),
       .cpl_retire_tenant_i (cpl_retire_tenant),
@@ -1065,34 +1065,16 @@ module yr_engine
     end
   end
 
-  // Pass coinciding events to the counters one per cycle
-  logic [3:0] axi_error_pending_q;
-  logic [3:0] fault_pending_q;
-  logic axi_error_pulse;
-  logic fault_pulse;
-
-  assign axi_error_pulse = (axi_error_pending_q != '0);
-  assign fault_pulse = (fault_pending_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      axi_error_pending_q <= '0;
-      fault_pending_q <= '0;
-    end else begin
-      axi_error_pending_q <= axi_error_pending_q + 4'(read_burst_failed) +
-                             4'(write_burst_failed) - 4'(axi_error_pulse);
-      fault_pending_q <= fault_pending_q + 4'(fe_fault) + 4'(table_fault) - 4'(fault_pulse);
-    end
-  end
-
+  // Pass every event of the cycle to the counters, which add them all at once
   always_comb begin
     events = '0;
     events.fill = fill_event;
     events.spill = spill_event;
-    events.axi_error = axi_error_pulse;
+    events.axi_error = AXI_ERROR_COUNT_W'(read_burst_failed) +
+                       AXI_ERROR_COUNT_W'(write_burst_failed);
     events.cpl_error = cpl_written_error;
     events.cpl_written = cpl_written;
-    events.fault = fault_pulse;
+    events.fault = fe_faults + fault_count_t'(table_fault);
   end
 
   assign idle = !(|has_job) && (sq_head == sq_tail) && !(|done_valid);

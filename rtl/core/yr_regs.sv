@@ -146,7 +146,7 @@ module yr_regs
   localparam word_t MAX_RING_SIZE = word_t'(MAX_RING_ENTRIES);
 
   localparam int unsigned RESERVE_SUM_W = POOL_PAGES_W + TENANT_W;
-  localparam int unsigned NUM_COUNTERS = $bits(reg_events_t);
+  localparam int unsigned NUM_COUNTERS = 6;
   localparam int unsigned CNT_FAULT = 0;
   localparam int unsigned CNT_CMD = 1;
   localparam int unsigned CNT_ERROR = 2;
@@ -352,7 +352,8 @@ module yr_regs
   regs_cfg_t cfg_q, cfg_d;
   tenant_cfg_t [NUM_TENANTS-1:0] tenant_q, tenant_d;
   logic [RESERVE_SUM_W-1:0] reserve_sum_q, reserve_sum_d;
-  logic [NUM_COUNTERS-1:0] events_q;
+  reg_events_t events_q;
+  word_t [NUM_COUNTERS-1:0] increment;
   word_t [NUM_COUNTERS-1:0] counter_q;
   logic array_busy_q;
   tenant_t array_busy_tenant_q;
@@ -701,7 +702,14 @@ module yr_regs
     end
   end
 
-  // Count event pulses
+  // Count every event of a cycle, several faults or failed bursts at once
+  assign increment[CNT_FAULT] = word_t'(events_q.fault);
+  assign increment[CNT_CMD] = word_t'(events_q.cpl_written);
+  assign increment[CNT_ERROR] = word_t'(events_q.cpl_error);
+  assign increment[CNT_AXI_ERROR] = word_t'(events_q.axi_error);
+  assign increment[CNT_SPILL] = word_t'(events_q.spill);
+  assign increment[CNT_FILL] = word_t'(events_q.fill);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       events_q <= '0;
@@ -711,7 +719,7 @@ module yr_regs
       events_q <= events_i;
       idle_q   <= idle_i;
       for (int i = 0; i < NUM_COUNTERS; i++) begin
-        counter_q[i] <= counter_q[i] + word_t'(events_q[i]);
+        counter_q[i] <= counter_q[i] + increment[i];
       end
     end
   end

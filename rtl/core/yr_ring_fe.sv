@@ -23,14 +23,14 @@ module yr_ring_fe
     input logic      [NUM_TENANTS-1:0]               clear_halt_i,
 
     // Ring state
-    output ring_idx_t [NUM_TENANTS-1:0]      sq_head_o,
-    output logic      [NUM_TENANTS-1:0][3:0] ring_status_o,
-    output logic                             fault_o,
-    input  ring_idx_t [NUM_TENANTS-1:0]      cq_tail_i,
-    input  logic                             cpl_retire_valid_i,
-    input  tenant_t                          cpl_retire_tenant_i,
-    input  logic      [NUM_TENANTS-1:0]      cpl_error_i,
-    input  logic      [NUM_TENANTS-1:0]      msi_error_i,
+    output ring_idx_t    [NUM_TENANTS-1:0]      sq_head_o,
+    output logic         [NUM_TENANTS-1:0][3:0] ring_status_o,
+    output fault_count_t                        fault_count_o,
+    input  ring_idx_t    [NUM_TENANTS-1:0]      cq_tail_i,
+    input  logic                                cpl_retire_valid_i,
+    input  tenant_t                             cpl_retire_tenant_i,
+    input  logic         [NUM_TENANTS-1:0]      cpl_error_i,
+    input  logic         [NUM_TENANTS-1:0]      msi_error_i,
 
     // Descriptor reads
     output logic     desc_req_valid_o,
@@ -599,13 +599,23 @@ module yr_ring_fe
     end
   end
 
+  // Count the faults of this cycle, one per failed transfer
+  fault_count_t fault_count;
+
+  always_comb begin
+    fault_count = fault_count_t'(fetch_error);
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      fault_count += fault_count_t'(cpl_error_i[t]) + fault_count_t'(msi_error_i[t]);
+    end
+  end
+
   // Ring status and halts
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_q <= '0;
-      fault_o  <= 1'b0;
+      fault_count_o <= '0;
     end else begin
-      fault_o <= fetch_error || (|cpl_error_i) || (|msi_error_i);
+      fault_count_o <= fault_count;
       for (int t = 0; t < NUM_TENANTS; t++) begin
         if (clear_halt_i[t]) begin
           status_q[t] <= '0;

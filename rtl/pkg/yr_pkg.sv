@@ -458,14 +458,21 @@ package yr_pkg;
     seq_t seq;
   } fault_seq_t;
 
-  // One pulse per event, each counted by its own register
+  // Events of one cycle, each counted by its own register. Faults come from the descriptor
+  // fetch, the completion and MSI writes of every tenant and the table write-back, and failed
+  // bursts from the read and the write channel, so several can meet in one cycle.
+  localparam int unsigned FAULT_COUNT_W = $clog2(2 * NUM_TENANTS + 3);
+  localparam int unsigned AXI_ERROR_COUNT_W = 2;
+
+  typedef logic [FAULT_COUNT_W-1:0] fault_count_t;
+
   typedef struct packed {
-    logic fill;
-    logic spill;
-    logic axi_error;
-    logic cpl_error;
-    logic cpl_written;
-    logic fault;
+    logic                         fill;
+    logic                         spill;
+    logic [AXI_ERROR_COUNT_W-1:0] axi_error;
+    logic                         cpl_error;
+    logic                         cpl_written;
+    fault_count_t                 fault;
   } reg_events_t;
 
   // Stream datapath

@@ -979,9 +979,7 @@ module tb_regs;
       for (int c = 0; c < cycles; c++) begin
         events_i = reg_events_t'($urandom());
         if ($urandom_range(0, 3) == 0) events_i = '0;
-        for (int i = 0; i < $bits(reg_events_t); i++) begin
-          if (events_i[i]) model.counter[i]++;
-        end
+        count_events();
         busy_valid_i  = 1'($urandom());
         busy_tenant_i = tenant_t'($urandom());
         if (busy_valid_i) model.array_cycles[busy_tenant_i]++;
@@ -991,6 +989,16 @@ module tb_regs;
       busy_valid_i = 1'b0;
       idle_cycles(3);
     endtask
+
+    // Add one cycle of events to the model, in counter order
+    function automatic void count_events();
+      model.counter[0] += events_i.fault;
+      model.counter[1] += events_i.cpl_written;
+      model.counter[2] += events_i.cpl_error;
+      model.counter[3] += events_i.axi_error;
+      model.counter[4] += events_i.spill;
+      model.counter[5] += events_i.fill;
+    endfunction
 
     task automatic wait_dbg_done();
       int n = 0;
@@ -1561,14 +1569,26 @@ module tb_regs;
         foreach (model.counter_names[i]) check_read(model.addr(model.counter_names[i]));
       end
 
-      // Back to back on every input
+      // Back to back on every input, at the most each can carry
       for (int c = 0; c < 50; c++) begin
         events_i = '1;
-        foreach (model.counter[i]) model.counter[i]++;
+        count_events();
         @(negedge clk_i);
       end
       events_i = '0;
       idle_cycles(3);
+      foreach (model.counter_names[i]) check_read(model.addr(model.counter_names[i]));
+
+      // Several faults and failed bursts in one cycle, each read at the first edge the rule allows
+      for (int c = 0; c < 40; c++) begin
+        events_i = '0;
+        events_i.fault = fault_count_t'($urandom_range(2, 2 * NUM_TENANTS + 2));
+        events_i.axi_error = 2'd2;
+        count_events();
+        @(negedge clk_i);
+        events_i = '0;
+        check_read(model.addr(c % 2 == 0 ? "FAULT_COUNT" : "AXI_ERROR_COUNT"));
+      end
       foreach (model.counter_names[i]) check_read(model.addr(model.counter_names[i]));
       foreach (model.counter_names[i]) check_write(model.addr(model.counter_names[i]), 0);
       foreach (model.counter_names[i]) check_read(model.addr(model.counter_names[i]));
