@@ -30,7 +30,7 @@ Units and files
      - Modules
      - Owns
    * - Register block
-     - ``yr_regs``
+     - ``yr_regs``, ``yr_regs_write``, ``yr_regs_read``, ``yr_regs_pkg``
      - AXI4-Lite subordinate, configuration, doorbells, counters, debug page read
    * - Ring front end
      - ``yr_ring_fe``, ``yr_cpl``

@@ -443,7 +443,8 @@ Signals to the engine
 ~~~~~~~~~~~~~~~~~~~~~
 
 Inside the engine the register block (``yr_regs``) drives the settings to the units and takes
-their status. The settings are plain flop outputs, and a pulse is high for one cycle, in the
+their status. Its write channels, settings and doorbells are in ``yr_regs_write``, its read
+channels and counters in ``yr_regs_read``, and the address map in ``yr_regs_pkg``. The settings are plain flop outputs, and a pulse is high for one cycle, in the
 cycle in which the new value first appears on the settings.
 
 .. list-table::

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/pkg/yr_pkg.sv
 rtl/pkg/yr_fp_pkg.sv
+rtl/pkg/yr_regs_pkg.sv
 rtl/common/yr_ram_pkg.sv
 rtl/macros/fakeram7_128x64.sv
 rtl/macros/fakeram7_2048x39.sv
@@ -68,6 +69,8 @@ rtl/core/yr_rd_path_deliver.sv
 rtl/core/yr_rd_path_gather.sv
 rtl/core/yr_rd_path_issue.sv
 rtl/core/yr_regs.sv
+rtl/core/yr_regs_read.sv
+rtl/core/yr_regs_write.sv
 rtl/core/yr_ring_fe.sv
 rtl/core/yr_ring_fetch.sv
 rtl/core/yr_sched.sv
