@@ -63,7 +63,10 @@ While ``rst_ni`` is low every ready and valid of the port is low and no transfer
 returns every register to the value in the tables, clears the counters and abandons any
 transfer in progress, so a write whose B response has not been sent leaves no trace and is never
 answered. An address or data beat taken before the reset is discarded. The readys rise in the
-cycle after the register block leaves reset.
+cycle after the register block leaves reset. The block takes its reset from the engine's reset
+synchronizer, so it leaves reset two clock edges after ``rst_ni`` rises, and no transfer is taken
+in those two cycles either. An access that you present in any cycle after ``rst_ni`` rises is held
+until the readys rise and is then served normally.
 
 Global block
 ~~~~~~~~~~~~

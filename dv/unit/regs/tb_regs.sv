@@ -40,6 +40,7 @@ module tb_regs;
 
   logic clk_i = 1'b0;
   logic rst_ni;
+  logic regs_rst_n;
 
   logic s_axil_awvalid_i;
   logic s_axil_awready_o;
@@ -81,9 +82,21 @@ module tb_regs;
   logic dbg_rsp_valid_i;
   count_rsp_t dbg_rsp_i;
 
+  // Release the block's reset two edges after rst_ni rises, as the engine's reset synchronizer
+  // does. The stages start high, so that the first fall of rst_ni is a clean edge for the block
+  // also when it starts from a random state.
+  logic [1:0] sync_q = 2'b11;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sync_q <= 2'b00;
+    else sync_q <= {sync_q[0], 1'b1};
+  end
+
+  assign regs_rst_n = sync_q[1];
+
   yr_regs dut (
       .clk_i(clk_i),
-      .rst_ni(rst_ni),
+      .rst_ni(regs_rst_n),
       .s_axil_awvalid_i(s_axil_awvalid_i),
       .s_axil_awready_o(s_axil_awready_o),
       .s_axil_awaddr_i(s_axil_awaddr_i),
@@ -628,12 +641,21 @@ module tb_regs;
     end
   end
 
+  // No transfer while the reset input or the synchronized reset is low
+  int reset_edges = 0;
+  int sync_edges = 0;
+
   always @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni) reset_edges++;
+    if (rst_ni && !regs_rst_n) sync_edges++;
+    if (!rst_ni || !regs_rst_n) begin
       if (s_axil_awready_o !== 1'b0 || s_axil_wready_o !== 1'b0 || s_axil_arready_o !== 1'b0 ||
           s_axil_bvalid_o !== 1'b0 || s_axil_rvalid_o !== 1'b0 || dbg_req_valid_o !== 1'b0 ||
           sq_doorbell_o !== '0 || cq_doorbell_o !== '0 || clear_halt_o !== '0) begin
-        fail("a ready, valid or pulse is not low in reset");
+        fail($sformatf(
+             "a ready, valid or pulse is not low %s",
+             rst_ni ? "in the synchronizer cycles" : "in reset"
+             ));
       end
     end
   end
@@ -1825,31 +1847,40 @@ module tb_regs;
       logic [1:0] resp;
       logic [1:0] bresp;
       begin_test("access in the first cycle after reset");
-      for (int round = 0; round < 3; round++) begin
+      for (int round = 0; round < 6; round++) begin
         int t = random_tenant();
+        int waited = 0;
         rst_ni = 1'b0;
         s_axil_awvalid_i = 1'b0;
         s_axil_wvalid_i = 1'b0;
         s_axil_arvalid_i = 1'b0;
         idle_cycles(2);
 
-        // Release the reset and raise every channel at the same edge
+        // Release the reset, then raise every channel at once in the first three rounds, and in
+        // the first cycle after the synchronized reset rises in the last three
         rst_ni = 1'b1;
         model.reset();
+        if (round >= 3) begin
+          while (!regs_rst_n) begin
+            idle_cycles(1);
+            waited++;
+          end
+          if (waited != 2) fail($sformatf("block left reset %0d cycles after the input", waited));
+        end
         if (model.write(model.addr("MSI_DATA", t), 32'h600d_0000 + round, 4'hf) != 1'b1) begin
           fail("model refused");
         end
         fork
           send_aw(model.addr("MSI_DATA", t));
           send_w(32'h600d_0000 + round, 4'hf);
-          send_ar(model.addr(round == 0 ? "ID" : "WEIGHT", t));
+          send_ar(model.addr(round % 3 == 0 ? "ID" : "WEIGHT", t));
         join
         fork
           get_b(bresp);
           get_r(data, resp);
         join
         if (bresp != OKAY) fail("write in the first cycle after reset refused");
-        if (resp != OKAY || data != (round == 0 ? 32'h5944_5341 : 1)) begin
+        if (resp != OKAY || data != (round % 3 == 0 ? 32'h5944_5341 : 1)) begin
           fail($sformatf("read in the first cycle after reset gave %h resp %0d", data, resp));
         end
         check_outputs("after the first access");
@@ -2083,6 +2114,12 @@ module tb_regs;
     bench.test_back_to_back();
     bench.test_random();
 
+    $display("INFO: %0d edges in reset and %0d in the synchronizer cycles checked", reset_edges,
+             sync_edges);
+    if (sync_edges == 0) begin
+      $display("FAIL: no edge of the synchronizer cycles was checked");
+      tests_failed++;
+    end
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0 || errors != 0) $fatal(1, "FAIL: tb_regs");
     $display("PASS: tb_regs");
