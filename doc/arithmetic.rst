@@ -126,7 +126,8 @@ every module, and the C reference of the testbenches implements the same rules.
   with the sign of the result. The test is made on the exact value before
   rounding, so a product that would round up to 2^-126 also becomes zero.
 - A result that rounds above the largest finite value becomes an infinity with
-  the sign of the result.
+  the sign of the result, unless the module's ``SATURATE`` parameter is set
+  (see below).
 - Infinities follow IEEE 754. Both inf - inf and 0 times inf give a NaN.
 - Any NaN operand gives the canonical quiet NaN, ``FP32_QNAN`` (``0x7FC00000``)
   or ``BF16_QNAN`` (``0x7FC0``). The sign and payload of an input NaN are not
@@ -178,6 +179,23 @@ The following rules belong to single modules.
    * - ``yr_fp_recip``
      - x a power of two, including \|x\| = 2^126
      - the exact reciprocal
+
+Saturating forms
+----------------
+
+``yr_fp32_add``, ``yr_fp32_mul`` and ``yr_fp_bf16_mul`` have a parameter
+``SATURATE``, which is 0 by default. When it is 1, a result of finite operands
+that would become an infinity becomes the largest finite value of its sign
+(``0x7F7FFFFF`` or ``0xFF7FFFFF``) instead. Infinity and NaN operands give the
+same results as without the parameter, and nothing else changes.
+
+The QK array sets ``SATURATE`` in its BF16 multipliers, in every adder of its
+adder trees and in both multipliers of the scaling (the scale times log2(e),
+and the sum times that factor). Its scores are therefore finite for finite
+inputs, as the Interface specification requires. The softmax and the PV array
+use the IEEE forms, so the sum of P times V can overflow to infinity. The unit
+testbenches of the three modules run them without the parameter. The saturating
+forms are tested in the datapath testbench.
 
 exp2
 ----

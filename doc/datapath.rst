@@ -145,7 +145,10 @@ four K rows of the group in the lanes. The BF16 products are exact in FP32. Each
 products are summed by a binary tree of FP32 adders, pairing neighbouring dimensions first. The
 sum is multiplied by ``scale_i`` times log2(e), so that the softmax can use powers of two. The
 product of the scale and log2(e) is formed once, by a multiplier whose output register holds it,
-and ``scale_i`` must be stable while rows are in flight.
+and ``scale_i`` must be stable while rows are in flight. The multipliers, the adders of the trees
+and both scaling multipliers saturate to the largest finite FP32 value instead of overflowing, so
+every score of finite inputs is finite. The softmax therefore never sees an infinite score except
+a masked one.
 
 Multipliers and trees of tokens beyond the group's size do not run. The masking rules are:
 
@@ -362,7 +365,26 @@ The first four jobs run at once with gaps in the word stream. The 46-row job is 
 context through the statistics and accumulator ports while the others stream. Output rows cross
 4 KiB boundaries. The two timed jobs get their words without gaps, and the test checks that their
 30 groups leave the QK array in exactly 64 cycles each. The rows that see the NaN node must come
-out as NaN, and they are left out of the share. During the reset no port may be ready. Every
+out as NaN, and they are left out of the share.
+
+Six more jobs check extreme inputs against the same reference, which applies the saturation rule
+of the Interface specification:
+
+* Q and K with a quarter of their elements at plus or minus 2^100, so that products and partial
+  sums saturate and many scores tie at the saturated value
+* Q of zero and V of plus or minus 2^127 in half the dimensions, whose sums of P times V
+  overflow to infinities of the right sign, beside ordinary dimensions
+* BF16 infinity in one element of a Q row, whose outputs are unspecified and skipped, beside rows
+  that must be exact
+* an ordinary job in the same stream
+* two ordinary jobs after ``scale_i`` has been raised to 2^125, so that the scaling saturates
+
+The test fails unless some scores saturate, some outputs are infinite and some elements are
+skipped as unspecified. Where a product or partial sum leaves the FP32 range, the reference
+computes that score with the saturating FP32 tree and rounding of the engine, because scores that
+tie in FP32 must tie in the reference too. Its sum of P times V becomes infinite once it leaves
+the FP32 range, taken against the row's final maximum. That matches the engine's running sum
+exactly only when the visible scores of a row are all equal, as in the job that reaches it. During the reset no port may be ready. Every
 job's tickets carry a tenant of its own, and after each of the three streams the array-busy
 cycles reported per tenant must equal the rows times the groups of that tenant's pages.
 
@@ -374,19 +396,22 @@ cycles reported per tenant must equal the rows times the groups of that tenant's
      - Worst error
      - Cycles per 64-row group
    * - 1
-     - 50,815 of 50,816 (99.998%)
+     - 69,503 of 69,504 (99.999%)
      - 11.2 ulps
      - 64
    * - 2
-     - 50,816 of 50,816 (100%)
+     - 69,504 of 69,504 (100%)
      - 0.72 ulp
      - 64
    * - 3
-     - 50,815 of 50,816 (99.998%)
+     - 69,503 of 69,504 (99.999%)
      - 4.6 ulps
      - 64
 
-The figures are those of the Verilator runs, and the event simulator gives the same shares. The
+The figures are those of the Verilator runs, and the event simulator gives the same shares.
+The counts include the 1,152 infinite outputs of the job with large V, which must be infinities
+of the right sign, and leave out the 128 unspecified elements of the row with an infinite Q
+element. The
 requirement is at least 99.9% of the elements within 2 ulps of the float64 result. The elements
 beyond 2 ulps are outputs close to zero, where the weighted V values cancel and the rounding
 error of the FP32 sums exceeds 2 ulps of the small result.

@@ -530,6 +530,21 @@ probabilities are FP32, and the result must lie within 2 BF16 ulps of the same e
 computed in float64 for at least 99.9% of output elements. The Arithmetic document gives the
 handling of zeros, infinities, NaN and subnormal numbers.
 
+Scores are always finite. Every product of a Q and a K element, every FP32 addition of a score's
+adder tree and the scaling of the score saturate to plus or minus the largest finite FP32 value
+(``0x7F7F_FFFF``) instead of overflowing. The adder tree sums the dimensions of a half before the
+two halves are added (dimension 0 with 1, then 0 and 1 with 2 and 3, and so on up to 0 to 63 with
+64 to 127), each addition rounded to nearest even. The scaling multiplies the sum by
+``SOFTMAX_SCALE`` times log2(e), both rounded to FP32, because the softmax uses powers of two. A
+row whose products and partial sums all stay in the FP32 range has the score of the formula
+above. Where one saturates, the expected score is that of this saturating FP32 tree and scaling,
+and the output follows from it as above.
+
+The sum of P times V is an FP32 sum that follows IEEE 754, so it can overflow to infinity, and an
+output whose value rounds above the BF16 range becomes a BF16 infinity of its sign. A row that
+sees a BF16 infinity or NaN, in its Q row or in the K or V row of a visible token, has unspecified
+outputs. Such inputs never hang the engine and never change the outputs of other rows or jobs.
+
 The job also writes the nodes' K and V rows to positions L to L + nodes - 1 of the sequence, so
 that ACCEPT can keep them. The job completes, and the sequence returns to IDLE with
 S = nodes, after every output and draft-row write has its response.

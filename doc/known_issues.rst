@@ -43,7 +43,6 @@ Weaknesses
   KV write unit cannot find that page and leaves it charged until reset.
 * APPEND copies rows at about 43 cycles per token at 500 cycles of latency, because its copy
   buffer holds 256 beats.
-* A score that overflows FP32 propagates infinity or NaN into the rows that see that token.
 * The tenant of a live job is marked live from the dispatch of its TREE, earlier than the
   models' rule (from its reservation), so pages it frees during job setup are deferred. This is
   safe and only holds pages longer.
@@ -62,3 +61,13 @@ Verification not done yet
 * The Murphi models were cut to 3 pages and a count limit of 2 to stay within five minutes, as
   the Protocol models document describes.
 * ``make test`` takes longer than ten minutes, mostly the Verilator build of the whole design.
+* The saturation of scores is checked by the datapath testbench alone. The golden script and the
+  top-level reference model do not apply the rule yet, and no top-level case has a product or
+  score beyond the FP32 range.
+* Several faults in one cycle are checked in the register testbench with driven event counts.
+  The count that the ring front end forms has no test of its own, and no top-level case makes two
+  faults meet in one cycle.
+* ``ARRAY_CYCLES`` is checked at the ports of the register block and the QK array, but no
+  top-level case reads it.
+* The wrap of the event counters and of ``ARRAY_CYCLES`` from ``0xFFFF_FFFF`` to 0 is not
+  simulated.

@@ -3,7 +3,8 @@
 module yr_adder_tree
   import yr_fp_pkg::*;
 #(
-    parameter int unsigned INPUTS = 4
+    parameter int unsigned INPUTS = 4,
+    parameter bit SATURATE = 1'b0
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
@@ -16,7 +17,9 @@ module yr_adder_tree
 
   // Split into two halves and one adder, down to a single adder
   if (INPUTS == 2) begin : g_pair
-    yr_fp32_add u_add (
+    yr_fp32_add #(
+        .SATURATE(SATURATE)
+    ) u_add (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .valid_i(valid_i),
@@ -34,7 +37,8 @@ module yr_adder_tree
     fp32_t high_sum;
 
     yr_adder_tree #(
-        .INPUTS(Half)
+        .INPUTS  (Half),
+        .SATURATE(SATURATE)
     ) u_low (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
@@ -45,7 +49,8 @@ module yr_adder_tree
     );
 
     yr_adder_tree #(
-        .INPUTS(Half)
+        .INPUTS  (Half),
+        .SATURATE(SATURATE)
     ) u_high (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
@@ -55,7 +60,9 @@ module yr_adder_tree
         .sum_o     (high_sum)
     );
 
-    yr_fp32_add u_add (
+    yr_fp32_add #(
+        .SATURATE(SATURATE)
+    ) u_add (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .valid_i(low_valid),

@@ -208,7 +208,9 @@ module yr_qk_array
   end
 
   // Multiply the scale by log2(e) once, held in the multiplier's output register
-  yr_fp32_mul u_scale (
+  yr_fp32_mul #(
+      .SATURATE(1'b1)
+  ) u_scale (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .valid_i  (1'b1),
@@ -250,7 +252,8 @@ module yr_qk_array
     end
 
     yr_adder_tree #(
-        .INPUTS(HEAD_DIM)
+        .INPUTS  (HEAD_DIM),
+        .SATURATE(1'b1)
     ) u_tree (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
@@ -260,7 +263,9 @@ module yr_qk_array
         .sum_o     (dot[j])
     );
 
-    yr_fp32_mul u_scale_mul (
+    yr_fp32_mul #(
+        .SATURATE(1'b1)
+    ) u_scale_mul (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .valid_i  (dot_valid[j]),

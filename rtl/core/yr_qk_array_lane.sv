@@ -13,7 +13,9 @@ module yr_qk_array_lane
     output fp32_t [GROUP_TOKENS-1:0] product_o
 );
   for (genvar j = 0; j < GROUP_TOKENS; j++) begin : g_token
-    yr_fp_bf16_mul u_mul (
+    yr_fp_bf16_mul #(
+        .SATURATE(1'b1)
+    ) u_mul (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .valid_i  (valid_i[j]),

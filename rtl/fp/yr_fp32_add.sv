@@ -4,7 +4,10 @@
 
 module yr_fp32_add
   import yr_fp_pkg::*;
-(
+#(
+    // Give the largest finite value instead of infinity when finite operands overflow
+    parameter bit SATURATE = 1'b0
+) (
     input  logic  clk_i,
     input  logic  rst_ni,
     input  logic  valid_i,
@@ -191,7 +194,7 @@ module yr_fp32_add
     if (class_s3_q != FP_NORMAL) begin
       sum_d4 = fp32_special(class_s3_q, sign_s3_q);
     end else if (exp_over_s3_q || exp_round >= (FP32_EXP_W + 1)'(FP32_EXP_MAX)) begin
-      sum_d4 = fp32_special(FP_INF, sign_s3_q);
+      sum_d4 = SATURATE ? (FP32_MAX_FINITE | {sign_s3_q, 31'b0}) : fp32_special(FP_INF, sign_s3_q);
     end else begin
       // A carry out of rounding leaves an all-zero mantissa
       sum_d4 = {sign_s3_q, exp_round[FP32_EXP_W-1:0], rounded[FP32_MAN_W-1:0]};

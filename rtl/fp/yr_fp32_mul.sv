@@ -4,7 +4,10 @@
 
 module yr_fp32_mul
   import yr_fp_pkg::*;
-(
+#(
+    // Give the largest finite value instead of infinity when finite operands overflow
+    parameter bit SATURATE = 1'b0
+) (
     input  logic  clk_i,
     input  logic  rst_ni,
     input  logic  valid_i,
@@ -85,8 +88,10 @@ module yr_fp32_mul
 
   // Normalize by one bit, round to nearest even, pack
   fp32_t product_d, product_q;
+  fp32_t rounded;
 
-  assign product_d = fp32_round_product(class_s3_q, sign_s3_q, exp_s3_q, prod_s3_q);
+  assign rounded   = fp32_round_product(class_s3_q, sign_s3_q, exp_s3_q, prod_s3_q);
+  assign product_d = SATURATE ? fp32_saturate(rounded, class_s3_q) : rounded;
 
   logic valid_q;
 

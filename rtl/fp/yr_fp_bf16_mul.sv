@@ -4,7 +4,10 @@
 
 module yr_fp_bf16_mul
   import yr_fp_pkg::*;
-(
+#(
+    // Give the largest finite value instead of infinity when finite operands overflow
+    parameter bit SATURATE = 1'b0
+) (
     input  logic  clk_i,
     input  logic  rst_ni,
     input  logic  valid_i,
@@ -60,7 +63,8 @@ module yr_fp_bf16_mul
     if (class_s1_q != FP_NORMAL) begin
       product_d = fp32_special(class_s1_q, sign_s1_q);
     end else if (exp_biased >= $signed(ExpW'(FP32_EXP_MAX))) begin
-      product_d = fp32_special(FP_INF, sign_s1_q);
+      product_d = SATURATE ? (FP32_MAX_FINITE | {sign_s1_q, 31'b0}) :
+          fp32_special(FP_INF, sign_s1_q);
     end else if (exp_biased <= 0) begin
       product_d = fp32_special(FP_ZERO, sign_s1_q);
     end else begin

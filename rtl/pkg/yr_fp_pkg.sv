@@ -50,6 +50,7 @@ package yr_fp_pkg;
   localparam logic [15:0] BF16_QNAN = 16'h7fc0;
   localparam logic [31:0] FP32_NEG_INF = 32'hff80_0000;
   localparam logic [31:0] FP32_POS_INF = 32'h7f80_0000;
+  localparam logic [31:0] FP32_MAX_FINITE = 32'h7f7f_ffff;
   localparam logic [31:0] FP32_ONE = 32'h3f80_0000;
 
   /* verilator lint_on UNUSEDPARAM */
@@ -93,6 +94,12 @@ package yr_fp_pkg;
       default: result = {sign, 31'b0};
     endcase
     return result;
+  endfunction
+
+  // Largest finite magnitude in place of an overflow, for the saturating forms of the units
+  function automatic fp32_t fp32_saturate(fp32_t value, fp_class_e cls);
+    if (cls == FP_NORMAL && value.exp == FP32_EXP_MAX) return FP32_MAX_FINITE | {value.sign, 31'b0};
+    return value;
   endfunction
 
   // Round a significand product in [1, 4), with its binary point below the top two bits,

@@ -12,7 +12,7 @@ module tb_datapath;
     input int prefix,
     input int nodes,
     input int grp,
-    input int poison
+    input int kind
   );
   import "DPI-C" function int unsigned dp_q_bits(
     input int id,
@@ -44,12 +44,23 @@ module tb_datapath;
   import "DPI-C" function longint dp_within();
   import "DPI-C" function real dp_worst_ulps();
   import "DPI-C" function longint dp_nan_checked();
+  import "DPI-C" function void dp_set_scale(input int unsigned scale_bits);
+  import "DPI-C" function longint dp_unspecified_skipped();
+  import "DPI-C" function longint dp_saturated_scores();
+  import "DPI-C" function longint dp_infinite_outputs();
 
   // SOFTMAX_SCALE of 1/sqrt(128)
   localparam logic [31:0] Scale = 32'h3db5_04f3;
   localparam int unsigned WatchdogCycles = 60000;
   localparam real TargetShare = 0.999;
-  localparam int unsigned MaxJobs = 8;
+  localparam int unsigned MaxJobs = 16;
+  // Job kinds of the reference, and a SOFTMAX_SCALE of 2^125 that saturates most scaled scores
+  localparam int JobNormal = 0;
+  localparam int JobNanLeaf = 1;
+  localparam int JobHugeQk = 2;
+  localparam int JobHugeV = 3;
+  localparam int JobInfQ = 4;
+  localparam logic [31:0] HugeScale = 32'h7e00_0000;
   localparam int unsigned ChunksPerRow = ROW_BITS / 32;
   localparam int unsigned ChunksPerWord = ROB_WORD_W / 32;
 
@@ -95,6 +106,7 @@ module tb_datapath;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic [31:0] scale_bits = Scale;
   longint unsigned cycle = 0;
   int seed = 1;
   int failures = 0;
@@ -195,7 +207,7 @@ module tb_datapath;
   yr_qk_array u_qk (
       .clk_i            (clk),
       .rst_ni           (rst_n),
-      .scale_i          (Scale),
+      .scale_i          (scale_bits),
       .ticket_valid_i   (ticket_valid),
       .ticket_i         (ticket),
       .ticket_ready_o   (ticket_ready),
@@ -330,9 +342,9 @@ module tb_datapath;
     return (jobs[j].prefix + PAGE_TOKENS - 1) / PAGE_TOKENS;
   endfunction
 
-  function automatic int add_job(int prefix, int nodes, int grp, int ctx, addr_t out, bit poison);
+  function automatic int add_job(int prefix, int nodes, int grp, int ctx, addr_t out, int kind);
     job_t job;
-    job.id = dp_job_new(prefix, nodes, grp, int'(poison));
+    job.id = dp_job_new(prefix, nodes, grp, kind);
     job.prefix = prefix;
     job.nodes = nodes;
     job.grp = grp;
@@ -729,10 +741,10 @@ module tb_datapath;
     @(negedge clk);
 
     // Mixed jobs with word gaps, a word error, an output error and a context move
-    void'(add_job(1, 1, 1, 0, 40'h40_3000_0000, 1'b0));
-    void'(add_job(15, 23, 2, 1, 40'h40_3001_0700, 1'b0));
-    void'(add_job(16, 64, 1, 2, 40'h40_3002_0300, 1'b1));
-    void'(add_job(17, 16, 4, 3, 40'h40_3003_0f00, 1'b0));
+    void'(add_job(1, 1, 1, 0, 40'h40_3000_0000, JobNormal));
+    void'(add_job(15, 23, 2, 1, 40'h40_3001_0700, JobNormal));
+    void'(add_job(16, 64, 1, 2, 40'h40_3002_0300, JobNanLeaf));
+    void'(add_job(17, 16, 4, 3, 40'h40_3003_0f00, JobNormal));
     jobs[2].err_page = 1;
     jobs[3].bad_burst = 1'b1;
     move_job = 1;
@@ -751,8 +763,8 @@ module tb_datapath;
     check_busy("mixed stream");
 
     // Two 64-row jobs with words always ready, timed at the QK output
-    void'(add_job(64, 1, 64, 0, 40'h40_3004_0000, 1'b0));
-    void'(add_job(48, 2, 32, 1, 40'h40_3005_0100, 1'b0));
+    void'(add_job(64, 1, 64, 0, 40'h40_3004_0000, JobNormal));
+    void'(add_job(48, 2, 32, 1, 40'h40_3005_0100, JobNormal));
     load_context(4, 0);
     load_context(5, 1);
     groups = 0;
@@ -773,8 +785,8 @@ module tb_datapath;
     check_busy("timed stream");
 
     // Reset in the middle of two jobs, then the same jobs again from the start
-    void'(add_job(40, 8, 4, 2, 40'h40_3006_0800, 1'b0));
-    void'(add_job(24, 9, 7, 3, 40'h40_3007_0000, 1'b0));
+    void'(add_job(40, 8, 4, 2, 40'h40_3006_0800, JobNormal));
+    void'(add_job(24, 9, 7, 3, 40'h40_3007_0000, JobNormal));
     load_context(6, 2);
     load_context(7, 3);
     make_plan(6, 7, 1'b0);
@@ -805,6 +817,45 @@ module tb_datapath;
     join
     for (int j = 6; j <= 7; j++) check_outputs(j);
     check_busy("stream after reset");
+
+    // Extreme inputs: scores beyond the FP32 range, overflowing outputs and an infinite Q element
+    void'(add_job(20, 8, 2, 0, 40'h40_3008_0000, JobHugeQk));
+    void'(add_job(17, 6, 3, 1, 40'h40_3009_0000, JobHugeV));
+    void'(add_job(9, 12, 2, 2, 40'h40_300a_0000, JobInfQ));
+    void'(add_job(12, 5, 1, 3, 40'h40_300b_0000, JobNormal));
+    for (int j = 8; j <= 11; j++) load_context(j, j - 8);
+    $display("tb_datapath: cycle %0d, extreme inputs start", cycle);
+    make_plan(8, 11, 1'b0);
+    feed_gap = 10;
+    fork
+      feed_plan();
+      finalize_jobs(8, 11, 1'b0);
+    join
+    for (int j = 8; j <= 11; j++) check_outputs(j);
+    check_busy("extreme inputs");
+
+    // Change the scale between jobs so that the scaling itself saturates
+    scale_bits = HugeScale;
+    dp_set_scale(HugeScale);
+    repeat (8) @(negedge clk);
+    void'(add_job(30, 10, 2, 0, 40'h40_300c_0000, JobNormal));
+    void'(add_job(16, 16, 4, 1, 40'h40_300d_0000, JobNormal));
+    load_context(12, 0);
+    load_context(13, 1);
+    $display("tb_datapath: cycle %0d, saturating scale starts", cycle);
+    make_plan(12, 13, 1'b0);
+    fork
+      feed_plan();
+      finalize_jobs(12, 13, 1'b0);
+    join
+    for (int j = 12; j <= 13; j++) check_outputs(j);
+    check_busy("saturating scale");
+    $display("tb_datapath: %0d saturated scores, %0d infinite outputs, %0d unspecified elements",
+             dp_saturated_scores(), dp_infinite_outputs(), dp_unspecified_skipped());
+    if (dp_saturated_scores() == 0 || dp_infinite_outputs() == 0 || dp_unspecified_skipped() == 0)
+    begin
+      fail("the extreme jobs reached no saturated score, infinite output or unspecified row");
+    end
 
     if (rows_seen != groups * MAX_ROWS) begin
       fail($sformatf("timed stream issued %0d rows, expected %0d", rows_seen, groups * MAX_ROWS));
