@@ -486,7 +486,7 @@ cycle in which the new value first appears on the settings.
    * - ``events_i``
      - in
      - Events of the cycle (``reg_events_t``), in counter order: ``fault`` (a count of up to
-       34), ``cpl_written``, ``cpl_error``, ``axi_error`` (a count of up to 2), ``spill`` and
+       4), ``cpl_written``, ``cpl_error``, ``axi_error`` (a count of up to 2), ``spill`` and
        ``fill``. Each value is added to its counter.
    * - ``busy_valid_i``, ``busy_tenant_i``
      - in

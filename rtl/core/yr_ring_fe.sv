@@ -599,15 +599,15 @@ module yr_ring_fe
     end
   end
 
-  // Count the faults of this cycle, one per failed transfer
+  // Count the faults of this cycle, one per failed transfer. The completion unit retires one
+  // entry and takes one MSI response per cycle, so each error vector has at most one bit set.
   fault_count_t fault_count;
 
-  always_comb begin
-    fault_count = fault_count_t'(fetch_error);
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      fault_count += fault_count_t'(cpl_error_i[t]) + fault_count_t'(msi_error_i[t]);
-    end
-  end
+  assign fault_count = fault_count_t'(fetch_error) + fault_count_t'(|cpl_error_i) +
+                       fault_count_t'(|msi_error_i);
+
+  `YR_ASSERT(cpl_error_single_a, $onehot0(cpl_error_i))
+  `YR_ASSERT(msi_error_single_a, $onehot0(msi_error_i))
 
   // Ring status and halts
   always_ff @(posedge clk_i or negedge rst_ni) begin

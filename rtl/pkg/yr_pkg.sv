@@ -458,10 +458,10 @@ package yr_pkg;
     seq_t seq;
   } fault_seq_t;
 
-  // Events of one cycle, each counted by its own register. Faults come from the descriptor
-  // fetch, the completion and MSI writes of every tenant and the table write-back, and failed
-  // bursts from the read and the write channel, so several can meet in one cycle.
-  localparam int unsigned FAULT_COUNT_W = $clog2(2 * NUM_TENANTS + 3);
+  // Events of one cycle, each counted by its own register. Up to four faults (descriptor fetch,
+  // completion write, MSI write and table write-back) and two failed bursts (read and write) can
+  // meet in one cycle.
+  localparam int unsigned FAULT_COUNT_W = 3;
   localparam int unsigned AXI_ERROR_COUNT_W = 2;
 
   typedef logic [FAULT_COUNT_W-1:0] fault_count_t;

@@ -1604,7 +1604,7 @@ module tb_regs;
       // Several faults and failed bursts in one cycle, each read at the first edge the rule allows
       for (int c = 0; c < 40; c++) begin
         events_i = '0;
-        events_i.fault = fault_count_t'($urandom_range(2, 2 * NUM_TENANTS + 2));
+        events_i.fault = fault_count_t'($urandom_range(2, 4));
         events_i.axi_error = 2'd2;
         count_events();
         @(negedge clk_i);
