@@ -33,8 +33,8 @@ word that contains it.
 
 The global block and the tenant blocks accept only privileged accesses, those with bit 0 of
 ``AWPROT`` or ``ARPROT`` set. An unprivileged access there completes with SLVERR. A write then
-has no effect, and a read returns 0. The doorbell pages accept any protection. Bits 1 (secure)
-and 2 (instruction) are ignored everywhere.
+has no effect, and a read returns 0. The doorbell pages accept any protection. Bits 1
+(non-secure) and 2 (instruction) are ignored everywhere.
 
 A write takes effect only when all four byte strobes are set. A write is refused when any of the
 following holds:

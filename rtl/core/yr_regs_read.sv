@@ -242,7 +242,7 @@ module yr_regs_read
   assign s_axil_rdata_o   = rdata_q;
   assign s_axil_rresp_o   = rresp_q;
 
-  // Secure and instruction bits of the protection
+  // Non-secure and instruction bits of the protection
   logic unused_inputs;
   assign unused_inputs = ^s_axil_arprot_i[2:1];
 

@@ -407,7 +407,7 @@ module yr_regs_write
   assign dbg_owner_o = dbg_owner_q;
   assign dbg_done_o = dbg_done_q;
 
-  // Secure and instruction bits of the protection, and unused response fields
+  // Non-secure and instruction bits of the protection, and unused response fields
   logic unused_inputs;
   assign unused_inputs = ^{s_axil_awprot_i[2:1], aw_addr_q[1:0], dbg_rsp_i};
 
