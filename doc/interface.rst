@@ -87,13 +87,48 @@ Reset
 -----
 
 There is one clock domain, so a reset is a reset of the whole block. While ``rst_ni`` is low and
-for the synchronizer's two cycles after it rises, no port accepts or starts a transfer: all
-valid and ready outputs are low. A reset abandons every command, job and outstanding AXI
-transaction, so the interconnect and memory on ``m_axi`` must be reset with the block. After
-reset every sequence is free, every page is unallocated, every register holds its reset value,
-the rings are disabled, and the engine is disabled (``CTRL.ENABLE`` is 0). Memory contents are
-not changed by a reset, but the engine never relies on them: block tables, save areas and rings
-are rebuilt by software after reset.
+for the synchronizer's two cycles after it rises, no port accepts or starts a transfer: every
+valid and ready output is low. A request that you present in the first cycle after ``rst_ni``
+rises is held by you under the usual AXI rules and is taken once the synchronizer cycles are over.
+A reset abandons every command, job and outstanding AXI transaction, so the interconnect and
+memory on ``m_axi`` must be reset with the block, and no response to a burst issued before the
+reset may reach the engine after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - After reset
+   * - Registers
+     - Every register holds the reset value of the Registers document. ``CTRL.ENABLE`` is 0, the
+       rings are disabled, ``SQ_HEAD``, ``CQ_TAIL``, ``RING_STATUS`` and ``FAULT_SEQ`` are 0,
+       and every counter (``FAULT_COUNT``, ``CMD_COUNT``, ``ERROR_COUNT``,
+       ``AXI_ERROR_COUNT``, ``SPILL_COUNT``, ``FILL_COUNT``) is 0.
+   * - Register port
+     - An access in progress is abandoned and never answered. An address or data beat taken
+       before the reset is discarded.
+   * - Ring front end
+     - Fetched descriptors are dropped. Commands in flight get no completion entry and no
+       message-signalled write.
+   * - Sequences
+     - Every sequence is free, unlocked and without a table fault, and every table slot is free.
+   * - Block-table cache
+     - The cache and its write-back buffer are empty. Write-backs in flight are forgotten, so a
+       table line may never reach memory.
+   * - Page pool
+     - Every page is free, no page is charged (``USED`` is 0), and the deferred lists are empty.
+   * - Scheduler and job contexts
+     - Every job and context is abandoned, every deficit is 0 and every tenant counts as newly
+       backlogged. Save areas are not read again.
+   * - Copy, fork and write units, datapath
+     - Every copy, walk, draft-row write and output write in flight is abandoned.
+   * - Device memory
+     - Not changed by the reset. Writes issued before it may or may not have reached memory, so
+       the pages, block tables, ``out`` rows and completion entries of commands in flight are
+       undefined.
+
+The engine never relies on memory contents from before a reset: software rebuilds block tables,
+save areas and rings, programs the registers and sets ``CTRL.ENABLE`` again.
 
 Device memory layout
 --------------------
@@ -381,14 +416,25 @@ The front end checks each descriptor in this order, and the first failing check 
    the tenant has another TREE job. Other tenants are never held up by this. A command that
    leaves the wait is checked again from step 1, so a command queued behind FREE of its
    sequence fails with FOREIGN_SEQUENCE.
-4. MALFORMED_COMMAND: SEQ_NEW ``seq`` or FORK ``new`` live; a table slot already held by a live
-   sequence or by one whose FREE has not completed; S not 0 for APPEND, FORK and TREE; L + tok
-   or L + nodes over 32,768; an ACCEPT path bit at or above S.
+4. MALFORMED_COMMAND: SEQ_NEW ``seq`` or FORK ``new`` live (for FORK also ``new`` equal to
+   ``seq``); a table slot already held by a live sequence or by one whose FREE has not
+   completed; S not 0 for APPEND, FORK and TREE; L + tok or L + nodes over 32,768; an ACCEPT
+   path bit at or above S.
 5. AXI_ERROR: the sequence has its table-fault flag set, for every command except FREE.
+6. The unit's own checks, in the order in which it runs them:
 
-Later statuses come from execution: QUOTA_EXCEEDED and POOL_EMPTY when pages are reserved,
-MALFORMED_TREE after the parent array is read, COUNT_OVERFLOW during a FORK, FOREIGN_SEQUENCE on a
-page owner mismatch during a job, and AXI_ERROR on a failed transfer.
+   * APPEND: QUOTA_EXCEEDED, then POOL_EMPTY, then AXI_ERROR for a failed transfer. A command
+     that fails its reservation makes no transfer.
+   * TREE: AXI_ERROR for a failed read of the parent array or of a query row, then
+     MALFORMED_TREE, then QUOTA_EXCEEDED, then POOL_EMPTY, then the first failure of the job
+     (AXI_ERROR for a failed transfer, FOREIGN_SEQUENCE for a page owner mismatch).
+   * FORK: COUNT_OVERFLOW or AXI_ERROR from the table walk.
+   * ACCEPT and FREE: AXI_ERROR for a failed transfer.
+
+Two failures inside one command whose order depends on memory timing, such as a count overflow
+and a failed walk read in one FORK, or a page owner mismatch and a failed prefix read in one
+TREE, give AXI_ERROR. A failed transfer is charged only when it happened, so a FORK whose walk
+stops at an overflow before a read is issued completes with COUNT_OVERFLOW.
 
 Sequence locks and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -481,29 +527,85 @@ its context and its scratch pages wholly beyond L, keeps a committed copy-on-wri
 S = 0 and completes with the status. If the sequence is DRAINING, FREE owns its pages and the
 abort frees only the context.
 
-Traffic that belongs to no command
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+A TREE that fails with any status other than AXI_ERROR has written nothing to its ``out`` rows.
+After AXI_ERROR the ``out`` rows are undefined, and the job has written nothing outside ``out``,
+the draft positions of its sequence and its tenant's save area.
+
+Failed transfers
+~~~~~~~~~~~~~~~~
+
+A read burst fails when any of its beats carries SLVERR or DECERR, whichever beat it is, and a
+write burst fails when its B response does. The engine never retries a burst, and
+``AXI_ERROR_COUNT`` counts each failed burst once. The table gives, for every kind of transfer,
+the status, the command that gets it and what changes. "No change" means that L, S, the block
+table, every count and every charge are as before the command.
 
 .. list-table::
    :header-rows: 1
+   :widths: 18 22 60
 
    * - Failed transfer
+     - Status
      - Effect
-   * - Descriptor fetch
-     - The ring halts (``RING_STATUS`` bits 0 and 1). The descriptor is not consumed.
+   * - Descriptor read
+     - none
+     - The ring halts (``RING_STATUS`` bits 0 and 1) and ``FAULT_COUNT`` rises by one. The
+       descriptor is not consumed and ``SQ_HEAD`` stays. The ring's commands in flight and
+       other rings go on.
    * - Completion write
-     - The ring halts (``RING_STATUS`` bits 0 and 2). The entry is undefined, ``CQ_TAIL``
-       still advances over it, and no MSI is sent for it.
+     - none, the entry is lost
+     - The ring halts (``RING_STATUS`` bits 0 and 2) and ``FAULT_COUNT`` rises. The command's
+       effect stands. ``CQ_TAIL`` still advances over the entry, whose content is undefined,
+       no MSI is sent for it and ``ERROR_COUNT`` does not count it.
    * - MSI write
-     - ``RING_STATUS`` bit 3 is set. The ring continues.
+     - none
+     - ``RING_STATUS`` bit 3 is set and ``FAULT_COUNT`` rises. The ring goes on.
    * - Block-table write-back
-     - The sequence's table-fault flag is set and ``FAULT_SEQ`` records it. Later commands on the
-       sequence, except FREE, complete with AXI_ERROR. A failed table read (a cache fill or a
-       walk) fails only its own command, with AXI_ERROR.
+     - AXI_ERROR for later commands on the sequence, except FREE
+     - The sequence gets its table-fault flag, ``FAULT_SEQ`` records it and ``FAULT_COUNT``
+       rises. The command that caused the eviction is not affected.
+   * - Cache fill (a table line read for a lookup)
+     - AXI_ERROR, to the command whose lookup missed
+     - No line is installed. APPEND, TREE and ACCEPT fail with no change, apart from a
+       copy-on-write committed before the failure. A TREE that fails this way writes nothing
+       to ``out``.
+   * - Table walk read (FORK)
+     - AXI_ERROR, to the FORK
+     - The increments that were made are undone, the child is not live and its slot stays free.
+   * - Child-table write (FORK)
+     - AXI_ERROR, to the FORK
+     - As for a failed walk read. The child's table in memory is undefined. No table fault is
+       set and ``FAULT_COUNT`` does not change.
+   * - APPEND source read (``k`` or ``v``)
+     - AXI_ERROR, to the APPEND
+     - No change, apart from a committed copy-on-write. Rows at positions L and above are
+       undefined.
+   * - APPEND page write, copy-on-write read or write
+     - AXI_ERROR, to the APPEND
+     - As for a failed source read. A copy-on-write that fails before its switch leaves the
+       shared page in place and returns the new page.
+   * - TREE parent array or query read (setup)
+     - AXI_ERROR, to the TREE, before every other check of the job
+     - No change. The job makes no draft-row, stream or output transfer after the failure is
+       known, and ``out`` is not written.
+   * - TREE draft-row read (``kn`` or ``vn``) or write
+     - AXI_ERROR, to the TREE
+     - The job is aborted as Failed commands describes. S is 0 and the draft positions are
+       undefined. ``out`` is undefined.
+   * - TREE stream read (prefix rows of a page)
+     - AXI_ERROR, to the TREE
+     - As for a failed draft-row transfer.
+   * - TREE output write
+     - AXI_ERROR, to the TREE
+     - As for a failed draft-row transfer. The job still waits for every write response
+       before it completes.
+   * - ACCEPT row move read or write
+     - AXI_ERROR, to the ACCEPT
+     - L and S are unchanged and the draft rows are undefined.
 
-A halted ring fetches and dispatches nothing. Its commands in flight complete. Writing
-``RING_CTRL.CLEAR_HALT`` resumes fetching at ``SQ_HEAD``. Every such fault increments
-``FAULT_COUNT``.
+A halted ring fetches and dispatches nothing. Writing ``RING_CTRL.CLEAR_HALT`` resumes fetching
+at ``SQ_HEAD``. The engine and the other tenants go on after every failed transfer, and a failed
+transfer changes nothing of another command, another sequence or another tenant.
 
 TREE attention
 --------------
@@ -526,6 +628,15 @@ rounded to BF16 with round to nearest even. Products of BF16 values are exact, s
 probabilities are FP32, and the result must lie within 2 BF16 ulps of the same expression
 computed in float64 for at least 99.9% of output elements. The Arithmetic document gives the
 handling of zeros, infinities, NaN and subnormal numbers.
+
+Scores never overflow. Every FP32 addition of a score's adder tree, and the scaling of the score,
+saturates to plus or minus the largest finite FP32 value, so softmax always sees finite scores.
+When the products of a score all have one sign, the score is therefore the exact dot product
+clamped to that range, then scaled and clamped again, and this is how the golden values are
+computed. The accumulation of probabilities times V follows IEEE 754, and an output that overflows
+rounds to a BF16 infinity. Inputs that are BF16 infinities or NaNs give unspecified outputs in the
+rows that see them (a query row that holds one, or a row that attends to a K or V row that holds
+one), but never a hang and never an effect on other rows or other jobs.
 
 The job also writes the nodes' K and V rows to positions L to L + nodes - 1 of the sequence, so
 that ACCEPT can keep them. The job completes, and the sequence returns to IDLE with

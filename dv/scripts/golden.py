@@ -18,6 +18,8 @@ PARENT_BYTES = 64
 MAGIC = b"YRTREE01"
 TARGET_SHARE = 0.999
 ULP_LIMIT = 2.0
+FP32_MAX = float(np.finfo(np.float32).max)
+BF16_OVERFLOW = float(2.0 ** 128 - 2.0 ** 119)
 
 
 def bf16_ulp(exact):
@@ -46,15 +48,25 @@ def check_tree(parents):
             raise ValueError(f"parent of node {node} is {parents[node]}")
 
 
+def saturate(values):
+    """Clamp to the largest finite FP32 magnitude, as the score adder trees and scaling do."""
+    return np.clip(values, -FP32_MAX, FP32_MAX)
+
+
 def attention(query, key_prefix, value_prefix, key_nodes, value_nodes, parents, grp, scale):
-    """Exact masked attention in float64 for every query row r = n grp + h."""
+    """Exact masked attention in float64 for every query row r = n grp + h.
+
+    Scores saturate at the largest finite FP32 value before and after scaling. For products
+    of one sign that equals the engine's saturating adder tree.
+    """
     nodes = len(parents)
     visible_nodes = np.repeat(ancestor_mask(parents), grp, axis=0)
 
     # Score prefix and tree parts
     query = query.astype(np.float64)
-    prefix_scores = query @ key_prefix.astype(np.float64).T * scale
-    node_scores = query @ key_nodes.astype(np.float64).T * scale
+    with np.errstate(invalid="ignore", over="ignore"):
+        prefix_scores = saturate(saturate(query @ key_prefix.astype(np.float64).T) * scale)
+        node_scores = saturate(saturate(query @ key_nodes.astype(np.float64).T) * scale)
     node_scores = np.where(visible_nodes, node_scores, -np.inf)
 
     # Normalise over both parts
@@ -64,7 +76,22 @@ def attention(query, key_prefix, value_prefix, key_nodes, value_nodes, parents, 
         weights = np.exp(scores - peak)
         weights /= np.sum(weights, axis=1, keepdims=True)
         values = np.concatenate([value_prefix, value_nodes], axis=0).astype(np.float64)
-        return weights @ values
+        exact = weights @ values
+
+    # Round what lies beyond the largest BF16 value to infinity
+    exact = np.where(exact >= BF16_OVERFLOW, np.inf, exact)
+    return np.where(exact <= -BF16_OVERFLOW, -np.inf, exact)
+
+
+def unspecified_rows(query, key_prefix, value_prefix, key_nodes, value_nodes, parents, grp):
+    """Rows that see an infinite or NaN input, whose outputs the specification leaves open."""
+    visible_nodes = np.repeat(ancestor_mask(parents), grp, axis=0)
+    prefix_bad = bool(np.any(~np.isfinite(key_prefix.astype(np.float64))) or
+                      np.any(~np.isfinite(value_prefix.astype(np.float64))))
+    node_bad = (~np.isfinite(key_nodes.astype(np.float64)).all(axis=1) |
+                ~np.isfinite(value_nodes.astype(np.float64)).all(axis=1))
+    query_bad = ~np.isfinite(query.astype(np.float64)).all(axis=1)
+    return query_bad | prefix_bad | np.any(visible_nodes & node_bad[np.newaxis, :], axis=1)
 
 
 def score(got, exact):
@@ -134,14 +161,20 @@ def score_directory(folder, expected_count):
         path.with_suffix(".exact.f64").write_bytes(exact.astype("<f8").tobytes())
         path.with_suffix(".exact.bf16").write_bytes(exact.astype(BF16).tobytes())
 
+        open_rows = unspecified_rows(dump["query"], dump["key_prefix"], dump["value_prefix"],
+                                     dump["key_nodes"], dump["value_nodes"], dump["parents"],
+                                     dump["grp"])
         within, error = score(dump["output"], exact)
+        within, error = within[~open_rows], error[~open_rows]
         count = int(np.count_nonzero(within))
         total += within.size
         passed += count
-        worst = max(worst, float(np.max(error)))
+        worst_here = float(np.max(error)) if error.size else 0.0
+        worst = max(worst, worst_here)
+        skipped = f", {int(np.count_nonzero(open_rows))} rows unspecified" if open_rows.any() else ""
         print(f"golden: {path.stem} ten={dump['tenant']} seq={dump['seq']} L={dump['prefix']} "
               f"nodes={dump['nodes']} grp={dump['grp']}: {count}/{within.size} within "
-              f"{ULP_LIMIT:g} ulp, worst {float(np.max(error)):.2f} ulp")
+              f"{ULP_LIMIT:g} ulp, worst {worst_here:.2f} ulp{skipped}")
 
     if total == 0:
         print("golden: no output elements scored")
@@ -187,6 +220,19 @@ def self_test(seed):
                       np.array([1.0, 1.0, np.nan, np.inf]))
     if within.tolist() != [True, False, True, True]:
         print(f"golden: FAIL scorer edges gave {within.tolist()}")
+        ok = False
+
+    # Check that saturated scores give the mean of the saturated tokens' values
+    big = np.full((1, HEAD_DIM), 2.0 ** 62, dtype=np.float32).astype(BF16)
+    keys = np.concatenate([big, big, random_bf16(np.random.default_rng(seed), 2)])
+    values = np.arange(4 * HEAD_DIM, dtype=np.float32).reshape(4, HEAD_DIM).astype(BF16)
+    exact = attention(big, keys, values, keys[:1], values[:1], np.array([-1]), 1, 0.125)
+    mean = (values[0].astype(np.float64) * 2 + values[1].astype(np.float64)) / 3
+    if not np.allclose(exact[0], mean):
+        print("golden: FAIL saturated scores do not give the mean of the saturated values")
+        ok = False
+    if not np.all(np.isfinite(exact)):
+        print("golden: FAIL saturated scores gave a non-finite output")
         ok = False
 
     # Score an FP32 computation over random trees

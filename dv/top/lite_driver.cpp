@@ -1,6 +1,8 @@
 // AXI4-Lite register driver
 #include "lite_driver.h"
 
+#include "yr_regs.h"
+
 namespace yr {
 
 void LiteDriver::write(uint32_t address, uint32_t data, std::function<void(uint32_t, uint8_t)> done) {
@@ -26,6 +28,13 @@ void LiteDriver::abandon() {
   last_valid_ = false;
 }
 
+// Register blocks take privileged accesses only, doorbell pages any
+uint8_t LiteDriver::protection(const LiteRequest& request) const {
+  if (request.prot >= 0) return static_cast<uint8_t>(request.prot & 7);
+  if (request.address < YR_DOORBELL_BASE) return kProtPrivileged;
+  return doorbell_prot_ >= 0 ? static_cast<uint8_t>(doorbell_prot_ & 7) : 0;
+}
+
 void LiteDriver::start() {
   current_ = std::move(queue_.front());
   queue_.pop_front();
@@ -35,14 +44,14 @@ void LiteDriver::start() {
   if (current_.write) {
     out_.awvalid = true;
     out_.awaddr = current_.address;
-    out_.awprot = 0;
+    out_.awprot = protection(current_);
     out_.wvalid = true;
     out_.wdata = current_.data;
     out_.wstrb = current_.strobe;
   } else {
     out_.arvalid = true;
     out_.araddr = current_.address;
-    out_.arprot = 0;
+    out_.arprot = protection(current_);
   }
 }
 

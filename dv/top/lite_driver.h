@@ -18,6 +18,8 @@ struct LiteRequest {
   uint32_t address = 0;
   uint32_t data = 0;
   uint8_t strobe = 0xf;
+  // AxPROT, or -1 for privileged register accesses and plain doorbell writes
+  int prot = -1;
   std::function<void(uint32_t data, uint8_t response)> done;
 };
 
@@ -30,6 +32,7 @@ class LiteDriver {
   void push(LiteRequest request) { queue_.push_back(std::move(request)); }
   bool idle() const { return queue_.empty() && !active_; }
   void set_stall_percent(unsigned percent) { stall_percent_ = percent; }
+  void set_doorbell_prot(int prot) { doorbell_prot_ = prot; }
 
   // Call once per rising edge with the engine's outputs sampled before it
   void step(const LiteIn& in, ResetPhase phase);
@@ -40,6 +43,8 @@ class LiteDriver {
   uint64_t transfers() const { return transfers_; }
 
  private:
+  static constexpr uint8_t kProtPrivileged = 1;
+  uint8_t protection(const LiteRequest& request) const;
   void start();
 
   std::mt19937_64 random_;
@@ -49,6 +54,7 @@ class LiteDriver {
   bool address_done_ = false;
   bool data_done_ = false;
   unsigned stall_percent_ = 0;
+  int doorbell_prot_ = -1;
   LiteOut out_;
   LiteIn last_in_;
   LiteOut last_out_;

@@ -202,7 +202,7 @@ bool AxiMemory::check_burst(const char* channel, uint8_t id, uint64_t address, u
   return ok;
 }
 
-uint8_t AxiMemory::error_response(bool read, uint64_t address, unsigned beats) {
+uint8_t AxiMemory::error_response(bool read, uint64_t address, unsigned beats, int* beat) {
   uint64_t end = (address & ~uint64_t{kBeatBytes - 1}) + uint64_t{kBeatBytes} * beats;
   uint8_t response = kRespOkay;
   for (auto& rule : errors_) {
@@ -212,7 +212,10 @@ uint8_t AxiMemory::error_response(bool read, uint64_t address, unsigned beats) {
       if (++rule.seen != rule.count) continue;
       rule.spent = true;
     }
-    if (response == kRespOkay) response = rule.response;
+    if (response == kRespOkay) {
+      response = rule.response;
+      if (beat) *beat = rule.beat == kMiddleBeat ? static_cast<int>(beats / 2) : rule.beat;
+    }
   }
   if (response != kRespOkay) ++errors_injected_;
   return response;
@@ -231,11 +234,12 @@ void AxiMemory::accept_read(const ManagerOut& out) {
   burst.address = out.araddr & kAddressMask;
   burst.beats = std::min<unsigned>(out.arlen + 1u, kMaxBurstBeats);
   burst.ready_cycle = cycle_ + latency(settings_.read_latency_min, settings_.read_latency_max);
-  burst.response = error_response(true, burst.address, burst.beats);
+  burst.response = error_response(true, burst.address, burst.beats, &burst.error_beat);
   burst.data.resize(burst.beats);
   for (unsigned beat = 0; beat < burst.beats; ++beat) {
     uint64_t aligned = beat_address(burst.address, beat) & ~uint64_t{kBeatBytes - 1};
-    if (burst.response == kRespOkay) {
+    bool good = burst.response == kRespOkay || (burst.error_beat >= 0 && static_cast<int>(beat) != burst.error_beat);
+    if (good) {
       memory_.read(aligned, burst.data[beat].data(), kBeatBytes);
     } else {
       for (auto& byte : burst.data[beat]) byte = static_cast<uint8_t>(random_());
@@ -333,7 +337,8 @@ void AxiMemory::plan_read_data() {
   in_.rvalid = true;
   in_.rid = burst.id;
   in_.rdata = burst.data[burst.next];
-  in_.rresp = burst.response;
+  bool failed = burst.error_beat < 0 || static_cast<int>(burst.next) == burst.error_beat;
+  in_.rresp = failed ? burst.response : kRespOkay;
   in_.rlast = burst.next + 1 == burst.beats;
 }
 

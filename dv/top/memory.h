@@ -64,7 +64,13 @@ struct ErrorRule {
   unsigned seen = 0;
   uint8_t response = kRespSlvErr;
   bool spent = false;
+  // Read bursts: the beat that carries the error (kEveryBeat, kFirstBeat or kMiddleBeat)
+  int beat = -1;
 };
+
+constexpr int kEveryBeat = -1;
+constexpr int kFirstBeat = 0;
+constexpr int kMiddleBeat = -2;
 
 enum class ResetPhase { kAsserted, kSynchronizing, kRunning };
 
@@ -121,6 +127,7 @@ class AxiMemory {
     uint64_t ready_cycle;
     uint8_t response;
     std::vector<Beat> data;
+    int error_beat = kEveryBeat;
   };
   struct WriteBurst {
     uint8_t id;
@@ -143,7 +150,7 @@ class AxiMemory {
   void check_stable(const ManagerOut& out);
   bool check_burst(const char* channel, uint8_t id, uint64_t address, uint8_t length,
                    uint8_t size, uint8_t burst);
-  uint8_t error_response(bool read, uint64_t address, unsigned beats);
+  uint8_t error_response(bool read, uint64_t address, unsigned beats, int* beat = nullptr);
   unsigned latency(unsigned low, unsigned high);
   bool chance(unsigned percent);
   void accept_read(const ManagerOut& out);

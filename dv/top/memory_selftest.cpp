@@ -288,6 +288,44 @@ void error_injection() {
                                            std::to_string(memory.errors_injected()) + ")");
 }
 
+// Read one 5-beat burst under a rule and return the response of each beat
+std::vector<uint8_t> beat_responses(int beat) {
+  SparseMemory storage;
+  AxiMemory memory(storage, 7);
+  ErrorRule rule;
+  rule.on_write = false;
+  rule.beat = beat;
+  memory.add_error(rule);
+
+  ManagerOut out;
+  out.arvalid = true;
+  out.araddr = 0x40'0000'1000ull;
+  out.arlen = 4;
+  out.arsize = 5;
+  out.arburst = 1;
+  out.rready = true;
+  out.bready = true;
+  std::vector<uint8_t> responses;
+  memory.step(ManagerOut{}, ResetPhase::kRunning, 0);
+  for (unsigned cycle = 0; cycle < 200 && responses.size() < 5; ++cycle) {
+    const ManagerIn& in = memory.in();
+    bool address_taken = out.arvalid && in.arready;
+    if (in.rvalid) responses.push_back(in.rresp);
+    memory.step(out, ResetPhase::kRunning, cycle + 2);
+    if (address_taken) out.arvalid = false;
+  }
+  return responses;
+}
+
+void beat_errors() {
+  std::vector<uint8_t> every(5, kRespSlvErr);
+  std::vector<uint8_t> first = {kRespSlvErr, kRespOkay, kRespOkay, kRespOkay, kRespOkay};
+  std::vector<uint8_t> middle = {kRespOkay, kRespOkay, kRespSlvErr, kRespOkay, kRespOkay};
+  expect(beat_responses(kEveryBeat) == every, "beat errors: every beat of the burst");
+  expect(beat_responses(kFirstBeat) == first, "beat errors: first beat only");
+  expect(beat_responses(kMiddleBeat) == middle, "beat errors: middle beat only");
+}
+
 // Drive one hand-made cycle sequence and look for the named violation
 void breach(const std::string& name, const std::vector<ManagerOut>& cycles, const char* fragment,
             unsigned stall = 0) {
@@ -399,6 +437,7 @@ int main() {
   random_traffic("in order", in_order, 4, false, false);
 
   error_injection();
+  beat_errors();
   breaches();
 
   std::printf("memory-selftest: %s (%d failures)\n", failures ? "FAIL" : "PASS", failures);

@@ -15,7 +15,7 @@ uint16_t float_to_bf16(float value) {
   return static_cast<uint16_t>((bits + rounding) >> 16);
 }
 
-void fill_rows(SparseMemory& memory, uint64_t address, uint32_t rows, uint64_t seed, double scale) {
+void fill_rows(SparseMemory& memory, uint64_t address, uint32_t rows, uint64_t seed, double scale, int sign) {
   std::mt19937_64 random(seed * 0x9e3779b97f4a7c15ull + 0x632be59bd9b4e019ull);
   auto uniform = [&]() { return (static_cast<double>(random() >> 11) + 0.5) / 9007199254740992.0; };
   std::vector<uint8_t> row(kRowBytes);
@@ -24,8 +24,13 @@ void fill_rows(SparseMemory& memory, uint64_t address, uint32_t rows, uint64_t s
     for (unsigned element = 0; element < kRowBytes / 2; element += 2) {
       double radius = std::sqrt(-2.0 * std::log(uniform()));
       double angle = 6.283185307179586 * uniform();
-      uint16_t first = float_to_bf16(static_cast<float>(scale * radius * std::cos(angle)));
-      uint16_t second = float_to_bf16(static_cast<float>(scale * radius * std::sin(angle)));
+      double cosine = std::cos(angle), sine = std::sin(angle);
+      if (sign != 0) {
+        cosine = sign * std::fabs(cosine);
+        sine = sign * std::fabs(sine);
+      }
+      uint16_t first = float_to_bf16(static_cast<float>(scale * radius * cosine));
+      uint16_t second = float_to_bf16(static_cast<float>(scale * radius * sine));
       row[2 * element] = static_cast<uint8_t>(first);
       row[2 * element + 1] = static_cast<uint8_t>(first >> 8);
       row[2 * element + 2] = static_cast<uint8_t>(second);

@@ -13,8 +13,9 @@ namespace yr {
 
 uint16_t float_to_bf16(float value);
 
-// Rows of 128 BF16 values drawn from a normal distribution, fixed by the seed
-void fill_rows(SparseMemory& memory, uint64_t address, uint32_t rows, uint64_t seed, double scale);
+// Rows of 128 BF16 values drawn from a normal distribution, fixed by the seed. A sign of +1 or -1
+// takes the magnitudes with that sign.
+void fill_rows(SparseMemory& memory, uint64_t address, uint32_t rows, uint64_t seed, double scale, int sign = 0);
 
 // Parent arrays: an explicit list, or a chain, a star or a random tree
 std::vector<int8_t> make_parents(const Line& line, uint64_t seed);

@@ -84,7 +84,12 @@ int run(const std::string& path) {
 
     Operands operands = read_operands(memory, descriptor);
     Uncertainty uncertainty;
-    if (expecting && expected == kAxiError) uncertainty.axi_error_required = true;
+    // Without the engine, take an expected AXI_ERROR as a failed transfer of the command's own,
+    // for a TREE one of its parent or query reads
+    if (expecting && expected == kAxiError) {
+      uncertainty.axi_error_required = true;
+      uncertainty.setup_error_required = descriptor.opcode() == kTree;
+    }
     Verdict verdict = model.evaluate(static_cast<uint8_t>(tenant), descriptor, operands, uncertainty);
     Status status = verdict.predicted();
     model.apply(static_cast<uint8_t>(tenant), descriptor, operands, status, false);

@@ -226,9 +226,12 @@ Verdict RefModel::evaluate(uint8_t tenant, const Descriptor& descriptor, const O
   // Execute
   verdict.executes = true;
   Status result = kOk;
+  if (opcode == kTree && uncertainty.setup_error_required) return finish(kAxiError, "parent or query read failed");
+  if (opcode == kTree && !tree_valid(operands.parents)) return finish(kMalformedTree, "");
   if (opcode == kAppend || opcode == kTree) {
     verdict.pages_needed = pages_needed(seq, descriptor.count(), verdict.copy_on_write);
     if (verdict.pages_needed != 0) {
+      // Reservations of other tenants running at the same time may come before or after this one
       const auto& more = uncertainty.used_more;
       std::array<int64_t, kTenants> less{};
       for (unsigned index = 0; index < kTenants; ++index) less[index] = -uncertainty.used_less[index];
@@ -242,15 +245,6 @@ Verdict RefModel::evaluate(uint8_t tenant, const Descriptor& descriptor, const O
         if (other != result && !verdict.allows(other)) verdict.allowed.push_back(other);
       }
     }
-    if (opcode == kTree && !tree_valid(operands.parents)) {
-      // The spec gives no order between the grant and the tree check
-      if (result == kOk) {
-        result = kMalformedTree;
-      } else {
-        verdict.allowed.push_back(kMalformedTree);
-      }
-      if (verdict.allows(kOk)) verdict.allowed.erase(std::find(verdict.allowed.begin(), verdict.allowed.end(), kOk));
-    }
   }
   if (opcode == kFork) {
     for (uint32_t serial : sequence.blocks) {
@@ -261,7 +255,10 @@ Verdict RefModel::evaluate(uint8_t tenant, const Descriptor& descriptor, const O
       }
     }
   }
-  if (uncertainty.axi_error_required && result == kOk) {
+
+  // A transfer fails only once the reservation is granted, and wins over a count overflow
+  bool granted = result == kOk || result == kCountOverflow;
+  if (uncertainty.axi_error_required && granted) {
     result = kAxiError;
   } else if (uncertainty.axi_error_possible || uncertainty.axi_error_required) {
     verdict.allowed.push_back(kAxiError);

@@ -70,6 +70,8 @@ struct Uncertainty {
   bool count_maybe_lower = false;
   bool axi_error_possible = false;
   bool axi_error_required = false;
+  // A failed read of a TREE's parent array or query rows, which wins over every later check
+  bool setup_error_required = false;
 };
 
 struct Verdict {

@@ -310,7 +310,10 @@ bool Testbench::execute(const Line& line) {
     return true;
   }
   if (keyword == "lite") {
-    lite_->set_stall_percent(static_cast<unsigned>(line.get("stall", 0)));
+    if (line.has("stall") || !line.has("doorbell_prot")) {
+      lite_->set_stall_percent(static_cast<unsigned>(line.get("stall", 0)));
+    }
+    if (line.has("doorbell_prot")) lite_->set_doorbell_prot(static_cast<int>(line.get("doorbell_prot")));
     return true;
   }
   if (keyword == "watchdog") {
@@ -320,7 +323,14 @@ bool Testbench::execute(const Line& line) {
   }
   if (keyword == "data") {
     double scale = line.has("scale") ? std::stod(line.text("scale")) : 1.0;
-    fill_rows(memory_, line.get("addr"), static_cast<uint32_t>(line.get("rows")), line_seed(line, seed_), scale);
+    int sign = 0;
+    if (line.has("sign")) {
+      if (line.text("sign") != "positive" && line.text("sign") != "negative") {
+        throw ParseError(line.where() + ": sign must be positive or negative");
+      }
+      sign = line.text("sign") == "positive" ? 1 : -1;
+    }
+    fill_rows(memory_, line.get("addr"), static_cast<uint32_t>(line.get("rows")), line_seed(line, seed_), scale, sign);
     return true;
   }
   if (keyword == "parents") {
@@ -451,6 +461,14 @@ void Testbench::error_directive(const Line& line) {
     rule.high = parse_number(text.substr(dots + 2));
   }
   rule.count = static_cast<unsigned>(line.get("count", 0));
+  std::string beat = line.has("beat") ? line.text("beat") : "all";
+  if (beat == "first") {
+    rule.beat = kFirstBeat;
+  } else if (beat == "middle") {
+    rule.beat = kMiddleBeat;
+  } else if (beat != "all") {
+    throw ParseError(line.where() + ": beat must be first, middle or all");
+  }
   std::string response = line.has("resp") ? line.text("resp") : "slverr";
   if (response == "slverr") {
     rule.response = kRespSlvErr;
@@ -505,11 +523,18 @@ void Testbench::register_directive(const Line& line) {
   }
   std::string what = line.words[1] + (tenant ? " of tenant " + std::to_string(tenant) : std::string());
   auto done = std::make_shared<bool>(false);
+  int prot = line.has("prot") ? static_cast<int>(line.get("prot")) : -1;
+  if (prot >= 0) what += " with AxPROT " + std::to_string(prot);
   if (line.words[0] == "write") {
     uint32_t value = static_cast<uint32_t>(line.get("value"));
     uint8_t expected = YR_RESP_OKAY;
     if (line.has("resp")) expected = line.text("resp") == "slverr" ? YR_RESP_SLVERR : YR_RESP_OKAY;
-    lite_->write(address, value, [this, done, expected, what, value](uint32_t, uint8_t response) {
+    LiteRequest request;
+    request.write = true;
+    request.address = address;
+    request.data = value;
+    request.prot = prot;
+    request.done = [this, done, expected, what, value](uint32_t, uint8_t response) {
       if (response != expected) {
         fail("write of " + hex(value) + " to " + what + " answered " + std::to_string(response) +
              ", expected " + std::to_string(expected));
@@ -517,7 +542,8 @@ void Testbench::register_directive(const Line& line) {
         note("write of " + hex(value) + " to " + what + " answered " + std::to_string(response) + " as expected");
       }
       *done = true;
-    });
+    };
+    lite_->push(std::move(request));
   } else if (line.words[0] == "read") {
     uint32_t mask = static_cast<uint32_t>(line.get("mask", 0xffffffffu));
     bool model_value = line.has("expect") && line.text("expect") == "model";
@@ -529,15 +555,24 @@ void Testbench::register_directive(const Line& line) {
     } else if (check) {
       expected = static_cast<uint32_t>(line.get("expect"));
     }
-    lite_->read(address, [this, done, mask, expected, check, what](uint32_t data, uint8_t response) {
-      if (response != YR_RESP_OKAY) fail("read of " + what + " refused");
+    uint8_t expected_response = YR_RESP_OKAY;
+    if (line.has("resp")) expected_response = line.text("resp") == "slverr" ? YR_RESP_SLVERR : YR_RESP_OKAY;
+    LiteRequest request;
+    request.address = address;
+    request.prot = prot;
+    request.done = [this, done, mask, expected, check, what, expected_response](uint32_t data, uint8_t response) {
+      if (response != expected_response) {
+        fail("read of " + what + " answered " + std::to_string(response) + ", expected " +
+             std::to_string(expected_response));
+      }
       if (check && (data & mask) != (expected & mask)) {
         fail(what + " reads " + hex(data) + ", expected " + hex(expected) + " under mask " + hex(mask));
       } else {
         note(what + " reads " + hex(data));
       }
       *done = true;
-    });
+    };
+    lite_->push(std::move(request));
   } else {
     throw ParseError(line.where() + ": reg read or reg write");
   }
@@ -903,6 +938,7 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
   // Judge the status
   Uncertainty uncertainty = uncertainty_for(*command);
   attribute_errors(*command, uncertainty.axi_error_possible, uncertainty.axi_error_required);
+  uncertainty.setup_error_required = setup_error(*command);
   bool restore_fault = false;
   if (seq < kSequences && model_.sequence(seq).table_fault && fault_cycle_[seq] > command->submit_cycle) {
     model_.sequence(seq).table_fault = false;
@@ -925,6 +961,7 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
   if (command->expecting && status != command->expected) {
     fail(name + ": status " + status_name(status) + ", the case expects " + status_name(command->expected));
   }
+  check_output_untouched(*command, status, name);
 
   // Check per-sequence order
   bool ordered = verdict.executes || (status == kMalformedCommand && verdict.detail != "decode step 1") ||
@@ -1762,6 +1799,7 @@ void Testbench::on_write(const WriteEvent& event) {
   if (covers(config.table_base, uint64_t{kTableSlotBytes} * config.table_slots, address, bytes)) {
     uint32_t slot = static_cast<uint32_t>((address - config.table_base) / kTableSlotBytes);
     ++table_writes_;
+    if (child_table_write(event, slot)) return;
     if (!table_slot_allowed(slot)) {
       bool freeing = false;
       for (const Ring& ring : rings_) {
@@ -1807,6 +1845,7 @@ void Testbench::on_write(const WriteEvent& event) {
   }
 
   // Outputs
+  note_output_write(address, bytes);
   if (!operand_write_allowed(address, bytes)) {
     fail(where + ": outside every running TREE's output");
   } else if (failed) {

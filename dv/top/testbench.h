@@ -71,6 +71,7 @@ class Testbench {
     int hinted_seq = -1;
     int previous_hint = -1;
     int hint_value = -1;
+    bool output_written = false;
   };
 
   struct Ring {
@@ -165,6 +166,12 @@ class Testbench {
   bool page_leaving(uint32_t serial, uint64_t except = 0) const;
   std::string running_commands() const;
   bool claimable(uint32_t physical) const;
+
+  // Error paths
+  bool setup_error(const Command& command) const;
+  void note_output_write(uint64_t address, uint64_t bytes);
+  void check_output_untouched(const Command& command, Status status, const std::string& name);
+  bool child_table_write(const WriteEvent& event, uint32_t slot);
 
   void fail(const std::string& text);
   void note(const std::string& text);

@@ -1,0 +1,75 @@
+// Error-path checks of the testbench
+#include "testbench.h"
+
+namespace yr {
+
+namespace {
+
+bool inside(uint64_t base, uint64_t bytes, uint64_t address) { return address >= base && address - base < bytes; }
+
+}  // namespace
+
+// A failed parent or query read of this TREE, made while it ran
+bool Testbench::setup_error(const Command& command) const {
+  const Descriptor& descriptor = command.descriptor;
+  if (descriptor.opcode() != kTree) return false;
+  uint64_t par = descriptor.addr(0) & ~uint64_t{kBeatBytes - 1};
+  uint64_t par_bytes = descriptor.addr(0) % kBeatBytes + descriptor.count();
+  uint64_t query_bytes = uint64_t{kRowBytes} * descriptor.count() * descriptor.grp();
+  for (const ErrorEvent& event : error_events_) {
+    if (!event.read || event.cycle < command.submit_cycle || event.cycle > command.done_cycle) continue;
+    uint64_t last = event.address + event.bytes - 1;
+    bool parent = inside(par, par_bytes, event.address) || inside(par, par_bytes, last) ||
+                  (event.address <= par && last >= par);
+    bool query = inside(descriptor.addr(1), query_bytes, event.address) ||
+                 inside(descriptor.addr(1), query_bytes, last) ||
+                 (event.address <= descriptor.addr(1) && last >= descriptor.addr(1));
+    if (parent || query) return true;
+  }
+  return false;
+}
+
+// Mark the running TREEs whose output range a write reaches
+void Testbench::note_output_write(uint64_t address, uint64_t bytes) {
+  for (Ring& ring : rings_) {
+    for (auto& entry : ring.in_flight) {
+      Command& command = *entry.second;
+      const Descriptor& descriptor = command.descriptor;
+      if (descriptor.opcode() != kTree) continue;
+      uint64_t out_bytes = uint64_t{kRowBytes} * descriptor.count() * descriptor.grp();
+      if (address < descriptor.addr(4) + out_bytes && descriptor.addr(4) < address + bytes) {
+        command.output_written = true;
+      }
+    }
+  }
+}
+
+// Only a TREE that ends with OK or AXI_ERROR may have written its output
+void Testbench::check_output_untouched(const Command& command, Status status, const std::string& name) {
+  if (command.descriptor.opcode() != kTree || !command.output_written) return;
+  if (status == kOk || status == kAxiError) return;
+  fail(name + ": output rows written by a TREE that completed with " + status_name(status));
+}
+
+// A failed write of a table slot that a running FORK names and no live sequence holds is the
+// FORK's child table, which fails the FORK and sets no table fault
+bool Testbench::child_table_write(const WriteEvent& event, uint32_t slot) {
+  if (model_.slot_held(slot)) return false;
+  const ModelConfig& config = setup_.model;
+  uint64_t slot_base = config.table_base + uint64_t{kTableSlotBytes} * slot;
+  for (const Ring& ring : rings_) {
+    for (const auto& entry : ring.in_flight) {
+      const Descriptor& descriptor = entry.second->descriptor;
+      if (descriptor.opcode() != kFork || descriptor.addr(0) != slot_base) continue;
+      if (event.response != kRespOkay) {
+        uint64_t bytes = uint64_t{kBeatBytes} * event.beats - event.address % kBeatBytes;
+        error_events_.push_back(ErrorEvent{event.cycle, false, event.address, static_cast<unsigned>(bytes)});
+        note("child table write of FORK seq " + std::to_string(descriptor.seq()) + " failed");
+      }
+      return true;
+    }
+  }
+  return false;
+}
+
+}  // namespace yr
