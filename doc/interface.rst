@@ -80,8 +80,11 @@ reused only after its last R beat or its B response. R beats of different IDs ma
 ``m_axi_rready_o`` and ``m_axi_bready_o`` are held high outside reset, so the memory must accept
 that its responses are never back-pressured. Write data follows the order of the write addresses.
 
-The AXI4-Lite port is privileged. It is mapped to the host driver, and each tenant's doorbell
-page can be mapped to that tenant alone. Its registers are given in the Registers document.
+The AXI4-Lite port serves the host driver and the tenants. Bit 0 of ``s_axil_awprot_i`` and
+``s_axil_arprot_i`` marks a privileged access. The global block and the tenant blocks take only
+privileged accesses, and the doorbell pages take accesses with any protection, so each tenant's
+doorbell page can be mapped to that tenant alone. Bits 1 and 2 are ignored. The registers and the
+response to an unprivileged access are given in the Registers document.
 
 Reset
 -----
@@ -603,9 +606,11 @@ table, every count and every charge are as before the command.
      - AXI_ERROR, to the ACCEPT
      - L and S are unchanged and the draft rows are undefined.
 
-A halted ring fetches and dispatches nothing. Writing ``RING_CTRL.CLEAR_HALT`` resumes fetching
-at ``SQ_HEAD``. The engine and the other tenants go on after every failed transfer, and a failed
-transfer changes nothing of another command, another sequence or another tenant.
+A halted ring fetches and dispatches nothing. Its commands in flight complete. Writing
+``RING_CTRL.CLEAR_HALT`` resumes fetching at ``SQ_HEAD``. Every fault that raises
+``FAULT_COUNT`` adds one, also when several happen in the same cycle. The engine and the other tenants go
+on after every failed transfer, and a failed transfer changes nothing of another command, another
+sequence or another tenant.
 
 TREE attention
 --------------

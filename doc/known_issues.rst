@@ -41,12 +41,9 @@ Weaknesses
 
 * If the cache refill read fails during the undo of an APPEND or the release of draft pages, the
   KV write unit cannot find that page and leaves it charged until reset.
-* Two ring faults in the same cycle raise ``FAULT_COUNT`` by one.
 * APPEND copies rows at about 43 cycles per token at 500 cycles of latency, because its copy
   buffer holds 256 beats.
 * A score that overflows FP32 propagates infinity or NaN into the rows that see that token.
-* The AXI4-Lite protection bits are not checked. Isolation of the doorbell pages relies on the
-  interconnect.
 * The tenant of a live job is marked live from the dispatch of its TREE, earlier than the
   models' rule (from its reservation), so pages it frees during job setup are deferred. This is
   safe and only holds pages longer.
