@@ -607,10 +607,10 @@ table, every count and every charge are as before the command.
      - L and S are unchanged and the draft rows are undefined.
 
 A halted ring fetches and dispatches nothing. Its commands in flight complete. Writing
-``RING_CTRL.CLEAR_HALT`` resumes fetching at ``SQ_HEAD``. Every fault that raises
-``FAULT_COUNT`` adds one, also when several happen in the same cycle. The engine and the other tenants go
-on after every failed transfer, and a failed transfer changes nothing of another command, another
-sequence or another tenant.
+``RING_CTRL.CLEAR_HALT`` resumes fetching at ``SQ_HEAD``. ``FAULT_COUNT`` counts every fault
+that the table names, also several in one cycle. The engine and the other tenants go on after
+every failed transfer, and a failed transfer changes nothing of another command, another sequence
+or another tenant.
 
 TREE attention
 --------------

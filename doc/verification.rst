@@ -24,6 +24,9 @@ document, and every TREE output is scored against float64 golden values computed
      - Reference model of sequences, block tables, pages, charges and statuses
    * - ``dv/top/testbench.{h,cpp}``
      - Clocking, reset, command files, ring driver, scoreboard and checkers
+   * - ``dv/top/error_checks.cpp``
+     - Checks of the error paths: setup reads of a TREE, child-table writes and ``out`` rows of
+       failed TREEs
    * - ``dv/top/setup.{h,cpp}``
      - Default configuration and register programming
    * - ``dv/top/random_case.{h,cpp}``
@@ -161,12 +164,16 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
        reorder=on|off``
      - Memory latency in cycles, R-channel stall and AR, AW and W backpressure in percent, at
        any time
-   * - ``error [read|write|both] range=LOW..HIGH count=N resp=slverr|decerr``, ``error clear``
+   * - ``error [read|write|both] range=LOW..HIGH count=N resp=slverr|decerr
+       beat=first|middle|all``, ``error clear``
      - Error response on every burst overlapping the range, or with ``count`` on the Nth such
-       burst only
-   * - ``data addr= rows= [seed=] [scale=]``
+       burst only. On a read burst ``beat`` puts the error on the first beat only, on beat
+       ``beats / 2`` only, or on every beat (the default), and the other beats carry data with
+       OKAY. A write burst has one B response.
+   * - ``data addr= rows= [seed=] [scale=] [sign=positive|negative]``
      - Rows of 128 BF16 values from a normal distribution, by seed (by default from the case
-       seed and the line number)
+       seed and the line number), times ``scale``, with every value of the given sign when
+       ``sign`` is present
    * - ``parents addr= list=P0,P1,...`` or ``parents addr= nodes= shape=chain|star|random``
      - A parent array, given or shaped (a random tree draws each parent below its node)
    * - ``random count=N tenants=A,B,... seqs=LOW..HIGH [maxtok=M] [bad=P] [waits=P]``
@@ -182,10 +189,11 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
      - Tenant T has exactly N commands without a completion
    * - ``expect seq=S pages=C``
      - Every page of sequence S reads count C through ``DBG_PAGE_INFO``
-   * - ``reg read NAME [ten=T] [expect=V|model] [mask=M]``, ``reg write NAME value=V [ten=T]
-       [resp=okay|slverr]``
+   * - ``reg read NAME [ten=T] [expect=V|model] [mask=M] [prot=P] [resp=okay|slverr]``,
+       ``reg write NAME value=V [ten=T] [prot=P] [resp=okay|slverr]``
      - Register access by the names of ``sw/yr_regs.h``. ``expect=model`` on ``USED`` compares
-       with the model.
+       with the model. ``prot`` gives AxPROT in place of the driver's choice (1 for the register
+       blocks, 0 for the doorbell pages).
    * - ``cq hold ten=T``, ``cq release ten=T``
      - Software stops and resumes consuming tenant T's completions. The harness still sees the
        entries arrive.
@@ -197,8 +205,9 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
        programs the registers from the first cycle after reset
    * - ``check``
      - Waits for a quiet engine, then reads ``USED`` and the pages of every tenant
-   * - ``lite stall=P``, ``watchdog cycles= hang=``
-     - Random BREADY and RREADY stalls on the register port, and the watchdog limits
+   * - ``lite stall=P``, ``lite doorbell_prot=P``, ``watchdog cycles= hang=``
+     - Random BREADY and RREADY stalls on the register port, the AxPROT of doorbell writes, and
+       the watchdog limits
 
 At the end of every case the harness waits for the last completions and their MSI writes, then
 runs the final check.
@@ -221,8 +230,10 @@ also checks the data. A page ID is trusted only while the model's page object is
 live page objects may not share one ID.
 
 Commands are applied in the order their completions arrive. Commands on one sequence complete in
-ring order, so their outcome is exact. Commands that run at the same time can meet only through
-the pool, the tenant's charge, a table slot or a count, and there the order is free. For these
+ring order, so their outcome is exact. A command that fails several checks gets the one status
+that the order of checks in the Interface specification gives, and the model predicts exactly
+that status. Commands that run at the same time can meet only through the pool, the tenant's
+charge, a table slot or a count, and there the order is free. For these
 the model computes the status twice, once with every overlapping command taken as before this
 one and once as after, and accepts the statuses in between. The harness then follows the
 engine's status. A failed APPEND or TREE on a shared partial page may have committed its copy,
@@ -231,8 +242,11 @@ so the harness reads the old page's count through ``DBG_PAGE_INFO`` to see which
 An error response is charged to a command when the failed transfer lies in the command's
 operands, its sequence's pages, its table slot or its tenant's save area, and the transfer came
 while the command ran. When no other running command could have made the transfer, the command
-must complete with AXI_ERROR. Failed transfers on rings, MSI writes and table write-backs follow
-the table of traffic that belongs to no command.
+must complete with AXI_ERROR, unless it failed its reservation first (it then made no transfer).
+A failed read of a TREE's parent array or query rows gives AXI_ERROR before the tree check and
+the reservation. A failed write of a table slot that a running FORK names and no live sequence
+holds is the FORK's child table and is charged to it. Failed transfers on rings, MSI writes and
+table write-backs follow the table of failed transfers.
 
 Checks
 ------
@@ -271,6 +285,8 @@ Checks
      - Every write response
    * - Rows written by APPEND, TREE and ACCEPT equal the model's rows
      - Every completion that wrote rows, and every row of every live sequence at the end
+   * - No write to ``out`` by a TREE that completes with a status other than OK or AXI_ERROR
+     - Every TREE completion
    * - The model's counts equal its block-table references, and its charges its pages
      - Every completion
    * - ``USED`` of the tenant and ``DBG_PAGE_INFO`` count and owner of up to 48 of its pages
@@ -289,6 +305,12 @@ For each successful TREE the harness dumps the query rows, the K and V rows of t
 model holds them, the node rows, the parent array, ``grp``, the scale and the engine's output.
 ``golden.py`` computes every output row in float64 from the same BF16 inputs, over the prefix
 and the row's ancestors, and compares.
+
+The golden script clamps each score to the largest finite FP32 value before and after the
+scaling, as the Interface specification states for scores with products of one sign, and rounds
+an exact output beyond the largest BF16 value to infinity. Rows that see a BF16 infinity or NaN in
+their query, K or V rows have unspecified outputs and are left out of the score, with their number
+printed.
 
 An output element is within 2 ulps when ``|got - exact| <= 2 ulp(exact)``, where
 ``ulp(x) = 2^(e - 7)`` for ``2^e <= |x| < 2^(e+1)`` and ``e >= -126``, and ``2^-133`` for
@@ -389,6 +411,33 @@ Test plan
    * - ``mem_latency_1``, ``mem_latency_500``
      - One workload with single-cycle memory, and with latency 1 to 500, 30% R stalls, AR, AW
        and W backpressure and a change of settings mid-run
+   * - ``axi_errors_rings``
+     - Failed descriptor reads (SLVERR on the first beat, DECERR on the middle beat), completion
+       writes and MSI writes of one tenant beside serving steps of two others, halts cleared,
+       ``FAULT_COUNT``
+   * - ``axi_errors_tables``
+     - Failed table walk reads on the first and a middle beat, child-table writes, cache fills
+       for an APPEND and a TREE, and a write-back, each followed by serving steps
+   * - ``axi_errors_append``
+     - Failed APPEND source reads, page writes and copy-on-write reads and writes, and
+       QUOTA_EXCEEDED before POOL_EMPTY before AXI_ERROR
+   * - ``axi_errors_tree``
+     - Failed parent and query reads (also against a malformed tree), draft-row reads and writes,
+       stream reads and output writes, MALFORMED_TREE before QUOTA_EXCEEDED before POOL_EMPTY,
+       ``out`` untouched on every failure but AXI_ERROR
+   * - ``status_order``
+     - The decode order for FORK (format, ownership, sequence state), pending draft rows before
+       the unit's checks, and a failed walk read that meets a count overflow in one FORK
+   * - ``lite_protection``
+     - Unprivileged reads and writes of the register blocks with every AxPROT, privileged ones
+       with bits 1 and 2 set, and doorbells rung with AxPROT 0, 1, 2 and 7
+   * - ``extreme_scores``
+     - Query and key rows near 3e18 of one sign whose scores saturate at both ends of the FP32
+       range, value rows near 1e30, and a scale of 8
+   * - ``reset_mid_units``
+     - Resets during SEQ_NEW decode, a FORK walk, write-backs waiting for their responses, a
+       copy-on-write and a FREE walk, each followed by register reads in the first cycle after
+       reset and a full serving step
 
 The runner also runs the memory model's self-test (legal random traffic with latency, stalls,
 interleaving and reordering, error injection, and one hand-made breach of each rule), the

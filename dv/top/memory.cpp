@@ -382,6 +382,13 @@ void AxiMemory::step(const ManagerOut& out, ResetPhase phase, uint64_t cycles_ru
                 (phase == ResetPhase::kAsserted ? "in reset" : "in the reset synchronizer cycles"));
     }
     reset();
+
+    // Offer every ready from the first cycle after reset, so an early request would be taken
+    if (phase == ResetPhase::kSynchronizing) {
+      in_.arready = true;
+      in_.awready = true;
+      in_.wready = true;
+    }
     return;
   }
 

@@ -699,21 +699,17 @@ void Testbench::poll_completions() {
       uint8_t bytes[kCompletionBytes];
       memory_.read(layout.cq_base + uint64_t{kCompletionBytes} * ring.cq_seen, bytes, kCompletionBytes);
       if ((bytes[8] & 1u) != ring.phase) {
-        // A lost entry leaves its slot stale, when the engine moved past it
-        if (ring.lost_slot != static_cast<int>(ring.cq_seen)) break;
+        // A lost entry leaves its slot stale, and several entries in a row may be lost
+        if (!ring.lost_slots.count(ring.cq_seen)) break;
         uint32_t next = (ring.cq_seen + 1) % layout.cq_size;
-        uint8_t next_phase = next == 0 ? ring.phase ^ 1u : ring.phase;
-        uint8_t following[kCompletionBytes];
-        memory_.read(layout.cq_base + uint64_t{kCompletionBytes} * next, following, kCompletionBytes);
-        if ((following[8] & 1u) != next_phase) break;
         note("tenant " + std::to_string(tenant) + " completion slot " + std::to_string(ring.cq_seen) +
              " left stale by the lost entry");
-        ring.lost_slot = -1;
+        ring.lost_slots.erase(ring.cq_seen);
         ring.cq_seen = next;
-        ring.phase = next_phase;
+        if (next == 0) ring.phase ^= 1u;
         continue;
       }
-      if (ring.lost_slot == static_cast<int>(ring.cq_seen)) ring.lost_slot = -1;
+      ring.lost_slots.erase(ring.cq_seen);
       arrivals_.push_back(Arrival{static_cast<uint8_t>(tenant), Completion::decode(bytes), cycle_, false});
       ring.cq_seen = (ring.cq_seen + 1) % layout.cq_size;
       if (ring.cq_seen == 0) ring.phase ^= 1u;
@@ -1734,7 +1730,7 @@ void Testbench::completion_write(uint8_t tenant, const WriteEvent& event) {
       uint32_t index = static_cast<uint32_t>((entry_address - layout.cq_base) / kCompletionBytes);
       ++expected_faults_;
       ++ring.cq_lost;
-      ring.lost_slot = static_cast<int>(index);
+      ring.lost_slots.insert(index);
       Completion entry = Completion::decode(event.data[beat].data() + 16 * half);
       note("tenant " + std::to_string(tenant) + " completion write failed, ring halts: " + entry.text());
       arrivals_.push_back(Arrival{tenant, entry, event.cycle, true});

@@ -82,7 +82,7 @@ class Testbench {
     uint8_t phase = 1;
     bool hold = false;
     bool head_read_pending = false;
-    int lost_slot = -1;
+    std::set<uint32_t> lost_slots;
     uint32_t cq_written = 0;
     uint32_t cq_issued = 0;
     uint32_t cq_consumed = 0;

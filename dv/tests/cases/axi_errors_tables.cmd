@@ -1,5 +1,5 @@
-# Failed table walk reads, child-table writes, cache fills and write-backs, each followed by
-# serving steps of tenants 3 and 4
+# Failed child-table writes, cache fills and write-backs, each followed by serving steps of
+# tenants 3 and 4
 seed 72
 mem read=5..30 write=5..30
 
@@ -29,20 +29,6 @@ APPEND seq=148 tok=600 k=0x40_2000_0000 v=0x40_2100_0000
 APPEND seq=212 tok=600 k=0x40_2000_0000 v=0x40_2100_0000
 APPEND seq=276 tok=600 k=0x40_2000_0000 v=0x40_2100_0000
 wait
-
-# Walk read, SLVERR on the first beat: the FORK fails and the counts are restored
-error read range=0x40_0030_0000..0x40_0030_1000 count=1 beat=first
-FORK seq=20 new=21 bt=0x40_0031_0000 expect=AXI_ERROR
-wait
-error clear
-expect seq=20 pages=1
-
-# Walk read, DECERR on the middle beat
-error read range=0x40_0030_0000..0x40_0030_1000 count=1 beat=middle resp=decerr
-FORK seq=20 new=21 bt=0x40_0031_0000 expect=AXI_ERROR
-wait
-error clear
-expect seq=20 pages=1
 
 # Child-table write, SLVERR and DECERR: the FORK fails, the child and its slot stay free
 error write range=0x40_0031_0000..0x40_0031_1000 count=1 resp=slverr

@@ -13,7 +13,8 @@ SEQ_NEW ten=3 seq=17
 SEQ_NEW ten=4 seq=5
 SEQ_NEW ten=5 seq=40
 SEQ_NEW ten=3 seq=18
-wait cycles=12
+wait fetched ten=3
+wait cycles=2
 reset cycles=2
 data addr=0x40_2000_0000 rows=37
 data addr=0x40_2100_0000 rows=37
@@ -41,9 +42,12 @@ wait
 SEQ_NEW ten=3 seq=17
 APPEND seq=17 tok=2000 k=0x40_2400_0000 v=0x40_2500_0000
 wait
+mem read=400..500
 FORK seq=17 new=18
-wait cycles=250
+wait fetched ten=3
+wait cycles=150
 reset cycles=3
+mem read=50..300
 data addr=0x40_2010_0000 rows=37
 data addr=0x40_2110_0000 rows=37
 parents addr=0x40_3010_0000 nodes=23 shape=random
@@ -115,7 +119,8 @@ FORK seq=17 new=18
 wait
 mem read=400..500 write=400..500
 APPEND seq=17 tok=30 k=0x40_2400_2000 v=0x40_2500_2000
-wait cycles=700
+wait fetched ten=3
+wait cycles=300
 reset cycles=3
 mem read=50..300 write=50..300
 data addr=0x40_2030_0000 rows=37
@@ -145,9 +150,12 @@ SEQ_NEW ten=3 seq=17
 APPEND seq=17 tok=2000 k=0x40_2400_0000 v=0x40_2500_0000
 FORK seq=17 new=18
 wait
+mem read=400..500
 FREE seq=17
-wait cycles=200
+wait fetched ten=3
+wait cycles=150
 reset cycles=1
+mem read=50..300
 data addr=0x40_2040_0000 rows=37
 data addr=0x40_2140_0000 rows=37
 parents addr=0x40_3040_0000 nodes=23 shape=random
