@@ -83,8 +83,9 @@ that its responses are never back-pressured. Write data follows the order of the
 The AXI4-Lite port serves the host driver and the tenants. Bit 0 of ``s_axil_awprot_i`` and
 ``s_axil_arprot_i`` marks a privileged access. The global block and the tenant blocks take only
 privileged accesses, and the doorbell pages take accesses with any protection, so each tenant's
-doorbell page can be mapped to that tenant alone. Bits 1 and 2 are ignored. The registers and the
-response to an unprivileged access are given in the Registers document.
+doorbell page can be mapped to that tenant alone. Bits 1 and 2 are ignored. An unprivileged access
+to the global block or a tenant block completes with SLVERR, a write then has no effect and a read
+returns 0. The registers are given in the Registers document.
 
 Reset
 -----

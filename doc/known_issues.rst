@@ -1,13 +1,13 @@
 Known issues
 ============
 
-Every unit testbench in ``make test`` passes, and every top-level case but one. The list below
-holds that failing case, the missed or unmeasured targets, the features not built yet and the
+Every unit testbench in ``make test`` passes. The top-level cases listed below fail. The list
+holds those cases, the missed or unmeasured targets, the features not built yet and the
 weaknesses found by tests or by reading the design. Failing cases that do not fail CI are listed,
 with their reasons, in ``dv/tests/known_issues.txt``.
 
-Failing case
-------------
+Failing cases
+-------------
 
 * ``table_fault``: when the write-back of a table line fails, the line is lost, and a later FREE
   of that sequence walks the old table in memory. It then decrements pages that the sequence no
@@ -15,6 +15,25 @@ Failing case
   on an error path. The fix is to let FREE of a sequence with a table fault release the sequence
   and its slot without walking the table, leaving its pages charged, and to state that in the
   specification.
+* ``axi_errors_walk`` (seed 79): a FORK whose table walk read gets SLVERR on the first beat of
+  a three-beat burst must complete with AXI_ERROR and leave every count as it was. Instead the
+  page allocator's count assertion fires, about 50 cycles after the failed read, for pages that
+  were never allocated, so the walk appears to use the data of the failed beat.
+* ``status_order`` (seed 75): a FORK whose walk read of the second table line fails (SLVERR on
+  the middle beat) while the first line takes a count past 255 completes with COUNT_OVERFLOW.
+  The Interface specification gives AXI_ERROR when both happen in one command.
+* ``reset_mid_units`` (seed 78): after the reset during SEQ_NEW decode and after the reset during
+  a FREE walk, the serving step that follows (APPEND, FORK, TREE on the child, ACCEPT, FREE of
+  the parent) goes wrong at its TREE. The TREE completes with OK, but no pool page written while
+  it ran holds the expected rows of the shared partial page, ACCEPT then leaves a wrong K row at
+  position 37, and ``DBG_PAGE_INFO`` reads count 0 for a page that the model holds at count 1.
+  The same step passes after the other three resets of the case and in ``reset_mid_traffic``,
+  and it fails in the same way with a 4-cycle reset. Tenant 4's SEQ_NEW, APPEND and FORK run
+  beside the TREE and allocate from the same fresh pool. The fault has not been narrowed further,
+  and a fault of the harness's page matching is not ruled out.
+* ``extreme_scores`` (seed 77): query and key rows of one sign near 3e18 give scores past the
+  largest FP32 value. The specification asks the adder trees and the scaling to saturate, which
+  is not built yet, so the rows that see those tokens come out as NaN (3 of the 5 TREEs).
 
 Features not built
 ------------------
@@ -43,7 +62,6 @@ Weaknesses
   KV write unit cannot find that page and leaves it charged until reset.
 * APPEND copies rows at about 43 cycles per token at 500 cycles of latency, because its copy
   buffer holds 256 beats.
-* A score that overflows FP32 propagates infinity or NaN into the rows that see that token.
 * The tenant of a live job is marked live from the dispatch of its TREE, earlier than the
   models' rule (from its reservation), so pages it frees during job setup are deferred. This is
   safe and only holds pages longer.
@@ -51,6 +69,14 @@ Weaknesses
 Verification not done yet
 -------------------------
 
+* Failed spill writes and fill reads have no row in the table of failed transfers and no case,
+  because spill and fill are not built. A failed FREE walk read and a failed ACCEPT row move
+  have no top-level case, and the outcome of a failed FREE walk read is not specified.
+* Resets land in the middle of a unit only as closely as fixed waits after the descriptor fetch
+  allow. The harness prints the reads and writes outstanding at each reset, but it does not
+  check that the walk, write-back or copy was in progress at that cycle.
+* When two running TREEs share an ``out`` range, a write there is charged to neither, so the
+  check that a failed TREE leaves ``out`` untouched does not cover that case.
 * The 12 planted faults whose catching test is the top-level suite (front end, walk engine,
   completion unit, count-lane sharing) are not run in CI, and the table has no rows in the
   scheduler, KV write unit, block-table cache, page allocator or datapath, which landed after

@@ -166,7 +166,8 @@ address bits 39 to 32 in its bits 7 to 0.
      - ``AXI_ERROR_COUNT``
      - RO
      - 0
-     - Bursts on the manager port that ended with SLVERR or DECERR.
+     - Bursts on the manager port with SLVERR or DECERR on any read beat or in the write
+       response, each counted once.
    * - ``0x050``
      - ``SPILL_COUNT``
      - RO

@@ -1,6 +1,8 @@
 // Error-path checks of the testbench
 #include "testbench.h"
 
+#include <vector>
+
 namespace yr {
 
 namespace {
@@ -29,8 +31,9 @@ bool Testbench::setup_error(const Command& command) const {
   return false;
 }
 
-// Mark the running TREEs whose output range a write reaches
+// Mark the running TREE whose output range a write reaches, when no other running TREE shares it
 void Testbench::note_output_write(uint64_t address, uint64_t bytes) {
+  std::vector<Command*> writers;
   for (Ring& ring : rings_) {
     for (auto& entry : ring.in_flight) {
       Command& command = *entry.second;
@@ -38,10 +41,11 @@ void Testbench::note_output_write(uint64_t address, uint64_t bytes) {
       if (descriptor.opcode() != kTree) continue;
       uint64_t out_bytes = uint64_t{kRowBytes} * descriptor.count() * descriptor.grp();
       if (address < descriptor.addr(4) + out_bytes && descriptor.addr(4) < address + bytes) {
-        command.output_written = true;
+        writers.push_back(&command);
       }
     }
   }
+  if (writers.size() == 1) writers.front()->output_written = true;
 }
 
 // Only a TREE that ends with OK or AXI_ERROR may have written its output
