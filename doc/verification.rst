@@ -261,7 +261,9 @@ Checks
        on beat AWLEN only, no strobe below an unaligned start, payload held while valid waits
      - Every transfer, in the memory model
    * - No valid or ready output in reset and in the two synchronizer cycles after it, and
-       RREADY and BREADY high from two cycles after the synchronizer cycles
+       RREADY and BREADY high from two cycles after the synchronizer cycles. The memory model
+       holds AWREADY, WREADY and ARREADY high from the first cycle after reset and the register
+       driver presents its first access in that cycle, so a transfer taken early is seen.
      - Every cycle, in the memory model and the register driver
    * - Handshake assertions of both ports, burst shape, reset quiet, RREADY and BREADY under
        responses (``yr_engine_checks.sv``)
@@ -473,6 +475,14 @@ figures below.
    * - Output elements within 2 ulps, ``random_mix`` and ``random_stress``
      - 99.9%
      - 100% and 99.9995% (the worst at 4.9 ulps)
+
+The error-path, order, protection, saturation and reset cases were added later and run with the
+rest of the list on 3 jobs (``JOBS=3 bash dv/scripts/run_top.sh``, reusing one build), against a
+top level that includes the protection check of the register block. ``axi_errors_rings``,
+``axi_errors_tables``, ``axi_errors_append``, ``axi_errors_tree`` and ``lite_protection`` pass.
+``axi_errors_walk``, ``status_order``, ``extreme_scores`` and ``reset_mid_units`` fail and are
+in the known-issues list with the cause seen. The figures above were not measured again in that
+run.
 
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
