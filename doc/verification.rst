@@ -313,7 +313,8 @@ scaling, as the Interface specification states for scores with products of one s
 an exact output beyond the largest BF16 value to infinity. Rows that see a BF16 infinity or NaN in
 their query, K or V rows have unspecified outputs and are left out of the score, with their number
 printed. A case whose TREEs have only such rows passes the score with a message that says so
-(``decode_malformed`` runs a TREE over a prefix that holds uninitialized rows).
+(``decode_malformed`` appends a row from the top of the window, which no data directive writes,
+and runs a TREE over it).
 
 An output element is within 2 ulps when ``|got - exact| <= 2 ulp(exact)``, where
 ``ulp(x) = 2^(e - 7)`` for ``2^e <= |x| < 2^(e+1)`` and ``e >= -126``, and ``2^-133`` for
