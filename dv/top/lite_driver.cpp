@@ -28,9 +28,11 @@ void LiteDriver::abandon() {
   last_valid_ = false;
 }
 
-// Privileged for the global and tenant blocks, unprivileged for the doorbell pages
-uint8_t LiteDriver::protection(uint32_t address) {
-  return (address & YR_DOORBELL_BASE) != 0 ? 0 : 1;
+// Register blocks take privileged accesses only, doorbell pages any
+uint8_t LiteDriver::protection(const LiteRequest& request) const {
+  if (request.prot >= 0) return static_cast<uint8_t>(request.prot & 7);
+  if (request.address < YR_DOORBELL_BASE) return kProtPrivileged;
+  return doorbell_prot_ >= 0 ? static_cast<uint8_t>(doorbell_prot_ & 7) : 0;
 }
 
 void LiteDriver::start() {
@@ -42,14 +44,14 @@ void LiteDriver::start() {
   if (current_.write) {
     out_.awvalid = true;
     out_.awaddr = current_.address;
-    out_.awprot = protection(current_.address);
+    out_.awprot = protection(current_);
     out_.wvalid = true;
     out_.wdata = current_.data;
     out_.wstrb = current_.strobe;
   } else {
     out_.arvalid = true;
     out_.araddr = current_.address;
-    out_.arprot = protection(current_.address);
+    out_.arprot = protection(current_);
   }
 }
 
