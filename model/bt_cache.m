@@ -19,6 +19,10 @@ const
   -- With false two writes of one line may land in either order.
   ORDER_WRITEBACKS_PER_LINE: true;
 
+  -- Keep the newest copy of a line whose write-back failed until FREE
+  -- invalidates the line. With false the entry leaves at its error B.
+  KEEP_FAILED_WRITEBACKS: true;
+
 type
   seq_t: scalarset(SEQS);
   way_t: scalarset(WAYS);
@@ -28,7 +32,7 @@ type
   nline_t: 0..LINES;
 
   seq_state_t: enum { S_FREE, S_LIVE, S_FORKING, S_CHILD, S_FREEING, S_DRAIN };
-  wb_state_t: enum { WB_QUEUED, WB_LANDED, WB_HELD };
+  wb_state_t: enum { WB_QUEUED, WB_LANDED, WB_HELD, WB_FAILED };
   req_kind_t: enum { R_LOOKUP, R_UPDATE };
   fill_state_t: enum { F_MEMORY, F_READY };
   walk_kind_t: enum { W_FORK, W_FREE };
@@ -51,6 +55,7 @@ type
     line: line_t;
     fresh: boolean;
     newest: boolean;
+    dropped: boolean;
   end;
 
   req_rec: record
@@ -100,7 +105,19 @@ end;
 
 function newest_entry(k: slot_t; q: seq_t; i: line_t): boolean;
 begin
-  return buffers_line(k, q, i) & wb[k].newest;
+  return buffers_line(k, q, i) & wb[k].newest & !wb[k].dropped;
+end;
+
+function failed(k: slot_t): boolean;
+begin
+  return !isundefined(wb[k].state) & wb[k].state = WB_FAILED;
+end;
+
+-- An install is blocked when every victim is dirty and no slot is empty
+function install_blocked(): boolean;
+begin
+  return forall v: way_t do cache[v].valid & cache[v].dirty end
+         & forall s: slot_t do !isundefined(wb[s].state) end;
 end;
 
 function buffers_seq(q: seq_t): boolean;
@@ -301,6 +318,8 @@ begin
     cover "a FORK merges a parent line from the write-back buffer before its B"
       walk.kind = W_FORK
       & exists k: slot_t do newest_entry(k, q, i) & wb[k].state != WB_HELD end;
+    cover "a FREE merges a line whose write-back failed"
+      walk.kind = W_FREE & exists k: slot_t do newest_entry(k, q, i) & failed(k) end;
     fresh := outside_copy(q, i);
   else
     fresh := walk.beat[i];
@@ -348,6 +367,15 @@ begin
       clear_way(w);
     end;
   end;
+  for k: slot_t do
+    if buffers_line(k, walk.seq, walk.probed) then
+      if failed(k) then
+        undefine wb[k];
+      else
+        wb[k].dropped := true;
+      end;
+    end;
+  end;
   walk.probed := walk.probed + 1;
 end;
 
@@ -375,7 +403,11 @@ begin
       end;
     for k: slot_t do
       if buffers_line(k, cache[v].seq, cache[v].line) then
-        wb[k].newest := false;
+        if failed(k) then
+          undefine wb[k];
+        else
+          wb[k].newest := false;
+        end;
       end;
     end;
     wb[s].state := WB_QUEUED;
@@ -383,6 +415,7 @@ begin
     wb[s].line := cache[v].line;
     wb[s].fresh := cache[v].fresh;
     wb[s].newest := true;
+    wb[s].dropped := false;
   end;
   clear_way(v);
   miss.client := c;
@@ -477,6 +510,26 @@ ruleset turn: turn_t; v: way_t; s: slot_t do
   end;
 end;
 
+-- A lookup whose install is blocked is answered from the fill without
+-- installing. An update is refused while every slot holds a failed line.
+rule "cycle with a lookup past a full buffer"
+  takes_miss(T_STREAM) & install_blocked()
+==>
+begin
+  cover "a lookup is answered past a full buffer" true;
+  answer(0, outside_copy(client[0].seq, client[0].line));
+  finish_cycle();
+end;
+
+rule "cycle with a refused update"
+  takes_miss(T_UPDATE) & install_blocked() & forall s: slot_t do failed(s) end
+==>
+begin
+  cover "an update is refused while every slot holds a failed line" true;
+  undefine client[1];
+  finish_cycle();
+end;
+
 -- Serve memory
 
 ruleset k: slot_t do
@@ -491,6 +544,25 @@ ruleset k: slot_t do
   begin
     mem[wb[k].seq][wb[k].line] := wb[k].fresh;
     wb[k].state := WB_LANDED;
+  end;
+
+  rule "write-back fails"
+    !isundefined(wb[k].state) & wb[k].state = WB_QUEUED
+    & !(ORDER_WRITEBACKS_PER_LINE
+        & exists j: slot_t do
+            j != k & buffers_line(j, wb[k].seq, wb[k].line) & !wb[j].newest
+            & wb[j].state != WB_HELD
+          end)
+  ==>
+  begin
+    if KEEP_FAILED_WRITEBACKS & wb[k].newest & !wb[k].dropped then
+      cover "a failed write-back is kept" true;
+      wb[k].state := WB_FAILED;
+    elsif HOLD_WALKED_WRITEBACKS & walking() & walk.seq = wb[k].seq then
+      wb[k].state := WB_HELD;
+    else
+      undefine wb[k];
+    end;
   end;
 
   rule "write-back B"

@@ -10,7 +10,8 @@ BROKEN_RULES="page_share:KEEP_COMMITTED_COW
 page_share:DRAINING_ABORT_KEEPS_PAGES
 bt_cache:HOLD_WALKED_WRITEBACKS
 bt_cache:FREE_WAITS_FOR_WRITEBACKS
-bt_cache:ORDER_WRITEBACKS_PER_LINE"
+bt_cache:ORDER_WRITEBACKS_PER_LINE
+bt_cache:KEEP_FAILED_WRITEBACKS"
 
 mode=fixed
 if [ "${1:-}" = broken ] || [ "${BROKEN:-0}" = 1 ]; then

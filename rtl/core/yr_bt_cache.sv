@@ -107,6 +107,7 @@ module yr_bt_cache
     logic      mark_dirty;
     logic      allocate;
     logic      drop;
+    logic      drop_buffer;
     logic      evict;
     wb_index_t evict_index;
     tag_t      victim_tag;
@@ -116,6 +117,7 @@ module yr_bt_cache
     logic      from_buffer;
     wb_index_t buffer_index;
     logic      from_miss;
+    logic      refuse;
     logic      start_miss;
     logic      park;
     logic      install_done;
@@ -140,6 +142,7 @@ module yr_bt_cache
     logic      from_buffer;
     wb_index_t buffer_index;
     logic      from_miss;
+    logic      refuse;
   } finish_t;
 
   typedef enum logic [2:0] {
@@ -324,6 +327,7 @@ module yr_bt_cache
   line_data_t buffer_copy_data;
   logic buffer_free_any;
   wb_index_t buffer_free_index;
+  logic buffer_all_failed;
   line_data_t ram_rdata;
 
   yr_bt_cache_wb #(
@@ -342,6 +346,7 @@ module yr_bt_cache
       .copy_data_o    (buffer_copy_data),
       .free_any_o     (buffer_free_any),
       .free_index_o   (buffer_free_index),
+      .all_failed_o   (buffer_all_failed),
       .alloc_valid_i  (c_valid_q && c_q.evict),
       .alloc_index_i  (c_q.evict_index),
       .alloc_seq_i    (c_q.victim_tag.seq),
@@ -350,6 +355,8 @@ module yr_bt_cache
       .load_valid_i   (d_valid_q && d_q.evict),
       .load_index_i   (d_q.evict_index),
       .load_data_i    (ram_rdata),
+      .drop_valid_i   (c_valid_q && c_q.drop_buffer),
+      .drop_index_i   (c_q.buffer_index),
       .walk_active_i  (walk_active_i),
       .walk_seq_i     (walk_seq_i),
       .query_seq_i    (wb_query_seq_i),
@@ -381,6 +388,7 @@ module yr_bt_cache
       action.probe = 1'b1;
       if (b_op_q.invalidate) begin
         action.drop = hit;
+        action.drop_buffer = buffer_hit;
         action.probe_hit = hit;
       end else if (hit) begin
         action.ram_read  = 1'b1;
@@ -399,6 +407,17 @@ module yr_bt_cache
       if (miss_err_q || miss_cancel_q) begin
         action.respond = 1'b1;
         action.from_miss = 1'b1;
+        action.install_done = 1'b1;
+      end else if (victim_dirty && !buffer_free_any && !b_op_q.write) begin
+        action.respond = 1'b1;
+        action.from_miss = 1'b1;
+        action.install_done = 1'b1;
+      end else if (victim_dirty && !buffer_free_any && buffer_all_failed) begin
+        // Refuse the write rather than wait, because failed lines leave only at a FREE that may
+        // itself wait for this command
+        action.respond = 1'b1;
+        action.from_miss = 1'b1;
+        action.refuse = 1'b1;
         action.install_done = 1'b1;
       end else if (victim_dirty && !buffer_free_any) begin
         action.install_blocked = 1'b1;
@@ -449,7 +468,8 @@ module yr_bt_cache
           probe_hit: c_q.probe_hit,
           from_buffer: c_q.from_buffer,
           buffer_index: c_q.buffer_index,
-          from_miss: c_q.from_miss
+          from_miss: c_q.from_miss,
+          refuse: c_q.refuse
       };
     end
   end
@@ -523,7 +543,7 @@ module yr_bt_cache
             miss_state_q <= MISS_IDLE;
           end
         end
-        MISS_BLOCKED: if (buffer_free_any) miss_state_q <= MISS_READY;
+        MISS_BLOCKED: if (buffer_free_any || buffer_all_failed) miss_state_q <= MISS_READY;
         default: miss_state_q <= MISS_IDLE;
       endcase
 
@@ -597,7 +617,7 @@ module yr_bt_cache
   bt_rsp_t answer;
 
   assign answer.page = d_q.write ? d_q.page : line_base[d_q.entry*PAGE_W+:PAGE_W];
-  assign answer.err  = d_q.from_miss && miss_err_q;
+  assign answer.err  = d_q.from_miss && (miss_err_q || d_q.refuse);
 
   always_comb begin
     rsp_index = rsp_lock_index_q;

@@ -28,6 +28,7 @@ module yr_bt_cache_wb
     // Evicted lines, tag first and data one cycle later
     output logic                      free_any_o,
     output logic  [       IndexW-1:0] free_index_o,
+    output logic                      all_failed_o,
     input  logic                      alloc_valid_i,
     input  logic  [       IndexW-1:0] alloc_index_i,
     input  seq_t                      alloc_seq_i,
@@ -36,6 +37,10 @@ module yr_bt_cache_wb
     input  logic                      load_valid_i,
     input  logic  [       IndexW-1:0] load_index_i,
     input  logic  [ BT_LINE_BITS-1:0] load_data_i,
+
+    // Invalidation of the newest copy of a line
+    input logic              drop_valid_i,
+    input logic [IndexW-1:0] drop_index_i,
 
     // Walks and sequence release
     input  logic walk_active_i,
@@ -67,7 +72,8 @@ module yr_bt_cache_wb
     ENTRY_LOAD,
     ENTRY_WAIT,
     ENTRY_SEND,
-    ENTRY_HELD
+    ENTRY_HELD,
+    ENTRY_FAILED
   } entry_state_e;
 
   typedef enum logic [1:0] {
@@ -151,6 +157,13 @@ module yr_bt_cache_wb
     end
   end
 
+  always_comb begin
+    all_failed_o = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (state_q[i] != ENTRY_FAILED) all_failed_o = 1'b0;
+    end
+  end
+
   assign probe_data_o = data_q[probe_index_i];
   assign copy_data_o  = data_q[copy_index_i];
 
@@ -158,7 +171,7 @@ module yr_bt_cache_wb
   // writes to one address on different IDs may complete in either order.
   logic alloc_blocked;
   assign alloc_blocked = alloc_pred_any && (state_q[alloc_pred] != ENTRY_HELD) &&
-                         !responded[alloc_pred];
+                         (state_q[alloc_pred] != ENTRY_FAILED) && !responded[alloc_pred];
 
   logic send_start;
   assign send_start = (send_state_q == SEND_IDLE) && send_any;
@@ -178,7 +191,8 @@ module yr_bt_cache_wb
           blocked_q[i] <= alloc_blocked;
           blocker_q[i] <= alloc_pred;
         end else begin
-          if (alloc_valid_i && alloc_match[i]) begin
+          if ((alloc_valid_i && alloc_match[i]) ||
+              (drop_valid_i && (drop_index_i == index_t'(i)))) begin
             newest_q[i] <= 1'b0;
           end
           if (load_valid_i && (load_index_i == index_t'(i))) begin
@@ -187,10 +201,22 @@ module yr_bt_cache_wb
           if (send_start && (send_pick == index_t'(i))) begin
             state_q[i] <= ENTRY_SEND;
           end
+
+          // Keep the newest copy of a line whose write failed, because memory now holds an older
+          // table line and FREE must still walk this one. It leaves when its line is invalidated
+          // or written again.
           if (responded[i]) begin
-            state_q[i] <= walk_owned[i] ? ENTRY_HELD : ENTRY_FREE;
+            if (wb_rsp_i.err && newest_q[i] &&
+                !(drop_valid_i && (drop_index_i == index_t'(i)))) begin
+              state_q[i] <= ENTRY_FAILED;
+            end else begin
+              state_q[i] <= walk_owned[i] ? ENTRY_HELD : ENTRY_FREE;
+            end
           end
           if ((state_q[i] == ENTRY_HELD) && !walk_owned[i]) begin
+            state_q[i] <= ENTRY_FREE;
+          end
+          if ((state_q[i] == ENTRY_FAILED) && !newest_q[i]) begin
             state_q[i] <= ENTRY_FREE;
           end
           if (wb_rsp_valid_i && blocked_q[i] && (blocker_q[i] == rsp_index)) begin

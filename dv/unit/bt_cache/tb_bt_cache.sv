@@ -43,6 +43,7 @@ module tb_bt_cache;
     int slot;
     int line;
     longint unsigned cycle;
+    logic [BT_LINE_BITS-1:0] old_line;
   } write_back_t;
 
   typedef struct {
@@ -227,6 +228,8 @@ module tb_bt_cache;
   int unsigned probes_done = 0;
   int unsigned probe_hits = 0;
   int unsigned walks_done = 0;
+  int unsigned faulted_walks = 0;
+  int unsigned refusals_allowed = 0;
   int unsigned frees_done = 0;
   int unsigned drops_seen = 0;
   int unsigned lines_checked = 0;
@@ -412,8 +415,8 @@ module tb_bt_cache;
         end
         block = line * BT_LINE_ENTRIES + $urandom_range(BT_LINE_ENTRIES - 1);
       end
-      if (access_lock.exists(seq) || faulted.exists(seq)) continue;
-      if (write_lock.exists(seq)) a.write = 1'b0;
+      if (access_lock.exists(seq)) continue;
+      if (write_lock.exists(seq) || faulted.exists(seq)) a.write = 1'b0;
       clash = 1'b0;
       shared_line = 1'b0;
       for (int d = 0; d < NumClients; d++) begin
@@ -449,7 +452,7 @@ module tb_bt_cache;
     key = entry_key(a.seq, a.block);
     if (r.err) begin
       err_responses++;
-      if (err_responses > error_fills) begin
+      if (err_responses > error_fills + refusals_allowed) begin
         $error("client %0d: error response for seq %0d block %0d without a failed fill", c, a.seq,
                a.block);
         errors++;
@@ -465,7 +468,7 @@ module tb_bt_cache;
       line_written[line_key(a.seq, a.block/BT_LINE_ENTRIES)] = 1'b1;
       recent_writes.push_back(key);
       if (recent_writes.size() > RecentWrites) void'(recent_writes.pop_front());
-    end else if (model_page.exists(key) && !faulted.exists(a.seq)) begin
+    end else if (model_page.exists(key)) begin
       checked_reads++;
       if (r.page !== model_page[key]) begin
         $error("client %0d: read of seq %0d block %0d gave %h, expected %h", c, a.seq, a.block,
@@ -592,6 +595,7 @@ module tb_bt_cache;
         wb.slot = slot;
         wb.line = int'(wb_req.addr[11:5]);
         wb.cycle = cycle;
+        wb.old_line = u_mem.peek(wb_req.addr);
         if ((wb_req.addr < TableBase) || (wb_req.addr[4:0] != '0) || (wb_req.beats_m1 != '0)) begin
           $error("write-back to 0x%0h of %0d beats", wb_req.addr, wb_req.beats_m1 + 1);
           errors++;
@@ -627,6 +631,8 @@ module tb_bt_cache;
             b_seen[line_key(wb.seq, wb.line)]++;
             if (walk_active && (int'(walk_seq) == wb.seq)) held_events++;
             if (wb_rsp.err) begin
+              // Undo the write, as a memory that refused it would
+              u_mem.preload(line_addr(wb.slot, wb.line), wb.old_line);
               expected_faults.push_back('{seq: wb.seq, cycle: cycle});
               faulted[wb.seq] = 1'b1;
             end
@@ -793,7 +799,7 @@ module tb_bt_cache;
         walk_active <= 1'b0;
         return;
       end
-      if (!faulted.exists(seq)) check_line("walk", seq, l, hit ? data : snapshot[l]);
+      check_line("walk", seq, l, hit ? data : snapshot[l]);
       if ($urandom_range(3) == 0) idle($urandom_range(6));
     end
     walk_active <= 1'b0;
@@ -1214,6 +1220,47 @@ module tb_bt_cache;
       $error("errors: no fault for the failed write-back of seq %0d", seq);
       errors++;
     end
+
+    // Keep the failed line: probes and fills see it, and it is pending until the FREE
+    begin
+      bit hit;
+      bit ok;
+      line_data_t data;
+      int latency;
+      probe_line(1'b0, seq, line, hit, data, latency, ok);
+      if (!hit) begin
+        $error("errors: the line of a failed write-back is gone");
+        errors++;
+      end
+      check_line("errors, failed line", seq, line, data);
+      if (!line_differs(seq, line, memory_line(seq, line))) begin
+        $error("errors: memory holds the new line, so the case proves nothing");
+        errors++;
+      end
+      access (0, 1'b0, 1'b0, seq, line * BT_LINE_ENTRIES + 5, '0, answer);
+      if (answer.err || (answer.page != model_page[entry_key(seq, line*BT_LINE_ENTRIES+5)])) begin
+        $error("errors: a fill after a failed write-back gave %h", answer.page);
+        errors++;
+      end
+      evict(seq, line, 1);
+      wb_query_seq <= seq_t'(seq);
+      idle(200);
+      if (!wb_pending) begin
+        $error("errors: wb_pending low with a failed line of seq %0d kept", seq);
+        errors++;
+      end
+      probe_line(1'b0, seq, line, hit, data, latency, ok);
+      if (!hit) begin
+        $error("errors: the failed line is gone after a clean eviction");
+        errors++;
+      end
+      check_line("errors, failed line after eviction", seq, line, data);
+      free_seq(seq, ok);
+      if (!ok) begin
+        $error("errors: FREE of a sequence with a failed line did not finish");
+        errors++;
+      end
+    end
     access (0, 1'b0, 1'b0, bad_seq, 7 * BT_LINE_ENTRIES, '0, answer);
     if (!answer.err) begin
       $error("errors: a failed fill answered without error");
@@ -1232,6 +1279,83 @@ module tb_bt_cache;
     end
     u_mem.clear_errors();
     $display("PASS tb_bt_cache: write-back and fill errors");
+  endtask
+
+  // Directed case: every buffer entry holds a failed line
+  task automatic test_failed_buffer();
+    int seq;
+    int slot;
+    int set;
+    int fseq;
+    int fline;
+    int dirty_seqs[$];
+    int dirty_lines[$];
+    bit ok;
+    bt_rsp_t answer;
+    line_data_t expected;
+    seq  = 17;
+    slot = 107;
+    set  = 40;
+    $display("tb_bt_cache: write-back buffer full of failed lines");
+    adopt_seq(seq, slot, 1'b0);
+
+    // Fill one set with dirty lines while the buffer has room
+    for (int w = 0; w < BT_WAYS; w++) begin
+      next_filler(set, fseq, fline);
+      access (0, 1'b1, 1'b1, fseq, fline * BT_LINE_ENTRIES, page_t'($urandom), answer);
+      dirty_seqs.push_back(fseq);
+      dirty_lines.push_back(fline);
+    end
+
+    // Fail eight write-backs of one table
+    u_mem.add_error_range(line_addr(slot, 0), line_addr(slot, Lines) - 1, AXI_RESP_SLVERR, 1'b0,
+                          1'b1);
+    for (int k = 0; k < 8; k++) begin
+      dirty_line(seq, 10 + k);
+      evict(seq, 10 + k, 1);
+    end
+    idle(200);
+    if (!u_dut.buffer_all_failed) begin
+      $error("failed buffer: eight failed write-backs did not fill the buffer");
+      errors++;
+    end
+
+    // Refuse a write that needs an entry, answer a read without installing it
+    next_filler(set, fseq, fline);
+    refusals_allowed++;
+    access (0, 1'b1, 1'b1, fseq, fline * BT_LINE_ENTRIES + 3, page_t'($urandom), answer);
+    if (!answer.err) begin
+      $error("failed buffer: a write that needs a buffer entry was not refused");
+      errors++;
+    end
+    next_filler(set, fseq, fline);
+    expected = memory_line(fseq, fline);
+    access (1, 1'b0, 1'b0, fseq, fline * BT_LINE_ENTRIES + 6, '0, answer);
+    if (answer.err || (answer.page !== expected[6*PAGE_W+:PAGE_W])) begin
+      $error("failed buffer: a read behind the full buffer gave %h, err %0d", answer.page,
+             answer.err);
+      errors++;
+    end
+    foreach (dirty_seqs[k]) begin
+      access (1, 1'b0, 1'b0, dirty_seqs[k], dirty_lines[k] * BT_LINE_ENTRIES, '0, answer);
+      check_line("failed buffer, dirty line", dirty_seqs[k], dirty_lines[k],
+                 {BT_LINE_ENTRIES{answer.page}});
+    end
+
+    // Walk and free the faulted table, then the write goes ahead
+    walk(seq, Lines, ok);
+    free_seq(seq, ok);
+    if (!ok) begin
+      $error("failed buffer: FREE of the faulted table did not finish");
+      errors++;
+    end
+    u_mem.clear_errors();
+    access (0, 1'b1, 1'b0, fseq, fline * BT_LINE_ENTRIES + 3, page_t'($urandom), answer);
+    if (answer.err) begin
+      $error("failed buffer: a write after the FREE was refused");
+      errors++;
+    end
+    $display("PASS tb_bt_cache: write-back buffer full of failed lines");
   endtask
 
   // Directed case: a line evicted again while its first write-back waits for the B
@@ -1402,6 +1526,13 @@ module tb_bt_cache;
         int slot;
         if (seq < 0) seq = live_list[$urandom_range(live_list.size()-1)];
         slot = slot_of[seq];
+
+        // Walk a faulted table first, as FREE does
+        if (faulted.exists(seq)) begin
+          walk(seq, Lines, ok);
+          if (!ok) continue;
+          faulted_walks++;
+        end
         free_seq(seq, ok);
         if (ok) create_random_seq(($urandom_range(1) == 1) ? slot : -1);
       end else if (choice < 60) begin
@@ -1427,9 +1558,7 @@ module tb_bt_cache;
       idle(1);
       if (++waited > DrainLimit) break;
     end
-    foreach (live_list[i]) begin
-      if (!faulted.exists(live_list[i])) walk(live_list[i], Lines, ok);
-    end
+    foreach (live_list[i]) walk(live_list[i], Lines, ok);
   endtask
 
   task automatic judge();
@@ -1445,13 +1574,14 @@ module tb_bt_cache;
         "tb_bt_cache: %0d blocked installs, %0d full-buffer cycles, %0d parked, %0d answered under a miss",
         blocked_installs, full_cycles, parks, under_miss);
     $display("tb_bt_cache: %0d second copies of a line queued behind the first", ordered_copies);
+    $display("tb_bt_cache: %0d walks of a table with a failed write-back", faulted_walks);
     if (u_mem.protocol_errors != 0) begin
       $display("FAIL tb_bt_cache: memory model saw %0d protocol errors", u_mem.protocol_errors);
       errors++;
     end
     if ((checked_reads < 1000) || (walks_done < 10) || (frees_done < 5) || (faults_seen < 2) ||
         (held_events < 1) || (blocked_installs < 1) || (parks < 1) || (under_miss < 100) ||
-        (drops_seen < 10) || (resets_done < 2) || (ordered_copies < 1)) begin
+        (drops_seen < 10) || (resets_done < 2) || (ordered_copies < 1) || (faulted_walks < 2)) begin
       $display("FAIL tb_bt_cache: traffic too thin to cover the cache");
       errors++;
     end
@@ -1480,6 +1610,7 @@ module tb_bt_cache;
     test_slot_reuse();
     test_full_buffer();
     test_errors();
+    test_failed_buffer();
     test_invalidate_fill();
     test_second_copy();
     idle(50);
