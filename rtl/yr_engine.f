@@ -47,6 +47,8 @@ rtl/core/yr_fork_cow.sv
 rtl/core/yr_kv_fetch.sv
 rtl/core/yr_kv_write.sv
 rtl/core/yr_kv_write_ctx.sv
+rtl/core/yr_kv_write_keep.sv
+rtl/core/yr_kv_write_seq.sv
 rtl/core/yr_kv_write_draft.sv
 rtl/core/yr_kv_write_move.sv
 rtl/core/yr_kv_write_path.sv

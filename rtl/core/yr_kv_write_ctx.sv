@@ -90,51 +90,10 @@ module yr_kv_write_ctx
   localparam int unsigned RowShift = $clog2(ROW_BYTES);
   localparam int unsigned OutW = 3;
 
-  typedef enum logic [5:0] {
-    S_IDLE,
-    S_START,
-    S_LOOK,
-    S_DEC,
-    S_LAST_COUNT,
-    S_LAST_COUNT_WAIT,
-    S_RESERVE,
-    S_RESERVE_WAIT,
-    S_COW_TAKE,
-    S_COW_TAKE_WAIT,
-    S_COW_COPY,
-    S_COW_DRAIN,
-    S_COW_SWITCH,
-    S_COW_SWITCH_WAIT,
-    S_COW_DEC,
-    S_COW_DEC_WAIT,
-    S_BLOCK,
-    S_TAKE,
-    S_TAKE_WAIT,
-    S_TABLE,
-    S_TABLE_WAIT,
-    S_RUN,
-    S_DRAIN,
-    S_MOVE,
-    S_MOVE_RUN,
-    S_MOVE_DRAIN,
-    S_TRIMMED,
-    S_UNDO,
-    S_UNDO_COW,
-    S_UNDO_COW_WAIT,
-    S_UNDO_LOST,
-    S_UNDO_LOST_WAIT,
-    S_UNDO_PAGES,
-    S_UNDONE,
-    S_RELEASE,
-    S_RELEASE_WAIT,
-    S_UPDATE,
-    S_REPORT,
-    S_PUSH
-  } state_e;
 
-  logic   run_q;
-  state_e state_q;
-  state_e state_d;
+  logic run_q;
+  kv_step_e state_q;
+  kv_step_e state_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,7 +120,7 @@ module yr_kv_write_ctx
   logic is_draft;
   logic is_release;
 
-  assign job_ready_o = run_q && (state_q == S_IDLE);
+  assign job_ready_o = run_q && (state_q == KV_IDLE);
   assign job_take = job_valid_i && job_ready_o;
   assign is_append = !SCRATCH && !trim_q;
   assign is_accept = !SCRATCH && trim_q;
@@ -204,7 +163,7 @@ module yr_kv_write_ctx
   assign new_end = BlockCountW'((write_end + (LEN_W + 1)'(PAGE_TOKENS - 1)) >> SlotW);
 
   always_ff @(posedge clk_i) begin
-    if (state_q == S_START) begin
+    if (state_q == KV_START) begin
       first_slot_q <= entry_q.length[SlotW-1:0];
       partial_q <= (entry_q.length[SlotW-1:0] != '0);
       base_block_q <= block_t'(entry_q.length >> SlotW);
@@ -213,7 +172,7 @@ module yr_kv_write_ctx
                                   SlotW);
       span_blocks_q <= WinW'((span + PosW'(PAGE_TOKENS - 1)) >> SlotW);
     end
-    if (state_q == S_LAST_COUNT) begin
+    if (state_q == KV_LAST_COUNT) begin
       new_blocks_q <= new_end - new_first_q;
     end
   end
@@ -240,14 +199,6 @@ module yr_kv_write_ctx
     end
   end
 
-  // Page window: entry i holds the page of block base + i
-  function automatic page_t window_page(page_t [WINDOW-1:0] pages, logic [PosW-1:0] index);
-    window_page = '0;
-    for (int i = 0; i < WINDOW; i++) begin
-      if (index == PosW'(i)) window_page = pages[i];
-    end
-  endfunction
-
   page_t [WINDOW-1:0] window_q;
   logic [WINDOW-1:0] window_ok_q;
   logic [WinW-1:0] look_hi_q;
@@ -255,10 +206,10 @@ module yr_kv_write_ctx
   logic [WinW-1:0] look_resp_q;
   block_t look_base_q;
   logic look_err_q;
-  state_e look_after_q;
+  kv_step_e look_after_q;
   logic [WinW-1:0] dec_hi_q;
   logic [WinW-1:0] dec_issue_q;
-  state_e dec_after_q;
+  kv_step_e dec_after_q;
   logic look_done;
   logic dec_done;
   logic dec_ok;
@@ -311,8 +262,8 @@ module yr_kv_write_ctx
         .load_i      (job_take && job_trim_i),
         .path_i      (job_path_i),
         .first_slot_i(job_entry_i.length[SlotW-1:0]),
-        .step_i      (state_q == S_MOVE && !look_err_q),
-        .close_i     (state_q == S_MOVE_RUN && run_ready),
+        .step_i      (state_q == KV_MOVE && !look_err_q),
+        .close_i     (state_q == KV_MOVE_RUN && run_ready),
         .more_o      (path_more),
         .issue_o     (path_issue),
         .src_pos_o   (src_pos),
@@ -335,204 +286,154 @@ module yr_kv_write_ctx
   // Outcome of the job, chosen when it finishes
   logic finish;
   status_e finish_status;
-  status_e end_status_q;
-  len_t end_report_length_q;
-  logic upd_fields_q;
-  logic upd_lock_q;
-  logic [NODE_CNT_W-1:0] upd_draft_q;
-  len_t upd_length_q;
 
-  // Step the job
-  always_comb begin
-    state_d = state_q;
-    finish = 1'b0;
-    finish_status = ST_OK;
+  // Step the job and drive its requests
+  logic recall_done;
+  logic run_src_pool;
+  page_t run_src_page;
+  logic [SlotW-1:0] run_src_slot;
+  page_t run_dst_page;
+  logic [SlotW-1:0] run_dst_slot;
+  logic [RowsW-1:0] run_rows_out;
 
-    unique case (state_q)
-      S_IDLE: if (job_take) state_d = S_START;
+  yr_kv_write_seq #(
+      .SCRATCH(SCRATCH),
+      .WINDOW (WINDOW)
+  ) u_seq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .state_i         (state_q),
+      .job_take_i      (job_take),
+      .is_append_i     (is_append),
+      .is_accept_i     (is_accept),
+      .is_draft_i      (is_draft),
+      .is_release_i    (is_release),
+      .tenant_i        (tenant_q),
+      .seq_i           (seq_q),
+      .entry_i         (entry_q),
+      .partial_i       (partial_q),
+      .shared_i        (shared_q),
+      .err_i           (err_q),
+      .bt_idle_i       (bt_out_q == '0),
+      .look_err_i      (look_err_q),
+      .lost_i          (lost_q),
+      .cow_taken_i     (cow_taken_q),
+      .cow_switched_i  (cow_switched_q),
+      .pos_slot_i      (pos_q[SlotW-1:0]),
+      .rem_i           (rem_q),
+      .base_block_i    (base_block_q),
+      .take_block_i    (take_block),
+      .new_blocks_i    (new_blocks_q),
+      .new_taken_i     (new_taken_q),
+      .undo_left_i     (undo_left),
+      .need_pages_i    (need_pages),
+      .reserved_i      (reserved_q),
+      .taken_i         (taken_q),
+      .page_i          (page_q),
+      .cow_page_i      (cow_page_q),
+      .window_i        (window_q),
+      .first_slot_i    (first_slot_q),
+      .nodes_i         (count_q[NODE_CNT_W-1:0]),
+      .write_end_i     (write_end_q),
+      .accepted_i      (accepted),
+      .run_rows_i      (run_rows),
+      .src_pos_i       (src_pos),
+      .dst_pos_i       (dst_pos),
+      .move_rows_i     (move_rows),
+      .look_issue_i    (look_issue_q),
+      .look_hi_i       (look_hi_q),
+      .look_base_i     (look_base_q),
+      .look_done_i     (look_done),
+      .look_after_i    (look_after_q),
+      .dec_issue_i     (dec_issue_q),
+      .dec_hi_i        (dec_hi_q),
+      .dec_ok_i        (dec_ok),
+      .dec_done_i      (dec_done),
+      .dec_after_i     (dec_after_q),
+      .recall_done_i   (recall_done),
+      .run_valid_o     (run_valid),
+      .run_src_pool_o  (run_src_pool),
+      .run_src_page_o  (run_src_page),
+      .run_src_slot_o  (run_src_slot),
+      .run_dst_page_o  (run_dst_page),
+      .run_dst_slot_o  (run_dst_slot),
+      .run_rows_o      (run_rows_out),
+      .run_ready_i     (run_ready),
+      .run_idle_i      (run_idle),
+      .move_busy_i     (move_busy_i),
+      .path_issue_i    (path_issue),
+      .path_more_i     (path_more),
+      .upd_valid_o     (upd_valid_o),
+      .upd_o           (upd_o),
+      .upd_ready_i     (upd_ready_i),
+      .report_valid_o  (report_valid_o),
+      .report_status_o (report_status_o),
+      .report_length_o (report_length_o),
+      .report_event_o  (report_event_o),
+      .report_ready_i  (report_ready_i),
+      .draft_ready_i   (draft_ready_i),
+      .next_state_o    (state_d),
+      .finish_o        (finish),
+      .finish_status_o (finish_status),
+      .bt_req_valid_o  (bt_req_valid_o),
+      .bt_req_o        (bt_req_o),
+      .bt_req_ready_i  (bt_req_ready_i),
+      .bt_rsp_valid_i  (bt_rsp_valid_i),
+      .bt_rsp_i        (bt_rsp_i),
+      .rsv_valid_o     (rsv_valid_o),
+      .rsv_req_o       (rsv_req_o),
+      .rsv_ready_i     (rsv_ready_i),
+      .rsv_rsp_valid_i (rsv_rsp_valid_i),
+      .rsv_rsp_i       (rsv_rsp_i),
+      .take_valid_o    (take_valid_o),
+      .take_req_o      (take_req_o),
+      .take_ready_i    (take_ready_i),
+      .take_rsp_valid_i(take_rsp_valid_i),
+      .cnt_valid_o     (cnt_valid_o),
+      .cnt_req_o       (cnt_req_o),
+      .cnt_ready_i     (cnt_ready_i),
+      .cnt_rsp_valid_i (cnt_rsp_valid_i)
+  );
 
-      S_START: begin
-        if (is_append || is_draft) begin
-          state_d = (entry_q.length[SlotW-1:0] != '0) ? S_LOOK : S_LAST_COUNT;
-        end else if (is_accept && entry_q.draft == '0) begin
-          finish = 1'b1;
-        end else begin
-          state_d = S_LOOK;
-        end
-      end
+  // Keep the pages an APPEND takes, and the draft pages of each tenant's TREE, so that an undo
+  // or a release never has to read them back through the cache, whose refill may fail
+  logic recall_read;
+  logic recall_valid_q;
+  logic [BLOCK_W-1:0] recall_index;
+  logic [BlockCountW-1:0] recall_base_q;
+  page_t recall_page;
+  page_t [WINDOW-1:0] kept_pages;
 
-      S_LOOK: if (look_done) state_d = look_after_q;
+  assign recall_read  = (state_q == KV_RECALL) && (look_issue_q != look_hi_q);
+  assign recall_index = BLOCK_W'(recall_base_q + BlockCountW'(look_issue_q));
+  assign recall_done  = (look_issue_q == look_hi_q) && !recall_valid_q;
 
-      S_DEC: if (dec_done) state_d = dec_after_q;
-
-      S_LAST_COUNT: begin
-        if (look_err_q) begin
-          finish = 1'b1;
-          finish_status = ST_AXI_ERROR;
-        end else if (partial_q) begin
-          state_d = cnt_take ? S_LAST_COUNT_WAIT : S_LAST_COUNT;
-        end else begin
-          state_d = S_RESERVE;
-        end
-      end
-
-      S_LAST_COUNT_WAIT: if (cnt_rsp_valid_i) state_d = S_RESERVE;
-
-      S_RESERVE: begin
-        if (need_pages == '0) begin
-          state_d = S_BLOCK;
-        end else if (rsv_valid_o && rsv_ready_i) begin
-          state_d = S_RESERVE_WAIT;
-        end
-      end
-
-      S_RESERVE_WAIT: begin
-        if (rsv_rsp_valid_i) begin
-          if (rsv_rsp_i.status != ST_OK) begin
-            finish = 1'b1;
-            finish_status = rsv_rsp_i.status;
-          end else begin
-            state_d = shared_q ? S_COW_TAKE : S_BLOCK;
-          end
-        end
-      end
-
-      S_COW_TAKE: if (take_take) state_d = S_COW_TAKE_WAIT;
-      S_COW_TAKE_WAIT: if (take_rsp_valid_i) state_d = S_COW_COPY;
-      S_COW_COPY: if (run_valid && run_ready) state_d = S_COW_DRAIN;
-      S_COW_DRAIN: if (run_idle && !move_busy_i) state_d = err_q ? S_UNDO : S_COW_SWITCH;
-      S_COW_SWITCH: if (bt_take) state_d = S_COW_SWITCH_WAIT;
-      // An entry write that fails has not switched the table, so the copy is undone
-      S_COW_SWITCH_WAIT: if (bt_rsp_valid_i) state_d = bt_rsp_i.err ? S_UNDO : S_COW_DEC;
-      S_COW_DEC: if (cnt_take) state_d = S_COW_DEC_WAIT;
-      S_COW_DEC_WAIT: if (cnt_rsp_valid_i) state_d = S_BLOCK;
-
-      S_BLOCK: begin
-        if (err_q || (is_append && rem_q == '0) || (is_draft && new_taken_q == new_blocks_q)) begin
-          state_d = S_DRAIN;
-        end else if (is_append && pos_q[SlotW-1:0] != '0) begin
-          state_d = S_RUN;
-        end else begin
-          state_d = S_TAKE;
-        end
-      end
-
-      S_TAKE: if (take_take) state_d = S_TAKE_WAIT;
-      S_TAKE_WAIT: if (take_rsp_valid_i) state_d = S_TABLE;
-      S_TABLE: if (bt_take) state_d = S_TABLE_WAIT;
-
-      // A failed entry write leaves the page out of the table, so it is released on its own
-      S_TABLE_WAIT: begin
-        if (bt_rsp_valid_i) begin
-          if (bt_rsp_i.err) begin
-            state_d = S_DRAIN;
-          end else begin
-            state_d = is_append ? S_RUN : S_BLOCK;
-          end
-        end
-      end
-      S_RUN: if (run_valid && run_ready) state_d = S_BLOCK;
-
-      S_DRAIN: begin
-        if (run_idle && !move_busy_i && bt_out_q == '0) begin
-          if (err_q) begin
-            state_d = S_UNDO;
-          end else begin
-            finish = 1'b1;
-          end
-        end
-      end
-
-      S_MOVE: begin
-        if (look_err_q) begin
-          finish = 1'b1;
-          finish_status = ST_AXI_ERROR;
-        end else if (path_issue) begin
-          state_d = S_MOVE_RUN;
-        end else if (!path_more) begin
-          state_d = S_MOVE_DRAIN;
-        end
-      end
-
-      S_MOVE_RUN: if (run_valid && run_ready) state_d = S_MOVE;
-
-      S_MOVE_DRAIN: begin
-        if (run_idle && !move_busy_i) begin
-          if (err_q) begin
-            finish = 1'b1;
-            finish_status = ST_AXI_ERROR;
-          end else begin
-            state_d = S_DEC;
-          end
-        end
-      end
-
-      S_TRIMMED: begin
-        finish = 1'b1;
-        finish_status = look_err_q ? ST_AXI_ERROR : ST_OK;
-      end
-
-      S_UNDONE: begin
-        finish = 1'b1;
-        finish_status = ST_AXI_ERROR;
-      end
-
-      S_UNDO: begin
-        if (cow_taken_q && !cow_switched_q) begin
-          state_d = S_UNDO_COW;
-        end else begin
-          state_d = lost_q ? S_UNDO_LOST : S_UNDO_PAGES;
-        end
-      end
-      S_UNDO_COW: if (cnt_take) state_d = S_UNDO_COW_WAIT;
-      S_UNDO_COW_WAIT: if (cnt_rsp_valid_i) state_d = lost_q ? S_UNDO_LOST : S_UNDO_PAGES;
-      S_UNDO_LOST: if (cnt_take) state_d = S_UNDO_LOST_WAIT;
-      S_UNDO_LOST_WAIT: if (cnt_rsp_valid_i) state_d = S_UNDO_PAGES;
-
-      // Release new pages through their table entries, a window at a time
-      S_UNDO_PAGES: begin
-        if (is_draft) begin
-          state_d = S_DEC;
-        end else if (undo_left == '0) begin
-          finish = 1'b1;
-          finish_status = ST_AXI_ERROR;
-        end else begin
-          state_d = S_LOOK;
-        end
-      end
-
-      S_RELEASE: begin
-        if (reserved_q == taken_q) begin
-          state_d = (upd_fields_q || upd_lock_q) ? S_UPDATE : S_REPORT;
-        end else if (rsv_valid_o && rsv_ready_i) begin
-          state_d = S_RELEASE_WAIT;
-        end
-      end
-
-      S_RELEASE_WAIT: begin
-        if (rsv_rsp_valid_i) state_d = (upd_fields_q || upd_lock_q) ? S_UPDATE : S_REPORT;
-      end
-
-      S_UPDATE: if (upd_ready_i) state_d = S_REPORT;
-
-      S_REPORT: begin
-        if (report_ready_i) begin
-          state_d = (is_draft && end_status_q == ST_OK) ? S_PUSH : S_IDLE;
-        end
-      end
-
-      S_PUSH: if (draft_ready_i) state_d = S_IDLE;
-
-      default: state_d = S_IDLE;
-    endcase
-
-    if (finish) state_d = S_RELEASE;
-  end
-
+  yr_kv_write_keep #(
+      .SCRATCH(SCRATCH),
+      .WINDOW (WINDOW)
+  ) u_keep (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .take_valid_i  (is_append && (state_q == KV_TAKE_WAIT) && take_rsp_valid_i),
+      .take_index_i  (BLOCK_W'(new_taken_q)),
+      .take_page_i   (take_rsp_i),
+      .recall_valid_i(recall_read),
+      .recall_index_i(recall_index),
+      .recall_page_o (recall_page),
+      .keep_valid_i  (finish && is_draft && (finish_status == ST_OK)),
+      .keep_tenant_i (tenant_q),
+      .keep_seq_i    (seq_q),
+      .keep_pages_i  (window_q),
+      .fetch_valid_i (job_take && job_trim_i),
+      .fetch_tenant_i(job_tenant_i),
+      .fetch_seq_i   (job_seq_i),
+      .fetch_draft_i (job_entry_i.draft != '0),
+      .fetch_pages_o (kept_pages)
+  );
   // Registers of the job steps
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= S_IDLE;
+      state_q <= KV_IDLE;
       err_q <= 1'b0;
       look_err_q <= 1'b0;
       cow_taken_q <= 1'b0;
@@ -548,11 +449,13 @@ module yr_kv_write_ctx
       look_hi_q <= '0;
       dec_issue_q <= '0;
       dec_hi_q <= '0;
-      look_after_q <= S_IDLE;
-      dec_after_q <= S_IDLE;
+      look_after_q <= KV_IDLE;
+      dec_after_q <= KV_IDLE;
       window_ok_q <= '0;
+      recall_valid_q <= 1'b0;
     end else begin
       state_q <= state_d;
+      recall_valid_q <= recall_read;
 
       // Clear the job state at the start, then record transfer and table errors
       if (job_take) begin
@@ -568,63 +471,65 @@ module yr_kv_write_ctx
         undone_q <= '0;
         window_ok_q <= '0;
       end else begin
-        if (move_error_i || (bt_rsp_valid_i && bt_rsp_i.err && state_q != S_LOOK)) begin
+        if (move_error_i || (bt_rsp_valid_i && bt_rsp_i.err && state_q != KV_LOOK)) begin
           err_q <= 1'b1;
         end
       end
 
       // Set up the window lookups and decrements of each job step
-      if (state_q == S_START) begin
+      if (state_q == KV_START) begin
         look_base_q <= block_t'(entry_q.length >> SlotW);
         if (is_append || is_draft) begin
           look_issue_q <= '0;
           look_resp_q <= '0;
           look_hi_q <= WinW'(1);
-          look_after_q <= S_LAST_COUNT;
+          look_after_q <= KV_LAST_COUNT;
         end else if (is_accept) begin
           look_issue_q <= '0;
           look_resp_q <= '0;
           look_hi_q <= WinW'((span + PosW'(PAGE_TOKENS - 1)) >> SlotW);
-          look_after_q <= S_MOVE;
+          look_after_q <= KV_MOVE;
         end else begin
           look_issue_q <= WinW'(entry_q.length[SlotW-1:0] != '0);
           look_resp_q <= WinW'(entry_q.length[SlotW-1:0] != '0);
           look_hi_q <= WinW'((span + PosW'(PAGE_TOKENS - 1)) >> SlotW);
-          look_after_q <= S_DEC;
+          look_after_q <= KV_DEC;
           dec_issue_q <= WinW'(entry_q.length[SlotW-1:0] != '0);
           dec_hi_q <= WinW'((span + PosW'(PAGE_TOKENS - 1)) >> SlotW);
-          dec_after_q <= S_TRIMMED;
+          dec_after_q <= KV_TRIMMED;
         end
       end
 
-      if (state_q == S_MOVE_DRAIN) begin
+      if (state_q == KV_MOVE_DRAIN) begin
         dec_issue_q <= WinW'((PosW'(first_slot_q) + PosW'(accepted) + PosW'(PAGE_TOKENS - 1)) >>
                              SlotW);
         dec_hi_q <= span_blocks_q;
-        dec_after_q <= S_TRIMMED;
+        dec_after_q <= KV_TRIMMED;
       end
 
-      if (state_q == S_UNDO_PAGES) begin
+      if (state_q == KV_UNDO_PAGES) begin
         if (is_draft) begin
           dec_issue_q <= WinW'(partial_q);
           dec_hi_q <= WinW'(partial_q) + WinW'(new_taken_q);
-          dec_after_q <= S_UNDONE;
+          dec_after_q <= KV_UNDONE;
         end else if (undo_left != '0) begin
+          recall_base_q <= undone_q;
+          window_ok_q <= '0;
           look_base_q <= block_t'(new_first_q + undone_q);
           look_issue_q <= '0;
           look_resp_q <= '0;
           look_hi_q <= (undo_left > BlockCountW'(WINDOW)) ? WinW'(WINDOW) : WinW'(undo_left);
           undone_q <= undone_q +
               ((undo_left > BlockCountW'(WINDOW)) ? BlockCountW'(WINDOW) : undo_left);
-          look_after_q <= S_DEC;
+          look_after_q <= KV_DEC;
           dec_issue_q <= '0;
           dec_hi_q <= (undo_left > BlockCountW'(WINDOW)) ? WinW'(WINDOW) : WinW'(undo_left);
-          dec_after_q <= S_UNDO_PAGES;
+          dec_after_q <= KV_UNDO_PAGES;
         end
       end
 
       // Look up pages of the window
-      if (state_q == S_LOOK) begin
+      if (state_q == KV_LOOK) begin
         if (bt_take) look_issue_q <= look_issue_q + 1'b1;
         if (bt_rsp_valid_i) begin
           look_resp_q <= look_resp_q + 1'b1;
@@ -633,31 +538,43 @@ module yr_kv_write_ctx
         end
       end
 
+      // Recall kept pages of the window
+      if (state_q == KV_RECALL) begin
+        if (recall_read) look_issue_q <= look_issue_q + 1'b1;
+        if (recall_valid_q) begin
+          look_resp_q <= look_resp_q + 1'b1;
+          window_ok_q[look_resp_q] <= 1'b1;
+        end
+      end
+      if (state_q == KV_START && is_release) begin
+        window_ok_q <= '1;
+      end
+
       // Release pages of the window
-      if (state_q == S_DEC && (cnt_take || dec_skip)) begin
+      if (state_q == KV_DEC && (cnt_take || dec_skip)) begin
         dec_issue_q <= dec_issue_q + 1'b1;
       end
 
       // Copy-on-write of the partial last page
-      if (state_q == S_LAST_COUNT_WAIT && cnt_rsp_valid_i) begin
+      if (state_q == KV_LAST_COUNT_WAIT && cnt_rsp_valid_i) begin
         shared_q <= (cnt_rsp_i.count > count_t'(1));
       end
-      if (state_q == S_RESERVE_WAIT && rsv_rsp_valid_i && rsv_rsp_i.status == ST_OK) begin
+      if (state_q == KV_RESERVE_WAIT && rsv_rsp_valid_i && rsv_rsp_i.status == ST_OK) begin
         reserved_q <= need_pages;
       end
       if (take_rsp_valid_i) begin
         taken_q <= taken_q + 1'b1;
       end
-      if (state_q == S_COW_TAKE_WAIT && take_rsp_valid_i) begin
+      if (state_q == KV_COW_TAKE_WAIT && take_rsp_valid_i) begin
         cow_taken_q <= 1'b1;
       end
-      if (state_q == S_COW_SWITCH_WAIT && bt_rsp_valid_i && !bt_rsp_i.err) begin
+      if (state_q == KV_COW_SWITCH_WAIT && bt_rsp_valid_i && !bt_rsp_i.err) begin
         cow_switched_q <= 1'b1;
       end
-      if (state_q == S_TAKE_WAIT && take_rsp_valid_i && is_draft) begin
+      if (state_q == KV_TAKE_WAIT && take_rsp_valid_i && is_draft) begin
         window_ok_q[WinW'(partial_q)+WinW'(new_taken_q)] <= 1'b1;
       end
-      if (state_q == S_TABLE_WAIT && bt_rsp_valid_i) begin
+      if (state_q == KV_TABLE_WAIT && bt_rsp_valid_i) begin
         if (bt_rsp_i.err) begin
           lost_q <= 1'b1;
         end else begin
@@ -673,27 +590,33 @@ module yr_kv_write_ctx
       key_q   <= job_key_i;
       value_q <= job_value_i;
     end
-    if (state_q == S_START) begin
+    if (state_q == KV_START) begin
       pos_q <= entry_q.length;
       rem_q <= count_q;
     end
-    if (state_q == S_LOOK && bt_rsp_valid_i) begin
+    if (state_q == KV_LOOK && bt_rsp_valid_i) begin
       window_q[look_resp_q] <= bt_rsp_i.page;
     end
-    if (state_q == S_COW_TAKE_WAIT && take_rsp_valid_i) begin
+    if (state_q == KV_RECALL && recall_valid_q) begin
+      window_q[look_resp_q] <= recall_page;
+    end
+    if (state_q == KV_START && is_release) begin
+      window_q <= kept_pages;
+    end
+    if (state_q == KV_COW_TAKE_WAIT && take_rsp_valid_i) begin
       cow_page_q <= take_rsp_i;
     end
-    if (state_q == S_COW_DEC_WAIT && cnt_rsp_valid_i) begin
+    if (state_q == KV_COW_DEC_WAIT && cnt_rsp_valid_i) begin
       window_q[0] <= cow_page_q;
     end
-    if (state_q == S_TAKE_WAIT && take_rsp_valid_i) begin
+    if (state_q == KV_TAKE_WAIT && take_rsp_valid_i) begin
       page_q <= take_rsp_i;
       if (is_draft) window_q[WinW'(partial_q)+WinW'(new_taken_q)] <= take_rsp_i;
     end
-    if (state_q == S_BLOCK && is_append && pos_q[SlotW-1:0] != '0) begin
+    if (state_q == KV_BLOCK && is_append && pos_q[SlotW-1:0] != '0) begin
       page_q <= window_q[0];
     end
-    if (state_q == S_RUN && run_ready) begin
+    if (state_q == KV_RUN && run_ready) begin
       pos_q   <= pos_q + len_t'(run_rows);
       rem_q   <= rem_q - len_t'(run_rows);
       key_q   <= key_q + (addr_t'(run_rows) << RowShift);
@@ -701,172 +624,13 @@ module yr_kv_write_ctx
     end
   end
 
-  // Choose the outcome when the job finishes
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      end_status_q <= ST_OK;
-      upd_fields_q <= 1'b0;
-      upd_lock_q   <= 1'b0;
-    end else if (finish) begin
-      end_status_q <= finish_status;
-      upd_fields_q <= (finish_status == ST_OK) || is_release;
-      upd_lock_q   <= !SCRATCH;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (finish) begin
-      upd_draft_q <= (is_draft && finish_status == ST_OK) ? count_q[NODE_CNT_W-1:0] : '0;
-      if (finish_status != ST_OK || is_draft || is_release) begin
-        upd_length_q <= entry_q.length;
-        end_report_length_q <= entry_q.length;
-      end else if (is_accept) begin
-        upd_length_q <= entry_q.length + len_t'(accepted);
-        end_report_length_q <= entry_q.length + len_t'(accepted);
-      end else begin
-        upd_length_q <= write_end_q;
-        end_report_length_q <= write_end_q;
-      end
-    end
-  end
-
-  // Requests on the shared ports
-  always_comb begin
-    bt_req_valid_o = 1'b0;
-    bt_req_o = '0;
-    bt_req_o.seq = seq_q;
-    bt_req_o.slot = entry_q.slot;
-    unique case (state_q)
-      S_LOOK: begin
-        bt_req_valid_o = (look_issue_q != look_hi_q);
-        bt_req_o.block = look_base_q + block_t'(look_issue_q);
-      end
-      S_COW_SWITCH: begin
-        bt_req_valid_o = 1'b1;
-        bt_req_o.write = 1'b1;
-        bt_req_o.block = base_block_q;
-        bt_req_o.page  = cow_page_q;
-      end
-      S_TABLE: begin
-        bt_req_valid_o = 1'b1;
-        bt_req_o.write = 1'b1;
-        bt_req_o.no_fill = (take_block[SlotW-1:0] == '0);
-        bt_req_o.block = take_block;
-        bt_req_o.page = page_q;
-      end
-      default: ;
-    endcase
-  end
-
-  always_comb begin
-    rsv_valid_o = 1'b0;
-    rsv_req_o.op = RSV_RESERVE;
-    rsv_req_o.tenant = tenant_q;
-    rsv_req_o.pages = need_pages;
-    if (state_q == S_RESERVE) begin
-      rsv_valid_o = (need_pages != '0);
-    end else if (state_q == S_RELEASE) begin
-      rsv_valid_o = (reserved_q != taken_q);
-      rsv_req_o.op = RSV_RELEASE;
-      rsv_req_o.pages = reserved_q - taken_q;
-    end
-  end
-
-  assign take_valid_o = (state_q == S_COW_TAKE) || (state_q == S_TAKE);
-  assign take_req_o.tenant = tenant_q;
-  assign take_req_o.list = alloc_list(
-      entry_q.list_offset,
-      (state_q == S_COW_TAKE) ? base_block_q[LIST_W-1:0] : take_block[LIST_W-1:0]
-  );
-
-  always_comb begin
-    cnt_valid_o = 1'b0;
-    cnt_req_o.op = CNT_DEC;
-    cnt_req_o.page = window_q[0];
-    unique case (state_q)
-      S_LAST_COUNT: begin
-        cnt_valid_o  = partial_q && !look_err_q;
-        cnt_req_o.op = CNT_READ;
-      end
-      S_COW_DEC: cnt_valid_o = 1'b1;
-      S_UNDO_COW: begin
-        cnt_valid_o = 1'b1;
-        cnt_req_o.page = cow_page_q;
-      end
-      S_UNDO_LOST: begin
-        cnt_valid_o = 1'b1;
-        cnt_req_o.page = page_q;
-      end
-      S_DEC: begin
-        cnt_valid_o = (dec_issue_q != dec_hi_q) && dec_ok;
-        cnt_req_o.page = window_page(window_q, PosW'(dec_issue_q));
-      end
-      default:   ;
-    endcase
-  end
-
-  always_comb begin
-    upd_valid_o = (state_q == S_UPDATE);
-    upd_o = '0;
-    upd_o.seq = seq_q;
-    upd_o.unless_draining = is_release;
-    upd_o.write_fields = upd_fields_q;
-    upd_o.write_lock = upd_lock_q;
-    upd_o.entry = entry_q;
-    upd_o.entry.lock = LOCK_IDLE;
-    upd_o.entry.length = upd_length_q;
-    upd_o.entry.draft = upd_draft_q;
-  end
-
-  assign report_valid_o = (state_q == S_REPORT);
-  assign report_status_o = end_status_q;
-  assign report_length_o = end_report_length_q;
-  assign report_event_o = is_release ? SCRATCH_RELEASED : SCRATCH_RESERVED;
-
-  assign draft_valid_o = (state_q == S_PUSH);
+  assign draft_valid_o = (state_q == KV_PUSH);
   assign draft_seq_o = seq_q;
   assign draft_first_slot_o = first_slot_q;
   assign draft_nodes_o = count_q[NODE_CNT_W-1:0];
   assign draft_key_o = key_q;
   assign draft_value_o = value_q;
   assign draft_pages_o = window_q;
-
-  // Row runs: APPEND pages, the copy-on-write copy and ACCEPT moves
-  logic run_src_pool;
-  page_t run_src_page;
-  logic [SlotW-1:0] run_src_slot;
-  page_t run_dst_page;
-  logic [SlotW-1:0] run_dst_slot;
-  logic [RowsW-1:0] run_rows_out;
-
-  always_comb begin
-    run_valid = 1'b0;
-    run_src_pool = 1'b1;
-    run_src_page = window_q[0];
-    run_src_slot = '0;
-    run_dst_page = cow_page_q;
-    run_dst_slot = '0;
-    run_rows_out = RowsW'(first_slot_q);
-    unique case (state_q)
-      S_COW_COPY: run_valid = 1'b1;
-      S_RUN: begin
-        run_valid = 1'b1;
-        run_src_pool = 1'b0;
-        run_dst_page = page_q;
-        run_dst_slot = pos_q[SlotW-1:0];
-        run_rows_out = run_rows;
-      end
-      S_MOVE_RUN: begin
-        run_valid = 1'b1;
-        run_src_page = window_page(window_q, PosW'(src_pos[PosW-1:SlotW]));
-        run_src_slot = src_pos[SlotW-1:0];
-        run_dst_page = window_page(window_q, PosW'(dst_pos[PosW-1:SlotW]));
-        run_dst_slot = dst_pos[SlotW-1:0];
-        run_rows_out = move_rows;
-      end
-      default: ;
-    endcase
-  end
 
   yr_kv_write_run u_run (
       .clk_i          (clk_i),
@@ -913,10 +677,10 @@ module yr_kv_write_ctx
   `YR_ASSERT_NEVER(a_bt_rsp_unowned, bt_rsp_valid_i && (bt_out_q == '0))
   `YR_ASSERT_NEVER(a_cnt_rsp_unowned, cnt_rsp_valid_i && (cnt_out_q == '0))
   `YR_ASSERT_NEVER(a_take_rsp_unowned,
-                   take_rsp_valid_i && !(state_q == S_TAKE_WAIT || state_q == S_COW_TAKE_WAIT))
+                   take_rsp_valid_i && !(state_q == KV_TAKE_WAIT || state_q == KV_COW_TAKE_WAIT))
   `YR_ASSERT_NEVER(a_rsv_rsp_unowned,
-                   rsv_rsp_valid_i && !(state_q == S_RESERVE_WAIT || state_q == S_RELEASE_WAIT))
-  `YR_ASSERT_NEVER(a_window_overrun, (state_q == S_LOOK) && (look_hi_q > WinW'(WINDOW)))
+                   rsv_rsp_valid_i && !(state_q == KV_RESERVE_WAIT || state_q == KV_RELEASE_WAIT))
+  `YR_ASSERT_NEVER(a_window_overrun, (state_q == KV_LOOK) && (look_hi_q > WinW'(WINDOW)))
   `YR_ASSERT_NEVER(a_bt_overflow, bt_take && (bt_out_q == '1))
   `YR_ASSERT_NEVER(a_cnt_overflow, cnt_take && (cnt_out_q == '1))
   `YR_ASSERT_KNOWN(a_state_known, state_q)

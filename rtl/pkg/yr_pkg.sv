@@ -352,6 +352,50 @@ package yr_pkg;
     status_e        status;
   } scratch_rsp_t;
 
+  // Steps of a KV write command context
+  typedef enum logic [5:0] {
+    KV_IDLE,
+    KV_START,
+    KV_LOOK,
+    KV_DEC,
+    KV_LAST_COUNT,
+    KV_LAST_COUNT_WAIT,
+    KV_RESERVE,
+    KV_RESERVE_WAIT,
+    KV_COW_TAKE,
+    KV_COW_TAKE_WAIT,
+    KV_COW_COPY,
+    KV_COW_DRAIN,
+    KV_COW_SWITCH,
+    KV_COW_SWITCH_WAIT,
+    KV_COW_DEC,
+    KV_COW_DEC_WAIT,
+    KV_BLOCK,
+    KV_TAKE,
+    KV_TAKE_WAIT,
+    KV_TABLE,
+    KV_TABLE_WAIT,
+    KV_RUN,
+    KV_DRAIN,
+    KV_MOVE,
+    KV_MOVE_RUN,
+    KV_MOVE_DRAIN,
+    KV_TRIMMED,
+    KV_UNDO,
+    KV_UNDO_COW,
+    KV_UNDO_COW_WAIT,
+    KV_UNDO_LOST,
+    KV_UNDO_LOST_WAIT,
+    KV_UNDO_PAGES,
+    KV_RECALL,
+    KV_UNDONE,
+    KV_RELEASE,
+    KV_RELEASE_WAIT,
+    KV_UPDATE,
+    KV_REPORT,
+    KV_PUSH
+  } kv_step_e;
+
   // Job retire notice
   typedef struct packed {
     tenant_t tenant;

@@ -11,6 +11,11 @@ rtl/macros/fakeram7_128x64.sv
 rtl/macros/fakeram_512x8.sv
 rtl/common/yr_ram_1p_macro.sv
 rtl/common/yr_ram_1p.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/common/yr_ram_1r1w_macro.sv
+rtl/common/yr_ram_1r1w.sv
 rtl/common/yr_fifo.sv
 rtl/common/yr_skid.sv
 rtl/common/yr_arb_rr.sv
@@ -25,6 +30,8 @@ rtl/core/yr_kv_write_run.sv
 rtl/core/yr_kv_write_move.sv
 rtl/core/yr_kv_write_path.sv
 rtl/core/yr_kv_write_ctx.sv
+rtl/core/yr_kv_write_keep.sv
+rtl/core/yr_kv_write_seq.sv
 rtl/core/yr_kv_write_draft.sv
 rtl/core/yr_kv_write.sv
 dv/common/yr_axi_mem.sv

@@ -312,6 +312,7 @@ module tb_kv_write;
   int limit[NUM_TENANTS];
   int reserved[NUM_TENANTS];
   bit bt_error_entry[int];
+  bit bt_read_error_entry[int];
   seq_entry_t table_view[NUM_SEQS];
 
   function automatic int entry_key(int seq, int block);
@@ -343,6 +344,7 @@ module tb_kv_write;
     source_key.delete();
     source_value.delete();
     bt_error_entry.delete();
+    bt_read_error_entry.delete();
     free_pages.delete();
     for (int p = 0; p < PoolPages; p++) begin
       page_count[p]  = 0;
@@ -409,7 +411,11 @@ module tb_kv_write;
         end else if (bt_held.write) begin
           table_entry[entry_key(bt_held.seq, bt_held.block)] = bt_held.page;
           bt_rsp.page <= bt_held.page;
-        end else if (bt_error_entry.exists(entry_key(bt_held.seq, bt_held.block))) begin
+        end else if (bt_error_entry.exists(
+                entry_key(bt_held.seq, bt_held.block)
+            ) || bt_read_error_entry.exists(
+                entry_key(bt_held.seq, bt_held.block)
+            )) begin
           bt_rsp.page <= '1;
           bt_rsp.err  <= 1'b1;
         end else begin
@@ -599,6 +605,7 @@ module tb_kv_write;
     STEP_PAGE_ERROR,
     STEP_TABLE_ERROR,
     STEP_NEW_BLOCK_ERROR,
+    STEP_NEW_BLOCK_READ_ERROR,
     STEP_CLEAR_ERRORS,
     STEP_COPY_KEPT,
     STEP_RESET,
@@ -744,6 +751,28 @@ module tb_kv_write;
     add(STEP_CLEAR_ERRORS);
     add(STEP_END_TREE, base);
     check("TREE whose second table entry fails");
+  endfunction
+
+  // Undo and release that would have to read their pages back through a failing cache refill
+  function automatic void script_undo_reads(int base);
+    add(STEP_NEW, base, Tenant);
+    add(STEP_APPEND, base, 9);
+    add(STEP_NEW_BLOCK_READ_ERROR, base, 1);
+    add(STEP_SOURCE_ERROR, base, 60);
+    add(STEP_APPEND, base, 100, '0, ST_AXI_ERROR);
+    add(STEP_CLEAR_ERRORS);
+    check("APPEND undone while reads of its second new block fail");
+    add(STEP_WRITE_ERROR);
+    add(STEP_TREE, base, 40, '0, ST_OK, ST_AXI_ERROR);
+    add(STEP_CLEAR_ERRORS);
+    add(STEP_NEW_BLOCK_READ_ERROR, base, 0);
+    add(STEP_NEW_BLOCK_READ_ERROR, base, 2);
+    add(STEP_RELEASE, base);
+    add(STEP_CLEAR_ERRORS);
+    add(STEP_END_TREE, base);
+    check("TREE draft pages released while reads of two of them fail");
+    add(STEP_APPEND, base, 30);
+    check("APPEND after both");
   endfunction
 
   function automatic void script_concurrent(int base);
@@ -1209,9 +1238,15 @@ module tb_kv_write;
       STEP_NEW_BLOCK_ERROR: begin
         bt_error_entry[entry_key(step.seq, blocks_of(seqs[step.seq].length)+step.value)] = 1'b1;
       end
+      STEP_NEW_BLOCK_READ_ERROR: begin
+        bt_read_error_entry[entry_key(step.seq, blocks_of(seqs[step.seq].length)+step.value)] =
+            1'b1;
+      end
       STEP_CLEAR_ERRORS: begin
         u_mem.clear_errors();
         bt_error_entry.delete();
+        bt_read_error_entry.delete();
+        bt_read_error_entry.delete();
       end
       STEP_COPY_KEPT: begin
         int block = seqs[step.seq].length / PAGE_TOKENS;
@@ -1255,6 +1290,7 @@ module tb_kv_write;
     script_chain(80);
     script_errors(90);
     script_concurrent(100);
+    script_undo_reads(130);
     add(STEP_MEMORY, 0, 2);
     add(STEP_NEW, 120, Tenant);
     add(STEP_APPEND, 120, 300);
