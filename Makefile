@@ -84,9 +84,13 @@ mutants:
 test: test-units test-top mutants
 
 # Measured targets: read-beat share of a 64-row tree over 8,192 tokens, and FORK of 32,768 tokens
+PERF_CASES := target_read_beats fork_timing fork_latency_500
+
 perf:
-	@bash dv/scripts/run_top.sh dv/tests/cases/target_read_beats.cmd dv/tests/cases/fork_timing.cmd
-	@grep -h "measure:" $(BUILD)/dv/top/run/target_read_beats/sim.log $(BUILD)/dv/top/run/fork_timing/sim.log
+	@bash dv/scripts/run_top.sh $(foreach c,$(PERF_CASES),dv/tests/cases/$(c).cmd); \
+	  status=$$?; \
+	  grep -h "measure:" $(foreach c,$(PERF_CASES),$(BUILD)/dv/top/run/$(c)/sim.log); \
+	  exit $$status
 
 model:
 	@bash model/run.sh

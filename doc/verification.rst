@@ -189,8 +189,12 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
      - Software stops and resumes consuming tenant T's completions. The harness still sees the
        entries arrive.
    * - ``measure [max_cycles=N] [min_read_share=P]``
-     - Reports the next command's cycles from its doorbell response to its completion, and the
-       share of those cycles that carry a read beat, and fails above N or below P percent
+     - Reports the next command's cycles from its doorbell response to its completion, the share
+       of those cycles that carry a read beat, and its cycles at the ports as the Performance
+       targets section of the interface specification defines them (from the R handshake of the
+       descriptor's last beat to the W handshake of the completion entry's beat). The case fails,
+       after every measured command has reported, if the cycles at the ports exceed N or the
+       share is below P percent
    * - ``reset [cycles=N]``
      - Asserts reset now for N cycles whatever is in flight, then rebuilds the rings and
        programs the registers from the first cycle after reset
@@ -346,6 +350,14 @@ Test plan
      - DR-8 and DR-10: a 32,768-token sequence built among three others, other tables dirtied
        with slow write-backs just before the FORK, the FORK measured against 1,500 cycles, the
        same FORK measured beside three APPENDs for information, and the length limit
+   * - ``fork_latency_500``
+     - FORK of a 32,768-token sequence at 500 cycles of memory latency and 10% R stalls, measured
+       at the ports against 1,500 cycles three times: alone, beside TREE jobs and APPENDs of
+       three other tenants, and after a chain of FORK and FREE through 16 sequence numbers
+   * - ``undo_refill_error``
+     - An APPEND that fails late, after TREE jobs of seven other tenants have evicted the first
+       line of its table, with every read of that table failing, so that an undo through the
+       cache would leave pages charged
    * - ``target_read_beats``
      - Read-beat share of a 64-row tree over 8,192 tokens at 500-cycle latency and 10% R stalls
        against 85%
@@ -379,7 +391,7 @@ Test plan
      - Two write-backs of one table line open at once, with reordered responses
    * - ``table_fault``
      - A failed write-back: FAULT_SEQ, AXI_ERROR for later commands, FREE of the faulted
-       sequence, and the slot and number used again
+       sequence with every page count checked, and the slot and number used again
    * - ``random_mix``
      - 300 random commands of four tenants with moderate latency and backpressure
    * - ``random_stress``

@@ -90,6 +90,7 @@ void Testbench::tick() {
   uint64_t running = current == ResetPhase::kRunning ? cycle_ - released_cycle_ - 2 : 0;
 
   // Let the models take this edge's transfers
+  if (current == ResetPhase::kRunning) watch_ports(manager, axi_->in());
   size_t memory_violations = axi_->violations().size();
   size_t lite_violations = lite_->violations().size();
   axi_->step(manager, current, running);
@@ -128,6 +129,10 @@ void Testbench::start_reset(unsigned cycles) {
     memory_.fill(ring.sq_base, 0, uint64_t{kDescriptorBytes} * ring.sq_size);
   }
   arrivals_.clear();
+  read_track_.fill(ReadTrack{});
+  write_track_.clear();
+  write_beat_cycles_.clear();
+  completion_beat_cycle_.clear();
   scoring_busy_ = false;
   checks_pending_ = 0;
   history_.clear();
@@ -221,6 +226,9 @@ int Testbench::run() {
     }
     if (in_flight() == 0) last_progress_cycle_ = cycle_;
   }
+
+  // Fail on missed targets only at the end, so that every measured command of the case reports
+  for (const std::string& miss : target_misses_) fail(miss);
 
   std::ofstream summary(options_.out_dir + "/summary.txt");
   summary << "tree_dumps " << tree_dumps_ << "\n";
@@ -679,7 +687,8 @@ void Testbench::poll_completions() {
         continue;
       }
       if (ring.lost_slot == static_cast<int>(ring.cq_seen)) ring.lost_slot = -1;
-      arrivals_.push_back(Arrival{static_cast<uint8_t>(tenant), Completion::decode(bytes), cycle_, false});
+      arrivals_.push_back(Arrival{static_cast<uint8_t>(tenant), Completion::decode(bytes), cycle_, false,
+                                  layout.cq_base + uint64_t{kCompletionBytes} * ring.cq_seen});
       ring.cq_seen = (ring.cq_seen + 1) % layout.cq_size;
       if (ring.cq_seen == 0) ring.phase ^= 1u;
       last_progress_cycle_ = cycle_;
@@ -1012,25 +1021,89 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
   if (!accounting.empty()) fail(name + ": model accounting: " + accounting);
 
   // Report a measured command
-  if (command->measure) {
-    uint64_t start = command->doorbell_cycle ? command->doorbell_cycle : command->submit_cycle;
-    uint64_t cycles = arrival.cycle - start;
-    double share = cycles ? static_cast<double>(axi_->read_beats() - command->beats_at_doorbell) / cycles : 0.0;
-    char text[200];
-    std::snprintf(text, sizeof text, "measure: %s took %llu cycles from doorbell to completion, read beats in %.1f%% of them",
-                  name.c_str(), static_cast<unsigned long long>(cycles), 100.0 * share);
-    std::printf("top: %s\n", text);
-    if (command->measure_max_cycles && cycles > command->measure_max_cycles) {
-      fail(name + ": took " + std::to_string(cycles) + " cycles, target " + std::to_string(command->measure_max_cycles));
-    }
-    if (command->measure_min_share > 0.0 && 100.0 * share < command->measure_min_share) {
-      fail(name + ": read beats in " + std::to_string(100.0 * share) + "% of cycles, target " +
-           std::to_string(command->measure_min_share) + "%");
-    }
-  }
+  if (command->measure) report_measure(*command, arrival, name);
 
   // Check the tenant's pages and charge once it has nothing in flight
   if (ring.in_flight.empty()) check_tenant_pages(command->tenant);
+}
+
+// Take the handshakes of this edge: R beats that end a descriptor, W beats of completion entries
+void Testbench::watch_ports(const ManagerOut& out, const ManagerIn& in) {
+  if (out.arvalid && in.arready) read_track_[out.arid % kReadIds] = ReadTrack{out.araddr & kAddressMask, 0};
+  if (in.rvalid && out.rready) {
+    ReadTrack& track = read_track_[in.rid % kReadIds];
+    descriptor_beat((track.address & ~uint64_t{kBeatBytes - 1}) + uint64_t{kBeatBytes} * track.beat);
+    ++track.beat;
+  }
+
+  // Pair W beats with their write addresses, in AW order, whichever came first
+  if (out.awvalid && in.awready) write_track_.push_back(WriteTrack{out.awaddr & kAddressMask, out.awlen + 1u, 0});
+  if (out.wvalid && in.wready) write_beat_cycles_.push_back(cycle_);
+  while (!write_track_.empty() && !write_beat_cycles_.empty()) {
+    WriteTrack& burst = write_track_.front();
+    uint64_t beat = (burst.address & ~uint64_t{kBeatBytes - 1}) + uint64_t{kBeatBytes} * burst.done;
+    for (const TenantSetup& ring : setup_.tenant) {
+      if (covers(ring.cq_base, uint64_t{kCompletionBytes} * ring.cq_size, beat, kBeatBytes)) {
+        completion_beat_cycle_[beat] = write_beat_cycles_.front();
+      }
+    }
+    write_beat_cycles_.pop_front();
+    if (++burst.done == burst.beats) write_track_.pop_front();
+  }
+}
+
+// Mark the command whose descriptor ends with this beat, once
+void Testbench::descriptor_beat(uint64_t address) {
+  for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
+    const TenantSetup& ring = setup_.tenant[tenant];
+    if (address < ring.sq_base || address >= ring.sq_base + uint64_t{kDescriptorBytes} * ring.sq_size) continue;
+    uint64_t offset = address - ring.sq_base;
+    if (offset % kDescriptorBytes != kDescriptorBytes - kBeatBytes) return;
+    auto range = rings_[tenant].in_flight.equal_range(static_cast<uint16_t>(offset / kDescriptorBytes));
+    for (auto entry = range.first; entry != range.second; ++entry) {
+      if (entry->second->descriptor_beat_cycle == 0) entry->second->descriptor_beat_cycle = cycle_;
+    }
+    return;
+  }
+}
+
+// Cycles at the ports from the R beat that ends the descriptor to the W beat of the completion
+// entry, or 0 when either was not seen
+uint64_t Testbench::port_interval(const Command& command, const Arrival& arrival) const {
+  auto end = completion_beat_cycle_.find(arrival.entry_address & ~uint64_t{kBeatBytes - 1});
+  if (command.descriptor_beat_cycle == 0 || end == completion_beat_cycle_.end()) return 0;
+  if (end->second < command.descriptor_beat_cycle) return 0;
+  return end->second - command.descriptor_beat_cycle;
+}
+
+void Testbench::report_measure(const Command& command, const Arrival& arrival, const std::string& name) {
+  uint64_t start = command.doorbell_cycle ? command.doorbell_cycle : command.submit_cycle;
+  uint64_t cycles = arrival.cycle - start;
+  double share = cycles ? static_cast<double>(axi_->read_beats() - command.beats_at_doorbell) / cycles : 0.0;
+  char text[240];
+  std::snprintf(text, sizeof text, "measure: %s took %llu cycles from doorbell to completion, read beats in %.1f%% of them",
+                name.c_str(), static_cast<unsigned long long>(cycles), 100.0 * share);
+  std::printf("top: %s\n", text);
+  uint64_t ports = port_interval(command, arrival);
+  if (ports == 0) {
+    fail(name + ": the descriptor's last R beat or the completion's W beat was not seen at the ports");
+  } else {
+    std::snprintf(text, sizeof text,
+                  "measure: %s took %llu cycles at the ports, from the last R beat of its descriptor to the W beat "
+                  "of its completion",
+                  name.c_str(), static_cast<unsigned long long>(ports));
+    std::printf("top: %s\n", text);
+  }
+  if (command.measure_max_cycles && ports > command.measure_max_cycles) {
+    target_misses_.push_back(name + ": took " + std::to_string(ports) + " cycles at the ports, target " +
+                             std::to_string(command.measure_max_cycles));
+    std::printf("top: target missed: %s\n", target_misses_.back().c_str());
+  }
+  if (command.measure_min_share > 0.0 && 100.0 * share < command.measure_min_share) {
+    target_misses_.push_back(name + ": read beats in " + std::to_string(100.0 * share) + "% of cycles, target " +
+                             std::to_string(command.measure_min_share) + "%");
+    std::printf("top: target missed: %s\n", target_misses_.back().c_str());
+  }
 }
 
 std::string Testbench::running_commands() const {
@@ -1700,7 +1773,7 @@ void Testbench::completion_write(uint8_t tenant, const WriteEvent& event) {
       ring.lost_slot = static_cast<int>(index);
       Completion entry = Completion::decode(event.data[beat].data() + 16 * half);
       note("tenant " + std::to_string(tenant) + " completion write failed, ring halts: " + entry.text());
-      arrivals_.push_back(Arrival{tenant, entry, event.cycle, true});
+      arrivals_.push_back(Arrival{tenant, entry, event.cycle, true, entry_address});
       last_progress_cycle_ = cycle_;
     }
   }

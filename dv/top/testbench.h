@@ -1,6 +1,7 @@
 // Top-level testbench
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -65,6 +66,7 @@ class Testbench {
     uint64_t measure_max_cycles = 0;
     double measure_min_share = 0.0;
     uint64_t beats_at_doorbell = 0;
+    uint64_t descriptor_beat_cycle = 0;
     Effect effect;
     Status status = kOk;
     uint32_t freed_slot = 0;
@@ -96,6 +98,18 @@ class Testbench {
     Completion entry;
     uint64_t cycle;
     bool lost;
+    uint64_t entry_address;
+  };
+
+  struct ReadTrack {
+    uint64_t address = 0;
+    unsigned beat = 0;
+  };
+
+  struct WriteTrack {
+    uint64_t address = 0;
+    unsigned beats = 0;
+    unsigned done = 0;
   };
 
   struct PageRead {
@@ -112,6 +126,10 @@ class Testbench {
 
   // Clocking and reset
   void tick();
+  void watch_ports(const ManagerOut& out, const ManagerIn& in);
+  void descriptor_beat(uint64_t address);
+  uint64_t port_interval(const Command& command, const Arrival& arrival) const;
+  void report_measure(const Command& command, const Arrival& arrival, const std::string& name);
   void start_reset(unsigned cycles);
   ResetPhase phase() const;
 
@@ -204,6 +222,11 @@ class Testbench {
   bool expecting_ = false;
   Status expected_ = kOk;
   bool measure_next_ = false;
+  std::array<ReadTrack, kReadIds> read_track_{};
+  std::deque<WriteTrack> write_track_;
+  std::deque<uint64_t> write_beat_cycles_;
+  std::map<uint64_t, uint64_t> completion_beat_cycle_;
+  std::vector<std::string> target_misses_;
   uint64_t measure_max_cycles_ = 0;
   double measure_min_share_ = 0.0;
   std::function<bool()> wait_until_;
