@@ -152,10 +152,15 @@ Miss handling follows these steps.
 2. The line is installed in the set with the entry written if the request is a write. A line taken
    from the buffer or memory is clean, a written line is dirty.
 3. If the victim is dirty it moves to the write-back buffer. When the buffer is full, the install
-   waits until an entry is free. It never drops the line.
+   of a write waits until an entry is free. It never drops the line. A read is answered from the
+   fetched line without installing it, so reads never wait for the buffer.
 
 A read that returns an error answers with ``err`` set and installs nothing, and a write behind it
 is not performed. A later request of the line reads memory again.
+
+A write whose install finds the buffer full of failed lines (see below) is answered with ``err``
+and not performed. Failed lines leave only when their sequence is freed, and that FREE may itself
+wait for the command that issued the write, so the write must not wait.
 
 Write-back buffer
 -----------------
@@ -179,8 +184,14 @@ is registered, so it follows a change of the buffer or of ``wb_query_seq_i`` one
 fork engine releases a sequence number and table slot only once it is low, so no old write-back
 can land on a new table.
 
-A B with ``err`` set frees the entry and pulses ``wb_fault_o`` in the next cycle with the
-sequence in ``wb_fault_seq_o``. The sequence table then sets the table fault of that sequence.
+A B with ``err`` set pulses ``wb_fault_o`` in the next cycle with the sequence in
+``wb_fault_seq_o``, and the sequence table sets the table fault of that sequence. Memory now holds
+an older line than the one that failed, so the entry is kept as a failed line if it is still the
+newest copy. Probes and fills find it as they find any other newest copy, and FREE of the sequence
+therefore walks the pages that the sequence really references. A failed line leaves the buffer when
+an invalidation drops its line or a newer copy of the line is evicted. It counts as pending in
+``wb_pending_o`` until then. An error B on an entry that is no longer the newest frees it, as an
+error-free B does.
 
 Probes and invalidation
 -----------------------
@@ -191,9 +202,10 @@ cache, so a walk can merge every line of a table while other traffic goes on. Pr
 in order, exactly one answer per probe.
 
 An invalidation probe drops the line from the cache and discards its dirty data without a write.
-``hit`` tells whether a line was dropped. Buffer entries of the line are left to drain. If the
-line is being fetched by the miss register at that time, the request is answered but the line is
-not installed.
+``hit`` tells whether a line was dropped. The newest buffer entry of the line stops being the
+newest, so probes no longer find it. A failed line leaves at once, and other entries drain to
+their B. If the line is being fetched by the miss register at that time, the request is answered
+but the line is not installed.
 
 The fork engine frees a sequence with one invalidation per line index, then waits until
 ``wb_pending_o`` is low for it.
@@ -222,6 +234,7 @@ The modules check these rules.
 * A buffer entry is allocated only when free, loaded only after its allocation, and a B comes only
   for an entry that was sent.
 * At most one buffer entry per line is the newest.
+* The entry that a new copy waits for is never a held or failed line.
 * An entry that is present while ``walk_active_i`` names its sequence is still present in the next
   cycle.
 
@@ -258,8 +271,15 @@ queried sequence is open, and that each error B is followed by exactly one fault
      - Eight dirty evictions with AW held fill the buffer. The ninth waits for over 200 cycles
        while 20 hits of the other client and a probe complete, then finishes when AW is released.
    * - Errors
-     - An error B sets the fault for its sequence. Failed fills answer ``err`` for a read and for
-       a write, and a line allocated with ``no_fill`` still works.
+     - An error B sets the fault for its sequence. The memory model undoes the refused write. The
+       line is still found by a probe and by a fill, stays pending after a clean eviction, and is
+       gone after FREE. Failed fills answer ``err`` for a read and for a write, and a line allocated
+       with ``no_fill`` still works.
+   * - Buffer of failed lines
+     - Eight failed write-backs of one table fill the buffer. A write that must evict a dirty line
+       is answered with ``err``, a read behind the same set is answered from memory, and the
+       dirty lines of that set are intact. After the walk and FREE of the faulted table the write
+       goes ahead.
    * - Invalidation during a fill
      - The read is answered, and the line is not in the cache afterwards.
    * - Second copy
@@ -268,20 +288,21 @@ queried sequence is open, and that each error B is followed by exactly one fault
    * - Random traffic
      - About 60,000 cycles of random reads and writes (``no_fill`` on fresh lines) over 12
        sequences, random walks and frees of sequences with slot reuse, changing memory settings
-       with stretches of full AW back-pressure, and a reset in the middle of traffic. Every line
-       of every table is checked at the end.
+       with stretches of full AW back-pressure, and a reset in the middle of traffic. A table with
+       a failed write-back is read, walked and checked before it is freed. Every line of every
+       table is checked at the end.
 
 Each reset, alone after the directed cases and in mid-traffic, has a client request and a probe
 waiting at the ports, which must not be accepted in reset and must be answered correctly after
 it. The run fails if a coverage floor is missed (for example no blocked install, no entry held by
-a walk, or fewer than two faults).
+a walk, fewer than two faults, or fewer than two walks of a faulted table).
 
 Results
 ~~~~~~~
 
 ``make test-bt_cache`` runs seed 1 in four states, seeds 1 to 3 from a random two-state start in
-the event simulator, and seeds 1 to 3 in Verilator. All seven runs pass, each in about a second.
-Seed 1 in four states gave these figures.
+the event simulator, and seeds 1 to 3 in Verilator. All seven runs pass. Seed 1 in four states
+gave these figures.
 
 .. list-table::
    :header-rows: 1
@@ -289,24 +310,27 @@ Seed 1 in four states gave these figures.
    * - Figure
      - Seed 1
    * - Client responses (reads checked against the model)
-     - 7,916 (3,013)
+     - 8,110 (3,118)
    * - Shortest client response
      - 4 cycles
    * - Probes (hits), longest probe answer
-     - 12,561 (1,135), 3 cycles
-   * - Walks, frees, lines dropped by invalidation
-     - 70, 26, 391
+     - 13,059 (1,271), 3 cycles
+   * - Walks (of a table with a failed write-back), frees, lines dropped by invalidation
+     - 77 (8), 22, 312
    * - Write-backs, faults, B responses during a walk of their sequence
-     - 524, 13, 18
+     - 572, 18, 25
    * - Installs that waited for a full buffer, cycles with the buffer full
-     - 9, 1,383
+     - 9, 2,875
    * - Requests parked behind a miss, responses given while another client's miss was out
-     - 677, 2,354
+     - 686, 2,476
 
 To check that the testbench finds faults, 27 one-line changes of the RTL were each run on seeds
 1 and 2: no hold, ``wb_pending_o`` that ignores sent or held entries, probes or fills that ignore
 the buffer, no write ordering of two copies, lost dirty bits, evictions or invalidations, wrong
 entry, victim line or fill address, missing fault pulses, held entries never released, every
 entry held during any walk, no cancel of a fill on invalidation, and others. The testbench or an
-assertion failed on every one of them. No formal proof or coverage measurement has been run on the
-cache yet, and the cache protocol has no Murphi model in the project.
+assertion failed on every one of them. Those changes were made before failed lines were kept and
+have not been repeated since. The checks of failed lines were seen to fail on the cache without
+them (a walk and a read of a faulted table returned the old line). No formal proof or coverage
+measurement has been run on the cache yet. The Murphi model of the cache, with failed lines, is
+described in the Protocol models document.

@@ -467,7 +467,8 @@ follows and the reference model assumes.
   walk and the job have ended, in either order.
 * A table walk and a cache fill always see the newest copy of a table line, whether it is in the
   cache, in the write-back buffer or in memory, and a line written back twice reaches memory in
-  the order of its evictions.
+  the order of its evictions. This holds after a failed write-back too, because the engine keeps
+  the line until FREE of its sequence (see the table of traffic that belongs to no command).
 
 Failed commands
 ~~~~~~~~~~~~~~~
@@ -498,12 +499,19 @@ Traffic that belongs to no command
      - ``RING_STATUS`` bit 3 is set. The ring continues.
    * - Block-table write-back
      - The sequence's table-fault flag is set and ``FAULT_SEQ`` records it. Later commands on the
-       sequence, except FREE, complete with AXI_ERROR. A failed table read (a cache fill or a
-       walk) fails only its own command, with AXI_ERROR.
+       sequence, except FREE, complete with AXI_ERROR. The engine keeps the line that failed and
+       uses it instead of the older line in memory, so FREE releases exactly the pages that the
+       sequence references. A failed table read (a cache fill or a walk) fails only its own
+       command, with AXI_ERROR.
 
 A halted ring fetches and dispatches nothing. Its commands in flight complete. Writing
 ``RING_CTRL.CLEAR_HALT`` resumes fetching at ``SQ_HEAD``. Every such fault increments
 ``FAULT_COUNT``.
+
+The engine holds at most eight table lines whose write-back failed, and releases them only at FREE
+of their sequences. While it holds eight, a command of any tenant whose table write must evict
+another modified table line completes with AXI_ERROR and leaves no change beyond the exceptions of
+Failed commands. Software should therefore free a sequence with a table fault soon.
 
 TREE attention
 --------------
@@ -589,7 +597,9 @@ Performance targets
    * - Start latency
      - A newly backlogged tenant starts within 2,500 cycles (doorbell to first array cycle)
    * - FORK
-     - Forking a 32,768-token sequence completes in at most 1,500 cycles
+     - Forking a 32,768-token sequence completes in at most 1,500 cycles, counted at the ports
+       from the R handshake of the last beat of the FORK's descriptor to the W handshake of the
+       beat that carries its completion entry
    * - Accuracy
      - At least 99.9% of output elements within 2 BF16 ulps of a float64 result from the same
        inputs

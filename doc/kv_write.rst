@@ -168,7 +168,7 @@ its new page is decremented and the reservation released, so nothing has changed
 WRITTEN event follows a RESERVED event that is not OK.
 
 A release (``scratch_release_i``, an aborted job with the entry of its dispatch) decrements the
-pages of blocks ``ceil(L / 16)`` to ``ceil((L + nodes) / 16) - 1``, updates the sequence with
+recorded pages of blocks ``ceil(L / 16)`` to ``ceil((L + nodes) / 16) - 1``, updates the sequence with
 ``S = 0`` and reports SCRATCH_RELEASED. The copy-on-write page of block ``L / 16`` is below that
 range and stays. Every reserved page is taken before RESERVED is reported, so a release has no
 reservation left to return. The update is dropped by the sequence table if the sequence is
@@ -232,12 +232,13 @@ Failures
        TREE reports SCRATCH_RESERVED with AXI_ERROR.
    * - Read or write error in an APPEND row copy
      - The context stops at the next page and waits for every chunk in flight. It decrements the
-       new pages (looked up through the cache, five at a time), releases the pages not taken,
+       new pages (read back five at a time from the record of the pages it took), releases the
+       pages not taken,
        unlocks the sequence and reports AXI_ERROR with ``L``. A committed copy-on-write page
        stays. Table entries beyond ``L`` are left as they are.
    * - Cache error on a new page's table entry
      - The cache has not written the entry, so that page is decremented directly and is left out
-       of the lookups. The rest is as for a copy error. A TREE reports SCRATCH_RESERVED with
+       of the recorded pages. The rest is as for a copy error. A TREE reports SCRATCH_RESERVED with
        AXI_ERROR after its new pages are decremented.
    * - Error in a draft-row copy
      - SCRATCH_WRITTEN with AXI_ERROR. The pages stay until the scheduler's release.
@@ -246,9 +247,17 @@ Failures
    * - Read or write error in an ACCEPT move
      - No page is decremented. The sequence is unlocked with ``L`` and ``S`` unchanged and
        AXI_ERROR. The draft rows may hold undefined data.
-   * - Cache error on a release lookup
-     - The pages whose lookup failed are not decremented, the others are, and SCRATCH_RELEASED
-       carries AXI_ERROR.
+   * - Cache error during an undo or a release
+     - Cannot occur, because neither reads the table. The pages come from the record described
+       below.
+
+Neither an undo nor a release reads its pages back through the cache, because a refill of an
+evicted line may fail and would leave a page charged. The command context writes every page that
+an APPEND takes into a RAM of 2,048 page IDs, at the page's offset from the first new block, and
+the undo reads them back from there. The scratch context keeps the pages of each tenant's last
+draft reservation (up to five) in a table indexed by tenant, written when RESERVED is reported
+with OK. A tenant has at most one TREE job, and the release of that job's draft rows comes before
+its next reservation, so the release finds its own pages there.
 
 Concurrency and latency
 -----------------------
@@ -300,8 +309,13 @@ Implementation
    * - ``yr_kv_write``
      - Top level, command and scratch inputs, outcome and event outputs, port sharing
    * - ``yr_kv_write_ctx``
-     - One context (command or scratch): lookups, reservation, copy-on-write, page loop, undo,
-       trims, the final update and report
+     - One context (command or scratch): job registers, window lookups and decrements,
+       reservation and page bookkeeping, copy-on-write state, the row cursor
+   * - ``yr_kv_write_seq``
+     - The context's next step, its requests to the cache, the allocator and the row runs, and the
+       final update and report
+   * - ``yr_kv_write_keep``
+     - Record of the pages an APPEND took, or of each tenant's draft pages
    * - ``yr_kv_write_path``
      - ACCEPT path walk: lowest path bit, skipped leading rows, run gathering
    * - ``yr_kv_write_draft``
@@ -345,6 +359,8 @@ delays on every model port:
 * A failed source read during APPEND, a committed copy-on-write followed by a failed row copy
   (DR-3), failed draft-row writes followed by a release, a failed copy-on-write read in a TREE, a
   failed cache lookup during ACCEPT, and a failed table entry write in an APPEND and in a TREE.
+* An APPEND undone while every cache read of its second new block fails, and a release of draft
+  pages while reads of two of them fail, then an APPEND on the same sequence (slow memory only).
 * A 40-row reservation beside a 300-token APPEND, with its latency checked against 300 cycles.
 
 It then runs an APPEND of 300 tokens at a memory latency of 500 cycles, resets the unit in the
@@ -362,16 +378,14 @@ middle of another APPEND, and presents a new APPEND in the first cycle after the
    * - Verilator, seeds 1 to 3
      - PASS
 
-Each run compares about 481,000 beats in about 105,000 cycles and takes under half a minute. The
-top-level tests have not run the unit yet.
+Each run compares about 533,000 beats in about 111,000 cycles. On the design before the pages were
+recorded, the two cases with failed reads left pages charged and the run failed. The top-level
+case ``undo_refill_error`` makes the cache refill of an undone APPEND fail at the ports.
 
 Limitations
 -----------
 
 * The ring of 256 beats limits APPEND to about 43 cycles per token at a memory latency of 500
   cycles.
-* A page whose cache lookup fails during an undo or a release is not decremented, so it stays
-  charged to its tenant until reset. Such a lookup fails only when the cache must refill the line
-  from memory and that read fails.
 * One draft-row reservation with a copy-on-write delays the reservations queued behind it by its
   copy.

@@ -40,9 +40,9 @@ These results were measured on the 8-core build machine while other jobs shared 
      - 94 s
      - no error, every cover point reached
    * - ``bt_cache``
-     - 521,632
-     - 2,796,980
-     - 34 s
+     - 822,722
+     - 4,674,670
+     - 257 s
      - no error, every cover point reached
    * - ``page_share`` with ``KEEP_COMMITTED_COW`` false
      - 26,781
@@ -67,6 +67,11 @@ These results were measured on the 8-core build machine while other jobs shared 
    * - ``bt_cache`` with ``ORDER_WRITEBACKS_PER_LINE`` false
      - 27,687
      - 94,599
+     - under 1 s
+     - an update is lost
+   * - ``bt_cache`` with ``KEEP_FAILED_WRITEBACKS`` false
+     - 208
+     - 564
      - under 1 s
      - an update is lost
 
@@ -202,6 +207,11 @@ merged line to the child table straight to memory, and the child becomes live wh
 write has completed. A FREE walk is followed by one invalidation probe per line and then by the
 release of the sequence.
 
+A write-back may also fail, in which case memory keeps its line. The newest copy of a line that
+failed stays in the buffer as a failed line until an invalidation probe drops it or a newer copy
+is evicted. A lookup whose install finds every victim dirty and every slot taken is answered
+without installing, and an update in that state is refused while every slot holds a failed line.
+
 Data is one bit per copy of a line (cache way, buffer entry, memory, fill and walk beat). A copy
 is fresh when it holds every entry written to its line since the sequence was created. An update
 clears the bit of every other copy. SEQ_NEW and the start of a FORK set every copy of the new
@@ -227,19 +237,22 @@ The model checks these properties:
 * No update is lost. For every live sequence and line, the cache copy if there is one, else the
   newest buffer entry, else memory, is fresh.
 * A line is held by at most one way, and a buffered line has at most one newest entry.
+* The same hold after failed write-backs, through the walk of FREE that follows them.
 * From every state, every request, walk and FREE can still complete.
 
 Cover points make sure that a FORK merges a parent line from the buffer before its B, that a
 walk reads a beat while a write-back of its line is outstanding, that a B arrives during a walk
 of its sequence, that a line is evicted again while its older copy awaits its B, that FREE waits
-for a write-back, and that fills are served from the buffer.
+for a write-back, that fills are served from the buffer, that a failed write-back is kept and
+merged by a FREE walk, that a lookup is answered past a full buffer and that an update is refused
+while every slot holds a failed line.
 
 The model leaves out the following.
 
 * The 64-set, 4-way geometry, the 8-entry buffer, the two-cycle lookup pipeline and the set
   index hash. Every tag meets in one set here, which is the worst case for evictions.
-* AXI errors on fills, write-backs and walks, the no-fill allocation, reset and the client
-  response handshakes.
+* AXI errors on fills and walks, the table-fault flag (updates of a faulted sequence go on in the
+  model), the no-fill allocation, reset and the client response handshakes.
 * A child table write lands and returns its B in one step.
 * A sequence is tied to one table slot, so a freed slot is always reused under the same number.
   The rule that covers this case also covers a new number on the old slot.
@@ -297,6 +310,12 @@ Block-table cache
     An early version of the model let a probe run while a lookup of the sequence still waited
     at its client port. That lookup was answered after a FORK had reused the slot, with the old
     line.
+12. A write-back that fails leaves memory with an older line, so the newest copy stays in the
+    buffer as a failed line until the invalidation of a FREE drops it or a newer copy is
+    evicted. With ``KEEP_FAILED_WRITEBACKS`` false the entry leaves at its error B and the model
+    finds a lost update. Failed lines can fill the buffer, and they leave only at a FREE that may
+    wait for a command still writing, so a write that finds the buffer full of failed lines is
+    refused, and a lookup that finds the buffer full is answered without installing its line.
 
 Counterexamples
 ---------------
