@@ -80,6 +80,13 @@ module yr_fork_cow
   localparam int unsigned LANES = NUM_COUNT_LANES;
   localparam int unsigned CHILD_BURST = 16;
   localparam int unsigned OUTSTANDING_W = 8;
+  localparam int unsigned PROBES = 2;
+  localparam int unsigned PROBES_W = $clog2(PROBES + 1);
+
+  typedef struct packed {
+    logic [BT_LINE_BITS-1:0] data;
+    logic                    err;
+  } memory_line_t;
 
   typedef enum logic [3:0] {
     IDLE,
@@ -187,22 +194,25 @@ module yr_fork_cow
   logic [LINE_CNT_W-1:0] merged_q;
   logic probe_issue;
   logic probe_fire;
-  logic probe_pending_q;
-  logic [BT_LINE_BITS-1:0] memory_line_q;
-  logic memory_err_q;
+  logic [PROBES_W-1:0] probes_out_q;
+  logic probe_room;
+  memory_line_t memory_line;
+  logic memory_line_valid;
   logic walk_err_q;
 
+  // Keep two probes in flight, which the cache answers in order
   assign rd_word_ready_o = !word_held_q;
   logic child_room;
-  assign probe_issue = word_held_q && !probe_pending_q && probe_ready_i &&
-                       (state_q != INVALIDATE) && child_room;
+  assign probe_room = (probes_out_q < PROBES_W'(PROBES));
+  assign probe_issue = word_held_q && probe_room && probe_ready_i && (state_q != INVALIDATE) &&
+                       child_room;
   assign probe_fire = probe_valid_o && probe_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      word_held_q <= 1'b0;
-      word_beat_q <= '0;
-      probe_pending_q <= 1'b0;
+      word_held_q  <= 1'b0;
+      word_beat_q  <= '0;
+      probes_out_q <= '0;
       probe_line_q <= '0;
     end else begin
       if (state_q == IDLE) begin
@@ -218,11 +228,7 @@ module yr_fork_cow
           word_held_q <= 1'b0;
         end
       end
-      if (probe_fire) begin
-        probe_pending_q <= 1'b1;
-      end else if (probe_rsp_valid_i) begin
-        probe_pending_q <= 1'b0;
-      end
+      probes_out_q <= probes_out_q + PROBES_W'(probe_fire) - PROBES_W'(probe_rsp_valid_i);
     end
   end
 
@@ -232,26 +238,36 @@ module yr_fork_cow
       word_last_q <= rd_word_i.beats_m1;
       word_err_q  <= rd_word_i.err;
     end
-    if (probe_issue) begin
-      memory_line_q <= word_data_q[word_beat_q*AXI_DATA_W+:AXI_DATA_W];
-      memory_err_q  <= word_err_q;
-    end
   end
 
-  assign probe_valid_o = (state_q == INVALIDATE) ? !probe_pending_q :
-                         (word_held_q && !probe_pending_q && child_room);
+  // Hold each probed line's memory copy until its answer
+  yr_fifo #(
+      .T    (memory_line_t),
+      .DEPTH(PROBES)
+  ) u_memory_lines (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(probe_issue),
+      .push_i      ('{data: word_data_q[word_beat_q*AXI_DATA_W+:AXI_DATA_W], err: word_err_q}),
+      .push_ready_o(),
+      .pop_valid_o (memory_line_valid),
+      .pop_o       (memory_line),
+      .pop_ready_i (merge_now),
+      .count_o     ()
+  );
+
+  assign probe_valid_o = (state_q == INVALIDATE) ? (probes_out_q == '0) :
+                         (word_held_q && probe_room && child_room);
 
   // Merge the line and keep it for the count updates
   logic [BT_LINE_BITS-1:0] merged_line;
   logic merge_now;
-  logic [LINE_W-1:0] merge_index_q;
+  logic [LINE_W-1:0] merge_index;
 
-  assign merge_now   = probe_rsp_valid_i && (state_q != INVALIDATE);
-  assign merged_line = probe_rsp_i.hit ? probe_rsp_i.data : memory_line_q;
-
-  always_ff @(posedge clk_i) begin
-    if (probe_issue) merge_index_q <= LINE_W'(probe_line_q);
-  end
+  // Only walk probes hold a memory line, and invalidations start after the last of them
+  assign merge_now   = probe_rsp_valid_i && memory_line_valid;
+  assign merged_line = probe_rsp_i.hit ? probe_rsp_i.data : memory_line.data;
+  assign merge_index = LINE_W'(merged_q);
 
   logic count_read;
   logic [LINE_W-1:0] count_read_line;
@@ -264,7 +280,7 @@ module yr_fork_cow
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .write_i(merge_now),
-      .waddr_i(merge_index_q),
+      .waddr_i(merge_index),
       .wdata_i(merged_line),
       .read_i (count_read),
       .raddr_i(count_read_line),
@@ -281,7 +297,7 @@ module yr_fork_cow
         walk_err_q <= 1'b0;
       end else if (merge_now) begin
         merged_q <= merged_q + LINE_CNT_W'(1);
-        if (!probe_rsp_i.hit && memory_err_q) walk_err_q <= 1'b1;
+        if (!probe_rsp_i.hit && memory_line.err) walk_err_q <= 1'b1;
       end
     end
   end
@@ -296,7 +312,7 @@ module yr_fork_cow
   logic [$clog2(CHILD_BURST+1)-1:0] child_count;
 
   assign child_in   = '{data: merged_line, strb: '1, last: 1'b0};
-  assign child_room = !is_fork_q || (32'(child_count) < CHILD_BURST);
+  assign child_room = !is_fork_q || (32'(child_count) + 32'(probes_out_q) < CHILD_BURST);
   assign child_push = merge_now && is_fork_q;
 
   yr_fifo #(
@@ -575,7 +591,7 @@ module yr_fork_cow
             if (invalidate_q == LINE_CNT_W'(LINES - 1)) state_q <= WB_WAIT;
           end
         end
-        WB_WAIT: if (!wb_pending_i && !probe_pending_q) state_q <= RELEASE;
+        WB_WAIT: if (!wb_pending_i && (probes_out_q == '0)) state_q <= RELEASE;
         RELEASE: if (upd_ready_i) state_q <= DONE;
         CHILD: if (upd_ready_i) state_q <= PARENT;
         PARENT: if (upd_ready_i) state_q <= DONE;
@@ -659,6 +675,8 @@ module yr_fork_cow
   `YR_ASSERT_STABLE(a_rd_stable, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `YR_ASSERT_STABLE(a_wr_stable, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `YR_ASSERT(a_child_fifo_room, child_push |-> child_push_ready)
+  `YR_ASSERT(a_memory_line_held, (probe_rsp_valid_i && state_q == WALK) |-> memory_line_valid)
+  `YR_ASSERT_NEVER(a_walk_probe_late, memory_line_valid && (state_q == INVALIDATE))
   `YR_ASSERT(a_rsp_expected, (|lane_rsp) |-> (counts_out_q != '0))
   `YR_ASSERT(a_beats_continuous, (burst_active_q && burst_left_q != '0) |-> child_pop_valid)
   `YR_ASSERT(
