@@ -198,6 +198,7 @@ module yr_fork_cow
   logic probe_room;
   memory_line_t memory_line;
   logic memory_line_valid;
+  logic merge_now;
   logic walk_err_q;
 
   // Keep two probes in flight, which the cache answers in order
@@ -261,7 +262,6 @@ module yr_fork_cow
 
   // Merge the line and keep it for the count updates
   logic [BT_LINE_BITS-1:0] merged_line;
-  logic merge_now;
   logic [LINE_W-1:0] merge_index;
 
   // Only walk probes hold a memory line, and invalidations start after the last of them
