@@ -1,20 +1,10 @@
 Known issues
 ============
 
-Every unit testbench in ``make test`` passes, and every top-level case but one. The list below
-holds that failing case, the missed or unmeasured targets, the features not built yet and the
+Every unit testbench in ``make test`` passes. Every top-level case that was run passes except
+``fork_latency_500``. The list below holds that failing case, the missed or unmeasured targets, the features not built yet and the
 weaknesses found by tests or by reading the design. Failing cases that do not fail CI are listed,
 with their reasons, in ``dv/tests/known_issues.txt``.
-
-Failing case
-------------
-
-* ``table_fault``: when the write-back of a table line fails, the line is lost, and a later FREE
-  of that sequence walks the old table in memory. It then decrements pages that the sequence no
-  longer references, which the allocator's count assertion reports. This corrupts page counts
-  on an error path. The fix is to let FREE of a sequence with a table fault release the sequence
-  and its slot without walking the table, leaving its pages charged, and to state that in the
-  specification.
 
 Features not built
 ------------------
@@ -25,12 +15,23 @@ Features not built
 * For the same reason the fairness target (16 tenants at weights 1 to 4) and the start-latency
   target with all contexts busy have no test and no figure.
 
+Failing case and missed target
+------------------------------
+
+* ``fork_latency_500``: FORK of a 32,768-token sequence at 500 cycles of memory latency and 10% R
+  stalls takes 1,359 cycles at the ports alone, but 1,914 beside TREE jobs and APPENDs of three
+  other tenants, against 1,500. The 128 beats of the parent table are read as two 64-beat bursts,
+  and the memory interleaves their beats at random with those of up to 12 stream bursts, so the
+  table arrives over several hundred cycles instead of about 140. One change was made and
+  measured (two walk probes in flight, which took the FORK alone from 1,597 to 1,359 cycles).
+  A second attempt was not made in time. Shorter table bursts or a read priority for walks in
+  the read path would raise the walk's share of the R channel, and probing the cache before the
+  table arrives would take the probes off the path, at the cost of a second line store. After
+  the chain of FORK and FREE through 16 sequence numbers the FORK takes 1,365 cycles.
+
 Targets not fully measured
 --------------------------
 
-* FORK of 32,768 tokens is measured at 20 to 60 cycles of memory latency only. At 500 cycles the
-  reads of the table and the final write responses alone take about 1,000 cycles, so the
-  1,500-cycle figure is open there.
 * The read path alone reaches 85% of cycles with a read beat only when the memory returns the
   stream's bursts in order. With beats of all bursts interleaved it reaches 80% to 84%, and with
   whole bursts in random order 73% to 78%. The top-level case meets the target (87.2%) with the
@@ -39,8 +40,12 @@ Targets not fully measured
 Weaknesses
 ----------
 
-* If the cache refill read fails during the undo of an APPEND or the release of draft pages, the
-  KV write unit cannot find that page and leaves it charged until reset.
+* A table line whose write-back failed stays in the cache's write-back buffer until FREE of its
+  sequence. While all eight entries hold such lines, every table write that must evict a modified
+  line fails its command with AXI_ERROR, whichever tenant issued it. One tenant that never frees
+  a faulted sequence can therefore make other tenants' APPEND and TREE commands fail. The cache
+  unit test and the Murphi model cover this state, but no top-level case fills the buffer with
+  failed lines.
 * Two ring faults in the same cycle raise ``FAULT_COUNT`` by one.
 * APPEND copies rows at about 43 cycles per token at 500 cycles of latency, because its copy
   buffer holds 256 beats.

@@ -20,11 +20,18 @@ Targets
      - at least 85%
      - 87.2% of the cycles from doorbell to completion
      - ``make perf`` (case ``target_read_beats``)
-   * - FORK of a 32,768-token sequence
+   * - FORK of a 32,768-token sequence at 500 cycles of memory latency and 10% R stalls, at the
+       ports (descriptor's last R beat to the completion's W beat)
+     - at most 1,500 cycles
+     - 1,359 cycles alone, 1,914 cycles beside TREE jobs and APPENDs of three other tenants
+       (missed, see the known issues), 1,365 cycles after a FORK and FREE chain through 16
+       sequence numbers
+     - ``make perf`` (case ``fork_latency_500``)
+   * - FORK of a 32,768-token sequence at 20 to 60 cycles of memory latency
      - at most 1,500 cycles
      - 789 cycles with table write-backs outstanding, 965 cycles beside three APPENDs of the same
-       tenant, each from doorbell to completion at 20 to 60 cycles of memory latency. Not
-       measured at 500 cycles of latency.
+       tenant, each from doorbell to completion, measured before the walk kept two probes in
+       flight
      - ``make perf`` (case ``fork_timing``)
    * - Outputs within 2 BF16 ulps of float64
      - at least 99.9%
@@ -71,7 +78,8 @@ Unit figures
      - shares of 0.162 to 0.165, 0.330 to 0.332 and 0.504 to 0.508
      - ``make test-sched``
    * - Protocol models
-     - page sharing 1,333,110 states, block-table cache 521,632 states, no error
+     - page sharing 1,333,110 states, block-table cache 822,722 states (with failed
+       write-backs), no error
      - ``make model``
    * - Planted faults
      - 18 of the 18 rows with a unit testbench killed

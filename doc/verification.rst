@@ -409,10 +409,15 @@ script's self-test.
 Results
 ~~~~~~~
 
-The whole list was run on 8 jobs against the committed top level, from building the engine to
-the last score, in about 15 minutes, of which building the engine from a clean ``build/`` takes
-up to 10. Every case passed except ``table_fault``, which is in the known-issues list, with the
-figures below.
+The whole list was run on 8 jobs against an earlier top level, from building the engine to the
+last score, in about 15 minutes, of which building the engine from a clean ``build/`` takes up
+to 10. Every case passed then except ``table_fault``, with the figures below. Since the failed
+table lines were kept, the undo pages recorded and the walk given two probes in flight, these
+cases were run again on 2 and 3 jobs and passed: ``table_fault``, ``undo_refill_error``,
+``wb_twice``, ``wb_walk_merge``, ``slot_reuse``, ``slot_number_reuse``, ``fork_during_cow``,
+``count_overflow``, ``dr3_cow_error``, ``append_sizes``, ``accept_paths``, ``serving_step``,
+``random_mix`` and ``random_stress``. ``fork_latency_500`` fails on its second FORK (see the known
+issues). The other cases were not run again.
 
 .. list-table::
    :header-rows: 1
