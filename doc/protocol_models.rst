@@ -37,12 +37,12 @@ These results were measured on the 8-core build machine while other jobs shared 
    * - ``page_share``
      - 1,333,110
      - 6,189,060
-     - 94 s
+     - 94 s to 181 s
      - no error, every cover point reached
    * - ``bt_cache``
      - 822,722
      - 4,674,670
-     - 257 s
+     - 99 s to 257 s
      - no error, every cover point reached
    * - ``page_share`` with ``KEEP_COMMITTED_COW`` false
      - 26,781
