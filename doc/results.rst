@@ -29,9 +29,8 @@ Targets
      - ``make perf`` (case ``fork_latency_500``)
    * - FORK of a 32,768-token sequence at 20 to 60 cycles of memory latency
      - at most 1,500 cycles
-     - 789 cycles with table write-backs outstanding, 965 cycles beside three APPENDs of the same
-       tenant, each from doorbell to completion, measured before the walk kept two probes in
-       flight
+     - 709 cycles at the ports with table write-backs outstanding, 816 cycles beside three
+       APPENDs of the same tenant
      - ``make perf`` (case ``fork_timing``)
    * - Outputs within 2 BF16 ulps of float64
      - at least 99.9%

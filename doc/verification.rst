@@ -416,7 +416,7 @@ table lines were kept, the undo pages recorded and the walk given two probes in 
 cases were run again on 2 and 3 jobs and passed: ``table_fault``, ``undo_refill_error``,
 ``wb_twice``, ``wb_walk_merge``, ``slot_reuse``, ``slot_number_reuse``, ``fork_during_cow``,
 ``count_overflow``, ``dr3_cow_error``, ``append_sizes``, ``accept_paths``, ``serving_step``,
-``random_mix`` and ``random_stress``. ``fork_latency_500`` fails on its second FORK (see the known
+``random_mix``, ``random_stress`` and ``fork_timing``. ``fork_latency_500`` fails on its second FORK (see the known
 issues). The other cases were not run again.
 
 .. list-table::
