@@ -198,8 +198,12 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
      - Software stops and resumes consuming tenant T's completions. The harness still sees the
        entries arrive.
    * - ``measure [max_cycles=N] [min_read_share=P]``
-     - Reports the next command's cycles from its doorbell response to its completion, and the
-       share of those cycles that carry a read beat, and fails above N or below P percent
+     - Reports the next command's cycles from its doorbell response to its completion, the share
+       of those cycles that carry a read beat, and its cycles at the ports as the Performance
+       targets section of the interface specification defines them (from the R handshake of the
+       descriptor's last beat to the W handshake of the completion entry's beat). The case fails,
+       after every measured command has reported, if the cycles at the ports exceed N or the
+       share is below P percent
    * - ``reset [cycles=N]``
      - Asserts reset now for N cycles whatever is in flight, then rebuilds the rings and
        programs the registers from the first cycle after reset
@@ -373,6 +377,14 @@ Test plan
      - DR-8 and DR-10: a 32,768-token sequence built among three others, other tables dirtied
        with slow write-backs just before the FORK, the FORK measured against 1,500 cycles, the
        same FORK measured beside three APPENDs for information, and the length limit
+   * - ``fork_latency_500``
+     - FORK of a 32,768-token sequence at 500 cycles of memory latency and 10% R stalls, measured
+       at the ports against 1,500 cycles three times: alone, beside TREE jobs and APPENDs of
+       three other tenants, and after a chain of FORK and FREE through 16 sequence numbers
+   * - ``undo_refill_error``
+     - An APPEND that fails late, after TREE jobs of seven other tenants have evicted the first
+       line of its table, with every read of that table failing, so that an undo through the
+       cache would leave pages charged
    * - ``target_read_beats``
      - Read-beat share of a 64-row tree over 8,192 tokens at 500-cycle latency and 10% R stalls
        against 85%
@@ -406,7 +418,7 @@ Test plan
      - Two write-backs of one table line open at once, with reordered responses
    * - ``table_fault``
      - A failed write-back: FAULT_SEQ, AXI_ERROR for later commands, FREE of the faulted
-       sequence, and the slot and number used again
+       sequence with every page count checked, and the slot and number used again
    * - ``random_mix``
      - 300 random commands of four tenants with moderate latency and backpressure
    * - ``random_stress``
@@ -451,10 +463,15 @@ script's self-test.
 Results
 ~~~~~~~
 
-The whole list was run on 8 jobs against the committed top level, from building the engine to
-the last score, in about 15 minutes, of which building the engine from a clean ``build/`` takes
-up to 10. Every case passed except ``table_fault``, which is in the known-issues list, with the
-figures below.
+The whole list was run on 8 jobs against an earlier top level, from building the engine to the
+last score, in about 15 minutes, of which building the engine from a clean ``build/`` takes up
+to 10. Every case passed then except ``table_fault``, with the figures below. Since the failed
+table lines were kept, the undo pages recorded and the walk given two probes in flight, these
+cases were run again on 2 and 3 jobs and passed: ``table_fault``, ``undo_refill_error``,
+``wb_twice``, ``wb_walk_merge``, ``slot_reuse``, ``slot_number_reuse``, ``fork_during_cow``,
+``count_overflow``, ``dr3_cow_error``, ``append_sizes``, ``accept_paths``, ``serving_step``,
+``random_mix``, ``random_stress`` and ``fork_timing``. ``fork_latency_500`` fails on its second FORK (see the known
+issues). The other cases were not run again.
 
 .. list-table::
    :header-rows: 1
