@@ -1,0 +1,31 @@
+# Timing constraints of yr_engine
+
+# Clock at 450 MHz, in picoseconds
+set clock_period 2222
+set clock_port clk_i
+set reset_port rst_ni
+
+create_clock -name core_clock -period $clock_period [get_ports $clock_port]
+
+# Port budgets as shares of the period
+set input_max [expr {0.20 * $clock_period}]
+set input_min [expr {0.05 * $clock_period}]
+set output_max [expr {0.20 * $clock_period}]
+set output_min [expr {0.05 * $clock_period}]
+
+set data_inputs [list]
+foreach port [all_inputs] {
+  if {[get_full_name $port] ne $clock_port} {
+    lappend data_inputs $port
+  }
+}
+
+set_input_delay -clock core_clock -max $input_max $data_inputs
+set_input_delay -clock core_clock -min $input_min $data_inputs
+set_output_delay -clock core_clock -max $output_max [all_outputs]
+set_output_delay -clock core_clock -min $output_min [all_outputs]
+
+# Leave recovery and removal untimed until placement, because the reset net has no buffer tree
+# before then. Later steps read the constraints written after floorplanning, which do not carry
+# this setting, so the checks come back on from placement onwards.
+set sta_recovery_removal_checks_enabled 0
