@@ -12,3 +12,9 @@ SIM_RUN_RANDOM = poppy sim -f $(1) $(2) --top $(3) --seed $(4) +seed=$(4) \
 
 # $(1) top, $(2) file list, $(3) trusted macro models
 ELAB_RUN = gatesyn lint --top $(1) --rules chip --no-latches $(foreach m,$(3),--ours $(m)) -f $(2)
+
+# $(1) top, $(2) file list, $(3) constraints, $(4) output folder, $(5) threads, $(6) largest array built from flops
+SYN_RUN = TMPDIR=/tmp gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5) $(6)
+
+# $(1) output folder of one run
+SYN_SUMMARY = bash tools/synth_summary.sh $(1)
