@@ -93,3 +93,27 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis for ASAP7 at the slow corner, with the constraints that layout reads
+SYNTH_TOP ?= yr_engine
+SYNTH_THREADS ?= 3
+SYNTH_ARRAY_BITS ?= 4096
+SYNTH_SDC := syn/yr_engine.sdc
+SYNTH_UNITS ?= yr_regs yr_ring_fe yr_cpl yr_seq_table yr_page_alloc yr_count_share yr_fork_cow \
+  yr_kv_write yr_tree_mask yr_sched yr_kv_fetch yr_qk_array yr_softmax yr_pv_array yr_axi_wr
+
+.PHONY: synth synth-units
+
+synth:
+	@mkdir -p $(BUILD)/syn/$(SYNTH_TOP)
+	@echo "synth: $(SYNTH_TOP), $(SYNTH_THREADS) threads"
+	@$(call SYN_RUN,$(SYNTH_TOP),$(RTL_F),$(SYNTH_SDC),$(BUILD)/syn/$(SYNTH_TOP),$(SYNTH_THREADS),$(SYNTH_ARRAY_BITS)) \
+	  > $(BUILD)/syn/$(SYNTH_TOP)/synth.log 2>&1 \
+	  || { tail -20 $(BUILD)/syn/$(SYNTH_TOP)/synth.log; echo "synth: FAIL"; exit 1; }
+	@$(call SYN_SUMMARY,$(BUILD)/syn/$(SYNTH_TOP)) | tee $(BUILD)/syn/$(SYNTH_TOP)/summary.txt
+
+# Each unit of the top level alone, from the same script and constraints
+synth-units:
+	@status=0; for unit in $(SYNTH_UNITS); do \
+	  $(MAKE) --no-print-directory synth SYNTH_TOP=$$unit || status=1; \
+	done; exit $$status
