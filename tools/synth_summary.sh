@@ -7,7 +7,7 @@ log=$out/synth.log
 
 # Refuse a run that did not finish
 for file in results.rpt units.rpt unit_paths.rpt macros.rpt; do
-  if [[ ! -s $out/$file ]]; then
+  if [[ ! -f $out/$file || ($file != macros.rpt && ! -s $out/$file) ]]; then
     echo "synth: $out/$file missing, the run did not finish"
     exit 1
   fi
@@ -21,7 +21,7 @@ fi
 # Print the totals
 echo "synth: ${estimate#FLOW-040] }"
 awk '/^(cells|registers|area|worst slack|total negative slack) / {print "synth: " $0}' "$out/results.rpt"
-echo "synth: macro instances"
+echo "synth: macro instances: $(wc -l < "$out/macros.rpt")"
 awk '{count[$1]++} END {for (kind in count) printf "synth:   %-20s %d\n", kind, count[kind]}' "$out/macros.rpt" | sort
 
 # Print the worst endpoint of each unit with its logic depth
