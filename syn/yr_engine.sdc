@@ -25,7 +25,6 @@ set_input_delay -clock core_clock -min $input_min $data_inputs
 set_output_delay -clock core_clock -max $output_max [all_outputs]
 set_output_delay -clock core_clock -min $output_min [all_outputs]
 
-# Leave recovery and removal untimed until placement, because the reset net has no buffer tree
-# before then. Later steps read the constraints written after floorplanning, which do not carry
-# this setting, so the checks come back on from placement onwards.
-set sta_recovery_removal_checks_enabled 0
+# Time data pins only. The reset net has no buffer tree before placement, so recovery and removal
+# are checked from placement on, and config.mk repeats this setting in the steps before it.
+set ::sta_recovery_removal_checks_enabled 0

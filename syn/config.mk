@@ -1,0 +1,30 @@
+# Layout settings of yr_engine for ASAP7
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+PROJECT_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
+
+export DESIGN_NAME = yr_engine
+export DESIGN_NICKNAME = yr_engine
+export PLATFORM = asap7
+
+# Netlist of make synth, and the constraints it was built for
+export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/syn/yr_engine/yr_engine.v
+export SDC_FILE = $(SYN_DIR)/yr_engine.sdc
+
+# RAM macros that the wrappers place
+YR_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_512x8 fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach m,$(YR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(YR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow corner for setup, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Time data pins only until global placement
+export PRE_FLOORPLAN_TCL = $(SYN_DIR)/data_pins_only.tcl
+export PRE_MACRO_PLACE_TCL = $(SYN_DIR)/data_pins_only.tcl
+export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/data_pins_only.tcl
