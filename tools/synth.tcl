@@ -83,7 +83,9 @@ foreach unit [lsort [array names worst]] {
   puts $channel [format "%-24s %10.1f %s" $unit [lindex $worst($unit) 0] [lindex $worst($unit) 2]]
 }
 close $channel
-file delete $out_dir/unit_paths.rpt
-foreach unit [lsort [array names worst]] {
-  report_checks -path_count 1 -digits 1 -to [lindex $worst($unit) 1] >> $out_dir/unit_paths.rpt
+unset endpoints
+set worst_pins [list]
+foreach unit [array names worst] {
+  lappend worst_pins [lindex $worst($unit) 1]
 }
+report_checks -path_count [llength $worst_pins] -digits 1 -to $worst_pins > $out_dir/unit_paths.rpt
