@@ -36,6 +36,75 @@ Targets not fully measured
   whole bursts in random order 73% to 78%. The top-level case meets the target (87.2%) with the
   harness's memory model.
 
+Synthesis
+---------
+
+Synthesis of the full-size design reaches 2.222 ns at the ASAP7 slow corner by the estimate of
+the layout, as ``doc/results.rst`` records. These points remain.
+
+* ``make synth`` has not completed from start to end on the shared machine. It needs about
+  9.3 GB, and two of its three runs were stopped for lack of memory, one after synthesis while
+  it wrote the worst path of each unit and one while mapping. Every figure but those paths comes
+  from a run whose synthesis finished, and the paths were timed by OpenSTA on its netlist. Run
+  it where 10 GB are free.
+* ``make synth`` with its default settings stops before building anything, because the tag array
+  of the block-table cache (``line_tag_q`` in ``yr_bt_cache_tags``, 256 lines of 20 bits, read
+  four ways at once) holds 5,120 bits of flops outside the RAM wrappers, over the 4,096-bit
+  limit that synthesis and the stock layout flow set on arrays built from flops. The figures were
+  taken with ``make synth SYNTH_ARRAY_BITS=5120``, which lets that array alone through. The
+  suggested fix is to keep the tags of each way in an array of its own (64 lines of 20 bits, 1,280
+  bits each), which keeps the four-way read in one cycle. ``make synth-units`` stops at
+  ``yr_seq_table`` for the same reason.
+* The clock is met by an estimate of the layout that counts buffer trees on nets of high fan-out.
+  Timed with ideal clocks and no such buffers, the netlist misses the clock in seven instances,
+  by up to 1,388 ps. Layout has to confirm each of them:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Instance
+       - Slack (ps)
+       - Start and end
+       - Suggested change
+     * - ``u_pv_array``
+       - -1,388.5
+       - ``u_out.wr_ptr_q[0]`` to ``u_out.rd_ptr_q[5]`` in ``yr_out_writer``, through two nets of
+         some 40 loads each
+       - copy the write pointer for the metadata writes, so that the planning compare reads a
+         lightly loaded copy
+     * - ``u_page_alloc``
+       - -356.6
+       - ``u_take.u_slot.out_q[0]`` to the chip enables of the free-list macros
+       - not examined yet
+     * - ``u_seq_table``
+       - -276.9
+       - ``u_ring_fe.cmd_q[289]`` to ``tenant_q[1176]``
+       - not examined yet
+     * - ``u_ring_fe``
+       - -214.7
+       - ``tenant_q[3]`` to ``format_bad_q``
+       - none needed while the estimate keeps 86 ps
+     * - ``u_qk_array``
+       - -169.1
+       - ``diff_s1_q[2]`` to ``sum_s2_q[27]`` of an adder in a ``g_token[3]`` tree
+       - move the alignment shift of ``yr_fp32_add`` into its first stage, so that the second
+         holds only the add
+     * - ``u_softmax``
+       - -110.4
+       - the same adder stage in ``u_prob_sum``
+       - as for ``u_qk_array``
+     * - ``u_sched``
+       - -81.0
+       - ends at ``u_issue.credit_q[23]`` (the start was not extracted)
+       - none proposed without the path
+
+  None of these changes was made, because every path meets the clock by the estimate, and the
+  table rests on the one full run that reached its timing reports.
+* The design holds 737 RAM macros, 512 of them ``fakeram_512x8`` in the page allocator's free
+  lists and 164 ``fakeram7_64x256``. A floorplan for that many macros has not been tried, and a
+  layout of the whole block will need one.
+* ``yr_pv_array`` has not been synthesized alone. Its figures come from the full-size run only.
+
 Weaknesses
 ----------
 
@@ -60,8 +129,9 @@ Verification not done yet
   the draw.
 * Design review cases without a covering test: DR-7, DR-12, DR-13, R2-4 and R2-5 (see the design
   review table).
-* Line and branch coverage, formal proofs, synthesis and layout have not been run on the whole
-  design. Unit-level synthesis estimates were taken by hand and are not part of the project.
+* Line and branch coverage, formal proofs and layout have not been run on the whole design. The
+  synthesized netlist has not been proved equal to the RTL, has not been simulated, and its hold
+  times have not been checked, because synthesis does not time hold.
 * The Murphi models were cut to 3 pages and a count limit of 2 to stay within five minutes, as
   the Protocol models document describes.
 * ``make test`` takes longer than ten minutes, mostly the Verilator build of the whole design.

@@ -1,9 +1,9 @@
 Measured results
 ================
 
-Every figure below was printed by the make target named beside it, on the RTL with the macro
-simulation models. Targets are the specification's. Nothing has been synthesized, placed or
-routed as part of these runs.
+Every figure below was printed by the make target named beside it. The simulation figures were
+taken on the RTL with the macro simulation models, and the synthesis figures on the netlist of
+``make synth``. Targets are the specification's. Nothing has been placed or routed.
 
 Targets
 -------
@@ -76,3 +76,223 @@ Unit figures
    * - Planted faults
      - 18 of the 18 rows with a unit testbench killed
      - ``make mutants``
+
+Synthesis
+---------
+
+The full-size ``yr_engine`` was synthesized for ASAP7 with the RVT cells of the slow corner and
+timed there at 2.222 ns (450 MHz), with the constraints in ``syn/yr_engine.sdc``. Synthesis took
+20 minutes of wall time on three threads and up to 9.3 GB of memory.
+
+``make synth`` has not yet completed from start to end. Synthesis finished twice, with the same
+netlist byte for byte, and wrote every figure below. The second of these runs was stopped for
+lack of memory on the machine after it had listed the worst endpoint of each unit, while it wrote
+their full paths, and a third run was stopped the same way while mapping. The start points in
+the unit table come from the list of the 5,000 worst endpoints of that run.
+
+Synthesis times each path twice.
+The estimate of the layout counts the buffer trees that layout builds on nets of high fan-out,
+wire loads and the clock tree, and is the figure that ``make synth`` passes or fails on. The
+timing with ideal clocks takes every net as the netlist drives it, before any buffering.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Target that measured it
+   * - Worst setup slack, estimate of the layout
+     - +86 ps, met (from ``tenant_q`` to ``format_bad_q`` in ``yr_ring_fe``)
+     - ``make synth SYNTH_ARRAY_BITS=5120``
+   * - Worst setup slack, ideal clocks and unbuffered nets
+     - -1,388 ps, total -1,240,345 ps
+     - ``make synth SYNTH_ARRAY_BITS=5120``
+   * - Cells
+     - 2,888,865, of them 486,387 flops
+     - ``make synth SYNTH_ARRAY_BITS=5120``
+   * - Area
+     - 759,624 um\ :sup:`2` (macros 363,884, flops 144,631, other cells 251,109)
+     - ``make synth SYNTH_ARRAY_BITS=5120``
+
+``SYNTH_ARRAY_BITS=5120`` lets the 5,120-bit tag array of the block-table cache be built from
+flops. With the default of 4,096 bits the run stops there (see the known issues).
+
+The worst endpoint of each instance of the top level, timed by synthesis with ideal clocks and
+unbuffered nets, is listed below. By the estimate of the layout every one of them meets the clock.
+The negative figures come from nets that one small cell drives into tens of loads (the write
+pointer of the output writer in ``yr_pv_array`` drives some 40 loads through one inverter), and
+from the alignment and add stage of the FP32 adder, which synthesis builds as a ripple of full
+adders where the estimate shows time to spare.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Slack (ps)
+     - Endpoint
+   * - (top level)
+     - +510.9
+     - ``fault_seq_q[21]``
+   * - ``u_axi_wr``
+     - +933.1
+     - ``u_w_slice.out_q[77]``
+   * - ``u_count_share``
+     - +537.3
+     - ``g_lane[0].g_shared.u_owner.count_q[3]``
+   * - ``u_cpl``
+     - +127.4
+     - ``req_q[49]``
+   * - ``u_fork_cow``
+     - +142.2
+     - ``counts_out_q[7]``
+   * - ``u_fork_queue``
+     - +137.8
+     - ``storage_q[0][373]``
+   * - ``u_kv_fetch``
+     - +20.1
+     - ``u_rd_path.u_deliver.pending_meta_q[0]``
+   * - ``u_kv_write``
+     - +126.5
+     - ``u_cmd_ctx.g_path.u_path.bits_q[23]``
+   * - ``u_kvw_queue``
+     - +387.6
+     - ``storage_q[2][375]``
+   * - ``u_page_alloc``
+     - -356.6
+     - chip enable of a ``g_list[6]`` free-list macro, from ``u_take.u_slot.out_q[0]``
+   * - ``u_pv_array``
+     - -1388.5
+     - ``u_out.rd_ptr_q[5]``, from ``u_out.wr_ptr_q[0]``
+   * - ``u_qk_array``
+     - -169.1
+     - ``sum_s2_q[27]`` of an adder in a ``g_token[3]`` tree, from its ``diff_s1_q[2]``
+   * - ``u_regs``
+     - +223.9
+     - ``reserve_room_q[20]``
+   * - ``u_ring_fe``
+     - -214.7
+     - ``format_bad_q``, from ``tenant_q[3]``
+   * - ``u_rst_sync``
+     - +1793.4
+     - ``stage_q[0]`` (reset pin)
+   * - ``u_sched``
+     - -81.0
+     - ``u_issue.credit_q[23]``
+   * - ``u_seq_table``
+     - -276.9
+     - ``tenant_q[1176]``, from ``u_ring_fe.cmd_q[289]``
+   * - ``u_softmax``
+     - -110.4
+     - ``u_prob_sum`` adder ``sum_s2_q[27]``, from its ``diff_s1_q[2]``
+   * - ``u_tree_mask``
+     - +509.3
+     - ``ancestors_q[855]``
+
+The RAM wrappers place 737 macros:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Instances
+     - Units
+   * - ``fakeram_512x8``
+     - 512
+     - ``yr_page_alloc`` (512)
+   * - ``fakeram7_64x256``
+     - 164
+     - ``yr_pv_array`` (128), ``yr_qk_array`` (32), ``yr_kv_write`` (4)
+   * - ``fakeram7_256x256``
+     - 5
+     - ``yr_kv_fetch`` (4), ``yr_seq_table`` (1)
+   * - ``fakeregfile_64x64``
+     - 48
+     - ``yr_pv_array`` (32), ``yr_ring_fe`` (8), ``yr_softmax`` (8)
+   * - ``fakeregfile_128x64``
+     - 8
+     - ``yr_fork_cow`` (4), ``yr_seq_table`` (4)
+
+Each unit of the top level was also synthesized alone, from the same script and constraints, with
+``make synth-units`` (``yr_seq_table`` with ``make synth SYNTH_TOP=yr_seq_table
+SYNTH_ARRAY_BITS=5120``). The port delays then fall on the unit's own ports. ``yr_pv_array`` was
+not run alone, and the run of ``yr_qk_array`` was stopped after its netlist and totals were
+written, while it listed the worst endpoints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um\ :sup:`2`)
+     - Slack by the estimate
+   * - ``yr_regs``
+     - 24,539
+     - 6,177
+     - 4,044
+     - +75 ps
+   * - ``yr_ring_fe``
+     - 22,182
+     - 2,605
+     - 4,922
+     - +36 ps
+   * - ``yr_cpl``
+     - 4,746
+     - 881
+     - 728
+     - +32 ps
+   * - ``yr_seq_table``
+     - 55,638
+     - 12,941
+     - 11,975
+     - +13 ps
+   * - ``yr_page_alloc``
+     - 78,395
+     - 16,304
+     - 100,134
+     - +4 ps
+   * - ``yr_count_share``
+     - 479
+     - 42
+     - 50
+     - +916 ps
+   * - ``yr_fork_cow``
+     - 35,384
+     - 9,251
+     - 6,436
+     - +164 ps
+   * - ``yr_kv_write``
+     - 21,657
+     - 5,571
+     - 9,265
+     - +48 ps
+   * - ``yr_tree_mask``
+     - 16,406
+     - 4,624
+     - 2,437
+     - +16 ps
+   * - ``yr_sched``
+     - 63,438
+     - 15,036
+     - 8,937
+     - +2 ps
+   * - ``yr_kv_fetch``
+     - 64,021
+     - 17,529
+     - 20,425
+     - +34 ps
+   * - ``yr_qk_array``
+     - 891,772
+     - 152,624
+     - 169,001
+     - +2 ps
+   * - ``yr_softmax``
+     - 48,019
+     - 8,451
+     - 8,589
+     - +13 ps
+   * - ``yr_axi_wr``
+     - 4,663
+     - 940
+     - 635
+     - +515 ps
