@@ -42,11 +42,9 @@ Synthesis
 Synthesis of the full-size design reaches 2.222 ns at the ASAP7 slow corner by the estimate of
 the layout, as ``doc/results.rst`` records. These points remain.
 
-* ``make synth`` has not completed from start to end on the shared machine. It needs about
-  9.3 GB, and two of its three runs were stopped for lack of memory, one after synthesis while
-  it wrote the worst path of each unit and one while mapping. Every figure but those paths comes
-  from a run whose synthesis finished, and the paths were timed by OpenSTA on its netlist. Run
-  it where 10 GB are free.
+* ``make synth`` needs about 9 GB of memory. On the shared machine two of its four full-size runs
+  were stopped for lack of memory, one while it wrote the unit paths and one while mapping. Run it
+  where 10 GB are free.
 * ``make synth`` with its default settings stops before building anything, because the tag array
   of the block-table cache (``line_tag_q`` in ``yr_bt_cache_tags``, 256 lines of 20 bits, read
   four ways at once) holds 5,120 bits of flops outside the RAM wrappers, over the 4,096-bit
@@ -95,11 +93,10 @@ the layout, as ``doc/results.rst`` records. These points remain.
        - as for ``u_qk_array``
      * - ``u_sched``
        - -81.0
-       - ends at ``u_issue.credit_q[23]`` (the start was not extracted)
-       - none proposed without the path
+       - ``u_issue.cur_q[2]`` to ``u_issue.credit_q[23]``, 36 cells
+       - not examined
 
-  None of these changes was made, because every path meets the clock by the estimate, and the
-  table rests on the one full run that reached its timing reports.
+  None of these changes was made, because every path meets the clock by the estimate.
 * The design holds 737 RAM macros, 512 of them ``fakeram_512x8`` in the page allocator's free
   lists and 164 ``fakeram7_64x256``. A floorplan for that many macros has not been tried, and a
   layout of the whole block will need one.

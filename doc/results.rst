@@ -81,14 +81,10 @@ Synthesis
 ---------
 
 The full-size ``yr_engine`` was synthesized for ASAP7 with the RVT cells of the slow corner and
-timed there at 2.222 ns (450 MHz), with the constraints in ``syn/yr_engine.sdc``. Synthesis took
-20 minutes of wall time on three threads and up to 9.3 GB of memory.
-
-``make synth`` has not yet completed from start to end. Synthesis finished twice, with the same
-netlist byte for byte, and wrote every figure below. The second of these runs was stopped for
-lack of memory on the machine after it had listed the worst endpoint of each unit, while it wrote
-their full paths, and a third run was stopped the same way while mapping. The start points in
-the unit table come from the list of the 5,000 worst endpoints of that run.
+timed there at 2.222 ns (450 MHz), with the constraints in ``syn/yr_engine.sdc``. ``make synth
+SYNTH_ARRAY_BITS=5120`` took 20 minutes of wall time on three threads and 8.8 GB of memory, and
+passed. Two earlier runs on the shared machine were stopped for lack of memory. Every full-size run
+whose synthesis finished wrote the same netlist, byte for byte.
 
 Synthesis times each path twice.
 The estimate of the layout counts the buffer trees that layout builds on nets of high fan-out,
@@ -130,63 +126,83 @@ adders where the estimate shows time to spare.
    * - Instance
      - Slack (ps)
      - Endpoint
+     - Cells on the path
    * - (top level)
      - +510.9
      - ``fault_seq_q[21]``
+     - 20
    * - ``u_axi_wr``
      - +933.1
      - ``u_w_slice.out_q[77]``
+     - 8
    * - ``u_count_share``
      - +537.3
      - ``g_lane[0].g_shared.u_owner.count_q[3]``
+     - 22
    * - ``u_cpl``
      - +127.4
      - ``req_q[49]``
+     - 38
    * - ``u_fork_cow``
      - +142.2
      - ``counts_out_q[7]``
+     - 28
    * - ``u_fork_queue``
      - +137.8
      - ``storage_q[0][373]``
+     - 26
    * - ``u_kv_fetch``
      - +20.1
      - ``u_rd_path.u_deliver.pending_meta_q[0]``
+     - 39
    * - ``u_kv_write``
      - +126.5
      - ``u_cmd_ctx.g_path.u_path.bits_q[23]``
+     - 32
    * - ``u_kvw_queue``
      - +387.6
      - ``storage_q[2][375]``
+     - 27
    * - ``u_page_alloc``
      - -356.6
      - chip enable of a ``g_list[6]`` free-list macro, from ``u_take.u_slot.out_q[0]``
+     - 37
    * - ``u_pv_array``
      - -1388.5
      - ``u_out.rd_ptr_q[5]``, from ``u_out.wr_ptr_q[0]``
+     - 13
    * - ``u_qk_array``
      - -169.1
      - ``sum_s2_q[27]`` of an adder in a ``g_token[3]`` tree, from its ``diff_s1_q[2]``
+     - 34
    * - ``u_regs``
      - +223.9
      - ``reserve_room_q[20]``
+     - 29
    * - ``u_ring_fe``
      - -214.7
      - ``format_bad_q``, from ``tenant_q[3]``
+     - 47
    * - ``u_rst_sync``
      - +1793.4
      - ``stage_q[0]`` (reset pin)
+     - 0
    * - ``u_sched``
      - -81.0
-     - ``u_issue.credit_q[23]``
+     - ``u_issue.credit_q[23]``, from ``u_issue.cur_q[2]``
+     - 36
    * - ``u_seq_table``
      - -276.9
      - ``tenant_q[1176]``, from ``u_ring_fe.cmd_q[289]``
+     - 42
    * - ``u_softmax``
      - -110.4
      - ``u_prob_sum`` adder ``sum_s2_q[27]``, from its ``diff_s1_q[2]``
+     - 37
    * - ``u_tree_mask``
      - +509.3
      - ``ancestors_q[855]``
+     - 24
 
 The RAM wrappers place 737 macros:
 
