@@ -49,9 +49,9 @@ the layout, as ``doc/results.rst`` records. These points remain.
   of the block-table cache (``line_tag_q`` in ``yr_bt_cache_tags``, 256 lines of 20 bits, read
   four ways at once) holds 5,120 bits of flops outside the RAM wrappers, over the 4,096-bit
   limit that synthesis and the stock layout flow set on arrays built from flops. The figures were
-  taken with ``make synth SYNTH_ARRAY_BITS=5120``, which lets that array alone through. The
+  taken with ``make synth SYNTH_ARRAY_BITS=5120``, which lets only that array through, as no other array of flops is over 4,096 bits. The
   suggested fix is to keep the tags of each way in an array of its own (64 lines of 20 bits, 1,280
-  bits each), which keeps the four-way read in one cycle. ``make synth-units`` stops at
+  bits each), which keeps the four-way read in one cycle. ``make synth-units`` fails on
   ``yr_seq_table`` for the same reason.
 * The clock is met by an estimate of the layout that counts buffer trees on nets of high fan-out.
   Timed with ideal clocks and no such buffers, the netlist misses the clock in seven instances,
