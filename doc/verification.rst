@@ -157,9 +157,13 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
    * - ``scale bits=``, ``quantum value=``
      - ``SOFTMAX_SCALE`` as FP32 bits, and ``QUANTUM``
    * - ``mem read=MIN..MAX write=MIN..MAX rstall= arstall= awstall= wstall= interleave=on|off
-       reorder=on|off``
+       rorder=issue|ready reorder=on|off``
      - Memory latency in cycles, R-channel stall and AR, AW and W backpressure in percent, at
-       any time
+       any time. With ``interleave=on`` every R beat comes from a due burst picked at random.
+       With ``interleave=off`` a burst runs to its end once started, and the next one is the
+       oldest due burst (``rorder=issue``, the default) or the one that became due first
+       (``rorder=ready``). With ``reorder=on`` the B response of a random due write comes next,
+       and with ``reorder=off`` the oldest.
    * - ``error [read|write|both] range=LOW..HIGH count=N resp=slverr|decerr``, ``error clear``
      - Error response on every burst overlapping the range, or with ``count`` on the Nth such
        burst only

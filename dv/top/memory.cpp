@@ -242,7 +242,9 @@ void AxiMemory::accept_read(const ManagerOut& out) {
     }
   }
   ++read_bursts_;
-  if (on_read) on_read(ReadEvent{cycle_, id, burst.address, burst.beats, burst.response});
+  if (on_read) {
+    on_read(ReadEvent{cycle_, id, burst.address, burst.beats, burst.response, burst.ready_cycle});
+  }
   reads_.push_back(std::move(burst));
 }
 
@@ -327,6 +329,11 @@ void AxiMemory::plan_read_data() {
   }
   if (ready.empty()) return;
   int chosen = settings_.interleave ? ready[random_() % ready.size()] : ready.front();
+  if (!settings_.interleave && settings_.read_ready_order && reads_[chosen].next == 0) {
+    for (int index : ready) {
+      if (reads_[index].ready_cycle < reads_[chosen].ready_cycle) chosen = index;
+    }
+  }
 
   const ReadBurst& burst = reads_[chosen];
   current_read_ = chosen;

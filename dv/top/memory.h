@@ -51,6 +51,8 @@ struct MemorySettings {
   unsigned aw_stall_percent = 0;
   unsigned w_stall_percent = 0;
   bool interleave = true;
+  // Without interleaving, start the due burst that became due first rather than the oldest
+  bool read_ready_order = false;
   bool reorder_b = true;
 };
 
@@ -74,6 +76,7 @@ struct ReadEvent {
   uint64_t address;
   unsigned beats;
   uint8_t response;
+  uint64_t ready_cycle;
 };
 
 struct WriteEvent {

@@ -29,7 +29,9 @@ bool has_violation(const AxiMemory& memory, const std::string& fragment) {
 // Random legal manager with a shadow copy of the memory
 class Exerciser {
  public:
-  Exerciser(AxiMemory& memory, uint64_t seed) : memory_(memory), random_(seed) {}
+  Exerciser(AxiMemory& memory, uint64_t seed) : memory_(memory), random_(seed) {
+    memory_.on_read = [this](const ReadEvent& event) { ready_cycle_[event.id] = event.ready_cycle; };
+  }
 
   uint64_t base = 0x40'0000'0000ull;
   uint64_t span = 64 * 1024;
@@ -62,6 +64,8 @@ class Exerciser {
   uint64_t reordered = 0;
   uint64_t error_responses = 0;
   uint64_t min_read_latency = ~0ull;
+  uint64_t started_before_due = 0;
+  uint64_t started_out_of_due_order = 0;
 
  private:
   struct Read {
@@ -100,7 +104,10 @@ class Exerciser {
         return;
       }
       Read& read = found->second;
-      if (read.next == 0) min_read_latency = std::min(min_read_latency, cycle_ - read.issued);
+      if (read.next == 0) {
+        min_read_latency = std::min(min_read_latency, cycle_ - read.issued);
+        note_start(in.rid);
+      }
       if (last_rid_ >= 0 && last_rid_ != in.rid && !last_rlast_) ++interleaved;
       last_rid_ = in.rid;
       last_rlast_ = in.rlast;
@@ -237,6 +244,16 @@ class Exerciser {
   int last_rid_ = -1;
   bool last_rlast_ = true;
   std::map<uint8_t, Read> reads_;
+  // Compare the due cycle of each started burst with those started before it
+  void note_start(uint8_t id) {
+    uint64_t due = ready_cycle_[id];
+    if (due > cycle_ + 1) ++started_before_due;
+    if (due < last_started_due_) ++started_out_of_due_order;
+    last_started_due_ = due;
+  }
+
+  std::map<uint8_t, uint64_t> ready_cycle_;
+  uint64_t last_started_due_ = 0;
   std::map<uint8_t, Write> writes_;
   std::vector<PendingBeat> wqueue_;
   std::map<uint64_t, uint8_t> shadow_;
@@ -262,6 +279,13 @@ void random_traffic(const char* name, const MemorySettings& settings, uint64_t s
   if (expect_interleave) expect(manager.interleaved > 0, label + " R beats interleaved");
   if (!settings.interleave) expect(manager.interleaved == 0, label + " R bursts not interleaved");
   if (expect_reorder) expect(manager.reordered > 0, label + " B responses out of order");
+  expect(manager.started_before_due == 0, label + " no burst starts before it is due");
+  if (!settings.interleave) {
+    bool in_due_order = manager.started_out_of_due_order == 0;
+    expect(in_due_order == settings.read_ready_order,
+           label + (settings.read_ready_order ? " bursts start in the order they became due"
+                                              : " some bursts start ahead of one due earlier"));
+  }
 }
 
 void error_injection() {
@@ -397,6 +421,12 @@ int main() {
   in_order.interleave = false;
   in_order.reorder_b = false;
   random_traffic("in order", in_order, 4, false, false);
+
+  MemorySettings due_order = in_order;
+  due_order.read_latency_min = 300;
+  due_order.read_latency_max = 700;
+  due_order.read_ready_order = true;
+  random_traffic("whole bursts as they become due", due_order, 5, false, false);
 
   error_injection();
   breaches();

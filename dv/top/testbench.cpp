@@ -424,6 +424,7 @@ void Testbench::memory_directive(const Line& line) {
   settings.aw_stall_percent = static_cast<unsigned>(line.get("awstall", settings.aw_stall_percent));
   settings.w_stall_percent = static_cast<unsigned>(line.get("wstall", settings.w_stall_percent));
   if (line.has("interleave")) settings.interleave = line.text("interleave") == "on";
+  if (line.has("rorder")) settings.read_ready_order = line.text("rorder") == "ready";
   if (line.has("reorder")) settings.reorder_b = line.text("reorder") == "on";
   axi_->set_settings(settings);
   if (configured_) {
