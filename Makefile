@@ -84,9 +84,12 @@ mutants:
 test: test-units test-top mutants
 
 # Measured targets: read-beat share of a 64-row tree over 8,192 tokens, and FORK of 32,768 tokens
+PERF_CASES := target_read_beats read_share_fixed_500 read_share_spread_bursts \
+  read_share_spread_beats fork_timing
+
 perf:
-	@bash dv/scripts/run_top.sh dv/tests/cases/target_read_beats.cmd dv/tests/cases/fork_timing.cmd
-	@grep -h "measure:" $(BUILD)/dv/top/run/target_read_beats/sim.log $(BUILD)/dv/top/run/fork_timing/sim.log
+	@bash dv/scripts/run_top.sh $(PERF_CASES:%=dv/tests/cases/%.cmd)
+	@for c in $(PERF_CASES); do grep -H "measure:" $(BUILD)/dv/top/run/$$c/sim.log; done
 
 model:
 	@bash model/run.sh
