@@ -40,6 +40,8 @@ module yr_rd_path_issue
   localparam int unsigned BoundaryBytes = 4096;
   localparam int unsigned BoundaryW = $clog2(BoundaryBytes);
   localparam int unsigned BeatShift = $clog2(BEAT_BYTES);
+  localparam int unsigned CreditMax = 2 * MAX_BURST_BEATS;
+  localparam int unsigned CreditW = $clog2(CreditMax + 1);
 
   typedef struct packed {
     logic [TagW-1:0]    tag;
@@ -53,6 +55,7 @@ module yr_rd_path_issue
   logic [BEATS_W-1:0] beats_m1_q[NUM_RD_TAGS];
   logic [TagCountW-1:0] stream_tags_q;
   logic stream_turn_q;
+  logic [CreditW-1:0] credit_q;
 
   logic ar_valid_q;
   ar_t ar_q;
@@ -64,6 +67,9 @@ module yr_rd_path_issue
   logic can_accept;
   logic [TagCountW-1:0] stream_limit;
   logic stream_eligible;
+  logic stream_paced;
+  logic [CreditW-1:0] credit_gain;
+  logic [CreditW-1:0] credit_cost;
   logic [NUM_RD_CLIENTS-1:0] other_valid;
   logic [NUM_RD_CLIENTS-1:0] other_grant;
   logic pick_stream;
@@ -87,6 +93,7 @@ module yr_rd_path_issue
   // Choose between the stream and the fixed-priority clients
   assign stream_limit = hold_i ? TagCountW'(STREAM_TAGS_HELD) : TagCountW'(STREAM_TAGS_MAX);
   assign stream_eligible = req_valid_i[RD_STREAM] && (stream_tags_q < stream_limit);
+  assign stream_paced = stream_eligible && (credit_q >= CreditW'(MAX_BURST_BEATS));
 
   always_comb begin
     other_valid = req_valid_i;
@@ -99,7 +106,7 @@ module yr_rd_path_issue
 
   // A grant to another client while the stream waits gives the stream the next grant, so that
   // neither side can starve the other.
-  assign pick_stream = stream_eligible && (other_valid == '0 || stream_turn_q);
+  assign pick_stream = stream_paced && (other_valid == '0 || stream_turn_q);
 
   always_comb begin
     grant = '0;
@@ -146,9 +153,9 @@ module yr_rd_path_issue
 
       if (granted && pick_stream) begin
         stream_turn_q <= 1'b0;
-      end else if (granted && stream_eligible) begin
+      end else if (granted && stream_paced) begin
         stream_turn_q <= 1'b1;
-      end else if (!stream_eligible) begin
+      end else if (!stream_paced) begin
         stream_turn_q <= 1'b0;
       end
     end
@@ -156,6 +163,20 @@ module yr_rd_path_issue
 
   always_ff @(posedge clk_i) begin
     if (granted) beats_m1_q[new_tag] <= grant_req.beats_m1;
+  end
+
+  // Pace the stream at one beat per cycle once its first pair is out. Bursts issued together fall
+  // due together, a memory that interleaves all due bursts then finishes them together, and their
+  // tags free together, which leaves a gap on the R channel before the next clump falls due.
+  assign credit_gain = CreditW'(credit_q != CreditW'(CreditMax));
+  assign credit_cost = (granted && pick_stream) ? CreditW'(req_i[RD_STREAM].beats_m1) + 1'b1 : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= CreditW'(CreditMax);
+    end else begin
+      credit_q <= credit_q + credit_gain - credit_cost;
+    end
   end
 
   // Register AR with a skid entry behind it
@@ -218,6 +239,8 @@ module yr_rd_path_issue
   `YR_ASSERT(stream_count_a, stream_tags_q == TagCountW'($countones(stream_owned_q & ~free_q)))
   `YR_ASSERT(stream_tags_max_a, stream_tags_q <= TagCountW'(STREAM_TAGS_MAX))
   `YR_ASSERT_NEVER(stream_over_limit_a, grant[RD_STREAM] && stream_tags_q >= stream_limit)
+  `YR_ASSERT_NEVER(stream_unpaced_a, grant[RD_STREAM] && credit_q < CreditW'(MAX_BURST_BEATS))
+  `YR_ASSERT(credit_max_a, credit_q <= CreditW'(CreditMax))
 
 `ifndef SYNTHESIS
   // Check that every V burst of the stream matches its K burst

@@ -12,6 +12,7 @@ module tb_rd_path;
   localparam int unsigned THROUGHPUT_PAIRS = 200;
   localparam int unsigned THROUGHPUT_WARMUP = 1000;
   localparam real THROUGHPUT_TARGET = 85.0;
+  localparam int unsigned CREDIT_MAX = 2 * MAX_BURST_BEATS;
 
   typedef struct {
     addr_t addr;
@@ -163,6 +164,7 @@ module tb_rd_path;
   bit tag_open[NUM_RD_TAGS];
   int unsigned stream_held;
   bit stream_owed;
+  int unsigned credit;
   longint unsigned words_checked;
   longint unsigned bursts_issued;
   int unsigned hold_timer;
@@ -175,6 +177,7 @@ module tb_rd_path;
   int unsigned seen_tags_exhausted;
   int unsigned seen_error_words;
   int unsigned seen_interleave;
+  int unsigned seen_stream_paced;
   logic [AXI_RID_W-1:0] last_rid;
   bit last_rid_mid;
 
@@ -323,8 +326,10 @@ module tb_rd_path;
     logic [CLIENTS-1:0] granted = req_valid & req_ready;
     logic [CLIENTS-1:0] others = req_valid;
     int unsigned limit = hold ? STREAM_TAGS_HELD : STREAM_TAGS_MAX;
-    bit stream_eligible = req_valid[STREAM] && stream_held < limit;
+    bit below_limit = req_valid[STREAM] && stream_held < limit;
+    bit stream_eligible = below_limit && credit >= MAX_BURST_BEATS;
     others[STREAM] = 1'b0;
+    if (below_limit && !stream_eligible) seen_stream_paced++;
     if (req_valid[STREAM] && stream_held >= STREAM_TAGS_MAX) seen_stream_full++;
     if (req_valid[STREAM] && hold && stream_held >= STREAM_TAGS_HELD) seen_stream_held++;
     if (granted[STREAM] && others != '0) seen_stream_turn++;
@@ -334,8 +339,10 @@ module tb_rd_path;
       fail($sformatf("stream holds %0d tags, the path reports %0d", stream_held, stream_tags));
     end
     if (granted[STREAM]) begin
-      if (!stream_eligible)
+      if (!below_limit)
         fail($sformatf("stream granted at %0d tags, limit %0d", stream_held, limit));
+      if (credit < MAX_BURST_BEATS)
+        fail($sformatf("stream granted with %0d beats of credit", credit));
       if (others != '0 && !stream_owed) fail("stream granted ahead of a waiting client");
       stream_owed = 1'b0;
       stream_held++;
@@ -350,6 +357,10 @@ module tb_rd_path;
     end else if (!stream_eligible) begin
       stream_owed = 1'b0;
     end
+
+    // Earn a beat of credit per cycle and pay for each stream burst
+    if (credit < CREDIT_MAX) credit++;
+    if (granted[STREAM]) credit -= int'(req[STREAM].beats_m1) + 1;
   endfunction
 
   // Mirror the memory's injected errors and check tag use on the bus
@@ -479,6 +490,7 @@ module tb_rd_path;
     stream_k_open = 1'b0;
     stream_held = 0;
     stream_owed = 1'b0;
+    credit = CREDIT_MAX;
     req_valid_next = '0;
   endtask
 
@@ -579,12 +591,14 @@ module tb_rd_path;
   endtask
 
   // Run the stream alone and measure the share of cycles with an R beat
-  task automatic phase_throughput(string order, bit in_order, bit interleave, bit enforce);
+  task automatic phase_throughput(string order, int unsigned latency_min, int unsigned latency_max,
+                                  bit in_order, bit interleave, bit enforce);
     real share;
     longint unsigned beats;
     longint unsigned cycles;
-    $display("phase throughput (%s): stream pairs of 64 beats, latency 500, R stalls 10%%", order);
-    u_mem.set_read_latency(500, 500);
+    $display("phase throughput (%s): stream pairs of 64 beats, latency %0d..%0d, R stalls 10%%",
+             order, latency_min, latency_max);
+    u_mem.set_read_latency(latency_min, latency_max);
     u_mem.set_r_stall(10);
     u_mem.set_backpressure(0, 0, 0);
     u_mem.set_ordering(interleave, 1'b1);
@@ -623,11 +637,12 @@ module tb_rd_path;
 
   task automatic check_scenarios();
     $display(
-        "scenarios: stream at 12 tags %0d, at 9 under hold %0d, stream turns %0d, all tags busy %0d, error words %0d, interleaved beats %0d",
+        "scenarios: stream at 12 tags %0d, at 9 under hold %0d, stream turns %0d, all tags busy %0d, error words %0d, interleaved beats %0d, stream paced %0d",
         seen_stream_full, seen_stream_held, seen_stream_turn, seen_tags_exhausted,
-        seen_error_words, seen_interleave);
+        seen_error_words, seen_interleave, seen_stream_paced);
     if (seen_stream_full == 0 || seen_stream_held == 0 || seen_stream_turn == 0 ||
-        seen_tags_exhausted == 0 || seen_error_words == 0 || seen_interleave == 0) begin
+        seen_tags_exhausted == 0 || seen_error_words == 0 || seen_interleave == 0 ||
+        seen_stream_paced == 0) begin
       fail("the random phases missed a scenario");
     end
   endtask
@@ -651,6 +666,7 @@ module tb_rd_path;
     seen_tags_exhausted = 0;
     seen_error_words = 0;
     seen_interleave = 0;
+    seen_stream_paced = 0;
     last_rid = '0;
     last_rid_mid = 1'b0;
     for (int c = 0; c < CLIENTS; c++) page_next[c] = 0;
@@ -679,9 +695,11 @@ module tb_rd_path;
     phase_short();
     phase_reset();
     check_scenarios();
-    phase_throughput("bursts in order", 1'b1, 1'b0, 1'b1);
-    phase_throughput("beats interleaved", 1'b0, 1'b1, 1'b0);
-    phase_throughput("bursts reordered", 1'b0, 1'b0, 1'b0);
+    phase_throughput("bursts in order", 500, 500, 1'b1, 1'b0, 1'b1);
+    phase_throughput("beats interleaved", 500, 500, 1'b0, 1'b1, 1'b0);
+    phase_throughput("bursts reordered", 500, 500, 1'b0, 1'b0, 1'b0);
+    phase_throughput("spread, beats interleaved", 300, 700, 1'b0, 1'b1, 1'b0);
+    phase_throughput("spread, bursts reordered", 300, 700, 1'b0, 1'b0, 1'b0);
 
     if (u_mem.protocol_errors != 0) fail($sformatf("%0d AXI rule breaches", u_mem.protocol_errors));
     if (errors == 0) begin
