@@ -696,7 +696,7 @@ module tb_rd_path;
     phase_reset();
     check_scenarios();
     phase_throughput("bursts in order", 500, 500, 1'b1, 1'b0, 1'b1);
-    phase_throughput("beats interleaved", 500, 500, 1'b0, 1'b1, 1'b0);
+    phase_throughput("beats interleaved", 500, 500, 1'b0, 1'b1, 1'b1);
     phase_throughput("bursts reordered", 500, 500, 1'b0, 1'b0, 1'b0);
     phase_throughput("spread, beats interleaved", 300, 700, 1'b0, 1'b1, 1'b0);
     phase_throughput("spread, bursts reordered", 300, 700, 1'b0, 1'b0, 1'b0);
