@@ -1,13 +1,13 @@
 Known issues
 ============
 
-Every unit testbench in ``make test`` passes, and every top-level case but one. The list below
-holds that failing case, the missed or unmeasured targets, the features not built yet and the
+Every unit testbench in ``make test`` passes, and every top-level case but two. The list below
+holds those failing cases, the missed or unmeasured targets, the features not built yet and the
 weaknesses found by tests or by reading the design. Failing cases that do not fail CI are listed,
 with their reasons, in ``dv/tests/known_issues.txt``.
 
-Failing case
-------------
+Failing cases
+-------------
 
 * ``table_fault``: when the write-back of a table line fails, the line is lost, and a later FREE
   of that sequence walks the old table in memory. It then decrements pages that the sequence no
@@ -15,6 +15,21 @@ Failing case
   on an error path. The fix is to let FREE of a sequence with a table fault release the sequence
   and its slot without walking the table, leaving its pages charged, and to state that in the
   specification.
+* ``read_share_spread_beats``: the 64-row tree over an 8,192-token prefix reaches a read beat in
+  79.3% of its cycles, below the 85% target, when the memory takes 300 to 700 cycles and
+  interleaves the beats of every due burst (``make perf``). The same tree reaches 87.5% and 87.9%
+  at a fixed 500-cycle latency and 85.5% at 300 to 700 cycles with whole bursts. Under interleaving
+  each burst arrives over several hundred cycles, and the stream's words are delivered in request
+  order. A burst that has arrived therefore waits for older ones, and because the arrays take a
+  group of four tokens in the time the port needs to read it, the buffer drains its backlog only
+  slowly. Its tags stay held meanwhile, so the 12 stream tags no longer cover the latency, and the
+  memory is left with no due burst to return. Pacing the stream's grants (now built) lifted the
+  read path alone at a fixed latency with interleaved beats from 80% to 84% to about 90%, but left
+  this case where it was (79.6% before). Taking the groups of a page in the order their data
+  completes is not expected to help, because the four bursts of a page arrive together under
+  interleaving and the arrays take the pages of a job one at a time. Meeting the target here needs
+  the stream to hold more data than its 12 tags, or the arrays to take groups of different pages in
+  any order, which changes the page tickets of the scheduler.
 
 Features not built
 ------------------
@@ -31,10 +46,10 @@ Targets not fully measured
 * FORK of 32,768 tokens is measured at 20 to 60 cycles of memory latency only. At 500 cycles the
   reads of the table and the final write responses alone take about 1,000 cycles, so the
   1,500-cycle figure is open there.
-* The read path alone reaches 85% of cycles with a read beat only when the memory returns the
-  stream's bursts in order. With beats of all bursts interleaved it reaches 80% to 84%, and with
-  whole bursts in random order 73% to 78%. The top-level case meets the target (87.2%) with the
-  harness's memory model.
+* The read path alone, with consumers that are always ready, reaches 85% of cycles with a read
+  beat at a fixed 500-cycle latency when bursts come back in order or interleaved (89.7% to
+  90.4%). With whole bursts in random order it reaches 83.2% to 86.3%, and at 300 to 700 cycles of
+  latency 80.6% to 85.4% (``make test-rd_path``). These orders are printed, not checked.
 
 Weaknesses
 ----------

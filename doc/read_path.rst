@@ -88,13 +88,21 @@ than 9, the stream simply receives no tag until it is below 9 again. The other c
 whatever tags are free, in the fixed priority ``RD_SETUP``, ``RD_DESC``, ``RD_CFILL``,
 ``RD_WALK``, ``RD_KVW``.
 
-The stream and the other clients compete for a free tag as follows:
+The stream is also paced by an issue credit. The credit is 128 beats after reset, grows by one
+beat per cycle up to 128 and falls by the length of every stream burst when it is granted. The
+stream may be granted only while the credit holds at least 64 beats. It can therefore send a pair
+at once and then, on average, one beat per cycle, which is all that the R channel can return.
+Without the credit, bursts that are granted together fall due together. A memory that
+interleaves the beats of all due bursts then finishes them together, their tags free together,
+and the R channel idles until the next clump falls due.
 
-* When the stream is below its limit and no other client requests, the stream is granted.
+In the rules below the stream is waiting when it requests, is below its limit and holds enough
+credit. The stream and the other clients compete for a free tag as follows:
+
+* When the stream is waiting and no other client requests, the stream is granted.
 * When both request in the same cycle, the other client is granted first.
-* After another client is granted while the stream was waiting below its limit, the next grant
-  goes to the stream if it is still waiting. The stream's turn is dropped if it reaches its limit
-  or stops requesting.
+* After another client is granted while the stream was waiting, the next grant goes to the
+  stream if it is still waiting. The stream's turn is dropped as soon as it is no longer waiting.
 
 The stream therefore waits for at most one grant to another client, and the other clients as a
 group wait for at most one grant to the stream. Within the group the priority is strict, so a
@@ -160,32 +168,53 @@ Throughput
 
 The requirements ask for at least 85% of cycles to carry a read beat during a long TREE job, with
 500-cycle memory latency and 10% random R-channel stalls. Because the memory holds back a beat on
-10% of the cycles, 90% is the ceiling. 12 stream tags of 64 beats cover the latency only if the
-memory returns the stream's bursts about in order. When it interleaves the beats of every due
-burst, all of them finish late and hold their tags longer. When it returns whole bursts out of
-order, the younger pairs wait in the buffer until the older one is delivered, and their tags stay
-held meanwhile.
+10% of the cycles, 90% is the ceiling. The 12 stream tags hold 768 beats, so a tag may be held
+for about 850 cycles on average from grant to release if the port is to stay busy. With 500 cycles
+of latency that leaves about 350 cycles for the burst to arrive and be delivered.
 
-The throughput run of ``make test-rd_path`` has the stream alone issue 200 pairs of 64-beat bursts
-with consumers always ready, and measures the share of cycles with an R beat from a warm-up of
-1,000 cycles after the first beat until the last request is accepted. The test fails below 85%
-when bursts return in order. The two other memory orders are measured and printed only.
+Three things stretch that time. A memory that interleaves the beats of every due burst makes each
+burst arrive over several hundred cycles. Words are delivered in request order, so a burst that
+has arrived waits behind an older one that has not. At the top level the arrays take a group of
+four tokens in exactly the time the port needs to read it (64 cycles at 64 query rows), so a
+backlog in the buffer drains only slowly, and its tags stay held meanwhile. The issue credit
+removes the clumps that a fixed latency and an interleaving memory would otherwise form. It does
+not help when the latency itself is spread.
+
+The throughput runs of ``make test-rd_path`` have the stream alone issue 200 pairs of 64-beat
+bursts with the consumers always ready, and measure the share of cycles with an R beat from a
+warm-up of 1,000 cycles after the first beat until the last request is accepted. At a fixed
+500-cycle latency the test fails below 85% for bursts in order and for interleaved beats. The
+other orders are measured and printed only.
 
 .. list-table::
    :header-rows: 1
 
-   * - Memory return order
+   * - Latency
+     - Memory return order
      - Read-beat share, seeds 1 to 3, both simulators
      - Checked
-   * - Whole bursts in AR order
-     - 89.7% to 90.2%
+   * - 500 cycles
+     - Whole bursts in AR order
+     - 89.7% to 90.1%
      - at least 85%
-   * - Beats of all due bursts interleaved at random
-     - 80.3% to 84.4%
+   * - 500 cycles
+     - Beats of all due bursts interleaved at random
+     - 89.8% to 90.4%
+     - at least 85%
+   * - 500 cycles
+     - Whole due bursts in random order
+     - 83.2% to 86.3%
      - reported only
-   * - Whole bursts in random order
-     - 73.5% to 78.4%
+   * - 300 to 700 cycles
+     - Beats of all due bursts interleaved at random
+     - 80.6% to 84.3%
      - reported only
+   * - 300 to 700 cycles
+     - Whole due bursts in random order
+     - 81.3% to 85.4%
+     - reported only
+
+The top-level figures, with the arrays as the consumer, are in the Measured results document.
 
 Implementation
 --------------
@@ -208,7 +237,10 @@ Implementation
 The block holds about 16,900 flops, three quarters of them in the gather registers. A synthesis of
 the block alone at the ASAP7 slow corner meets the 2.222 ns clock, by an
 estimate of the layout. The longest path runs from a client's queue pointer through the candidate
-word and the read pick to the error flag of the word that is read.
+word and the read pick to the error flag of the word that is read. The issue credit was added
+later. The issue stage alone was then synthesized again at the ASAP7 slow corner with 0.444 ns of
+delay at every port, and meets 2.222 ns with about 0.46 ns to spare by the layout estimate, as it
+did without the credit. The whole block has not been synthesized again.
 
 Verification
 ------------
@@ -220,13 +252,16 @@ address range and by burst number, random consumer readiness and a toggling ``ho
 resets the block in mid-traffic and then requests on the stream and the setup client in the first
 cycle after reset. The testbench checks every word of every client against the memory, in the
 expected order, with its beat count, ``last``, ``err`` and ``stream_is_v_o``. It also checks the
-grant rule above, the stream's tag count against ``stream_tags_o``, and that no ARID is reused
-while outstanding. A watchdog ends the run after 20,000 cycles without progress, and the random
-phases must reach each of these cases at least once: the stream at 12 tags, the stream at 9 tags
-under hold, a stream grant by turn, all 16 tags busy, a word with an error and interleaved beats.
+grant rule above against its own copy of the issue credit, the stream's tag count against
+``stream_tags_o``, and that no ARID is reused while outstanding. The throughput runs add latency
+spread over 300 to 700 cycles, with interleaved beats and with whole bursts in random order. A
+watchdog ends the run after 20,000 cycles without progress, and the random phases must reach each
+of these cases at least once: the stream at 12 tags, the stream at 9 tags under hold, a stream
+grant by turn, all 16 tags busy, a word with an error, interleaved beats and the stream held back
+by its credit.
 
-Assertions in the RTL check request and output handshakes, that only free tags are granted and
-only busy tags freed, that every R beat names an outstanding tag, that RLAST comes exactly on the
+Assertions in the RTL check request and output handshakes, that only free tags are granted and only
+busy tags freed, that every R beat names an outstanding tag, that RLAST comes exactly on the
 burst's last beat, that no gather lane is written twice before its word is staged, that no read
-meets a write on the RAM port, that no word is read before it is written, and the stream's tag
-limit.
+meets a write on the RAM port, that no word is read before it is written, the stream's tag limit,
+and that the stream is granted only with a full burst of credit.

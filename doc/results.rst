@@ -18,8 +18,14 @@ Targets
    * - Read-beat share, 64-row tree over an 8,192-token prefix, 500-cycle latency, 10% random
        R stalls
      - at least 85%
-     - 87.2% of the cycles from doorbell to completion
-     - ``make perf`` (case ``target_read_beats``)
+     - 87.5% of the cycles from doorbell to completion with the beats of due bursts
+       interleaved, 87.9% with whole bursts in order
+     - ``make perf`` (cases ``target_read_beats``, ``read_share_fixed_500``)
+   * - The same tree at 300 to 700 cycles of latency, 10% random R stalls
+     - at least 85%
+     - 85.5% with whole bursts in the order they fall due. 79.3% with the beats of due bursts
+       interleaved, which misses the target (see Known issues)
+     - ``make perf`` (cases ``read_share_spread_bursts``, ``read_share_spread_beats``)
    * - FORK of a 32,768-token sequence
      - at most 1,500 cycles
      - 789 cycles with table write-backs outstanding, 965 cycles beside three APPENDs of the same
@@ -62,10 +68,11 @@ Unit figures
    * - Page allocator
      - 2,048 count increments in 516 cycles on four lanes
      - ``make test-page_alloc``
-   * - Read path alone, 500-cycle latency, 10% R stalls
-     - 89.7% to 90.2% with bursts returned in request order, 80.3% to 84.4% with beats of all
-       bursts interleaved, 73.5% to 78.4% with whole bursts in random order (the last two
-       printed, not asserted)
+   * - Read path alone, 10% R stalls
+     - At 500 cycles of latency, 89.7% to 90.1% with bursts returned in request order, 89.8% to
+       90.4% with beats of all due bursts interleaved, 83.2% to 86.3% with whole bursts in random
+       order. At 300 to 700 cycles, 80.6% to 84.3% interleaved and 81.3% to 85.4% with whole
+       bursts in random order (the last three printed, not asserted)
      - ``make test-rd_path``
    * - Scheduler, weights 1, 2 and 3 on three contexts
      - shares of 0.162 to 0.165, 0.330 to 0.332 and 0.504 to 0.508
