@@ -353,6 +353,9 @@ Test plan
    * - ``target_read_beats``
      - Read-beat share of a 64-row tree over 8,192 tokens at 500-cycle latency and 10% R stalls
        against 85%
+   * - ``read_share_fixed_500``, ``read_share_spread_bursts``, ``read_share_spread_beats``
+     - The same tree and target with whole bursts in order at 500 cycles, and at 300 to 700
+       cycles with whole bursts as they fall due or with interleaved beats
    * - ``count_overflow``
      - 255 sharers of a page, COUNT_OVERFLOW on the next FORK with nothing changed, and a
        copy-on-write from a page with 255 sharers
