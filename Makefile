@@ -84,12 +84,13 @@ mutants:
 test: test-units test-top mutants
 
 # Measured targets: read-beat share of a 64-row tree over 8,192 tokens, and FORK of 32,768 tokens
-PERF_CASES := target_read_beats fork_timing fork_latency_500
+PERF_CASES := target_read_beats read_share_fixed_500 read_share_spread_bursts \
+  read_share_spread_beats fork_timing fork_latency_500
 
 perf:
-	@bash dv/scripts/run_top.sh $(foreach c,$(PERF_CASES),dv/tests/cases/$(c).cmd); \
+	@bash dv/scripts/run_top.sh $(PERF_CASES:%=dv/tests/cases/%.cmd); \
 	  status=$$?; \
-	  grep -h "measure:" $(foreach c,$(PERF_CASES),$(BUILD)/dv/top/run/$(c)/sim.log); \
+	  for c in $(PERF_CASES); do grep -H "measure:" $(BUILD)/dv/top/run/$$c/sim.log; done; \
 	  exit $$status
 
 model:

@@ -161,9 +161,13 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
    * - ``scale bits=``, ``quantum value=``
      - ``SOFTMAX_SCALE`` as FP32 bits, and ``QUANTUM``
    * - ``mem read=MIN..MAX write=MIN..MAX rstall= arstall= awstall= wstall= interleave=on|off
-       reorder=on|off``
+       rorder=issue|ready reorder=on|off``
      - Memory latency in cycles, R-channel stall and AR, AW and W backpressure in percent, at
-       any time
+       any time. With ``interleave=on`` every R beat comes from a due burst picked at random.
+       With ``interleave=off`` a burst runs to its end once started, and the next one is the
+       oldest due burst (``rorder=issue``, the default) or the one that became due first
+       (``rorder=ready``). With ``reorder=on`` the B response of a random due write comes next,
+       and with ``reorder=off`` the oldest.
    * - ``error [read|write|both] range=LOW..HIGH count=N resp=slverr|decerr
        beat=first|middle|all``, ``error clear``
      - Error response on every burst overlapping the range, or with ``count`` on the Nth such
@@ -388,6 +392,9 @@ Test plan
    * - ``target_read_beats``
      - Read-beat share of a 64-row tree over 8,192 tokens at 500-cycle latency and 10% R stalls
        against 85%
+   * - ``read_share_fixed_500``, ``read_share_spread_bursts``, ``read_share_spread_beats``
+     - The same tree and target with whole bursts in order at 500 cycles, and at 300 to 700
+       cycles with whole bursts as they fall due or with interleaved beats
    * - ``count_overflow``
      - 255 sharers of a page, COUNT_OVERFLOW on the next FORK with nothing changed, and a
        copy-on-write from a page with 255 sharers
