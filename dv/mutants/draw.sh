@@ -5,6 +5,9 @@ set -euo pipefail
 cd "$(git rev-parse --show-toplevel)"
 
 count=${1:-30}
+shift || true
+files=("$@")
+((${#files[@]} > 0)) || files=(rtl/core rtl/common rtl/fp)
 table=dv/mutants/table.tsv
 operators=(equal not_equal compare logic step constant invert condition reset index)
 
@@ -13,10 +16,11 @@ random_source() {
   openssl enc -aes-256-ctr -pass pass:yarram-mutants -nosalt -pbkdf2 </dev/zero 2>/dev/null
 }
 
-# List candidate lines of the committed RTL as file, line, kind, reset flag and text
+# List candidate lines of the committed RTL, or of the given files, as file, line, kind, reset
+# flag and text
 candidates() {
   local file
-  for file in $(git ls-tree -r --name-only HEAD rtl/core rtl/common rtl/fp | grep '\.sv$'); do
+  for file in $(git ls-tree -r --name-only HEAD -- "${files[@]}" | grep '\.sv$'); do
     git show "HEAD:$file" | awk -v file="$file" -f dv/mutants/classify.awk
   done
 }
@@ -50,9 +54,13 @@ echo "draw: $(grep -c '^M[0-9]' "$table" || true) rows in the table, adding $cou
 drawn=$(mktemp)
 trap 'rm -f "$drawn"' EXIT
 
-# Draw from lines not yet in the table, half control and half data
-want_control=$(((count + 1) / 2))
-want_data=$((count / 2))
+# Draw from lines not yet in the table, so that the whole table is half control and half data
+have_control=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ && $5 == "control"' "$table" | wc -l)
+have_rows=$(grep -c '^M[0-9]' "$table" || true)
+want_control=$(((have_rows + count + 1) / 2 - have_control))
+((want_control >= 0)) || want_control=0
+((want_control <= count)) || want_control=$count
+want_data=$((count - want_control))
 while IFS=$'\t' read -r file line kind reset text; do
   if grep -q -P "^M\\d+\\t\\Q$file\\E\\t$line\\t" "$table"; then
     continue
