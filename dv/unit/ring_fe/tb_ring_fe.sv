@@ -1,0 +1,783 @@
+// Ring front end unit test
+
+module tb_ring_fe;
+  import yr_pkg::*;
+
+  localparam int unsigned Tenants = 4;
+  localparam int unsigned Commands = 400;
+  localparam int unsigned Watchdog = 300000;
+  localparam int unsigned StallLimit = 3000;
+  localparam int unsigned SeqsPerTenant = 8;
+  localparam int unsigned SlotsPerTenant = 16;
+  localparam int unsigned TableSlots = Tenants * SlotsPerTenant;
+  localparam int unsigned SqEntries = 16;
+  localparam addr_t SqRegion = 40'h10_0000_0000;
+  localparam addr_t WinRegion = 40'h20_0000_0000;
+  localparam addr_t WinBytes = 40'h0100_0000;
+  localparam addr_t TableBase = 40'h00_8000_0000;
+
+  typedef enum int {
+    V_WAIT,
+    V_FAIL,
+    V_SEQ_NEW,
+    V_DISPATCH
+  } verdict_e;
+
+  typedef struct {
+    logic live[NUM_SEQS];
+    lock_e lock[NUM_SEQS];
+    logic fault[NUM_SEQS];
+    tenant_t owner[NUM_SEQS];
+    len_t length[NUM_SEQS];
+    logic [NODE_CNT_W-1:0] draft[NUM_SEQS];
+    slot_t slot[NUM_SEQS];
+    logic [LIST_W-1:0] list_offset[NUM_SEQS];
+    bit slot_held[MAX_TABLE_SLOTS];
+    bit has_job[NUM_TENANTS];
+  } world_t;
+
+  typedef struct {
+    int unsigned unit;
+    tenant_t tenant;
+    opcode_e opcode;
+    seq_t seq;
+    seq_t seq2;
+    len_t count;
+    logic [63:0] path;
+    int unsigned due;
+    int unsigned stage;
+  } job_t;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned last_progress = 0;
+
+  // Settings
+  addr_t [NUM_TENANTS-1:0] sq_base;
+  ring_idx_t [NUM_TENANTS-1:0] sq_mask;
+  ring_idx_t [NUM_TENANTS-1:0] sq_tail = '0;
+  ring_idx_t [NUM_TENANTS-1:0] cq_mask;
+  ring_idx_t [NUM_TENANTS-1:0] cq_head = '0;
+  ring_idx_t [NUM_TENANTS-1:0] cq_tail = '0;
+  addr_t [NUM_TENANTS-1:0] win_base;
+  logic [NUM_TENANTS-1:0][AXI_ADDR_W:0] win_size;
+  logic [NUM_TENANTS-1:0] ring_enable;
+
+  // Outputs and harness-driven inputs
+  ring_idx_t [NUM_TENANTS-1:0] sq_head;
+  logic [NUM_TENANTS-1:0][3:0] ring_status;
+  logic fault;
+  logic retire_valid = 1'b0;
+  tenant_t retire_tenant = '0;
+  logic desc_req_valid;
+  rd_req_t desc_req;
+  logic desc_req_ready = 1'b0;
+  logic desc_word_valid = 1'b0;
+  rd_word_t desc_word = '0;
+  logic desc_word_ready;
+  logic [NUM_SEQS-1:0] seq_live;
+  lock_e [NUM_SEQS-1:0] seq_lock;
+  logic [NUM_SEQS-1:0] seq_fault;
+  tenant_t [NUM_SEQS-1:0] seq_tenant;
+  logic lookup_valid;
+  seq_t lookup_seq;
+  logic lookup_ready = 1'b0;
+  logic lookup_rsp_valid = 1'b0;
+  seq_entry_t lookup_rsp = '0;
+  logic upd_valid;
+  seq_upd_t upd;
+  logic [NUM_TENANTS-1:0] has_job;
+  logic [NUM_TENANTS-1:0] tree_pending;
+  logic kvw_valid;
+  dispatch_t kvw;
+  logic kvw_ready = 1'b0;
+  logic fork_valid;
+  dispatch_t fork_cmd;
+  logic fork_ready = 1'b0;
+  logic tree_valid;
+  dispatch_t tree_cmd;
+  logic tree_ready = 1'b0;
+  logic done_valid;
+  done_t done;
+  logic done_ready = 1'b0;
+  logic slot_release_valid = 1'b0;
+  slot_t slot_release = '0;
+
+  // Model state
+  world_t world;
+  world_t world_last;
+  desc_t ring_mem[NUM_TENANTS][SqEntries];
+  bit ring_bad[NUM_TENANTS][SqEntries];
+  ring_idx_t next_index[NUM_TENANTS];
+  int unsigned issued[NUM_TENANTS];
+  int unsigned acted = 0;
+  int unsigned dispatched = 0;
+  int unsigned failed = 0;
+  int unsigned created = 0;
+  int unsigned status_seen[8];
+  job_t jobs[$];
+  tenant_t retires[$];
+  slot_t releases[$];
+  bit drained[NUM_SEQS];
+  rd_req_t reads[$];
+  int unsigned read_due[$];
+  bit done_valid_last = 1'b0;
+  int unsigned child_due = 0;
+  seq_t child_seq;
+  slot_t child_slot;
+  tenant_t child_tenant;
+  int unsigned lookup_due = 0;
+  bit lookup_open = 1'b0;
+  seq_t lookup_at;
+
+  always #5 clk_i = ~clk_i;
+
+  // Show the table to the front end as it stands after each edge
+  task automatic show_table();
+    logic [NUM_SEQS-1:0] live;
+    lock_e [NUM_SEQS-1:0] lock;
+    logic [NUM_SEQS-1:0] faulted;
+    tenant_t [NUM_SEQS-1:0] owner;
+    logic [NUM_TENANTS-1:0] job;
+    for (int s = 0; s < NUM_SEQS; s++) begin
+      live[s] = world.live[s];
+      lock[s] = world.lock[s];
+      faulted[s] = world.fault[s];
+      owner[s] = world.owner[s];
+    end
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      job[t] = world.has_job[t];
+    end
+    seq_live <= live;
+    seq_lock <= lock;
+    seq_fault <= faulted;
+    seq_tenant <= owner;
+    has_job <= job;
+  endtask
+
+  yr_ring_fe u_dut (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .enable_i(1'b1),
+      .table_base_i(TableBase),
+      .table_slots_i((SLOT_W + 1)'(TableSlots)),
+      .ring_enable_i(ring_enable),
+      .sq_base_i(sq_base),
+      .sq_mask_i(sq_mask),
+      .sq_tail_i(sq_tail),
+      .cq_mask_i(cq_mask),
+      .cq_head_i(cq_head),
+      .win_base_i(win_base),
+      .win_size_i(win_size),
+      .clear_halt_i('0),
+      .sq_head_o(sq_head),
+      .ring_status_o(ring_status),
+      .fault_o(fault),
+      .cq_tail_i(cq_tail),
+      .cpl_retire_valid_i(retire_valid),
+      .cpl_retire_tenant_i(retire_tenant),
+      .cpl_error_i('0),
+      .msi_error_i('0),
+      .desc_req_valid_o(desc_req_valid),
+      .desc_req_o(desc_req),
+      .desc_req_ready_i(desc_req_ready),
+      .desc_word_valid_i(desc_word_valid),
+      .desc_word_i(desc_word),
+      .desc_word_ready_o(desc_word_ready),
+      .seq_live_i(seq_live),
+      .seq_lock_i(seq_lock),
+      .seq_fault_i(seq_fault),
+      .seq_tenant_i(seq_tenant),
+      .lookup_valid_o(lookup_valid),
+      .lookup_seq_o(lookup_seq),
+      .lookup_ready_i(lookup_ready),
+      .lookup_rsp_valid_i(lookup_rsp_valid),
+      .lookup_rsp_i(lookup_rsp),
+      .upd_valid_o(upd_valid),
+      .upd_o(upd),
+      .upd_ready_i(1'b1),
+      .has_job_i(has_job),
+      .tree_pending_o(tree_pending),
+      .kvw_valid_o(kvw_valid),
+      .kvw_o(kvw),
+      .kvw_ready_i(kvw_ready),
+      .fork_valid_o(fork_valid),
+      .fork_o(fork_cmd),
+      .fork_ready_i(fork_ready),
+      .tree_valid_o(tree_valid),
+      .tree_o(tree_cmd),
+      .tree_ready_i(tree_ready),
+      .done_valid_o(done_valid),
+      .done_o(done),
+      .done_ready_i(done_ready),
+      .slot_release_valid_i(slot_release_valid),
+      .slot_release_i(slot_release)
+  );
+
+  // Handshake checks
+  a_one_unit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({kvw_valid, fork_valid, tree_valid}))
+  else begin
+    $error("ring_fe: more than one unit offered a command");
+    errors++;
+  end
+  a_done_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (done_valid && !done_ready) |=> (done_valid && $stable(done)))
+  else begin
+    $error("ring_fe: completion dropped or changed before it was taken");
+    errors++;
+  end
+  a_desc_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (desc_req_valid && !desc_req_ready) |=> (desc_req_valid && $stable(desc_req)))
+  else begin
+    $error("ring_fe: descriptor read dropped or changed before it was taken");
+    errors++;
+  end
+  a_no_halt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ring_status == '0) && !fault)
+  else begin
+    $error("ring_fe: ring status or fault raised with no failed transfer");
+    errors++;
+  end
+
+  function automatic int unsigned plusarg_seed();
+    int unsigned value;
+    if (!$value$plusargs("seed=%d", value)) begin
+      value = 1;
+    end
+    return value;
+  endfunction
+
+  // Software's own view of its live sequences, used only to aim commands
+  bit believed[NUM_TENANTS][SeqsPerTenant];
+  int unsigned believed_draft[NUM_TENANTS][SeqsPerTenant];
+
+  function automatic seq_t own_seq(int unsigned t);
+    return seq_t'(t * 32 + $urandom_range(SeqsPerTenant - 1));
+  endfunction
+
+  function automatic seq_t pick_seq(int unsigned t, bit live);
+    int unsigned start;
+    start = $urandom_range(SeqsPerTenant - 1);
+    for (int i = 0; i < SeqsPerTenant; i++) begin
+      int unsigned k;
+      k = (start + i) % SeqsPerTenant;
+      if (believed[t][k] == live) return seq_t'(t * 32 + k);
+    end
+    return seq_t'(t * 32 + start);
+  endfunction
+
+  function automatic addr_t in_window(int unsigned t, int unsigned align);
+    return win_base[t] + (addr_t'($urandom_range(32'h7f_ffff)) & ~addr_t'(align - 1));
+  endfunction
+
+  function automatic logic [63:0] table_slot(int unsigned t);
+    return 64'(TableBase + addr_t'(t * SlotsPerTenant + $urandom_range(SlotsPerTenant - 1)) * 4096);
+  endfunction
+
+  // Write one descriptor, mostly well formed and on the tenant's own sequences
+  function automatic void make_desc(int unsigned t, output desc_t d, output bit bad);
+    int unsigned pick;
+    d = '0;
+    bad = 1'b0;
+    pick = $urandom_range(99);
+    if (believed[t].sum() with (int'(item)) == 0) pick = 0;
+    d.seq = 16'(pick_seq(t, 1'b1));
+    if ((believed_draft[t][d.seq%32] != 0) && (pick >= 12) && ($urandom_range(9) < 7)) pick = 80;
+    if (pick < 12) begin
+      d.opcode = OP_SEQ_NEW;
+      d.seq = 16'(pick_seq(t, 1'b0));
+      d.arg = 16'(t);
+      d.addr0 = table_slot(t);
+      if ($urandom_range(9) == 0) d.arg = 16'((t + 2) % Tenants);
+      believed[t][d.seq%32] = 1'b1;
+      believed_draft[t][d.seq%32] = 0;
+    end else if (pick < 42) begin
+      d.opcode = OP_APPEND;
+      d.count = 16'($urandom_range(64, 1));
+      d.addr0 = 64'(in_window(t, 256));
+      d.addr1 = 64'(in_window(t, 256));
+    end else if (pick < 54) begin
+      d.opcode = OP_FORK;
+      d.arg = 16'(($urandom_range(7) == 0) ? own_seq(t) : pick_seq(t, 1'b0));
+      d.addr0 = table_slot(t);
+      believed[t][d.arg%32] = 1'b1;
+      believed_draft[t][d.arg%32] = 0;
+    end else if (pick < 72) begin
+      d.opcode = OP_TREE;
+      d.count = 16'($urandom_range(8, 1));
+      d.grp = 8'($urandom_range(4, 1));
+      d.addr0 = 64'(in_window(t, 64));
+      d.addr1 = 64'(in_window(t, 256));
+      d.addr2 = 64'(in_window(t, 4096));
+      d.addr3 = 64'(in_window(t, 4096));
+      d.addr4 = 64'(in_window(t, 256));
+      believed_draft[t][d.seq%32] = d.count;
+    end else if (pick < 92) begin
+      d.opcode = OP_ACCEPT;
+      d.addr0 = 64'($urandom) & ((64'd1 << believed_draft[t][d.seq%32]) - 1);
+      if ($urandom_range(9) == 0) d.addr0 = 64'd1 << believed_draft[t][d.seq%32];
+      believed_draft[t][d.seq%32] = 0;
+    end else begin
+      d.opcode = OP_FREE;
+      believed[t][d.seq%32] = 1'b0;
+    end
+    if ($urandom_range(19) == 0) begin
+      d.seq = 16'(own_seq((t + 1) % Tenants));
+    end
+
+    // Break one field of a few descriptors
+    if ($urandom_range(11) == 0) begin
+      bad = 1'b1;
+      unique case ($urandom_range(4))
+        0: d.opcode = 8'($urandom_range(1) ? 0 : 9);
+        1: d.reserved[$urandom_range(127)] = 1'b1;
+        2: begin
+          if (d.opcode == OP_FREE || d.opcode == OP_ACCEPT) d.addr1 = 64'h100;
+          else d.addr0[63] = 1'b1;
+        end
+        3: d.seq = 16'(NUM_SEQS + d.seq);
+        default: begin
+          if (d.opcode == OP_APPEND) begin
+            d.count = 16'($urandom_range(64, 2));
+            d.addr1 = 64'(win_base[t] + WinBytes - 40'h100);
+          end
+          else if (d.opcode == OP_SEQ_NEW || d.opcode == OP_FORK) d.addr0 = 64'(TableBase + 40'h4_0000);
+          else d.grp = 8'h1;
+          if (d.opcode == OP_TREE) d.grp = 8'd65;
+          if (d.opcode == OP_ACCEPT || d.opcode == OP_FREE) d.count = 16'h1;
+        end
+      endcase
+    end
+  endfunction
+
+  // Decide a descriptor from the specification's checks, in their order
+  function automatic verdict_e judge_desc(input world_t w, int unsigned t, desc_t d, bit bad,
+                                          output status_e status, output int unsigned unit);
+    seq_t seq;
+    seq_t child;
+    slot_t slot;
+    bit own;
+    bit child_own;
+    status = ST_OK;
+    unit = 0;
+    seq = d.seq[SEQ_W-1:0];
+    child = d.arg[SEQ_W-1:0];
+    slot = slot_t'((d.addr0[AXI_ADDR_W-1:0] - TableBase) >> 12);
+    own = w.live[seq] && (w.owner[seq] == tenant_t'(t));
+    child_own = w.live[child] && (w.owner[child] == tenant_t'(t));
+    if (bad) begin
+      status = ST_MALFORMED_COMMAND;
+      return V_FAIL;
+    end
+    if (d.opcode == OP_SEQ_NEW) begin
+      if ((d.arg != 16'(t)) || (w.live[seq] && !own)) begin
+        status = ST_FOREIGN_SEQUENCE;
+        return V_FAIL;
+      end
+      if (own && (w.lock[seq] != LOCK_IDLE)) return V_WAIT;
+      if (own || w.slot_held[slot]) begin
+        status = ST_MALFORMED_COMMAND;
+        return V_FAIL;
+      end
+      return V_SEQ_NEW;
+    end
+    if (!own || ((d.opcode == OP_FORK) && w.live[child] && !child_own)) begin
+      status = ST_FOREIGN_SEQUENCE;
+      return V_FAIL;
+    end
+    if (((w.lock[seq] != LOCK_IDLE) && !((d.opcode == OP_FREE) && (w.lock[seq] == LOCK_READING))) ||
+        ((d.opcode == OP_FORK) && child_own && (w.lock[child] != LOCK_IDLE)) ||
+        ((d.opcode == OP_TREE) && w.has_job[t])) begin
+      return V_WAIT;
+    end
+    status = ST_MALFORMED_COMMAND;
+    unique case (d.opcode)
+      OP_APPEND: begin
+        unit = 0;
+        if ((w.draft[seq] != 0) || (w.length[seq] + d.count > MAX_TOKENS)) return V_FAIL;
+      end
+      OP_FORK: begin
+        unit = 1;
+        if (child_own || (child == seq) || w.slot_held[slot] || (w.draft[seq] != 0)) return V_FAIL;
+      end
+      OP_TREE: begin
+        unit = 2;
+        if ((w.draft[seq] != 0) || (w.length[seq] + d.count > MAX_TOKENS)) return V_FAIL;
+      end
+      OP_ACCEPT: begin
+        unit = 0;
+        if ((d.addr0 >> w.draft[seq]) != 0) return V_FAIL;
+      end
+      default: unit = 1;
+    endcase
+    if (w.fault[seq] && (d.opcode != OP_FREE)) begin
+      status = ST_AXI_ERROR;
+      return V_FAIL;
+    end
+    status = ST_OK;
+    return V_DISPATCH;
+  endfunction
+
+  // Take the head descriptor of a ring in order
+  function automatic bit take_head(tenant_t t, ring_idx_t index, output desc_t d, output bit bad);
+    if ((int'(t) >= Tenants) || (index != next_index[t])) begin
+      $error("ring_fe: tenant %0d slot %0d acted on, expected slot %0d", t, index,
+             (int'(t) < Tenants) ? next_index[t] : 0);
+      errors++;
+      return 1'b0;
+    end
+    d = ring_mem[t][index];
+    bad = ring_bad[t][index];
+    next_index[t] = (next_index[t] + 1'b1) & sq_mask[t];
+    acted++;
+    last_progress = cycle;
+    return 1'b1;
+  endfunction
+
+  // Compare a dispatched command with its descriptor and the table
+  function automatic void check_dispatch(int unsigned unit, dispatch_t cmd);
+    desc_t d;
+    bit bad;
+    status_e status;
+    int unsigned want_unit;
+    verdict_e verdict;
+    seq_t seq;
+    if (!take_head(cmd.cmd.tenant, cmd.cmd.index, d, bad)) return;
+    seq = d.seq[SEQ_W-1:0];
+    verdict = judge_desc(world, cmd.cmd.tenant, d, bad, status, want_unit);
+    if ((verdict != V_DISPATCH) || (want_unit != unit)) begin
+      $error("ring_fe: tenant %0d slot %0d opcode %0d dispatched to unit %0d, expected verdict %s status %0d unit %0d",
+             cmd.cmd.tenant, cmd.cmd.index, d.opcode, unit, verdict.name(), status, want_unit);
+      errors++;
+      return;
+    end
+    if ((cmd.cmd.opcode != opcode_e'(d.opcode)) || (cmd.cmd.seq != seq) ||
+        (cmd.cmd.seq2 != d.arg[SEQ_W-1:0]) || (cmd.cmd.count != d.count) ||
+        (cmd.cmd.grp != d.grp[NODE_CNT_W-1:0]) || (cmd.cmd.path != d.addr0) ||
+        (cmd.cmd.addr0 != d.addr0[AXI_ADDR_W-1:0]) || (cmd.cmd.addr1 != d.addr1[AXI_ADDR_W-1:0]) ||
+        (cmd.cmd.addr2 != d.addr2[AXI_ADDR_W-1:0]) || (cmd.cmd.addr3 != d.addr3[AXI_ADDR_W-1:0]) ||
+        (cmd.cmd.addr4 != d.addr4[AXI_ADDR_W-1:0]) || (cmd.cmd.length != world.length[seq]) ||
+        (cmd.entry.length != world.length[seq]) || (cmd.entry.draft != world.draft[seq])) begin
+      $error("ring_fe: tenant %0d slot %0d dispatch fields differ from the descriptor", cmd.cmd.tenant,
+             cmd.cmd.index);
+      errors++;
+    end
+    if ((d.opcode == OP_FORK) &&
+        (cmd.cmd.slot != slot_t'((d.addr0[AXI_ADDR_W-1:0] - TableBase) >> 12))) begin
+      $error("ring_fe: FORK table slot %0d", cmd.cmd.slot);
+      errors++;
+    end
+    if (!upd_valid || (upd.seq != seq) || !upd.write_lock ||
+        (upd.entry.lock != ((world.lock[seq] == LOCK_READING) ? LOCK_DRAINING : LOCK_BUSY))) begin
+      $error("ring_fe: dispatch of seq %0d without its lock update", seq);
+      errors++;
+    end
+    dispatched++;
+    jobs.push_back('{unit, cmd.cmd.tenant, opcode_e'(d.opcode), seq, d.arg[SEQ_W-1:0], d.count, d.addr0,
+                     cycle + $urandom_range(40, 2), 0});
+    if (d.opcode == OP_FORK) begin
+      child_due = 2;
+      child_seq = d.arg[SEQ_W-1:0];
+      child_slot = cmd.cmd.slot;
+      child_tenant = cmd.cmd.tenant;
+      world.slot_held[child_slot] = 1'b1;
+    end
+    if (d.opcode == OP_TREE) begin
+      world.has_job[cmd.cmd.tenant] = 1'b1;
+    end
+  endfunction
+
+  // Compare a completion made by the front end, decided one cycle earlier
+  function automatic void check_done(done_t value);
+    desc_t d;
+    bit bad;
+    status_e status;
+    int unsigned unit;
+    verdict_e verdict;
+    seq_t seq;
+    if (!take_head(value.tenant, value.index, d, bad)) return;
+    seq = d.seq[SEQ_W-1:0];
+    verdict = judge_desc(world_last, value.tenant, d, bad, status, unit);
+    if (!(((verdict == V_FAIL) && (value.status == status)) ||
+          ((verdict == V_SEQ_NEW) && (value.status == ST_OK)))) begin
+      $error("ring_fe: tenant %0d slot %0d opcode %0d seq %0d completed with status %0d, expected verdict %s status %0d (live %0b owner %0d lock %0d)",
+             value.tenant, value.index, d.opcode, seq, value.status, verdict.name(), status,
+             world_last.live[seq], world_last.owner[seq], world_last.lock[seq]);
+      errors++;
+    end
+    // A seq of 512 or more names no sequence, so its length is not judged
+    if ((value.opcode != opcode_e'(d.opcode)) || (value.seq != d.seq) ||
+        ((d.seq < NUM_SEQS) &&
+         (value.length != ((verdict == V_FAIL && world_last.live[seq] &&
+                            world_last.owner[seq] == value.tenant) ? world_last.length[seq] : '0)))) begin
+      $error("ring_fe: tenant %0d slot %0d completion opcode %0d seq %0d length %0d", value.tenant,
+             value.index, value.opcode, value.seq, value.length);
+      errors++;
+    end
+    if (verdict == V_FAIL) begin
+      failed++;
+      status_seen[status]++;
+    end else begin
+      created++;
+      world.slot_held[slot_t'((d.addr0[AXI_ADDR_W-1:0] - TableBase) >> 12)] = 1'b1;
+    end
+    retires.push_back(value.tenant);
+  endfunction
+
+  // Apply a sequence table update as the table would
+  function automatic void apply_update(seq_upd_t value);
+    if (value.unless_draining && (world.lock[value.seq] == LOCK_DRAINING)) return;
+    if (value.write_fields) begin
+      world.owner[value.seq] = value.entry.tenant;
+      world.length[value.seq] = value.entry.length;
+      world.draft[value.seq] = value.entry.draft;
+      world.slot[value.seq] = value.entry.slot;
+      world.list_offset[value.seq] = value.entry.list_offset;
+    end
+    if (value.write_lock) world.lock[value.seq] = value.entry.lock;
+    if (value.write_live) world.live[value.seq] = value.entry.live;
+    if (value.write_fault) world.fault[value.seq] = value.entry.fault;
+  endfunction
+
+  // Finish the jobs of the executing units that are due
+  function automatic void run_jobs();
+    for (int i = 0; i < jobs.size(); i++) begin
+      job_t job;
+      job = jobs[i];
+      if (job.due > cycle) continue;
+      unique case (job.opcode)
+        OP_APPEND: begin
+          world.length[job.seq] += job.count;
+          world.lock[job.seq] = LOCK_IDLE;
+        end
+        OP_ACCEPT: begin
+          world.length[job.seq] += $countones(job.path);
+          world.draft[job.seq] = '0;
+          world.lock[job.seq] = LOCK_IDLE;
+        end
+        OP_FORK: begin
+          world.length[job.seq2] = world.length[job.seq];
+          world.lock[job.seq2] = LOCK_IDLE;
+          world.lock[job.seq] = LOCK_IDLE;
+        end
+        OP_TREE: begin
+          if (job.stage == 0) begin
+            world.draft[job.seq] = job.count[NODE_CNT_W-1:0];
+            if (world.lock[job.seq] == LOCK_BUSY) world.lock[job.seq] = LOCK_READING;
+            jobs[i].stage = 1;
+            jobs[i].due = cycle + $urandom_range(60, 2);
+            continue;
+          end
+          if (world.lock[job.seq] == LOCK_READING) world.lock[job.seq] = LOCK_IDLE;
+          if (world.lock[job.seq] == LOCK_DRAINING) drained[job.seq] = 1'b1;
+          world.has_job[job.tenant] = 1'b0;
+        end
+        default: begin
+          if ((world.lock[job.seq] == LOCK_DRAINING) && !drained[job.seq]) continue;
+          drained[job.seq] = 1'b0;
+          world.live[job.seq] = 1'b0;
+          world.lock[job.seq] = LOCK_IDLE;
+          world.draft[job.seq] = '0;
+          world.length[job.seq] = '0;
+          releases.push_back(world.slot[job.seq]);
+        end
+      endcase
+      retires.push_back(job.tenant);
+      jobs.delete(i);
+      i--;
+    end
+  endfunction
+
+  // Check actions against the model, then update the model and drive the next cycle
+  initial begin
+    void'($urandom(plusarg_seed()));
+    forever begin
+      @(posedge clk_i);
+      if (!rst_ni) continue;
+
+      if (kvw_valid && kvw_ready) check_dispatch(0, kvw);
+      if (fork_valid && fork_ready) check_dispatch(1, fork_cmd);
+      if (tree_valid && tree_ready) check_dispatch(2, tree_cmd);
+      if (done_valid && !done_valid_last) check_done(done);
+      world_last = world;
+      done_valid_last = done_valid && !done_ready;
+
+      // Table updates of the front end
+      if ((child_due == 1) && !upd_valid) begin
+        $error("ring_fe: no child update after FORK");
+        errors++;
+      end
+      if (upd_valid) begin
+        if ((child_due == 1) && ((upd.seq != child_seq) || !upd.write_live || !upd.entry.live ||
+                                 (upd.entry.lock != LOCK_BUSY) || (upd.entry.slot != child_slot) ||
+                                 (upd.entry.tenant != child_tenant))) begin
+          $error("ring_fe: FORK child update of seq %0d differs", upd.seq);
+          errors++;
+        end
+        apply_update(upd);
+      end
+      if (child_due != 0) child_due--;
+      if (slot_release_valid) world.slot_held[slot_release] = 1'b0;
+      run_jobs();
+      show_table();
+
+      // Lookups answer from the table as it is when they answer
+      lookup_rsp_valid <= 1'b0;
+      if (lookup_valid && lookup_ready) begin
+        lookup_open = 1'b1;
+        lookup_at = lookup_seq;
+        lookup_due = cycle + $urandom_range(4, 1);
+      end
+      if (lookup_open && (cycle >= lookup_due)) begin
+        seq_entry_t entry;
+        entry.live = world.live[lookup_at];
+        entry.lock = world.lock[lookup_at];
+        entry.fault = world.fault[lookup_at];
+        entry.tenant = world.owner[lookup_at];
+        entry.length = world.length[lookup_at];
+        entry.draft = world.draft[lookup_at];
+        entry.slot = world.slot[lookup_at];
+        entry.list_offset = world.list_offset[lookup_at];
+        lookup_rsp_valid <= 1'b1;
+        lookup_rsp <= entry;
+        lookup_open = 1'b0;
+      end
+      lookup_ready <= ($urandom_range(3) != 0);
+
+      // Descriptor reads answer in order
+      if (desc_req_valid && desc_req_ready) begin
+        reads.push_back(desc_req);
+        read_due.push_back(cycle + $urandom_range(12, 2));
+      end
+      desc_word_valid <= 1'b0;
+      if ((reads.size() != 0) && (read_due[0] <= cycle)) begin
+        rd_req_t req;
+        int unsigned t;
+        int unsigned index;
+        rd_word_t word;
+        req = reads.pop_front();
+        void'(read_due.pop_front());
+        t = int'((req.addr - SqRegion) >> 16);
+        index = int'(req.addr[15:6]);
+        if ((t >= Tenants) || (index >= SqEntries) || (req.addr[5:0] != '0) || (req.beats_m1 != 1)) begin
+          $error("ring_fe: descriptor read at 0x%0h of %0d beats", req.addr, req.beats_m1 + 1);
+          errors++;
+        end
+        word = '0;
+        word.data[DESC_BYTES*8-1:0] = ring_mem[t%Tenants][index%SqEntries];
+        word.beats_m1 = 2'd1;
+        word.last = 1'b1;
+        desc_word_valid <= 1'b1;
+        desc_word <= word;
+      end
+      desc_req_ready <= ($urandom_range(3) != 0);
+
+      // Completions, retires and slot releases
+      retire_valid <= 1'b0;
+      if (retires.size() != 0) begin
+        retire_valid  <= 1'b1;
+        retire_tenant <= retires.pop_front();
+      end
+      slot_release_valid <= 1'b0;
+      if (releases.size() != 0) begin
+        slot_release_valid <= 1'b1;
+        slot_release <= releases.pop_front();
+      end
+      done_ready <= ($urandom_range(2) != 0);
+      kvw_ready <= ($urandom_range(3) != 0);
+      fork_ready <= ($urandom_range(3) != 0);
+      tree_ready <= ($urandom_range(3) != 0);
+
+      // Software fills its rings
+      for (int t = 0; t < Tenants; t++) begin
+        ring_idx_t after;
+        after = (sq_tail[t] + 1'b1) & sq_mask[t];
+        if ((issued[t] < Commands) && (after != sq_head[t]) && ($urandom_range(3) == 0)) begin
+          make_desc(t, ring_mem[t][sq_tail[t]], ring_bad[t][sq_tail[t]]);
+          issued[t]++;
+          sq_tail[t] <= after;
+        end
+      end
+    end
+  end
+
+  // Set up the rings, run, drain and judge
+  initial begin
+    $display("tb_ring_fe: seed %0d", plusarg_seed());
+    for (int s = 0; s < NUM_SEQS; s++) begin
+      world.live[s] = 1'b0;
+      world.lock[s] = LOCK_IDLE;
+      world.fault[s] = 1'b0;
+      world.owner[s] = '0;
+      world.length[s] = '0;
+      world.draft[s] = '0;
+      world.slot[s] = '0;
+      world.list_offset[s] = '0;
+      drained[s] = 1'b0;
+    end
+    foreach (world.slot_held[s]) world.slot_held[s] = 1'b0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      world.has_job[t] = 1'b0;
+      sq_base[t] = SqRegion + addr_t'(t) * 40'h1_0000;
+      sq_mask[t] = (t < Tenants) ? ring_idx_t'(SqEntries - 1) : '0;
+      cq_mask[t] = ring_idx_t'(63);
+      win_base[t] = WinRegion + addr_t'(t) * 40'h1000_0000;
+      win_size[t] = (AXI_ADDR_W + 1)'(WinBytes);
+      ring_enable[t] = (t < Tenants);
+      next_index[t] = '0;
+      issued[t] = 0;
+    end
+    world_last = world;
+    show_table();
+    repeat (4) @(posedge clk_i);
+    #2 rst_ni = 1'b1;
+    for (int p = 1; p <= 4; p++) begin
+      wait (acted >= p * Commands * Tenants / 4);
+      $display("tb_ring_fe: cycle %0d, %0d commands, %0d dispatched, %0d created, %0d failed", cycle,
+               acted, dispatched, created, failed);
+    end
+    wait ((jobs.size() == 0) && (retires.size() == 0) && (releases.size() == 0));
+    repeat (20) @(posedge clk_i);
+    judge();
+  end
+
+  task automatic judge();
+    for (int t = 0; t < Tenants; t++) begin
+      if (sq_head[t] != sq_tail[t]) begin
+        $display("FAIL tb_ring_fe: tenant %0d head %0d, tail %0d", t, sq_head[t], sq_tail[t]);
+        errors++;
+      end
+    end
+    $display("tb_ring_fe: statuses: %0d foreign, %0d malformed, %0d AXI", status_seen[ST_FOREIGN_SEQUENCE],
+             status_seen[ST_MALFORMED_COMMAND], status_seen[ST_AXI_ERROR]);
+    if ((dispatched < Commands) || (created < 20) || (status_seen[ST_FOREIGN_SEQUENCE] == 0) ||
+        (status_seen[ST_MALFORMED_COMMAND] == 0)) begin
+      $display("FAIL tb_ring_fe: too few dispatches, creations or failures");
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("PASS tb_ring_fe");
+    end else begin
+      $display("FAIL tb_ring_fe: %0d errors", errors);
+      $fatal(1, "tb_ring_fe failed");
+    end
+    $finish;
+  endtask
+
+  // Count cycles and watch for a hang
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $fatal(1, "tb_ring_fe: watchdog expired");
+    end
+    if ((cycle - last_progress) > StallLimit) begin
+      $fatal(1, "tb_ring_fe: no command acted on for %0d cycles", StallLimit);
+    end
+  end
+
+endmodule
