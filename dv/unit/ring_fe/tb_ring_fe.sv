@@ -11,6 +11,7 @@ module tb_ring_fe;
   localparam int unsigned SlotsPerTenant = 16;
   localparam int unsigned TableSlots = Tenants * SlotsPerTenant;
   localparam int unsigned SqEntries = 16;
+  localparam int unsigned RecentCycles = 12;
   localparam addr_t SqRegion = 40'h10_0000_0000;
   localparam addr_t WinRegion = 40'h20_0000_0000;
   localparam addr_t WinBytes = 40'h0100_0000;
@@ -116,11 +117,14 @@ module tb_ring_fe;
   int unsigned dispatched = 0;
   int unsigned failed = 0;
   int unsigned created = 0;
+  int unsigned stale_lengths = 0;
   int unsigned status_seen[8];
   job_t jobs[$];
   tenant_t retires[$];
   slot_t releases[$];
   bit drained[NUM_SEQS];
+  len_t prior_length[NUM_SEQS];
+  int unsigned changed_at[NUM_SEQS];
   rd_req_t reads[$];
   int unsigned read_due[$];
   bit done_valid_last = 1'b0;
@@ -500,6 +504,7 @@ module tb_ring_fe;
     int unsigned unit;
     verdict_e verdict;
     seq_t seq;
+    len_t want_length;
     if (!take_head(value.tenant, value.index, d, bad)) return;
     seq = d.seq[SEQ_W-1:0];
     verdict = judge_desc(world_last, value.tenant, d, bad, status, unit);
@@ -510,13 +515,21 @@ module tb_ring_fe;
              world_last.live[seq], world_last.owner[seq], world_last.lock[seq]);
       errors++;
     end
-    // A seq of 512 or more names no sequence, so its length is not judged
+    // Take the length from before a change of the last few cycles too, because a command that
+    // fails at decode does not wait for the command in flight on its sequence. A seq of 512 or
+    // more names no sequence, so its length is not judged.
+    want_length = (verdict == V_FAIL && world_last.live[seq] && world_last.owner[seq] == value.tenant) ?
+        world_last.length[seq] : '0;
+    if ((want_length != '0) && (value.length == prior_length[seq]) &&
+        (cycle - changed_at[seq] <= RecentCycles)) begin
+      want_length = prior_length[seq];
+      stale_lengths++;
+    end
     if ((value.opcode != opcode_e'(d.opcode)) || (value.seq != d.seq) ||
-        ((d.seq < NUM_SEQS) &&
-         (value.length != ((verdict == V_FAIL && world_last.live[seq] &&
-                            world_last.owner[seq] == value.tenant) ? world_last.length[seq] : '0)))) begin
-      $error("ring_fe: tenant %0d slot %0d completion opcode %0d seq %0d length %0d", value.tenant,
-             value.index, value.opcode, value.seq, value.length);
+        ((d.seq < NUM_SEQS) && (value.length != want_length))) begin
+      $error("ring_fe: tenant %0d slot %0d completion opcode %0d seq %0d length %0d, expected opcode %0d seq %0d length %0d (status %0d)",
+             value.tenant, value.index, value.opcode, value.seq, value.length, d.opcode, d.seq,
+             want_length, status);
       errors++;
     end
     if (verdict == V_FAIL) begin
@@ -544,6 +557,13 @@ module tb_ring_fe;
     if (value.write_fault) world.fault[value.seq] = value.entry.fault;
   endfunction
 
+  // Change a length, remembering the value it replaces
+  function automatic void set_length(seq_t seq, len_t value);
+    prior_length[seq] = world.length[seq];
+    changed_at[seq] = cycle;
+    world.length[seq] = value;
+  endfunction
+
   // Finish the jobs of the executing units that are due
   function automatic void run_jobs();
     for (int i = 0; i < jobs.size(); i++) begin
@@ -552,16 +572,16 @@ module tb_ring_fe;
       if (job.due > cycle) continue;
       unique case (job.opcode)
         OP_APPEND: begin
-          world.length[job.seq] += job.count;
+          set_length(job.seq, world.length[job.seq] + job.count);
           world.lock[job.seq] = LOCK_IDLE;
         end
         OP_ACCEPT: begin
-          world.length[job.seq] += $countones(job.path);
+          set_length(job.seq, world.length[job.seq] + len_t'($countones(job.path)));
           world.draft[job.seq] = '0;
           world.lock[job.seq] = LOCK_IDLE;
         end
         OP_FORK: begin
-          world.length[job.seq2] = world.length[job.seq];
+          set_length(job.seq2, world.length[job.seq]);
           world.lock[job.seq2] = LOCK_IDLE;
           world.lock[job.seq] = LOCK_IDLE;
         end
@@ -583,7 +603,7 @@ module tb_ring_fe;
           world.live[job.seq] = 1'b0;
           world.lock[job.seq] = LOCK_IDLE;
           world.draft[job.seq] = '0;
-          world.length[job.seq] = '0;
+          set_length(job.seq, '0);
           releases.push_back(world.slot[job.seq]);
         end
       endcase
@@ -719,6 +739,8 @@ module tb_ring_fe;
       world.slot[s] = '0;
       world.list_offset[s] = '0;
       drained[s] = 1'b0;
+      prior_length[s] = '0;
+      changed_at[s] = 0;
     end
     foreach (world.slot_held[s]) world.slot_held[s] = 1'b0;
     for (int t = 0; t < NUM_TENANTS; t++) begin
@@ -753,8 +775,9 @@ module tb_ring_fe;
         errors++;
       end
     end
-    $display("tb_ring_fe: statuses: %0d foreign, %0d malformed, %0d AXI", status_seen[ST_FOREIGN_SEQUENCE],
-             status_seen[ST_MALFORMED_COMMAND], status_seen[ST_AXI_ERROR]);
+    $display("tb_ring_fe: statuses: %0d foreign, %0d malformed, %0d AXI, %0d lengths from before a change",
+             status_seen[ST_FOREIGN_SEQUENCE], status_seen[ST_MALFORMED_COMMAND],
+             status_seen[ST_AXI_ERROR], stale_lengths);
     if ((dispatched < Commands) || (created < 20) || (status_seen[ST_FOREIGN_SEQUENCE] == 0) ||
         (status_seen[ST_MALFORMED_COMMAND] == 0)) begin
       $display("FAIL tb_ring_fe: too few dispatches, creations or failures");
