@@ -1,0 +1,14 @@
++incdir+rtl/include
+rtl/pkg/yr_pkg.sv
+rtl/common/yr_ram_pkg.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/common/yr_ram_1r1w_macro.sv
+rtl/common/yr_ram_1r1w.sv
+rtl/common/yr_fifo.sv
+rtl/common/yr_arb_rr.sv
+rtl/common/yr_arb_prio.sv
+rtl/core/yr_count_share.sv
+rtl/core/yr_fork_cow.sv
+dv/unit/fork_cow/tb_fork_cow.sv
