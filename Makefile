@@ -77,9 +77,9 @@ test-units: $(addprefix test-,$(UNITS))
 test-top:
 	@bash dv/scripts/run_top.sh
 
-# Planted faults, each in a copy of the tree, against the unit testbench that must catch it
+# Planted faults, each in a copy of the tree, against the test that must catch it
 mutants:
-	@bash dv/mutants/run.sh
+	@bash dv/mutants/run.sh --top
 
 test: test-units test-top mutants
 

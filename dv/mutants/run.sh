@@ -9,6 +9,7 @@ waivers=dv/mutants/waivers.txt
 work=build/mutants
 jobs=${JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-300}
+top_limit=${MUTANT_TOP_TIMEOUT:-3600}
 with_top=0
 ids=()
 for arg in "$@"; do
@@ -29,7 +30,7 @@ copy_tree() {
 run_test() {
   local dir=$1 test=$2 unit=${2#test-}
   if [[ $test == test-top ]]; then
-    timeout -k 10 "$limit" make -C "$dir" test-top
+    timeout -k 10 "$top_limit" make -C "$dir" test-top
   else
     timeout -k 10 "$limit" make -C "$dir" "$test-sim" "${unit}_SEEDS=1"
   fi
@@ -37,9 +38,9 @@ run_test() {
 
 # Tell whether a run got as far as the test itself
 reached_test() {
-  local dir=$1 test=$2 unit=${2#test-}
+  local dir=$1 test=$2 log=${3:-$1/test.log} unit=${2#test-}
   if [[ $test == test-top ]]; then
-    grep -q '^run_top: running' "$dir/test.log"
+    grep -q '^run_top: running' "$log"
   else
     grep -q -x -F -f "$work/base/first_line.$unit" "$dir/build/unit/$unit/sim4.log" 2>/dev/null
   fi
@@ -106,24 +107,33 @@ if [[ -z $selected ]]; then
 fi
 echo "mutants: $(wc -l <<<"$selected") rows selected, $jobs jobs"
 
-# Check that every test passes on the unmodified copy first
-touch "$work/base/not_run"
-for test in $(cut -f2 <<<"$selected" | sort -u); do
+# Run one test on the unmodified copy and note whether it reaches the testbench
+base_test() {
+  local test=$1 log=$work/base/$1.log
   echo "mutants: $test on the unmodified copy"
-  if ! run_test "$work/base" "$test" >"$work/base/test.log" 2>&1; then
-    tail -20 "$work/base/test.log"
+  if ! run_test "$work/base" "$test" >"$log" 2>&1; then
+    tail -20 "$log"
     echo "mutants: FAIL, $test fails without a mutant"
-    exit 1
+    return 1
   fi
   if [[ $test != test-top ]]; then
     # Keep the first line the testbench printed, skipping any file:line diagnostics before it
     grep -v -m1 -E '^[^ ]+:[0-9]+:' "$work/base/build/unit/${test#test-}/sim4.log" >"$work/base/first_line.${test#test-}"
   fi
-  if ! reached_test "$work/base" "$test"; then
+  if ! reached_test "$work/base" "$test" "$log"; then
     echo "mutants: $test does not get as far as running on the unmodified copy"
     echo "$test" >>"$work/base/not_run"
   fi
-done
+}
+export -f base_test
+export top_limit
+
+# Check that every test passes on the unmodified copy first, in parallel
+touch "$work/base/not_run"
+if ! cut -f2 <<<"$selected" | sort -u | xargs -P "$jobs" -I{} bash -c 'base_test "$1"' _ {}; then
+  echo "mutants: FAIL, a test fails without a mutant"
+  exit 1
+fi
 
 # Run the mutants in parallel
 results=$work/results.txt
