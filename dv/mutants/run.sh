@@ -147,10 +147,14 @@ if (($(wc -w <<<"$waived") > 2)); then
   exit 1
 fi
 failed=0
+proved=0
 while read -r id status _; do
   if [[ $status != killed ]]; then
     if grep -q -x -F "$id" <<<"$waived"; then
       echo "mutants: $id $status is waived: $(awk -v id="$id" '$1 == id { $1 = ""; print substr($0, 2) }' "$waivers")"
+    elif [[ $status == survived && -d dv/mutants/equiv/$id ]] && bash dv/mutants/prove.sh "$id"; then
+      echo "mutants: $id survived and is proved equivalent"
+      proved=$((proved + 1))
     else
       failed=$((failed + 1))
     fi
@@ -159,6 +163,7 @@ done <"$results"
 for status in killed survived not_built not_run timeout gone; do
   printf 'mutants: %s %d\n' "$status" "$(awk -v s="$status" '$2 == s' "$results" | wc -l)"
 done
+echo "mutants: proved equivalent $proved"
 if ((failed > 0)); then
   echo "mutants: FAIL, $failed mutants not killed and not waived"
   exit 1

@@ -1,0 +1,23 @@
+rtl/pkg/yr_pkg.sv
+rtl/common/yr_ram_pkg.sv
+rtl/macros/fakeram7_2048x39.sv
+rtl/macros/fakeram7_256x256.sv
+rtl/macros/fakeram7_64x256.sv
+rtl/macros/fakeram_256x128.sv
+rtl/macros/fakeram_256x64.sv
+rtl/macros/fakeram7_256x32.sv
+rtl/macros/fakeram7_128x64.sv
+rtl/macros/fakeram_512x8.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/common/yr_ram_1p_macro.sv
+rtl/common/yr_ram_1p.sv
+rtl/common/yr_ram_1r1w_macro.sv
+rtl/common/yr_ram_1r1w.sv
+rtl/common/yr_fifo.sv
+rtl/common/yr_arb_rr.sv
+rtl/common/yr_arb_prio.sv
+rtl/core/yr_bt_cache_tags.sv
+rtl/core/yr_bt_cache_wb.sv
+rtl/core/yr_bt_cache.sv

@@ -1,0 +1,31 @@
+# Gold and mutant sequence tables, each flattened with its memories as flops
+read_slang -D SYNTHESIS -D WRAP_NAME=gold_w -D WRAP_INNER=@UNIT@ -I rtl/include @FILES@ @GOLD@ @WRAP@ --top gold_w
+hierarchy -top gold_w
+proc
+flatten
+memory -nomap
+memory_map
+opt -fast
+async2sync
+opt_clean
+design -stash gold
+
+read_slang -D SYNTHESIS -D WRAP_NAME=gate_w -D WRAP_INNER=@UNIT@_mutant -I rtl/include @FILES@ @GATE@ @WRAP@ --top gate_w
+hierarchy -top gate_w
+proc
+flatten
+memory -nomap
+memory_map
+opt -fast
+async2sync
+opt_clean
+design -stash gate
+
+# Pair every signal of the same name except the mutated register and the unmasked answer
+design -copy-from gold -as gold_w gold_w
+design -copy-from gate -as gate_w gate_w
+equiv_make -blacklist @DIR@/blacklist.txt gold_w gate_w equiv
+hierarchy -top equiv
+equiv_struct
+equiv_induct -seq 1
+equiv_status -assert
