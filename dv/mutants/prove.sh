@@ -36,7 +36,8 @@ fi
 
 # Fill in the script and run it
 files=$(grep -v '^+' "$dir/files.f" | tr '\n' ' ')
-sed -e "s|@UNIT@|$unit|g" -e "s|@FILES@|$files|g" -e "s|@GOLD@|$file|g" -e "s|@GATE@|$work/gate.sv|g" \
+blackbox=$(grep '^rtl/macros/' "$dir/files.f" | xargs -r -n1 basename | sed 's/\.sv$//; s/^/--blackboxed-module /' | tr '\n' ' ')
+sed -e "s|@UNIT@|$unit|g" -e "s|@BLACKBOX@|$blackbox|g" -e "s|@FILES@|$files|g" -e "s|@GOLD@|$file|g" -e "s|@GATE@|$work/gate.sv|g" \
   -e "s|@WRAP@|$dir/wrap.sv|g" -e "s|@DIR@|$dir|g" "$dir/prove.ys" >"$work/prove.ys"
 echo "prove: $id, $unit line $at, log in $work/yosys.log"
 if TMPDIR=/tmp yosys -q -l "$work/yosys.log" "$work/prove.ys" >/dev/null 2>&1 &&

@@ -1,5 +1,6 @@
-# Gold and mutant sequence tables, each flattened with its memories as flops
-read_slang -D SYNTHESIS -D WRAP_NAME=gold_w -D WRAP_INNER=@UNIT@ -I rtl/include @FILES@ @GOLD@ @WRAP@ --top gold_w
+# Gold and mutant sequence tables, each flattened. The RAM macros are kept as black boxes of the
+# same name in both, so equiv_make merges each pair and must prove its inputs equal.
+read_slang -D SYNTHESIS -D WRAP_NAME=gold_w -D WRAP_INNER=@UNIT@ -I rtl/include @BLACKBOX@ @FILES@ @GOLD@ @WRAP@ --top gold_w
 hierarchy -top gold_w
 proc
 flatten
@@ -10,7 +11,7 @@ async2sync
 opt_clean
 design -stash gold
 
-read_slang -D SYNTHESIS -D WRAP_NAME=gate_w -D WRAP_INNER=@UNIT@_mutant -I rtl/include @FILES@ @GATE@ @WRAP@ --top gate_w
+read_slang -D SYNTHESIS -D WRAP_NAME=gate_w -D WRAP_INNER=@UNIT@_mutant -I rtl/include @BLACKBOX@ @FILES@ @GATE@ @WRAP@ --top gate_w
 hierarchy -top gate_w
 proc
 flatten
@@ -25,7 +26,9 @@ design -stash gate
 design -copy-from gold -as gold_w gold_w
 design -copy-from gate -as gate_w gate_w
 equiv_make -blacklist @DIR@/blacklist.txt gold_w gate_w equiv
-hierarchy -top equiv
-equiv_struct
-equiv_induct -seq 1
-equiv_status -assert
+
+# Let the shared macro outputs take any value, then prove every pair by induction
+cutpoint equiv/t:fakeram* equiv/t:fakeregfile*
+equiv_struct equiv
+equiv_induct -seq 1 equiv
+equiv_status -assert equiv
