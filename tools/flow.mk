@@ -4,10 +4,10 @@ SIM_VERSION_CMD := poppy --version
 SYN_VERSION_CMD := gatesyn --version
 
 # $(1) file list, $(2) C files, $(3) top, $(4) seed
-SIM_RUN = poppy sim -f $(1) $(2) --top $(3) --seed $(4) +seed=$(4)
+SIM_RUN = poppy sim -f $(1) $(2) --top $(3) --seed $(4) +seed=$(4) --stop-after-errors 50
 
 # $(1) file list, $(2) C files, $(3) top, $(4) seed, $(5) module started from random state
-SIM_RUN_RANDOM = poppy sim -f $(1) $(2) --top $(3) --seed $(4) +seed=$(4) \
+SIM_RUN_RANDOM = poppy sim -f $(1) $(2) --top $(3) --seed $(4) +seed=$(4) --stop-after-errors 50 \
   --two-state=random:$(4) --two-state-module $(5)
 
 # $(1) top, $(2) file list, $(3) trusted macro models
