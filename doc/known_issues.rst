@@ -47,6 +47,14 @@ Weaknesses
 * A score that overflows FP32 propagates infinity or NaN into the rows that see that token.
 * The AXI4-Lite protection bits are not checked. Isolation of the doorbell pages relies on the
   interconnect.
+* A FORK whose count update overflows withdraws the lane requests that the page allocator has
+  not taken yet, and the count-lane sharing then issues the stale request of the walk on a
+  shared lane, so a page count can change that no table names. The page allocator's handshake
+  forbids a withdrawn request. The walk engine testbench shows it with ``+overflow_stall`` (for
+  example seed 2) and otherwise keeps the lanes ready while such a FORK runs. The top-level suite
+  has not hit it.
+* A command that fails at decode while another command on its sequence is finishing can report
+  the sequence length from a few cycles before that command finished.
 * The tenant of a live job is marked live from the dispatch of its TREE, earlier than the
   models' rule (from its reservation), so pages it frees during job setup are deferred. This is
   safe and only holds pages longer.
@@ -54,10 +62,16 @@ Weaknesses
 Verification not done yet
 -------------------------
 
-* The 12 planted faults whose catching test is the top-level suite (front end, walk engine,
-  completion unit, count-lane sharing) are not run in CI, and the table has no rows in the
-  scheduler, KV write unit, block-table cache, page allocator or datapath, which landed after
-  the draw.
+* The table of planted faults has no rows yet in the scheduler, the KV write unit, the
+  block-table cache or the KV fetch unit. They are to be drawn once the changes in progress on
+  those units have landed.
+* Two planted faults (M25 and M34) are caught by no test and stay on the top-level suite, so
+  ``make mutants`` builds the whole design for each of them after the top-level check on the
+  unmodified copy. Neither has been run at the top level, and a whole ``make mutants`` has not
+  been timed: one run was stopped after 37 minutes with the first top-level build still
+  compiling. This keeps ``make test`` far above 30 minutes.
+* The equivalence proof of M34 (``bash dv/mutants/prove.sh M34``) has not finished, so M34 is a
+  survivor that is neither proved nor waived, and ``make mutants`` fails on it.
 * Design review cases without a covering test: DR-7, DR-12, DR-13, R2-4 and R2-5 (see the design
   review table).
 * Line and branch coverage, formal proofs, synthesis and layout have not been run on the whole

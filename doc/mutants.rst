@@ -89,16 +89,18 @@ Running mutants
    bash dv/mutants/run.sh --top        # the same, plus the test-top rows
    bash dv/mutants/run.sh M04 M17      # chosen rows
 
-``make mutants`` runs the first form. A unit testbench exists when a ``dv/unit/*/unit.mk`` in the
-repository lists it. The runner copies the tracked files of the repository into
-``build/mutants/base`` and runs each selected test there first. A test that fails without a
-mutant fails the whole run. Each mutant is then copied into ``build/mutants/<id>``, where the
-line is checked to still hold the old text and is replaced. If the line has moved, the old text is
-used where it occurs exactly once in the file. The row's test then runs in the copy as ``make
-test-<unit>-sim <unit>_SEEDS=1``, which is the simulator alone on one seed, from a four-state and
-a random start. The copies run in parallel on ``nproc`` jobs. ``JOBS`` sets another number, and
-``MUTANT_TIMEOUT`` sets the time limit of one test in seconds (300 by default). The output of a
-test is kept in ``test.log`` of its copy.
+``make mutants`` runs the second form, so that ``make test`` runs every row. A unit testbench
+exists when a ``dv/unit/*/unit.mk`` in the repository lists it. The runner copies the tracked
+files of the repository into ``build/mutants/base`` and runs each selected test there first, in
+parallel. A test that fails without a mutant fails the whole run. Each mutant is then copied into
+``build/mutants/<id>``, where the line is checked to still hold the old text and is replaced. If
+the line has moved, the old text is used where it occurs exactly once in the file. The row's test
+then runs in the copy as ``make test-<unit>-sim <unit>_SEEDS=1``, which is the simulator alone on
+one seed, from a four-state and a random start, or as ``make test-top``. The copies run in
+parallel on ``nproc`` jobs. ``JOBS`` sets another number. ``MUTANT_TIMEOUT`` sets the time limit
+of one unit test in seconds (300 by default) and ``MUTANT_TOP_TIMEOUT`` that of a top-level run
+(3,600 by default, because the build of the whole design alone takes five to ten minutes). The
+output of a test is kept in ``test.log`` of its copy.
 
 .. list-table::
    :header-rows: 1
@@ -120,21 +122,42 @@ test is kept in ``test.log`` of its copy.
 
 Only ``killed`` counts as a kill. The runner prints one line per mutant and a count per result.
 It exits with 1 when any selected mutant has another result, unless the mutant is waived in
-``dv/mutants/waivers.txt``. That file holds at most two waivers, one a line, as the row id
-followed by the reason. A line without a reason waives nothing.
+``dv/mutants/waivers.txt`` or is proved equivalent. The waiver file holds at most two waivers,
+one a line, as the row id followed by the reason. A line without a reason waives nothing.
 
-A survivor is answered in one of three ways: a new check in the testbench that kills it, a proof
+A survivor is answered in one of three ways: a new check in a testbench that kills it, a proof
 of equivalence, or one of the two waivers.
+
+Proofs of equivalence
+---------------------
+
+A survivor with a folder ``dv/mutants/equiv/<id>`` is handed to ``bash dv/mutants/prove.sh
+<id>``. The script plants the mutant in a copy of its file under ``build/mutants/equiv/<id>``,
+renames the module with a ``_mutant`` suffix and runs the folder's Yosys script on the design
+and the copy. The script flattens both, maps their memories to flops, pairs every signal of the
+same name with ``equiv_make`` except those listed in ``blacklist.txt``, and proves all pairs at
+once by induction (``equiv_induct``). The mutant counts as equivalent only when
+``equiv_status -assert`` reports every pair proven. A proof that fails, stops or leaves a pair
+unproven is not a pass.
+
+A mutant may differ from the design only in an output that its interface leaves undefined,
+such as the payload of a response that is not valid. The folder then holds a wrapper that masks
+that output with its valid signal, and both the design and the copy are compared through it.
 
 Results
 -------
 
-The results below were measured with ``bash dv/mutants/run.sh`` (the command behind
-``make mutants``) on eight jobs, which took 27 seconds. All 18 selected mutants were killed. The
-12 ``test-top`` rows are not run by ``make mutants``, because each needs its own build of the
-whole design (five to ten minutes). M01 was run once by hand on a copy against the case
-``serving_step`` alone, and a concurrent assertion stopped that run at cycle 1,744, so it counts
-as killed by that case. The other 11 have not been run.
+The table below holds the outcome of every row. The 43 rows with a unit test were run with
+``JOBS=3 bash dv/mutants/run.sh``, which took 6 minutes 58 seconds on a machine shared with
+seven other builds. That run killed 41 of them. M45 survived and is waived, and M40 ran past the
+300-second limit, because every cycle of the mutant fails an assertion and the simulator slowed
+down under the flood of messages. The simulator now stops a run at its 50th error, and M40 was
+run again alone (``JOBS=3 bash dv/mutants/run.sh M40``).
+
+``make mutants`` with the two top-level rows (``JOBS=3 make mutants``) was started once and
+stopped after 37 minutes, when the top-level check on the unmodified copy was still compiling
+the engine. Neither M25 nor M34 has been run at the top level, and the time of a whole ``make
+mutants`` has not been measured.
 
 .. list-table::
    :header-rows: 1
@@ -149,20 +172,20 @@ as killed by that case. The other 11 have not been run.
      - ``yr_ring_fe``
      - data
      - equal
-     - ``test-top``
-     - killed (``serving_step``, by hand)
+     - ``test-ring_fe``
+     - killed (commands acted on out of ring order)
    * - M02
      - ``yr_fork_cow``
      - control
      - condition
-     - ``test-top``
-     - not run
+     - ``test-fork_cow``
+     - killed (FREE of a READING sequence completed before its job)
    * - M03
      - ``yr_fork_cow``
      - control
      - logic
-     - ``test-top``
-     - not run
+     - ``test-fork_cow``
+     - killed (FORK completion length)
    * - M04
      - ``yr_fp32_add``
      - control
@@ -179,26 +202,26 @@ as killed by that case. The other 11 have not been run.
      - ``yr_cpl``
      - data
      - index
-     - ``test-top``
-     - not run
+     - ``test-cpl``
+     - killed (MSI data)
    * - M07
      - ``yr_ring_fe``
      - data
      - equal
-     - ``test-top``
-     - not run
+     - ``test-ring_fe``
+     - killed (commands acted on out of ring order)
    * - M08
      - ``yr_cpl``
      - control
      - constant
-     - ``test-top``
-     - not run
+     - ``test-cpl``
+     - killed (completion write compare)
    * - M09
      - ``yr_rd_path_issue``
      - control
      - index
      - ``test-rd_path``
-     - killed (ARID reused while outstanding)
+     - killed (grant without a free tag)
    * - M10
      - ``yr_regs``
      - control
@@ -209,8 +232,8 @@ as killed by that case. The other 11 have not been run.
      - ``yr_count_share``
      - data
      - index
-     - ``test-top``
-     - not run
+     - ``test-fork_cow``
+     - killed (arbiter accepted without a request)
    * - M12
      - ``yr_rd_path_issue``
      - control
@@ -227,8 +250,8 @@ as killed by that case. The other 11 have not been run.
      - ``yr_count_share``
      - data
      - index
-     - ``test-top``
-     - not run
+     - ``test-fork_cow``
+     - killed (unknown lane response ready)
    * - M15
      - ``yr_regs``
      - control
@@ -240,7 +263,7 @@ as killed by that case. The other 11 have not been run.
      - control
      - reset
      - ``test-fp_exp2``
-     - killed (latency check)
+     - killed (unknown result)
    * - M17
      - ``yr_ram_1r1w``
      - data
@@ -269,8 +292,8 @@ as killed by that case. The other 11 have not been run.
      - ``yr_ring_fe``
      - data
      - not_equal
-     - ``test-top``
-     - not run
+     - ``test-ring_fe``
+     - killed (well-formed FREE refused)
    * - M22
      - ``yr_skid``
      - control
@@ -287,14 +310,14 @@ as killed by that case. The other 11 have not been run.
      - ``yr_fork_cow``
      - data
      - logic
-     - ``test-top``
-     - not run
+     - ``test-fork_cow``
+     - killed (child write outside the child table)
    * - M25
      - ``yr_ring_fe``
      - control
      - condition
      - ``test-top``
-     - not run
+     - survives ``test-ring_fe``, waived; not run at the top level
    * - M26
      - ``yr_fifo``
      - control
@@ -311,8 +334,8 @@ as killed by that case. The other 11 have not been run.
      - ``yr_ring_fe``
      - control
      - condition
-     - ``test-top``
-     - not run
+     - ``test-ring_fe``
+     - killed (commands acted on out of ring order)
    * - M29
      - ``yr_rd_path_issue``
      - data
@@ -325,10 +348,124 @@ as killed by that case. The other 11 have not been run.
      - index
      - ``test-rd_path``
      - killed (data compare)
+   * - M31
+     - ``yr_page_alloc_count``
+     - control
+     - index
+     - ``test-page_alloc``
+     - killed (pool over-commit assertion)
+   * - M32
+     - ``yr_page_alloc_quota``
+     - control
+     - condition
+     - ``test-page_alloc``
+     - killed (reservation status)
+   * - M33
+     - ``yr_page_alloc_take``
+     - data
+     - logic
+     - ``test-page_alloc``
+     - killed (take without reservation assertion)
+   * - M34
+     - ``yr_seq_table``
+     - control
+     - reset
+     - ``test-top``
+     - survives ``test-seq_table``; proof not finished; not run at the top level
+   * - M35
+     - ``yr_seq_table``
+     - data
+     - index
+     - ``test-seq_table``
+     - killed (lookup answer)
+   * - M36
+     - ``yr_seq_table``
+     - data
+     - invert
+     - ``test-seq_table``
+     - killed (flop view after updates)
+   * - M37
+     - ``yr_tree_mask``
+     - data
+     - equal
+     - ``test-sched``
+     - killed (unexpected scratch request)
+   * - M38
+     - ``yr_tree_mask``
+     - control
+     - condition
+     - ``test-sched``
+     - killed (mask row compare)
+   * - M39
+     - ``yr_tree_mask``
+     - control
+     - equal
+     - ``test-sched``
+     - killed (unexpected mask row)
+   * - M40
+     - ``yr_qk_array``
+     - control
+     - condition
+     - ``test-datapath``
+     - killed (unknown multiplier operands) on the second run, time-out on the first
+   * - M41
+     - ``yr_qk_array_issue``
+     - data
+     - equal
+     - ``test-datapath``
+     - killed (unknown read valid)
+   * - M42
+     - ``yr_out_writer``
+     - data
+     - step
+     - ``test-datapath``
+     - killed (beat missing in an output burst)
+   * - M43
+     - ``yr_axi_wr``
+     - data
+     - index
+     - ``test-axi_wr``
+     - killed (memory word compare)
+   * - M44
+     - ``yr_axi_wr``
+     - control
+     - index
+     - ``test-axi_wr``
+     - killed (response cookie not owed)
+   * - M45
+     - ``yr_axi_wr``
+     - control
+     - constant
+     - ``test-axi_wr``
+     - survived, waived
+
+Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25 and M28 were drawn with the top-level suite
+as their test. The front end, walk engine and completion unit testbenches now kill all of them
+but M25, so their test column names those testbenches. The sequence table testbench kills M35
+and M36 from the second draw. M25 and M34 survive every unit testbench and keep the top-level
+suite as their test.
+
+Survivors
+~~~~~~~~~
 
 M17 survived its first run, because the RAM testbench had no tiled 1R1W RAM that is one macro
-deep. The testbench now checks a 128x64 1R1W RAM, which maps to one register-file macro. No
-mutant is waived.
+deep. The testbench now checks a 128x64 1R1W RAM, which maps to one register-file macro.
 
-The draw was taken before the page allocator, the scheduler and the stream datapath were
-committed, so none of the rows lies in them. Rows for them are to be added by a later draw.
+M25 and M45 are waived, with the reasons in ``dv/mutants/waivers.txt``. M25 loads the decoded
+command in every cycle, which differs from the design only when the operand window is rewritten
+during the few cycles of a command's decode. M45 forces the write port's beat valid during a
+burst, which differs only for a client that breaks the port's rule of one beat per cycle.
+
+M34 changes the reset value of the register that holds the sequence of the last lookup. That
+register is read only into the lookup answer, which is valid only in the cycle after a lookup,
+when both designs have loaded the same sequence. Its proof (``bash dv/mutants/prove.sh M34``)
+pairs the two flattened sequence tables with the answer masked by its valid, and was still in
+its induction step when this document was written, so M34 is not yet answered.
+
+Rows still to draw
+~~~~~~~~~~~~~~~~~~
+
+Rows M31 to M45 were drawn with ``draw.sh 3`` from each of the units that landed after the first
+draw: the page allocator, the sequence table, the tree-mask generator, the datapath and the
+write port, in that order. Rows for the scheduler, the KV write unit, the block-table cache and
+the KV fetch unit are to be drawn once the changes in progress on them have landed.

@@ -431,3 +431,76 @@ The fairness and start-latency targets, a spill at a job's last page and the ass
 context is spilled with tickets in flight (DR-6) are inside the engine and are left to the unit
 testbenches. The free-list choice
 (block ``i`` from list ``(i + offset) mod 16``) is not visible at the ports.
+
+Unit testbenches of the control units
+-------------------------------------
+
+The ring front end, the walk engine, the completion unit and the sequence table each have a unit
+testbench in ``dv/unit``, in the same form as the other unit testbenches. Each one drives its unit
+at the unit's own ports, predicts every result with a model of its own written from the Interface
+specification and the Microarchitecture document, and runs in the simulator from a four-state and
+from a random two-state start and in Verilator, on seeds 1 to 3. Run one with ``make
+test-ring_fe``, ``make test-fork_cow``, ``make test-cpl`` or ``make test-seq_table``. The
+testbenches use the ports as they are on ``main`` and look at no internal signal, so a change
+inside a unit does not break them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Testbench
+     - What it checks
+   * - ``ring_fe``
+     - ``yr_ring_fe`` with ``yr_ring_fetch``. Four tenants fill 16-entry rings with mostly
+       well-formed commands on their own sequences, and about one descriptor in twelve carries a
+       format fault. The testbench plays the descriptor reads, the sequence table and the three
+       executing units. Every command must be acted on in ring order, and each action (dispatch
+       to the right unit, or a completion with its status and length) must match the decode
+       checks of the Interface specification applied in their order to the table as it stood in
+       the cycle of the decision. Dispatched fields, the lock update and the FORK child update
+       are compared with the descriptor.
+   * - ``fork_cow``
+     - ``yr_fork_cow`` with ``yr_count_share``. FORK and FREE walks over tables of 1 to 32,768
+       tokens, with about 30% of the lines held only in the cache (and stale in memory), random
+       stalls on every port, planted read errors, write errors and counts at 255, FREE of
+       READING sequences whose job retires later, and two single-lane clients counting their own
+       pages on lanes 0 and 1. The testbench plays memory, the cache probes and the page
+       allocator lanes. It checks child tables line by line, every page count whenever nothing is
+       in flight, the table updates, completions and slot releases, that all 128 lines are
+       invalidated and write-backs are done before a FREE releases its sequence, and that a FREE
+       of a READING sequence completes only after its job.
+   * - ``cpl``
+     - ``yr_cpl``. Four sources deliver 4,500 outcomes over three phases with new ring sizes (2
+       to 32 entries), bases and MSI settings. Write responses return out of order after random
+       delays, 4% with an error. The testbench checks every completion and MSI write byte by
+       byte under its strobes, the phase flag, ``CQ_TAIL`` in issue order, the retire, written
+       and error pulses.
+   * - ``seq_table``
+     - ``yr_seq_table`` with its block-table cache left idle. Four update ports and one lookup
+       a cycle on 64 sequences, each port owning its own sequences. The flop views are checked
+       every cycle, and every lookup answer against the flops of the answer cycle and the fields
+       of the lookup cycle. Updates marked ``unless_draining`` are dropped on a DRAINING
+       sequence.
+
+A command that fails at decode does not wait for a command in flight on its sequence, so its
+completion may report the length read by its lookup a few cycles before that command finished.
+The front end testbench therefore also accepts the length from before a change made within the
+last 12 cycles, and counts how often it did.
+
+These testbenches leave out the following, which only the top-level suite covers: descriptor
+fetch errors, halts and ``CLEAR_HALT``, the completion-ring room check, ring resizing, sequences
+with the table-fault flag and ``tree_pending_o`` in the front end; completion rings that fill up
+and ring-size changes with entries in flight in the completion unit; and every port of the
+sequence table's cache, which has its own testbench.
+
+The walk engine testbench keeps the allocator lanes ready while a FORK that will overflow is
+running, because the walk engine withdraws lane requests that have not been taken when the
+overflow returns, which the page allocator's handshake forbids. ``+overflow_stall`` lets the
+lanes stall then, and shows the fault (for example with seed 2). It is listed as a known issue.
+
+Planted faults
+--------------
+
+Whether these testbenches and the others notice a wrong line of RTL is measured with planted
+faults, as the Mutation testing document describes. ``make test`` runs every planted fault
+against its test.
