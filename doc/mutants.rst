@@ -35,15 +35,16 @@ Drawing mutants
 
 ``bash dv/mutants/draw.sh [N [FILE...]]`` draws N rows (30 by default) from the committed tree.
 Every line of ``rtl/core``, ``rtl/common`` and ``rtl/fp`` is a candidate, or every line of the
-given files when you name them, except in generated tables and packages. Comments, assertion macros, code under ``ifndef SYNTHESIS``, module parameter lists,
-declarations, loop headers and the reset condition itself are left out, because a fault there
-either does not build or changes no behaviour that a test can see.
+given files when you name them, except in generated tables and packages. Comments, assertion
+macros, code under ``ifndef SYNTHESIS``, module parameter lists, declarations, loop headers and the
+reset condition itself are left out, because a fault there either does not build or changes no
+behaviour that a test can see.
 
 A line is ``control`` when it lies in an ``always_ff`` block with an asynchronous reset, or in any
 other ``always_ff`` or ``always_comb`` block and holds a condition, a case, a counter step or a
-handshake, state or pointer signal. Every other line is ``data``. The draw splits its rows between the two kinds so that the whole
-table, with the new rows, holds as many ``control`` rows as ``data`` rows, or one ``control`` row
-more when the count is odd.
+handshake, state or pointer signal. Every other line is ``data``. The draw splits its rows between
+the two kinds so that the whole table, with the new rows, holds as many ``control`` rows as
+``data`` rows, or one ``control`` row more when the count is odd.
 
 The candidates are shuffled by ``shuf`` with a fixed random source, so that a draw from the same
 commit gives the same rows. The lines are taken in the shuffled order. Each line gets the first
