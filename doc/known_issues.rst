@@ -70,8 +70,9 @@ Verification not done yet
   unmodified copy. Neither has been run at the top level, and a whole ``make mutants`` has not
   been timed: one run was stopped after 37 minutes with the first top-level build still
   compiling. This keeps ``make test`` far above 30 minutes.
-* The equivalence proof of M34 (``bash dv/mutants/prove.sh M34``) has not finished, so M34 is a
-  survivor that is neither proved nor waived, and ``make mutants`` fails on it.
+* The equivalence proof of M34 held, but the corrected ``dv/mutants/prove.sh`` that reads its
+  result has been checked only against the log of that proof and not run again from the start.
+  The proof takes about 16 minutes, which adds to ``make mutants``.
 * Design review cases without a covering test: DR-7, DR-12, DR-13, R2-4 and R2-5 (see the design
   review table).
 * Line and branch coverage, formal proofs, synthesis and layout have not been run on the whole

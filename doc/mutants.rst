@@ -372,7 +372,7 @@ mutants`` has not been measured.
      - control
      - reset
      - ``test-top``
-     - survives ``test-seq_table``; proof not finished; not run at the top level
+     - survives ``test-seq_table``, proved equivalent; not run at the top level
    * - M35
      - ``yr_seq_table``
      - data
@@ -459,9 +459,12 @@ burst, which differs only for a client that breaks the port's rule of one beat p
 
 M34 changes the reset value of the register that holds the sequence of the last lookup. That
 register is read only into the lookup answer, which is valid only in the cycle after a lookup,
-when both designs have loaded the same sequence. Its proof (``bash dv/mutants/prove.sh M34``)
-pairs the two flattened sequence tables with the answer masked by its valid, and was still in
-its induction step when this document was written, so M34 is not yet answered.
+when both designs have loaded the same sequence. ``bash dv/mutants/prove.sh M34`` pairs the two
+flattened sequence tables with the answer masked by its valid, the RAM macros and the
+block-table cache kept as merged black boxes. The induction step held for all 5,758 pairs, in 16
+minutes on the loaded machine. The script's first reading of the log took the pass for a
+failure and was corrected afterwards, and the corrected script has been checked against that log
+only, not run again from the start.
 
 Rows still to draw
 ~~~~~~~~~~~~~~~~~~

@@ -74,6 +74,6 @@ Unit figures
      - page sharing 1,333,110 states, block-table cache 521,632 states, no error
      - ``make model``
    * - Planted faults
-     - 42 of the 43 rows with a unit testbench killed, M45 waived; M25 (waived) and M34 not run
-       at the top level, M34 not yet proved equivalent
+     - 42 of the 43 rows with a unit testbench killed, M45 waived; M25 (waived) and M34 (proved
+       equivalent) not run at the top level
      - ``bash dv/mutants/run.sh`` (the unit rows of ``make mutants``)

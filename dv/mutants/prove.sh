@@ -41,11 +41,11 @@ sed -e "s|@UNIT@|$unit|g" -e "s|@BLACKBOX@|$blackbox|g" -e "s|@FILES@|$files|g" 
   -e "s|@WRAP@|$dir/wrap.sv|g" -e "s|@DIR@|$dir|g" "$dir/prove.ys" >"$work/prove.ys"
 echo "prove: $id, $unit line $at, log in $work/yosys.log"
 if TMPDIR=/tmp yosys -q -l "$work/yosys.log" "$work/prove.ys" >/dev/null 2>&1 &&
-  grep -q '^  Equivalence successfully proven!' "$work/yosys.log" &&
-  ! grep -q 'unproven \$equiv' "$work/yosys.log"; then
+  grep -q '^  Of those cells [0-9]* are proven and 0 are unproven\.$' "$work/yosys.log" &&
+  grep -q '^  Equivalence successfully proven!$' "$work/yosys.log"; then
   echo "prove: $id is equivalent"
   exit 0
 fi
-grep -m3 -E 'ERROR|unproven' "$work/yosys.log"
+grep -m3 -E 'ERROR|Unproven' "$work/yosys.log"
 echo "prove: $id is not proved"
 exit 1
