@@ -88,8 +88,9 @@ Unit figures
        write-backs), no error
      - ``make model``
    * - Planted faults
-     - 18 of the 18 rows with a unit testbench killed
-     - ``make mutants``
+     - 42 of the 43 rows with a unit testbench killed, M45 waived; M25 (waived) and M34 (proved
+       equivalent) not run at the top level
+     - ``bash dv/mutants/run.sh`` (the unit rows of ``make mutants``)
 
 Synthesis
 ---------
