@@ -10,6 +10,7 @@ work=build/mutants
 jobs=${JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-300}
 top_limit=${MUTANT_TOP_TIMEOUT:-3600}
+top_cases=${MUTANT_TOP_CASES:-serving_step decode_malformed decode_foreign slot_reuse several_tenants cq_flow_control}
 with_top=0
 ids=()
 for arg in "$@"; do
@@ -30,7 +31,8 @@ copy_tree() {
 run_test() {
   local dir=$1 test=$2 unit=${2#test-}
   if [[ $test == test-top ]]; then
-    timeout -k 10 "$top_limit" make -C "$dir" test-top
+    # Run a short list of top-level cases, since every row rebuilds the engine
+    timeout -k 10 "$top_limit" bash "$dir/dv/scripts/run_top.sh" $(printf 'dv/tests/cases/%s.cmd ' $top_cases)
   else
     timeout -k 10 "$limit" make -C "$dir" "$test-sim" "${unit}_SEEDS=1"
   fi
@@ -126,7 +128,16 @@ base_test() {
   fi
 }
 export -f base_test
-export top_limit
+export top_limit top_cases
+
+# Start the equivalence proofs at once, because each takes longer than any test
+proofs=()
+for id in $(cut -f1 <<<"$selected"); do
+  if [[ -d dv/mutants/equiv/$id ]]; then
+    (bash dv/mutants/prove.sh "$id" >"$work/prove_$id.log" 2>&1; echo $? >"$work/prove_$id.rc") &
+    proofs+=($!)
+  fi
+done
 
 # Check that every test passes on the unmodified copy first, in parallel
 touch "$work/base/not_run"
@@ -140,7 +151,10 @@ results=$work/results.txt
 cut -f1 <<<"$selected" | xargs -P "$jobs" -I{} bash -c 'run_mutant "$1"' _ {} | tee "$results.unsorted"
 sort "$results.unsorted" >"$results"
 
-# Judge the results against the waivers
+# Judge the results against the waivers, once the proofs are done
+if ((${#proofs[@]} > 0)); then
+  wait "${proofs[@]}"
+fi
 waived=$(grep -v '^#' "$waivers" 2>/dev/null | awk 'NF > 1 { print $1 }')
 if (($(wc -w <<<"$waived") > 2)); then
   echo "mutants: FAIL, more than two waivers in $waivers"
@@ -152,7 +166,7 @@ while read -r id status _; do
   if [[ $status != killed ]]; then
     if grep -q -x -F "$id" <<<"$waived"; then
       echo "mutants: $id $status is waived: $(awk -v id="$id" '$1 == id { $1 = ""; print substr($0, 2) }' "$waivers")"
-    elif [[ $status == survived && -d dv/mutants/equiv/$id ]] && bash dv/mutants/prove.sh "$id"; then
+    elif [[ $status == survived && -d dv/mutants/equiv/$id && $(cat "$work/prove_$id.rc" 2>/dev/null) == 0 ]]; then
       echo "mutants: $id survived and is proved equivalent"
       proved=$((proved + 1))
     else
