@@ -118,7 +118,8 @@ operand window. The engine does not check this.
        entry ``i`` naming the page of tokens ``16 i`` to ``16 i + 15``.
    * - Save area
      - ``SAVE_BASE`` per tenant
-     - 33 KiB that the engine uses while the tenant has a TREE job.
+     - 33 KiB that the engine uses while the tenant has a TREE job, laid out as described under
+       Spill and fill.
    * - Rings
      - ``SQ_BASE``, ``CQ_BASE`` per tenant
      - Submission entries of 64 bytes and completion entries of 16 bytes.
@@ -549,6 +550,72 @@ spilled to the tenants' save areas and filled again.
 While a tenant without a job has a dispatchable TREE descriptor in fetch, or a new job is in setup
 or fill, the running stream is limited to 9 read IDs and no look-ahead fill starts. A halted ring,
 a ring whose completion ring is full, or a ring waiting on a sequence lock does not count.
+
+Spill and fill
+~~~~~~~~~~~~~~
+
+Every backlogged tenant takes part in the round, whether its job holds a context (resident) or
+not (spilled). A spilled job keeps its deficit and its place in the round, and its visit begins
+once it has been filled again. The engine fills the job of the next visit ahead, while the current
+visit streams. A job of a newly backlogged tenant is given a context before any fill.
+
+A context is spilled only when a job waits for a context and none is free or being freed. The
+victim is a resident job that has issued a page, has none in flight and whose last page is not yet
+issued, preferably one whose visit has ended. A job whose last page has been issued is never
+spilled: it is finalized and retires, and a tenant owed service waits for that context. Only a
+context with no page in flight is spilled, filled or finalized.
+
+A spill writes the job's state to its tenant's save area with ``SAVE_BASE`` as it reads at the
+time of the spill. A fill reads it back, reads ``par`` and the R query rows at ``q`` again and
+rebuilds the ancestor masks from them. Software must therefore leave ``par``, ``q``, ``kn`` and
+``vn`` unchanged, and ``SAVE_BASE`` of the tenant unchanged, until the TREE completes. A resumed
+job's outputs equal exactly those of the same job run without a spill.
+
+.. list-table:: Save area, R = ``nodes x grp`` rows
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Content
+   * - ``512 r``, r < R
+     - 512 bytes
+     - Accumulator row r: 128 FP32 values, element d at ``512 r + 4 d``, little-endian
+   * - ``32768 + 16 r``, r < R
+     - 16 bytes
+     - Row statistics of row r: running maximum m (FP32) at byte 0, running sum l (FP32) at
+       byte 4, bit 0 of byte 8 set once the row has seen an unmasked token, bytes 9 to 15 zero
+   * - ``32768 + 16 R``, R odd
+     - 16 bytes
+     - Zero, filling the last 32-byte beat
+
+A spill writes the statistics first, then the accumulator rows in ascending order. Bursts are
+incremental, of whole 32-byte beats, at most 64 beats long, and never cross a 4 KiB boundary. A
+job spilled before it has issued any page writes nothing, and its fill reads only ``par`` and
+``q``. The engine writes nothing outside the save area of the job's tenant, reads back only what
+the same job wrote, and the save area's contents are undefined after the job completes.
+
+``SPILL_COUNT`` increments once for every spill started and ``FILL_COUNT`` once for every fill
+started, including those that later fail. Every fill follows a spill of the same job, so when no
+job is live ``FILL_COUNT`` equals ``SPILL_COUNT`` less the number of jobs that ended while
+spilled.
+
+The interactions of spill and fill with other events are as follows.
+
+* FREE of the sequence of a spilled job behaves as for a resident job. The pages' counts drop at
+  once, the sequence becomes DRAINING, and the job stays live while it is spilled, so the pages
+  whose count reaches zero stay on the tenant's deferred list until the job retires. The job is
+  filled and runs as usual, and FREE completes after the job retires.
+* A job that fails while spilled (its draft-row write fails) is not filled again. It releases its
+  draft rows, unless a FREE has made the sequence DRAINING, and completes with its status.
+* An error response on a spill write or on a fill read (save area, ``par`` or ``q``) fails the job
+  with AXI_ERROR. Its draft rows and context are released as for any aborted TREE, no page is
+  lost, and the other tenants' jobs go on. A tree that no longer validates at a fill fails with
+  MALFORMED_TREE in the same way.
+* A reset during a spill or a fill abandons it with every other job. The save area is not read
+  again.
+* When a tenant becomes owed service just after a resident job has issued its last page, that job
+  is finalized, not spilled, and the tenant takes its context after it retires or another context
+  is freed, whichever comes first.
 
 Text command format
 -------------------
