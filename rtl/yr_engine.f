@@ -74,6 +74,10 @@ rtl/core/yr_sched.sv
 rtl/core/yr_sched_issue.sv
 rtl/core/yr_sched_port.sv
 rtl/core/yr_sched_setup.sv
+rtl/core/yr_sched_fill.sv
+rtl/core/yr_sched_load.sv
+rtl/core/yr_sched_spill.sv
+rtl/core/yr_sched_ctx.sv
 rtl/core/yr_seq_table.sv
 rtl/core/yr_softmax.sv
 rtl/core/yr_tree_mask.sv

@@ -11,10 +11,7 @@ module yr_sched
     // Settings
     input logic  [  QUANTUM_W-1:0]               quantum_i,
     input logic  [NUM_TENANTS-1:0][WEIGHT_W-1:0] weight_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Save areas are used by spill and fill only
     input addr_t [NUM_TENANTS-1:0]               save_base_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // TREE dispatch
     input  logic      cmd_valid_i,
@@ -91,8 +88,7 @@ module yr_sched
     output mask_wr_t mask_wr_o,
     input  logic     mask_wr_ready_i,
 
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Spill and fill ports, held idle
+    // Spill and fill
     output logic                         stat_rd_valid_o,
     output ctx_row_t                     stat_rd_o,
     input  logic                         stat_rd_ready_i,
@@ -119,7 +115,6 @@ module yr_sched
     input  logic                         spill_beat_ready_i,
     input  logic                         spill_rsp_valid_i,
     input  wr_rsp_t                      spill_rsp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Retire and completion
     output logic    retire_valid_o,
@@ -137,7 +132,9 @@ module yr_sched
   localparam int unsigned MaxPages = 4;
   localparam int unsigned HoldPages = 3;
   localparam int unsigned TicketW = $clog2(MaxPages + 1);
-  localparam int unsigned TreeCntW = $clog2(MAX_NODES / PAGE_TOKENS) + 1;
+  localparam int unsigned TreePageW = $clog2(MAX_NODES / PAGE_TOKENS);
+  localparam int unsigned TreeCntW = TreePageW + 1;
+  localparam int unsigned KeyShift = $clog2(KV_HALF_BYTES);
   localparam int unsigned RowsW = 2 * NODE_CNT_W;
 
   typedef enum logic [4:0] {
@@ -146,7 +143,11 @@ module yr_sched
     J_SETUP,
     J_RESERVE,
     J_RESERVING,
+    J_START,
     J_STREAM,
+    J_SPILL,
+    J_SPILLED,
+    J_FILL,
     J_FIN,
     J_FINISHING,
     J_WRITTEN,
@@ -203,6 +204,16 @@ module yr_sched
   logic [NUM_TENANTS-1:0] written_d;
   logic [NUM_TENANTS-1:0] reading_q;
   logic [NUM_TENANTS-1:0] reading_d;
+  logic [NUM_TENANTS-1:0] has_ctx_q;
+  logic [NUM_TENANTS-1:0] served_q;
+  logic [NUM_TENANTS-1:0] nodata_q;
+
+  // Stream cursor of each job while it has no context
+  logic [NUM_TENANTS-1:0][BLOCK_W:0] cur_block_q;
+  logic [NUM_TENANTS-1:0][BLOCK_W:0] cur_prefix_left_q;
+  logic [NUM_TENANTS-1:0][TreePageW-1:0] cur_tree_page_q;
+  logic [NUM_TENANTS-1:0][TreeCntW-1:0] cur_tree_left_q;
+  logic [NUM_TENANTS-1:0] cur_first_q;
 
   // Contexts
   logic [NUM_CONTEXTS-1:0] ctx_busy_q;
@@ -210,6 +221,17 @@ module yr_sched
   logic [NUM_CONTEXTS-1:0][TicketW-1:0] tickets;
   logic [NUM_CONTEXTS-1:0] issued_all;
   logic [NUM_CONTEXTS-1:0] stop;
+  logic [NUM_CONTEXTS-1:0] park;
+  logic [NUM_CONTEXTS-1:0] ctx_first;
+  logic [NUM_CONTEXTS-1:0][BLOCK_W:0] ctx_block;
+  logic [NUM_CONTEXTS-1:0][BLOCK_W:0] ctx_prefix_left;
+  logic [NUM_CONTEXTS-1:0][TreePageW-1:0] ctx_tree_page;
+  logic [NUM_CONTEXTS-1:0][TreeCntW-1:0] ctx_tree_left;
+  logic visit_end;
+  tenant_t visit_tenant;
+  logic visit_ctx_valid;
+  ctx_t visit_ctx;
+  logic visit_waiting;
 
   // Shared ports, each owned by one job at a time
   logic [NUM_TENANTS-1:0] upd_req;
@@ -266,95 +288,152 @@ module yr_sched
     new_job.out = cmd_i.cmd.addr4;
   end
 
-  // Give a free context and the setup engine to one waiting job
+  // Context claims, fills and spills
   logic [NUM_TENANTS-1:0] claim_req;
   logic [NUM_TENANTS-1:0] claim_grant;
   tenant_t claim_tenant;
   ctx_t claim_ctx;
-  logic claim_ctx_found;
   logic claim;
-  logic setup_busy;
-  logic setup_done;
-  status_e setup_status;
-  tenant_t setup_owner_q;
+  logic claim_fill;
+  tenant_t fill_tenant;
+  logic load_done;
+  status_e load_status;
+  tenant_t load_owner_q;
+  logic spill_start;
+  logic spill_done;
+  logic spill_err;
+  ctx_t victim_ctx;
+  tenant_t victim_tenant;
+  logic victim_data;
+  tenant_t spill_owner_q;
+  logic [NUM_TENANTS-1:0] spilled;
+  logic [NUM_TENANTS-1:0] streaming;
+  logic [NUM_TENANTS-1:0] in_spill;
+  logic [NUM_TENANTS-1:0][NODE_CNT_W-1:0] job_nodes;
+  logic [NUM_TENANTS-1:0][NODE_CNT_W-1:0] job_grp;
+  row_idx_t [NUM_TENANTS-1:0] job_rows_m1;
+  addr_t [NUM_TENANTS-1:0] job_par;
+  addr_t [NUM_TENANTS-1:0] job_q_addr;
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
       claim_req[t] = (state_q[t] == J_CTX);
-    end
-    claim_ctx = '0;
-    claim_ctx_found = 1'b0;
-    for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
-      if (!ctx_busy_q[c]) begin
-        claim_ctx = ctx_t'(c);
-        claim_ctx_found = 1'b1;
-      end
-    end
-  end
-
-  assign claim = !setup_busy && claim_ctx_found && (claim_req != '0);
-
-  yr_arb_rr #(
-      .N(NUM_TENANTS)
-  ) u_claim_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (claim_req),
-      .accept_i (claim),
-      .gnt_o    (claim_grant),
-      .gnt_idx_o(claim_tenant)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      setup_owner_q <= '0;
-    end else if (claim) begin
-      setup_owner_q <= claim_tenant;
+      spilled[t] = (state_q[t] == J_SPILLED) && !abort_q[t];
+      streaming[t] = (state_q[t] == J_STREAM) && !abort_q[t];
+      in_spill[t] = (state_q[t] == J_SPILL);
+      job_nodes[t] = job_q[t].nodes;
+      job_grp[t] = job_q[t].grp;
+      job_rows_m1[t] = job_q[t].rows_m1;
+      job_par[t] = job_q[t].par;
+      job_q_addr[t] = job_q[t].q;
     end
   end
 
-  yr_sched_setup u_setup (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .start_i         (claim),
-      .ctx_i           (claim_ctx),
-      .nodes_i         (job_q[claim_tenant].nodes),
-      .grp_i           (job_q[claim_tenant].grp),
-      .rows_m1_i       (job_q[claim_tenant].rows_m1),
-      .par_i           (job_q[claim_tenant].par),
-      .q_i             (job_q[claim_tenant].q),
-      .busy_o          (setup_busy),
-      .done_o          (setup_done),
-      .status_o        (setup_status),
-      .rd_req_valid_o  (rd_req_valid_o),
-      .rd_req_o        (rd_req_o),
-      .rd_req_ready_i  (rd_req_ready_i),
-      .rd_word_valid_i (rd_word_valid_i),
-      .rd_word_i       (rd_word_i),
-      .rd_word_ready_o (rd_word_ready_o),
-      .tm_valid_o      (tm_valid_o),
-      .tm_nodes_o      (tm_nodes_o),
-      .tm_parents_o    (tm_parents_o),
-      .tm_ready_i      (tm_ready_i),
-      .tm_node_valid_i (tm_node_valid_i),
-      .tm_node_i       (tm_node_i),
-      .tm_ancestors_i  (tm_ancestors_i),
-      .tm_done_valid_i (tm_done_valid_i),
-      .tm_done_status_i(tm_done_status_i),
-      .tm_done_ready_o (tm_done_ready_o),
-      .q_wr_valid_o    (q_wr_valid_o),
-      .q_wr_o          (q_wr_o),
-      .q_wr_ready_i    (q_wr_ready_i),
-      .mask_wr_valid_o (mask_wr_valid_o),
-      .mask_wr_o       (mask_wr_o),
-      .mask_wr_ready_i (mask_wr_ready_i)
+  yr_sched_ctx #(
+      .TICKET_W(TicketW)
+  ) u_ctx (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .save_base_i       (save_base_i),
+      .new_job_i         (claim_req),
+      .spilled_i         (spilled),
+      .streaming_i       (streaming),
+      .in_spill_i        (in_spill),
+      .served_i          (served_q),
+      .new_pending_i     ((tree_pending_i & ~has_job_o) != '0),
+      .job_nodes_i       (job_nodes),
+      .job_grp_i         (job_grp),
+      .job_rows_m1_i     (job_rows_m1),
+      .job_par_i         (job_par),
+      .job_q_i           (job_q_addr),
+      .job_first_i       (cur_first_q),
+      .ctx_busy_i        (ctx_busy_q),
+      .ctx_owner_i       (ctx_owner_q),
+      .tickets_i         (tickets),
+      .issued_all_i      (issued_all),
+      .ctx_first_i       (ctx_first),
+      .visit_tenant_i    (visit_tenant),
+      .visit_ctx_valid_i (visit_ctx_valid),
+      .visit_ctx_i       (visit_ctx),
+      .visit_waiting_i   (visit_waiting),
+      .claim_o           (claim),
+      .claim_fill_o      (claim_fill),
+      .claim_grant_o     (claim_grant),
+      .claim_tenant_o    (claim_tenant),
+      .claim_ctx_o       (claim_ctx),
+      .fill_tenant_o     (fill_tenant),
+      .load_done_o       (load_done),
+      .load_status_o     (load_status),
+      .load_owner_o      (load_owner_q),
+      .spill_start_o     (spill_start),
+      .victim_ctx_o      (victim_ctx),
+      .victim_tenant_o   (victim_tenant),
+      .victim_data_o     (victim_data),
+      .spill_done_o      (spill_done),
+      .spill_err_o       (spill_err),
+      .spill_owner_o     (spill_owner_q),
+      .rd_req_valid_o    (rd_req_valid_o),
+      .rd_req_o          (rd_req_o),
+      .rd_req_ready_i    (rd_req_ready_i),
+      .rd_word_valid_i   (rd_word_valid_i),
+      .rd_word_i         (rd_word_i),
+      .rd_word_ready_o   (rd_word_ready_o),
+      .tm_valid_o        (tm_valid_o),
+      .tm_nodes_o        (tm_nodes_o),
+      .tm_parents_o      (tm_parents_o),
+      .tm_ready_i        (tm_ready_i),
+      .tm_node_valid_i   (tm_node_valid_i),
+      .tm_node_i         (tm_node_i),
+      .tm_ancestors_i    (tm_ancestors_i),
+      .tm_done_valid_i   (tm_done_valid_i),
+      .tm_done_status_i  (tm_done_status_i),
+      .tm_done_ready_o   (tm_done_ready_o),
+      .q_wr_valid_o      (q_wr_valid_o),
+      .q_wr_o            (q_wr_o),
+      .q_wr_ready_i      (q_wr_ready_i),
+      .mask_wr_valid_o   (mask_wr_valid_o),
+      .mask_wr_o         (mask_wr_o),
+      .mask_wr_ready_i   (mask_wr_ready_i),
+      .stat_rd_valid_o   (stat_rd_valid_o),
+      .stat_rd_o         (stat_rd_o),
+      .stat_rd_ready_i   (stat_rd_ready_i),
+      .stat_rsp_valid_i  (stat_rsp_valid_i),
+      .stat_rsp_i        (stat_rsp_i),
+      .stat_rsp_ready_o  (stat_rsp_ready_o),
+      .stat_wr_valid_o   (stat_wr_valid_o),
+      .stat_wr_o         (stat_wr_o),
+      .stat_wr_ready_i   (stat_wr_ready_i),
+      .acc_rd_valid_o    (acc_rd_valid_o),
+      .acc_rd_o          (acc_rd_o),
+      .acc_rd_ready_i    (acc_rd_ready_i),
+      .acc_rsp_valid_i   (acc_rsp_valid_i),
+      .acc_rsp_i         (acc_rsp_i),
+      .acc_rsp_ready_o   (acc_rsp_ready_o),
+      .acc_wr_valid_o    (acc_wr_valid_o),
+      .acc_wr_o          (acc_wr_o),
+      .acc_wr_ready_i    (acc_wr_ready_i),
+      .spill_req_valid_o (spill_req_valid_o),
+      .spill_req_o       (spill_req_o),
+      .spill_req_ready_i (spill_req_ready_i),
+      .spill_beat_valid_o(spill_beat_valid_o),
+      .spill_beat_o      (spill_beat_o),
+      .spill_beat_ready_i(spill_beat_ready_i),
+      .spill_rsp_valid_i (spill_rsp_valid_i),
+      .spill_rsp_i       (spill_rsp_i),
+      .spill_event_o     (spill_event_o),
+      .fill_event_o      (fill_event_o)
   );
+
+  // Take a victim's context out of the stream in the cycle its spill starts
+  always_comb begin
+    park = '0;
+    if (spill_start) park[victim_ctx] = 1'b1;
+  end
 
   // Register scratch events, then match each to the job of its sequence
   logic rsp_valid_q;
   scratch_rsp_t rsp_q;
   logic [NUM_TENANTS-1:0] rsp_hit;
-  tenant_t rsp_tenant;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -369,57 +448,85 @@ module yr_sched
   end
 
   always_comb begin
-    rsp_tenant = '0;
     for (int t = 0; t < NUM_TENANTS; t++) begin
       rsp_hit[t] = rsp_valid_q && live_q[t] && (job_q[t].seq == rsp_q.seq);
-      if (rsp_hit[t]) rsp_tenant = tenant_t'(t);
     end
   end
 
-  // Start the stream once the draft rows are reserved
+  // Start or resume one job's stream a cycle
   logic stream_start;
-
-  assign stream_start = (rsp_hit != '0) && rsp_q.event_kind == SCRATCH_RESERVED &&
-                        rsp_q.status == ST_OK;
+  tenant_t start_tenant;
+  logic [NUM_TENANTS-1:0] owed;
 
   always_comb begin
+    stream_start = 1'b0;
+    start_tenant = '0;
+    for (int t = NUM_TENANTS - 1; t >= 0; t--) begin
+      if (state_q[t] == J_START && !abort_q[t]) begin
+        stream_start = 1'b1;
+        start_tenant = tenant_t'(t);
+      end
+    end
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      owed[t] = !abort_q[t] && (state_q[t] == J_START || state_q[t] == J_SPILL ||
+                                state_q[t] == J_SPILLED || state_q[t] == J_FILL);
+    end
     for (int c = 0; c < NUM_CONTEXTS; c++) begin
       stop[c] = ctx_busy_q[c] && abort_q[ctx_owner_q[c]];
     end
   end
 
+  addr_t start_offset;
+
+  assign start_offset = addr_t'(cur_tree_page_q[start_tenant]) << KeyShift;
+
   yr_sched_issue #(
       .MAX_PAGES (MaxPages),
       .HOLD_PAGES(HoldPages)
   ) u_issue (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .quantum_i           (quantum_i),
-      .weight_i            (weight_i),
-      .backlogged_i        (has_job_o),
-      .hold_i              (hold_o),
-      .start_i             (stream_start),
-      .start_ctx_i         (ctx_q[rsp_tenant]),
-      .start_tenant_i      (rsp_tenant),
-      .start_seq_i         (job_q[rsp_tenant].seq),
-      .start_slot_i        (job_q[rsp_tenant].entry.slot),
-      .start_rows_m1_i     (job_q[rsp_tenant].rows_m1),
-      .start_key_i         (job_q[rsp_tenant].kn),
-      .start_value_i       (job_q[rsp_tenant].vn),
-      .start_prefix_pages_i(job_q[rsp_tenant].prefix_pages),
-      .start_prefix_last_i (job_q[rsp_tenant].prefix_last),
-      .start_tree_pages_i  (job_q[rsp_tenant].tree_pages),
-      .start_tree_last_i   (job_q[rsp_tenant].tree_last),
-      .stop_i              (stop),
-      .issued_all_o        (issued_all),
-      .tickets_o           (tickets),
-      .page_valid_o        (page_valid_o),
-      .page_o              (page_o),
-      .page_ready_i        (page_ready_i),
-      .page_fail_valid_i   (page_fail_valid_i),
-      .page_fail_ctx_i     (page_fail_i.ctx),
-      .ticket_done_valid_i (ticket_done_valid_i),
-      .ticket_done_ctx_i   (ticket_done_i.ctx)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .quantum_i          (quantum_i),
+      .weight_i           (weight_i),
+      .backlogged_i       (has_job_o),
+      .owed_i             (owed),
+      .hold_i             (hold_o),
+      .start_i            (stream_start),
+      .start_ctx_i        (ctx_q[start_tenant]),
+      .start_tenant_i     (start_tenant),
+      .start_seq_i        (job_q[start_tenant].seq),
+      .start_slot_i       (job_q[start_tenant].entry.slot),
+      .start_rows_m1_i    (job_q[start_tenant].rows_m1),
+      .start_key_i        (job_q[start_tenant].kn + start_offset),
+      .start_value_i      (job_q[start_tenant].vn + start_offset),
+      .start_block_i      (cur_block_q[start_tenant]),
+      .start_prefix_left_i(cur_prefix_left_q[start_tenant]),
+      .start_prefix_last_i(job_q[start_tenant].prefix_last),
+      .start_tree_page_i  (cur_tree_page_q[start_tenant]),
+      .start_tree_left_i  (cur_tree_left_q[start_tenant]),
+      .start_tree_last_i  (job_q[start_tenant].tree_last),
+      .start_first_i      (cur_first_q[start_tenant]),
+      .stop_i             (stop),
+      .park_i             (park),
+      .issued_all_o       (issued_all),
+      .tickets_o          (tickets),
+      .first_o            (ctx_first),
+      .block_o            (ctx_block),
+      .prefix_left_o      (ctx_prefix_left),
+      .tree_page_o        (ctx_tree_page),
+      .tree_left_o        (ctx_tree_left),
+      .visit_end_o        (visit_end),
+      .visit_tenant_o     (visit_tenant),
+      .visit_ctx_valid_o  (visit_ctx_valid),
+      .visit_ctx_o        (visit_ctx),
+      .waiting_o          (visit_waiting),
+      .page_valid_o       (page_valid_o),
+      .page_o             (page_o),
+      .page_ready_i       (page_ready_i),
+      .page_fail_valid_i  (page_fail_valid_i),
+      .page_fail_ctx_i    (page_fail_i.ctx),
+      .ticket_done_valid_i(ticket_done_valid_i),
+      .ticket_done_ctx_i  (ticket_done_i.ctx)
   );
 
   // Page, ticket and finalize outcomes of each job's context
@@ -430,7 +537,7 @@ module yr_sched
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      holds_ctx[t] = live_q[t] && (state_q[t] != J_CTX);
+      holds_ctx[t] = has_ctx_q[t];
       fail_hit[t] = page_fail_valid_i && holds_ctx[t] && (ctx_q[t] == page_fail_i.ctx);
       ticket_err_hit[t] = ticket_done_valid_i && ticket_done_i.err && holds_ctx[t] &&
                           (ctx_q[t] == ticket_done_i.ctx);
@@ -466,7 +573,7 @@ module yr_sched
       abort_d[t] = abort_q[t];
       written_d[t] = written_q[t];
       reading_d[t] = reading_q[t];
-      drained = (tickets[ctx_q[t]] == '0);
+      drained = !has_ctx_q[t] || (tickets[ctx_q[t]] == '0);
 
       // Record the first reason to abort
       abort_event = 1'b1;
@@ -477,6 +584,11 @@ module yr_sched
         abort_status = ST_AXI_ERROR;
       end else if (rsp_hit[t] && rsp_q.event_kind == SCRATCH_WRITTEN && rsp_q.status != ST_OK) begin
         abort_status = rsp_q.status;
+      end else if (state_q[t] == J_SPILL && spill_owner_q == tenant_t'(t) && spill_done &&
+                   spill_err) begin
+        abort_status = ST_AXI_ERROR;
+      end else if (state_q[t] == J_FILL && load_done && load_status != ST_OK) begin
+        abort_status = load_status;
       end else begin
         abort_event = 1'b0;
       end
@@ -506,13 +618,13 @@ module yr_sched
             reading_d[t] = 1'b0;
           end
         end
-        J_CTX: if (claim && claim_grant[t]) state_d[t] = J_SETUP;
+        J_CTX: if (claim && !claim_fill && claim_grant[t]) state_d[t] = J_SETUP;
         J_SETUP: begin
-          if (setup_done && setup_owner_q == tenant_t'(t)) begin
-            if (setup_status == ST_OK) begin
+          if (load_done && load_owner_q == tenant_t'(t)) begin
+            if (load_status == ST_OK) begin
               state_d[t] = J_RESERVE;
             end else begin
-              status_d[t] = setup_status;
+              status_d[t] = load_status;
               state_d[t]  = J_UNLOCK;
             end
           end
@@ -521,11 +633,18 @@ module yr_sched
         J_RESERVING: begin
           if (rsp_hit[t] && rsp_q.event_kind == SCRATCH_RESERVED) begin
             if (rsp_q.status == ST_OK) begin
-              state_d[t] = J_STREAM;
+              state_d[t] = J_START;
             end else begin
               status_d[t] = rsp_q.status;
               state_d[t]  = J_UNLOCK;
             end
+          end
+        end
+        J_START: begin
+          if (abort_q[t]) begin
+            state_d[t] = J_DRAIN;
+          end else if (start_tenant == tenant_t'(t)) begin
+            state_d[t] = J_STREAM;
           end
         end
         J_STREAM: begin
@@ -533,6 +652,25 @@ module yr_sched
             state_d[t] = J_DRAIN;
           end else if (issued_all[ctx_q[t]] && drained) begin
             state_d[t] = J_FIN;
+          end else if (spill_start && victim_tenant == tenant_t'(t)) begin
+            state_d[t] = J_SPILL;
+          end
+        end
+        J_SPILL: begin
+          if (nodata_q[t] || (spill_done && spill_owner_q == tenant_t'(t))) begin
+            state_d[t] = (abort_q[t] || abort_event) ? J_DRAIN : J_SPILLED;
+          end
+        end
+        J_SPILLED: begin
+          if (abort_q[t]) begin
+            state_d[t] = J_DRAIN;
+          end else if (claim && claim_fill && fill_tenant == tenant_t'(t)) begin
+            state_d[t] = J_FILL;
+          end
+        end
+        J_FILL: begin
+          if (load_done && load_owner_q == tenant_t'(t)) begin
+            state_d[t] = (abort_q[t] || abort_event) ? J_DRAIN : J_START;
           end
         end
         J_FIN: if (fin_accept[t]) state_d[t] = J_FINISHING;
@@ -572,6 +710,14 @@ module yr_sched
       ctx_q <= '0;
       ctx_busy_q <= '0;
       ctx_owner_q <= '0;
+      has_ctx_q <= '0;
+      served_q <= '0;
+      nodata_q <= '0;
+      cur_block_q <= '0;
+      cur_prefix_left_q <= '0;
+      cur_tree_page_q <= '0;
+      cur_tree_left_q <= '0;
+      cur_first_q <= '0;
     end else begin
       state_q   <= state_d;
       status_q  <= status_d;
@@ -581,15 +727,38 @@ module yr_sched
       for (int t = 0; t < NUM_TENANTS; t++) begin
         if (take && cmd_i.cmd.tenant == tenant_t'(t)) begin
           live_q[t] <= 1'b1;
+          cur_block_q[t] <= '0;
+          cur_prefix_left_q[t] <= new_job.prefix_pages;
+          cur_tree_page_q[t] <= '0;
+          cur_tree_left_q[t] <= new_job.tree_pages;
+          cur_first_q[t] <= 1'b1;
         end else if (retire_accept[t]) begin
           live_q[t] <= 1'b0;
-          ctx_busy_q[ctx_q[t]] <= 1'b0;
+          if (has_ctx_q[t]) ctx_busy_q[ctx_q[t]] <= 1'b0;
+          has_ctx_q[t] <= 1'b0;
         end
+
+        // Free the context at the end of a spill and keep the cursor for the fill
+        if (state_q[t] == J_SPILL && state_d[t] != J_SPILL) begin
+          ctx_busy_q[ctx_q[t]] <= 1'b0;
+          has_ctx_q[t] <= 1'b0;
+        end
+        if (visit_end && visit_tenant == tenant_t'(t)) served_q[t] <= 1'b1;
+        if (stream_start && start_tenant == tenant_t'(t)) served_q[t] <= 1'b0;
+      end
+      if (spill_start) begin
+        nodata_q[victim_tenant] <= !victim_data;
+        cur_block_q[victim_tenant] <= ctx_block[victim_ctx];
+        cur_prefix_left_q[victim_tenant] <= ctx_prefix_left[victim_ctx];
+        cur_tree_page_q[victim_tenant] <= ctx_tree_page[victim_ctx];
+        cur_tree_left_q[victim_tenant] <= ctx_tree_left[victim_ctx];
+        cur_first_q[victim_tenant] <= ctx_first[victim_ctx];
       end
       if (claim) begin
         ctx_q[claim_tenant] <= claim_ctx;
         ctx_busy_q[claim_ctx] <= 1'b1;
         ctx_owner_q[claim_ctx] <= claim_tenant;
+        has_ctx_q[claim_tenant] <= 1'b1;
       end
     end
   end
@@ -738,7 +907,7 @@ module yr_sched
       has_job_o[t] = (state_q[t] != J_FREE);
       job_seq_o[t] = job_q[t].seq;
       in_setup[t] = (state_q[t] == J_SETUP) || (state_q[t] == J_RESERVE) ||
-                    (state_q[t] == J_RESERVING);
+                    (state_q[t] == J_RESERVING) || (state_q[t] == J_FILL);
       in_check[t] = (state_q[t] == J_CHECK);
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
         ctx_holders[c][t] = holds_ctx[t] && (ctx_q[t] == ctx_t'(c));
@@ -757,24 +926,6 @@ module yr_sched
     end
   end
 
-  // Spill and fill are not built, so their ports stay idle
-  assign stat_rd_valid_o = 1'b0;
-  assign stat_rd_o = '0;
-  assign stat_rsp_ready_o = alive_q;
-  assign stat_wr_valid_o = 1'b0;
-  assign stat_wr_o = '0;
-  assign acc_rd_valid_o = 1'b0;
-  assign acc_rd_o = '0;
-  assign acc_rsp_ready_o = alive_q;
-  assign acc_wr_valid_o = 1'b0;
-  assign acc_wr_o = '0;
-  assign spill_req_valid_o = 1'b0;
-  assign spill_req_o = '0;
-  assign spill_beat_valid_o = 1'b0;
-  assign spill_beat_o = '0;
-  assign spill_event_o = 1'b0;
-  assign fill_event_o = 1'b0;
-
   // Checks
   `YR_ASSERT(a_cmd_is_tree, (cmd_valid_i && cmd_ready_o) |-> (cmd_i.cmd.opcode == OP_TREE))
   `YR_ASSERT(a_cmd_rows,
@@ -791,7 +942,8 @@ module yr_sched
   `YR_ASSERT_NEVER(a_upd_no_fields,
                    upd_valid_o && (upd_o.write_fields || upd_o.write_live || upd_o.write_fault))
   `YR_ASSERT(a_one_check, $onehot0(in_check))
-  `YR_ASSERT_NEVER(a_spill_idle, spill_req_valid_o || spill_beat_valid_o)
+  `YR_ASSERT(a_spill_owner, spill_start |-> (state_q[victim_tenant] == J_STREAM))
+  `YR_ASSERT_NEVER(a_spill_engine_idle, spill_done && state_q[spill_owner_q] != J_SPILL)
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_job_checks
     `YR_ASSERT(a_has_job_state, has_job_o[t] == (state_q[t] != J_FREE))

@@ -18,6 +18,7 @@ module yr_sched_issue
     input logic [  QUANTUM_W-1:0]               quantum_i,
     input logic [NUM_TENANTS-1:0][WEIGHT_W-1:0] weight_i,
     input logic [NUM_TENANTS-1:0]               backlogged_i,
+    input logic [NUM_TENANTS-1:0]               owed_i,
     input logic                                 hold_i,
 
     // Stream of a job whose draft rows are reserved
@@ -29,15 +30,31 @@ module yr_sched_issue
     input row_idx_t                        start_rows_m1_i,
     input addr_t                           start_key_i,
     input addr_t                           start_value_i,
-    input logic     [           BLOCK_W:0] start_prefix_pages_i,
+    input logic     [           BLOCK_W:0] start_block_i,
+    input logic     [           BLOCK_W:0] start_prefix_left_i,
     input logic     [PAGE_TOKEN_CNT_W-1:0] start_prefix_last_i,
-    input logic     [        TreeCntW-1:0] start_tree_pages_i,
+    input logic     [       TreePageW-1:0] start_tree_page_i,
+    input logic     [        TreeCntW-1:0] start_tree_left_i,
     input logic     [PAGE_TOKEN_CNT_W-1:0] start_tree_last_i,
+    input logic                            start_first_i,
 
     // Context state
-    input  logic [NUM_CONTEXTS-1:0]              stop_i,
-    output logic [NUM_CONTEXTS-1:0]              issued_all_o,
-    output logic [NUM_CONTEXTS-1:0][TicketW-1:0] tickets_o,
+    input  logic [NUM_CONTEXTS-1:0]                stop_i,
+    input  logic [NUM_CONTEXTS-1:0]                park_i,
+    output logic [NUM_CONTEXTS-1:0]                issued_all_o,
+    output logic [NUM_CONTEXTS-1:0][  TicketW-1:0] tickets_o,
+    output logic [NUM_CONTEXTS-1:0]                first_o,
+    output logic [NUM_CONTEXTS-1:0][    BLOCK_W:0] block_o,
+    output logic [NUM_CONTEXTS-1:0][    BLOCK_W:0] prefix_left_o,
+    output logic [NUM_CONTEXTS-1:0][TreePageW-1:0] tree_page_o,
+    output logic [NUM_CONTEXTS-1:0][ TreeCntW-1:0] tree_left_o,
+
+    // Visits
+    output logic    visit_end_o,
+    output tenant_t visit_tenant_o,
+    output logic    visit_ctx_valid_o,
+    output ctx_t    visit_ctx_o,
+    output logic    waiting_o,
 
     // Pages to the KV fetch unit and their outcome
     output logic      page_valid_o,
@@ -81,8 +98,9 @@ module yr_sched_issue
   logic [TotalW-1:0] total_q;
 
   // Visit state
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     V_PICK,
+    V_WAIT,
     V_CREDIT,
     V_ADD,
     V_SERVE
@@ -105,6 +123,7 @@ module yr_sched_issue
   // Tenants with a page to issue
   logic [NUM_CONTEXTS-1:0] ctx_ready;
   logic [NUM_TENANTS-1:0] tenant_ready;
+  logic [NUM_TENANTS-1:0] in_round;
   ctx_t [NUM_TENANTS-1:0] ctx_of;
 
   always_comb begin
@@ -117,6 +136,7 @@ module yr_sched_issue
         ctx_of[tenant_q[c]] = ctx_t'(c);
       end
     end
+    in_round = tenant_ready | owed_i;
   end
 
   // Next page of the visited context
@@ -167,7 +187,7 @@ module yr_sched_issue
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      later[t] = tenant_ready[t] && (tenant_t'(t) > cur_q);
+      later[t] = in_round[t] && (tenant_t'(t) > cur_q);
     end
   end
 
@@ -186,7 +206,8 @@ module yr_sched_issue
     return index;
   endfunction
 
-  // Choose the next tenant: a newly backlogged one first, then an interrupted visit, then in turn
+  // Choose the next tenant: a newly backlogged one first, then an interrupted visit, then in turn.
+  // A spilled tenant keeps its turn, and the visit waits for its fill.
   tenant_t pick;
   logic pick_valid;
   logic pick_jump;
@@ -194,8 +215,8 @@ module yr_sched_issue
   logic round_end;
 
   always_comb begin
-    pick = lowest(tenant_ready);
-    pick_valid = (tenant_ready != '0);
+    pick = lowest(in_round);
+    pick_valid = (in_round != '0);
     pick_jump = 1'b0;
     pick_resume = 1'b0;
     round_end = 1'b0;
@@ -228,7 +249,19 @@ module yr_sched_issue
             cur_ctx_q <= ctx_of[pick];
             jump_q <= pick_jump;
             if (!pick_jump) resume_valid_q <= 1'b0;
-            visit_q <= pick_resume ? V_SERVE : V_CREDIT;
+            if (pick_resume) begin
+              visit_q <= V_SERVE;
+            end else begin
+              visit_q <= tenant_ready[pick] ? V_CREDIT : V_WAIT;
+            end
+          end
+        end
+        V_WAIT: begin
+          if (tenant_ready[cur_q]) begin
+            cur_ctx_q <= ctx_of[cur_q];
+            visit_q   <= V_CREDIT;
+          end else if (!owed_i[cur_q]) begin
+            visit_q <= V_PICK;
           end
         end
         V_CREDIT: visit_q <= V_ADD;
@@ -332,11 +365,11 @@ module yr_sched_issue
         if (start_i && start_ctx_i == ctx_t'(c)) begin
           active_q[c] <= 1'b1;
           issued_all_q[c] <= 1'b0;
-          first_q[c] <= 1'b1;
-          block_q[c] <= '0;
-          prefix_left_q[c] <= start_prefix_pages_i;
-          tree_page_q[c] <= '0;
-          tree_left_q[c] <= start_tree_pages_i;
+          first_q[c] <= start_first_i;
+          block_q[c] <= start_block_i;
+          prefix_left_q[c] <= start_prefix_left_i;
+          tree_page_q[c] <= start_tree_page_i;
+          tree_left_q[c] <= start_tree_left_i;
         end else if (load && cur_ctx_q == ctx_t'(c)) begin
           first_q[c] <= 1'b0;
           if (next_prefix) begin
@@ -350,7 +383,7 @@ module yr_sched_issue
             active_q[c] <= 1'b0;
             issued_all_q[c] <= 1'b1;
           end
-        end else if (stop_i[c]) begin
+        end else if (stop_i[c] || park_i[c]) begin
           active_q[c] <= 1'b0;
         end
       end
@@ -404,6 +437,27 @@ module yr_sched_issue
 
   assign tickets_o = tickets_q;
   assign issued_all_o = issued_all_q;
+  assign first_o = first_q;
+  assign block_o = block_q;
+  assign prefix_left_o = prefix_left_q;
+  assign tree_page_o = tree_page_q;
+  assign tree_left_o = tree_left_q;
+
+  // Visit state for the choice of victims
+  assign visit_end_o = (visit_q == V_SERVE) && !charging && visit_over;
+  assign visit_tenant_o = cur_q;
+  assign waiting_o = (visit_q == V_WAIT);
+
+  always_comb begin
+    visit_ctx_valid_o = 1'b0;
+    visit_ctx_o = cur_ctx_q;
+    if (visit_q == V_PICK) begin
+      visit_ctx_valid_o = pick_valid && tenant_ready[pick];
+      visit_ctx_o = ctx_of[pick];
+    end else if (visit_q != V_WAIT) begin
+      visit_ctx_valid_o = 1'b1;
+    end
+  end
 
   // Checks
   `YR_ASSERT_STABLE(a_page_stable, page_valid_o, page_ready_i, page_o)
@@ -416,7 +470,12 @@ module yr_sched_issue
   `YR_ASSERT_NEVER(a_both_underflow, same_ctx_out && tickets_q[page_fail_ctx_i] < TicketW'(2))
   `YR_ASSERT_NEVER(a_start_active, start_i && active_q[start_ctx_i])
   `YR_ASSERT_NEVER(a_start_tickets, start_i && tickets_q[start_ctx_i] != '0)
-  `YR_ASSERT(a_start_pages, start_i |-> (start_tree_pages_i != '0))
+  `YR_ASSERT(a_start_pages, start_i |-> (start_tree_left_i != '0))
+  `YR_ASSERT_NEVER(a_park_loaded, load && park_i[cur_ctx_q])
+
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_park_checks
+    `YR_ASSERT(a_park_drained, park_i[c] |-> (tickets_q[c] == '0 && !issued_all_q[c]))
+  end
   `YR_ASSERT(a_load_own_context, load |-> (tenant_q[cur_ctx_q] == cur_q && ctx_ready[cur_ctx_q]))
   `YR_ASSERT(a_credit_nonzero, (visit_q == V_ADD) |-> (credit_q != '0))
   `YR_ASSERT(a_hold_limit, (hold_i && load) |-> (tickets_q[cur_ctx_q] < TicketW'(HOLD_PAGES)))

@@ -19,6 +19,8 @@ module yr_sched_setup
     output logic                      busy_o,
     output logic                      done_o,
     output status_e                   status_o,
+    output logic                      reqs_done_o,
+    output logic                      words_done_o,
 
     // Setup read client
     output logic     rd_req_valid_o,
@@ -314,6 +316,8 @@ module yr_sched_setup
 
   assign busy_o = active_q;
   assign done_o = finished;
+  assign reqs_done_o = !active_q || (!rd_req_valid_o && !par_pending_q && req_rows_left_q == '0);
+  assign words_done_o = !active_q || (par_seen_q && rows_in_q == rows_q);
 
   // A read error makes the parent array meaningless, so it wins over a malformed tree
   always_comb begin

@@ -6,8 +6,11 @@ module tb_sched;
   localparam int unsigned MaxPages = 4;
   localparam int unsigned HoldPages = 3;
   localparam longint unsigned StallLimit = 20_000;
-  localparam longint unsigned CycleLimit = 3_000_000;
+  localparam longint unsigned CycleLimit = 10_000_000;
   localparam addr_t JobBase = 40'h10_0000_0000;
+  localparam addr_t SaveBase = 40'h20_0000_0000;
+  localparam int unsigned SaveStride = 65536;
+  localparam int unsigned StatOffset = 32768;
   localparam int unsigned MaxErrors = 20;
   localparam int EventDelay = 1;
   localparam int ScratchDelay = 2;
@@ -25,7 +28,9 @@ module tb_sched;
     ERR_PAGE_AXI,
     ERR_TICKET,
     ERR_FIN,
-    ERR_WRITTEN
+    ERR_WRITTEN,
+    ERR_SPILL_AXI,
+    ERR_FILL_AXI
   } err_e;
 
   // One TREE job and everything the testbench expects of it
@@ -85,6 +90,16 @@ module tb_sched;
     longint last_page_at;
     longint cost_sum;
 
+    // Spill and fill, and the expected context contents
+    bit away;
+    int spills;
+    int fills;
+    int spill_beats;
+    int spill_bursts_open;
+    bit err_injected;
+    logic [ACC_ROW_BITS-1:0] exp_acc[MAX_ROWS];
+    row_stat_t exp_stat[MAX_ROWS];
+
     function new(int id);
       this.id = id;
       ctx = -1;
@@ -113,6 +128,12 @@ module tb_sched;
       first_page_at = -1;
       last_page_at = -1;
       cost_sum = 0;
+      away = 0;
+      spills = 0;
+      fills = 0;
+      spill_beats = 0;
+      spill_bursts_open = 0;
+      err_injected = 0;
       foreach (q_done[r]) q_done[r] = 0;
       foreach (mask_done[r]) mask_done[r] = 0;
     endfunction
@@ -217,18 +238,42 @@ module tb_sched;
   logic mask_wr_ready;
   logic stat_rd_valid;
   ctx_row_t stat_rd;
+  logic stat_rd_ready;
+  logic stat_rsp_valid;
+  row_stat_t stat_rsp;
   logic stat_rsp_ready;
   logic stat_wr_valid;
   stat_wr_t stat_wr;
+  logic stat_wr_ready;
   logic acc_rd_valid;
   ctx_row_t acc_rd;
+  logic acc_rd_ready;
+  logic acc_rsp_valid;
+  logic [ACC_ROW_BITS-1:0] acc_rsp;
   logic acc_rsp_ready;
   logic acc_wr_valid;
   acc_wr_t acc_wr;
+  logic acc_wr_ready;
   logic spill_req_valid;
   wr_req_t spill_req;
+  logic spill_req_ready;
   logic spill_beat_valid;
   wr_beat_t spill_beat;
+  logic spill_beat_ready;
+  logic spill_rsp_valid;
+  wr_rsp_t spill_rsp;
+
+  // Array side of the context stores
+  logic arr_rd_valid;
+  ctx_t arr_rd_ctx;
+  row_idx_t arr_rd_row;
+  logic arr_wr_valid;
+  ctx_t arr_wr_ctx;
+  row_idx_t arr_wr_row;
+  logic [ACC_ROW_BITS-1:0] arr_wr_acc;
+  row_stat_t arr_wr_stat;
+  logic [ACC_ROW_BITS-1:0] arr_acc;
+  row_stat_t arr_stat;
   logic retire_valid;
   retire_t retire;
   logic retire_ready;
@@ -300,30 +345,30 @@ module tb_sched;
       .mask_wr_ready_i        (mask_wr_ready),
       .stat_rd_valid_o        (stat_rd_valid),
       .stat_rd_o              (stat_rd),
-      .stat_rd_ready_i        (1'b0),
-      .stat_rsp_valid_i       (1'b0),
-      .stat_rsp_i             ('0),
+      .stat_rd_ready_i        (stat_rd_ready),
+      .stat_rsp_valid_i       (stat_rsp_valid),
+      .stat_rsp_i             (stat_rsp),
       .stat_rsp_ready_o       (stat_rsp_ready),
       .stat_wr_valid_o        (stat_wr_valid),
       .stat_wr_o              (stat_wr),
-      .stat_wr_ready_i        (1'b0),
+      .stat_wr_ready_i        (stat_wr_ready),
       .acc_rd_valid_o         (acc_rd_valid),
       .acc_rd_o               (acc_rd),
-      .acc_rd_ready_i         (1'b0),
-      .acc_rsp_valid_i        (1'b0),
-      .acc_rsp_i              ('0),
+      .acc_rd_ready_i         (acc_rd_ready),
+      .acc_rsp_valid_i        (acc_rsp_valid),
+      .acc_rsp_i              (acc_rsp),
       .acc_rsp_ready_o        (acc_rsp_ready),
       .acc_wr_valid_o         (acc_wr_valid),
       .acc_wr_o               (acc_wr),
-      .acc_wr_ready_i         (1'b0),
+      .acc_wr_ready_i         (acc_wr_ready),
       .spill_req_valid_o      (spill_req_valid),
       .spill_req_o            (spill_req),
-      .spill_req_ready_i      (1'b0),
+      .spill_req_ready_i      (spill_req_ready),
       .spill_beat_valid_o     (spill_beat_valid),
       .spill_beat_o           (spill_beat),
-      .spill_beat_ready_i     (1'b0),
-      .spill_rsp_valid_i      (1'b0),
-      .spill_rsp_i            ('0),
+      .spill_beat_ready_i     (spill_beat_ready),
+      .spill_rsp_valid_i      (spill_rsp_valid),
+      .spill_rsp_i            (spill_rsp),
       .retire_valid_o         (retire_valid),
       .retire_o               (retire),
       .retire_ready_i         (retire_ready),
@@ -332,6 +377,50 @@ module tb_sched;
       .done_ready_i           (done_ready),
       .spill_event_o          (spill_event),
       .fill_event_o           (fill_event)
+  );
+
+  yr_ctx_acc_store u_acc_store (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .rd_valid_i       (arr_rd_valid),
+      .rd_ctx_i         (arr_rd_ctx),
+      .rd_row_i         (arr_rd_row),
+      .rd_data_o        (arr_acc),
+      .wr_valid_i       (arr_wr_valid),
+      .wr_ctx_i         (arr_wr_ctx),
+      .wr_row_i         (arr_wr_row),
+      .wr_data_i        (arr_wr_acc),
+      .sched_rd_valid_i (acc_rd_valid),
+      .sched_rd_i       (acc_rd),
+      .sched_rd_ready_o (acc_rd_ready),
+      .sched_rsp_valid_o(acc_rsp_valid),
+      .sched_rsp_o      (acc_rsp),
+      .sched_rsp_ready_i(acc_rsp_ready),
+      .sched_wr_valid_i (acc_wr_valid),
+      .sched_wr_i       (acc_wr),
+      .sched_wr_ready_o (acc_wr_ready)
+  );
+
+  yr_ctx_stat_store u_stat_store (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .rd_valid_i       (arr_rd_valid),
+      .rd_ctx_i         (arr_rd_ctx),
+      .rd_row_i         (arr_rd_row),
+      .rd_stat_o        (arr_stat),
+      .wr_valid_i       (arr_wr_valid),
+      .wr_ctx_i         (arr_wr_ctx),
+      .wr_row_i         (arr_wr_row),
+      .wr_stat_i        (arr_wr_stat),
+      .sched_rd_valid_i (stat_rd_valid),
+      .sched_rd_i       (stat_rd),
+      .sched_rd_ready_o (stat_rd_ready),
+      .sched_rsp_valid_o(stat_rsp_valid),
+      .sched_rsp_o      (stat_rsp),
+      .sched_rsp_ready_i(stat_rsp_ready),
+      .sched_wr_valid_i (stat_wr_valid),
+      .sched_wr_i       (stat_wr),
+      .sched_wr_ready_o (stat_wr_ready)
   );
 
   yr_tree_mask u_tree_mask (
@@ -398,6 +487,53 @@ module tb_sched;
   int seen_hold_limit;
   int seen_drain_abort;
   int seen_release;
+  int seen_spills;
+  int seen_fills;
+  int seen_data_spills;
+  int seen_refills;
+  int seen_away_abort;
+  int seen_away_drain;
+  int seen_spill_err;
+  int seen_fill_err;
+  int checked_rows;
+  int spill_events;
+  int fill_events;
+  int fills_unseen;
+
+  // Save areas, spill bursts and the array walk over context rows
+  typedef struct {
+    addr_t addr;
+    int beats;
+    int sent;
+    job_c job;
+  } burst_t;
+
+  typedef struct {
+    longint due;
+    bit err;
+    job_c job;
+  } bresp_t;
+
+  typedef struct {
+    bit fin;
+    job_c job;
+    int ctx;
+    int page;
+    longint due;
+    bit err;
+  } walk_t;
+
+  logic [AXI_DATA_W-1:0] save_mem[addr_t];
+  burst_t spill_bursts[$];
+  bresp_t spill_bresps[$];
+  logic [31:0] ctx_qword[NUM_CONTEXTS][MAX_ROWS];
+  logic [MAX_NODES-1:0] ctx_mask[NUM_CONTEXTS][MAX_ROWS];
+  walk_t walks[$];
+  bit walking;
+  walk_t walk;
+  int walk_rows[$];
+  int walk_step;
+  logic [31:0] walk_key;
 
   // Next values of the inputs, applied after each edge
   logic n_cmd_valid;
@@ -424,6 +560,18 @@ module tb_sched;
   logic n_done_ready;
   logic [NUM_TENANTS-1:0] n_tree_pending;
   lock_e [NUM_SEQS-1:0] n_seq_lock;
+  logic n_spill_req_ready;
+  logic n_spill_beat_ready;
+  logic n_spill_rsp_valid;
+  wr_rsp_t n_spill_rsp;
+  logic n_arr_rd_valid;
+  ctx_t n_arr_rd_ctx;
+  row_idx_t n_arr_rd_row;
+  logic n_arr_wr_valid;
+  ctx_t n_arr_wr_ctx;
+  row_idx_t n_arr_wr_row;
+  logic [ACC_ROW_BITS-1:0] n_arr_wr_acc;
+  row_stat_t n_arr_wr_stat;
 
   function automatic int pick(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
@@ -453,6 +601,7 @@ module tb_sched;
 
   function automatic logic [AXI_DATA_W-1:0] beat_data(addr_t addr);
     logic [AXI_DATA_W-1:0] data;
+    if (save_mem.exists(addr)) return save_mem[addr];
     for (int w = 0; w < AXI_DATA_W / 32; w++) begin
       data[32*w+:32] = hash32(64'(addr) + 64'(4 * w));
     end
@@ -495,6 +644,66 @@ module tb_sched;
     return (array_cycles > read_beats) ? array_cycles : read_beats;
   endfunction
 
+  // Array stand-in whose results depend on the context: the query row, the mask row, and the
+  // accumulator and statistics left by the previous pages
+  function automatic void arr_update(bit first, logic [31:0] key, int r, logic [31:0] qword,
+                                     logic [MAX_NODES-1:0] mask,
+                                     inout logic [ACC_ROW_BITS-1:0] acc, inout row_stat_t stat);
+    int w = int'((key + 32'(r)) % 128);
+    if (first) begin
+      stat.m = hash32({key, 32'(r)});
+      stat.l = qword ^ mask[31:0] ^ mask[63:32];
+      stat.seen = key[0];
+      for (int i = 0; i < HEAD_DIM; i++) acc[32*i+:32] = hash32({key ^ 32'(i), qword ^ 32'(r)});
+    end else begin
+      stat.m = stat.m ^ hash32({key + stat.l, 32'(r)});
+      stat.l = stat.l + key + qword + mask[31:0];
+      stat.seen = stat.seen ^ key[1];
+      acc[32*w+:32] = acc[32*w+:32] * 32'd5 + stat.m;
+      acc[32*(127-w)+:32] = acc[32*(127-w)+:32] ^ stat.l ^ mask[63:32];
+    end
+  endfunction
+
+  function automatic logic [31:0] page_key(job_c job, int page);
+    return hash32({32'(job.id), 32'(page)});
+  endfunction
+
+  function automatic addr_t save_base_of(int t);
+    return SaveBase + addr_t'(SaveStride * t) + addr_t'(256 * (t % 16));
+  endfunction
+
+  // Tenant whose save area holds addr, or -1
+  function automatic int save_tenant(addr_t addr);
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (addr >= save_base_of(t) && addr < save_base_of(t) + addr_t'(SAVE_BYTES)) return t;
+    end
+    return -1;
+  endfunction
+
+  function automatic int spill_beats_of(job_c job);
+    return job.rows * (ACC_ROW_BITS / AXI_DATA_W) + (job.rows + 1) / 2;
+  endfunction
+
+  // A job whose context was taken back: no ticket in flight, last page not issued, spill done
+  function automatic void check_spilled(job_c job, string how);
+    if (inflight[job.ctx] != 0) fail($sformatf("job %0d spilled with tickets in flight (%s)", job.id, how));
+    if (job.pages_issued >= job.pages.size()) fail($sformatf("job %0d spilled after its last page", job.id));
+    if (job.fin_seen) fail($sformatf("job %0d spilled after finalize", job.id));
+    if (!job.reserved) fail($sformatf("job %0d spilled before its reservation", job.id));
+    if (job.pages_issued > 0 && !job.err_injected) begin
+      if (job.spill_beats != spill_beats_of(job) || job.spill_bursts_open != 0) begin
+        fail($sformatf("job %0d context reused before its spill was written (%0d of %0d beats, %0d open)",
+                       job.id, job.spill_beats, spill_beats_of(job), job.spill_bursts_open));
+      end
+    end
+    if (job.pages_issued == 0 && job.spill_beats != 0) fail("spill of a job with no page");
+    if (ctx_owner[job.ctx] == job) ctx_owner[job.ctx] = null;
+    job.has_ctx = 0;
+    job.away = 1;
+    job.spill_beats = 0;
+    seen_spills++;
+  endfunction
+
   // Build a job with its tree, operands, expected pages and error plan
   function automatic job_c new_job(int tenant, int length, int nodes, int grp, err_e err,
                                    bit drain);
@@ -517,6 +726,7 @@ module tb_sched;
     job.err = err;
     job.drain = drain;
     job.want_status = expected_status(err);
+    if (err inside {ERR_SPILL_AXI, ERR_FILL_AXI}) job.want_status = ST_OK;
     job.par = base + addr_t'(64 * pick(0, 15));
     job.q = base + 40'h1000 + addr_t'(256 * pick(0, 15));
     job.kn = base + 40'h10_0000;
@@ -676,13 +886,53 @@ module tb_sched;
       last_progress = cycle;
       if (addr[4:0] != '0) fail("setup read not beat aligned");
       if (int'(addr[11:0]) + BEAT_BYTES * beats > TABLE_BYTES) fail("setup read crosses 4 KiB");
-      if (setup_job == null || setup_job.q_next == setup_job.q + addr_t'(ROW_BYTES * setup_job.rows))
-      begin
+      if (save_tenant(addr) >= 0) begin
+        job_c job = setup_job;
+        if (job == null || int'(job.tenant) != save_tenant(addr) || job.fills == 0) begin
+          fail($sformatf("save-area read at %h outside a fill (setup job %0d, tenant %0d, fills %0d)", addr,
+                         (job == null) ? -1 : job.id, (job == null) ? -1 : int'(job.tenant),
+                         (job == null) ? -1 : job.fills));
+        end else begin
+          for (int b = 0; b < beats; b++) begin
+            if (!save_mem.exists(addr + addr_t'(BEAT_BYTES * b)))
+              fail($sformatf("fill reads %h, which no spill wrote", addr + addr_t'(BEAT_BYTES * b)));
+          end
+          if (job.err == ERR_FILL_AXI && !job.err_injected) begin
+            err_beat[addr] = 1;
+            job.err_injected = 1;
+            job.want_status = ST_AXI_ERROR;
+            mark_abort_at(job, cycle);
+            seen_fill_err++;
+          end
+        end
+      end else if (setup_job == null ||
+                   setup_job.q_next == setup_job.q + addr_t'(ROW_BYTES * setup_job.rows)) begin
         job_c found = null;
-        foreach (all_jobs[i])
-        if (all_jobs[i].par == addr && !all_jobs[i].setup_started) found = all_jobs[i];
+        foreach (all_jobs[i]) begin
+          if (all_jobs[i].par == addr && !all_jobs[i].retired &&
+              (!all_jobs[i].setup_started || all_jobs[i].reserved)) begin
+            found = all_jobs[i];
+          end
+        end
         if (found == null) begin
           fail($sformatf("setup read of %h names no waiting job", addr));
+        end else if (found.setup_started) begin
+          if (setup_job != null && (setup_job.q_rows != setup_job.rows ||
+                                    setup_job.mask_rows != setup_job.rows)) begin
+            fail("a fill began before the previous setup finished");
+          end
+          if (found.has_ctx) check_spilled(found, "fill");
+          if (!found.away) fail($sformatf("job %0d filled without a spill", found.id));
+          setup_job = found;
+          found.fills++;
+          seen_refills++;
+          if (fills_unseen > 0) fills_unseen--;
+          found.q_next = found.q;
+          found.q_rows = 0;
+          found.mask_rows = 0;
+          foreach (found.q_done[r]) found.q_done[r] = 0;
+          foreach (found.mask_done[r]) found.mask_done[r] = 0;
+          if (beats != (found.nodes + BEAT_BYTES - 1) / BEAT_BYTES) fail("parent read length");
         end else begin
           if (setup_job != null && (setup_job.q_rows != setup_job.rows ||
                                     setup_job.mask_rows != setup_job.rows)) begin
@@ -715,7 +965,10 @@ module tb_sched;
       for (int b = 0; b < count; b++) begin
         addr_t beat = head.addr + addr_t'(BEAT_BYTES * (head.sent + b));
         n_rd_word.data[AXI_DATA_W*b+:AXI_DATA_W] = beat_data(beat);
-        if (err_beat.exists(beat)) n_rd_word.err = 1'b1;
+        if (err_beat.exists(beat)) begin
+          n_rd_word.err = 1'b1;
+          if (save_tenant(beat) >= 0) err_beat.delete(beat);
+        end
       end
       n_rd_word.beats_m1 = 2'(count - 1);
       head.sent += count;
@@ -741,6 +994,7 @@ module tb_sched;
           fail($sformatf("query row %0d data", r));
         job.q_done[r] = 1;
         job.q_rows++;
+        ctx_qword[q_wr.ctx][r] = q_wr.data[31:0];
       end
     end
     if (mask_wr_valid && mask_wr_ready) begin
@@ -759,12 +1013,17 @@ module tb_sched;
         end
         job.mask_done[r] = 1;
         job.mask_rows++;
+        ctx_mask[mask_wr.ctx][r] = mask_wr.mask;
       end
     end
   endtask
 
   function automatic void take_ctx(job_c job, int ctx);
     if (!job.has_ctx) begin
+      if (ctx_owner[ctx] != null && ctx_owner[ctx] != job && ctx_owner[ctx].reserved &&
+          !ctx_owner[ctx].retired) begin
+        check_spilled(ctx_owner[ctx], "context taken");
+      end
       if (ctx_owner[ctx] != null) fail($sformatf("context %0d given to a second job", ctx));
       ctx_owner[ctx] = job;
       job.ctx = ctx;
@@ -848,6 +1107,7 @@ module tb_sched;
           job.written_at = cycle + ScratchDelay;
           if (ev.status == ST_OK) job.written_ok = 1;
           else mark_abort_at(job, cycle + ScratchDelay);
+          if (ev.status != ST_OK && job.away) seen_away_abort++;
         end else begin
           job.released = 1;
         end
@@ -886,6 +1146,7 @@ module tb_sched;
         end
         if (job.first_page_at < 0) job.first_page_at = cycle;
         job.last_page_at = cycle;
+        if (job.away && job.has_ctx) job.away = 0;
         job.cost_sum += page_cost(page);
         fetching.push_back('{job: job, ctx: job.ctx, page: job.pages_issued,
                            cost: page_cost(page), due: cycle + pick(fetch_lo, fetch_hi)});
@@ -908,19 +1169,17 @@ module tb_sched;
     end
 
     n_ticket_done_valid = 1'b0;
-    if (arraying.size() != 0) begin
+    if (arraying.size() != 0 && !walking && walks.size() == 0) begin
       if (array_left < 0) array_left = (arraying[0].cost + array_div - 1) / array_div;
       array_left--;
       if (array_left <= 0) begin
         flight_t f = arraying.pop_front();
         bit err = (f.job.err == ERR_TICKET && f.page == f.job.err_page);
-        n_ticket_done_valid = 1'b1;
-        n_ticket_done = '{ctx: ctx_t'(f.ctx), err: err};
-        inflight_drop[f.ctx]++;
-        if (err) mark_abort_at(f.job, cycle + EventDelay);
+        walks.push_back('{fin: 0, job: f.job, ctx: f.ctx, page: f.page, due: 0, err: err});
         array_left = -1;
       end
     end
+    model_walk();
 
     if (fin_valid && fin_ready) begin
       job_c job = ctx_owner[fin.ctx];
@@ -933,8 +1192,8 @@ module tb_sched;
         if (job.fin_seen || job.aborted) fail("finalize not expected");
         if (fin.out != job.out || int'(fin.rows_m1) != job.rows - 1) fail("finalize fields");
         job.fin_seen = 1;
-        fin_events.push_back('{due: cycle + pick(5, 60), ctx: int'(fin.ctx),
-                             err: job.err == ERR_FIN, job: job});
+        walks.push_back('{fin: 1, job: job, ctx: int'(fin.ctx), page: 0, due: 0,
+                          err: job.err == ERR_FIN});
       end
     end
     n_fin_done_valid = 1'b0;
@@ -944,6 +1203,140 @@ module tb_sched;
       n_fin_done = '{ctx: ctx_t'(ev.ctx), err: ev.err};
       ev.job.fin_finished = 1;
       if (ev.err) mark_abort_at(ev.job, cycle + EventDelay);
+    end
+  endtask
+
+  // Array walk over the rows of one context: read a row, then write it two cycles later, so that a
+  // read and a write never meet in one bank
+  task automatic model_walk();
+    n_arr_rd_valid = 1'b0;
+    n_arr_wr_valid = 1'b0;
+    if (!walking && walks.size() != 0) begin
+      job_c job;
+      walk = walks.pop_front();
+      job = walk.job;
+      walking = 1;
+      walk_step = 0;
+      walk_rows.delete();
+      if (walk.fin || walk.page == 0) begin
+        for (int r = 0; r < job.rows; r++) walk_rows.push_back(r);
+      end else begin
+        int a = walk.page % job.rows;
+        int b = (7 * walk.page + 3) % job.rows;
+        walk_rows.push_back(a);
+        if (b != a) walk_rows.push_back(b);
+      end
+      walk_key = page_key(job, walk.page);
+      if (!walk.fin) begin
+        foreach (walk_rows[i]) begin
+          int r = walk_rows[i];
+          logic [ROW_BITS-1:0] qrow = row_data(job.q + addr_t'(ROW_BYTES * r));
+          arr_update(walk.page == 0, walk_key, r, qrow[31:0], job.ancestors[r/job.grp],
+                     job.exp_acc[r], job.exp_stat[r]);
+        end
+      end
+    end
+    if (walking) begin
+      int i = walk_step;
+      if (i % 3 == 0 && i / 3 < walk_rows.size()) begin
+        n_arr_rd_valid = 1'b1;
+        n_arr_rd_ctx = ctx_t'(walk.ctx);
+        n_arr_rd_row = row_idx_t'(walk_rows[i/3]);
+      end
+      if (i % 3 == 2) begin
+        int r = walk_rows[i/3];
+        logic [ACC_ROW_BITS-1:0] acc = arr_acc;
+        row_stat_t stat = arr_stat;
+        if (walk.fin) begin
+          checked_rows++;
+          if (acc !== walk.job.exp_acc[r] || stat !== walk.job.exp_stat[r]) begin
+            fail($sformatf("job %0d row %0d of context %0d differs from the same job run alone",
+                           walk.job.id, r, walk.ctx));
+          end
+        end else begin
+          arr_update(walk.page == 0, walk_key, r, ctx_qword[walk.ctx][r], ctx_mask[walk.ctx][r],
+                     acc, stat);
+          n_arr_wr_valid = 1'b1;
+          n_arr_wr_ctx = ctx_t'(walk.ctx);
+          n_arr_wr_row = row_idx_t'(r);
+          n_arr_wr_acc = acc;
+          n_arr_wr_stat = stat;
+        end
+        if (i / 3 == walk_rows.size() - 1) begin
+          walking = 0;
+          if (walk.fin) begin
+            fin_events.push_back('{due: cycle + pick(5, 60), ctx: walk.ctx, err: walk.err,
+                                   job: walk.job});
+          end else begin
+            n_ticket_done_valid = 1'b1;
+            n_ticket_done = '{ctx: ctx_t'(walk.ctx), err: walk.err};
+            inflight_drop[walk.ctx]++;
+            if (walk.err) mark_abort_at(walk.job, cycle + EventDelay);
+          end
+        end
+      end
+      walk_step++;
+    end
+  endtask
+
+  // Spill writes into the save areas, with their write responses
+  task automatic model_spill();
+    if (spill_req_valid && spill_req_ready) begin
+      int t = save_tenant(spill_req.addr);
+      int beats = int'(spill_req.beats_m1) + 1;
+      job_c job = (t < 0) ? null : by_tenant[t];
+      last_progress = cycle;
+      if (job == null) begin
+        fail($sformatf("spill write at %h outside the save area of a job", spill_req.addr));
+      end else begin
+        if (spill_req.addr + addr_t'(BEAT_BYTES * beats) > save_base_of(t) + addr_t'(SAVE_BYTES))
+          fail("spill write past the save area");
+        if (int'(spill_req.addr[11:0]) + BEAT_BYTES * beats > 4096) fail("spill write crosses 4 KiB");
+        if (spill_req.addr == save_base_of(t) + addr_t'(StatOffset)) begin
+          if (!job.has_ctx) fail("spill of a job without a context");
+          if (inflight[job.ctx] != 0) fail("spill started with tickets in flight");
+          if (job.pages_issued >= job.pages.size()) fail("spill started after the last page");
+          job.spill_beats = 0;
+          job.spills++;
+          seen_data_spills++;
+        end
+        job.spill_bursts_open++;
+        spill_bursts.push_back('{addr: spill_req.addr, beats: beats, sent: 0, job: job});
+      end
+    end
+    if (spill_beat_valid && spill_beat_ready) begin
+      last_progress = cycle;
+      if (spill_bursts.size() == 0) begin
+        fail("spill beat with no burst");
+      end else begin
+        burst_t b = spill_bursts[0];
+        save_mem[b.addr+addr_t'(BEAT_BYTES*b.sent)] = spill_beat.data;
+        if (spill_beat.strb != '1) fail("spill beat strobes");
+        b.sent++;
+        b.job.spill_beats++;
+        if (spill_beat.last != (b.sent == b.beats)) fail("spill last flag");
+        if (b.sent == b.beats) begin
+          bit err = 0;
+          void'(spill_bursts.pop_front());
+          if (b.job.err == ERR_SPILL_AXI && !b.job.err_injected) begin
+            err = 1;
+            b.job.err_injected = 1;
+            b.job.want_status = ST_AXI_ERROR;
+            mark_abort_at(b.job, cycle);
+            seen_spill_err++;
+          end
+          spill_bresps.push_back('{due: cycle + pick(2, 80), err: err, job: b.job});
+        end else begin
+          spill_bursts[0] = b;
+        end
+      end
+    end
+    n_spill_rsp_valid = 1'b0;
+    if (spill_bresps.size() != 0 && spill_bresps[0].due <= cycle) begin
+      bresp_t r = spill_bresps.pop_front();
+      n_spill_rsp_valid = 1'b1;
+      n_spill_rsp = '{cookie: '0, err: r.err};
+      r.job.spill_bursts_open--;
     end
   endtask
 
@@ -975,6 +1368,7 @@ module tb_sched;
       if (job != null && job.drain && !job.drained && locks[job.seq] == LOCK_READING) begin
         locks[job.seq] = LOCK_DRAINING;
         job.drained = 1;
+        if (job.away) seen_away_drain++;
       end
     end
 
@@ -988,6 +1382,10 @@ module tb_sched;
         want = expected_locks(job);
         if (retire.seq != job.seq) fail("retire sequence");
         if (!job_live[job.tenant]) fail("retire without a live job");
+        if (job.err_injected && job.upd_log.size() == want.size() + 1 &&
+            job.upd_log[0] == LOCK_READING) begin
+          void'(want.push_front(LOCK_READING));
+        end
         if (!same_locks(job.upd_log, want)) begin
           fail($sformatf(
                "job %0d (%s) lock updates%s, expected%s",
@@ -1009,7 +1407,7 @@ module tb_sched;
         if (job.fin_seen && !job.fin_finished) fail("retire during finalize");
         job.retired = 1;
         expect_live[job.tenant] = 1'b0;
-        if (job.has_ctx) ctx_owner[job.ctx] = null;
+        if (job.has_ctx && ctx_owner[job.ctx] == job) ctx_owner[job.ctx] = null;
         if (job.drained) locks[job.seq] = LOCK_IDLE;
       end
     end
@@ -1050,6 +1448,12 @@ module tb_sched;
       if (by_tenant[t] != null && job_live[t] && job_seq[t] != by_tenant[t].seq) fail("job_seq");
     end
 
+    if (spill_event) spill_events++;
+    if (fill_event) begin
+      fill_events++;
+      fills_unseen++;
+    end
+
     // The stream is held while a tenant waits to dispatch or a job is set up
     if (hold_must_prev && !hold) fail("hold low while a new job is on its way");
     if (!hold_may_prev && hold) fail("hold high with no new job");
@@ -1061,7 +1465,10 @@ module tb_sched;
       if (job != null && job.setup_open && (!job.reserve_closed || cycle <= job.reserve_seen_at)) begin
         hold_may = 1;
       end
+      if (job != null && job.away) hold_may = 1;
     end
+    // The design counts a fill as it claims the context, a few cycles before its first read
+    if (fills_unseen != 0) hold_may = 1;
     hold_must_prev = hold_must;
     hold_may_prev  = hold_may;
 
@@ -1083,10 +1490,14 @@ module tb_sched;
     hold_prev = hold;
     page_valid_prev = page_valid;
 
-    if (spill_req_valid || spill_beat_valid || stat_rd_valid || stat_wr_valid || acc_rd_valid ||
-        acc_wr_valid || spill_event || fill_event) begin
-      fail("spill or fill port active");
-    end
+    // No spill read or fill write meets a context with tickets in flight
+    if (stat_rd_valid && inflight[stat_rd.ctx] != 0) fail("spill reads a context in use");
+    if (acc_rd_valid && inflight[acc_rd.ctx] != 0) fail("spill reads a context in use");
+    if (stat_wr_valid && inflight[stat_wr.ctx] != 0) fail("fill writes a context in use");
+    if (acc_wr_valid && inflight[acc_wr.ctx] != 0) fail("fill writes a context in use");
+    if (q_wr_valid && inflight[q_wr.ctx] != 0) fail("query load into a context in use");
+    if (mask_wr_valid && inflight[mask_wr.ctx] != 0) fail("mask load into a context in use");
+
   endtask
 
   task automatic randomize_inputs();
@@ -1100,6 +1511,8 @@ module tb_sched;
     n_mask_wr_ready = chance(ready_pct);
     n_retire_ready = chance(ready_pct);
     n_done_ready = chance(ready_pct);
+    n_spill_req_ready = chance(ready_pct);
+    n_spill_beat_ready = chance(ready_pct);
     for (int t = 0; t < NUM_TENANTS; t++) begin
       if (chance(5)) n_tree_pending[t] = chance(pending_pct);
     end
@@ -1129,6 +1542,18 @@ module tb_sched;
     retire_ready <= n_retire_ready;
     done_ready <= n_done_ready;
     tree_pending <= n_tree_pending;
+    spill_req_ready <= n_spill_req_ready;
+    spill_beat_ready <= n_spill_beat_ready;
+    spill_rsp_valid <= n_spill_rsp_valid;
+    spill_rsp <= n_spill_rsp;
+    arr_rd_valid <= n_arr_rd_valid;
+    arr_rd_ctx <= n_arr_rd_ctx;
+    arr_rd_row <= n_arr_rd_row;
+    arr_wr_valid <= n_arr_wr_valid;
+    arr_wr_ctx <= n_arr_wr_ctx;
+    arr_wr_row <= n_arr_wr_row;
+    arr_wr_acc <= n_arr_wr_acc;
+    arr_wr_stat <= n_arr_wr_stat;
     for (int s = 0; s < NUM_SEQS; s++) n_seq_lock[s] = locks[s];
     seq_lock <= n_seq_lock;
   endtask
@@ -1138,7 +1563,8 @@ module tb_sched;
     if (in_reset) begin
       if (cmd_ready || rd_word_ready || upd_valid || page_valid || fin_valid || retire_valid ||
           done_valid || scratch_valid || release_valid || rd_req_valid || q_wr_valid ||
-          mask_wr_valid || tm_valid) begin
+          mask_wr_valid || tm_valid || spill_req_valid || spill_beat_valid || stat_rd_valid ||
+          acc_rd_valid || stat_wr_valid || acc_wr_valid) begin
         fail("port active in reset");
       end
       return;
@@ -1149,6 +1575,7 @@ module tb_sched;
     model_loads();
     model_scratch();
     model_stream();
+    model_spill();
     model_tail();
     randomize_inputs();
     if (cycle - last_progress > StallLimit)
@@ -1175,6 +1602,14 @@ module tb_sched;
     fetching.delete();
     arraying.delete();
     fin_events.delete();
+    spill_bursts.delete();
+    spill_bresps.delete();
+    walks.delete();
+    walking = 0;
+    fills_unseen = 0;
+    n_spill_rsp_valid = 1'b0;
+    n_arr_rd_valid = 1'b0;
+    n_arr_wr_valid = 1'b0;
     array_left = -1;
     setup_job  = null;
     foreach (by_tenant[t]) by_tenant[t] = null;
@@ -1217,8 +1652,8 @@ module tb_sched;
   task automatic run_until_done(string phase);
     while (to_dispatch.size() != 0 || busy_jobs() != 0) next_cycle();
     repeat (4) next_cycle();
-    $display("%s: %s, %0d jobs finished, %0d errors so far", (errors == 0) ? "PASS" : "FAIL",
-             phase, finished, errors);
+    $display("%s: %s, %0d jobs finished, %0d errors so far, cycle %0d",
+             (errors == 0) ? "PASS" : "FAIL", phase, finished, errors, cycle);
   endtask
 
   function automatic int busy_jobs();
@@ -1415,6 +1850,73 @@ module tb_sched;
     weight[0] = 8'd1;
   endtask
 
+  // More tenants than contexts: jobs arrive at random, contexts are spilled and filled, and every
+  // finalized context must equal the same job run alone
+  task automatic phase_spill(int jobs, int tenants, string name);
+    int queued = 0;
+    set_knobs(75, 75, 5, 120, 200, 3000, 0);
+    while (queued < jobs || to_dispatch.size() != 0 || busy_jobs() != 0) begin
+      if (queued < jobs && to_dispatch.size() < 3 && chance(2)) begin
+        int nodes;
+        int grp;
+        err_e err = ERR_NONE;
+        bit drain = 0;
+        random_shape(nodes, grp);
+        case (pick(0, 19))
+          0, 1: err = ERR_SPILL_AXI;
+          2, 3: err = ERR_FILL_AXI;
+          4: err = ERR_WRITTEN;
+          5: drain = 1;
+          default: ;
+        endcase
+        queue_job(new_job(pick(0, tenants - 1), pick(100, 1200), nodes, grp, err, drain));
+        queued++;
+      end
+      next_cycle();
+    end
+    repeat (4) next_cycle();
+    $display("%s: %s, %0d jobs finished, %0d errors so far, cycle %0d",
+             (errors == 0) ? "PASS" : "FAIL", name, finished, errors, cycle);
+  endtask
+
+  task automatic phase_spills();
+    longint checked_before = checked_rows;
+    phase_spill(40, 10, "40 jobs arriving at random on 10 tenants");
+    phase_spill(30, 16, "30 jobs arriving at random on 16 tenants");
+    $display("spill: %0d spills (%0d with data), %0d fills, events %0d and %0d, %0d rows checked",
+             seen_spills, seen_data_spills, seen_refills, spill_events, fill_events,
+             checked_rows - checked_before);
+    $display("spill: %0d spill-write errors, %0d fill-read errors, %0d aborts and %0d FREEs of a spilled job",
+             seen_spill_err, seen_fill_err, seen_away_abort, seen_away_drain);
+    if (seen_data_spills == 0 || seen_refills == 0) fail("no context was spilled and filled");
+    if (spill_events < seen_spills || fill_events != seen_refills)
+      fail("spill or fill events do not match the spills and fills");
+    if (seen_spill_err == 0 || seen_fill_err == 0) fail("no spill or fill error was injected");
+  endtask
+
+  // Reset while a spill is being written or a fill is being read
+  task automatic phase_reset_spill(bit during_fill);
+    set_knobs(80, 80, 5, 60, 100, 400, 0);
+    for (int i = 0; i < 8; i++) queue_job(new_job(i, pick(300, 800), 16, 4, ERR_NONE, 0));
+    if (during_fill) begin
+      while (!(setup_job != null && setup_job.fills != 0 && reads.size() != 0)) next_cycle();
+    end else begin
+      while (spill_bursts.size() == 0) next_cycle();
+    end
+    @(negedge clk_i);
+    rst_ni   = 1'b0;
+    in_reset = 1;
+    clear_model();
+    apply_inputs();
+    repeat (3) next_cycle();
+    @(negedge clk_i);
+    rst_ni   = 1'b1;
+    in_reset = 0;
+    for (int i = 0; i < 6; i++) queue_job(new_job(i, pick(100, 400), 8, 8, ERR_NONE, 0));
+    run_until_done(during_fill ? "reset during a fill, then six jobs" :
+                                 "reset during a spill, then six jobs");
+  endtask
+
   // Reset with jobs in every stage, then dispatch in the first cycle after it
   task automatic phase_reset();
     set_knobs(70, 70, 2, 60, 0, 300, 0);
@@ -1453,9 +1955,20 @@ module tb_sched;
     seen_hold_limit = 0;
     seen_drain_abort = 0;
     seen_release = 0;
+    seen_spills = 0;
+    seen_fills = 0;
+    seen_data_spills = 0;
+    seen_refills = 0;
+    seen_away_abort = 0;
+    seen_away_drain = 0;
+    seen_spill_err = 0;
+    seen_fill_err = 0;
+    checked_rows = 0;
+    spill_events = 0;
+    fill_events = 0;
     quantum = 16'd256;
     weight = '{default: 8'd1};
-    save_base = '0;
+    for (int t = 0; t < NUM_TENANTS; t++) save_base[t] = save_base_of(t);
     clear_model();
     set_knobs(100, 100, 4, 4, 30, 30, 0);
     randomize_inputs();
@@ -1480,6 +1993,9 @@ module tb_sched;
     phase_short_jobs();
     phase_jump();
     phase_reset();
+    phase_spills();
+    phase_reset_spill(0);
+    phase_reset_spill(1);
 
     if (errors == 0) begin
       $display("PASS: tb_sched seed %0d, %0d jobs finished", seed, finished);

@@ -1,0 +1,314 @@
+// Scheduler context claims, fills and spills
+
+`include "yr_assert.svh"
+
+module yr_sched_ctx
+  import yr_pkg::*;
+#(
+    parameter int unsigned TICKET_W = 3
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Jobs
+    input addr_t    [NUM_TENANTS-1:0]                 save_base_i,
+    input logic     [NUM_TENANTS-1:0]                 new_job_i,
+    input logic     [NUM_TENANTS-1:0]                 spilled_i,
+    input logic     [NUM_TENANTS-1:0]                 streaming_i,
+    input logic     [NUM_TENANTS-1:0]                 in_spill_i,
+    input logic     [NUM_TENANTS-1:0]                 served_i,
+    input logic                                       new_pending_i,
+    input logic     [NUM_TENANTS-1:0][NODE_CNT_W-1:0] job_nodes_i,
+    input logic     [NUM_TENANTS-1:0][NODE_CNT_W-1:0] job_grp_i,
+    input row_idx_t [NUM_TENANTS-1:0]                 job_rows_m1_i,
+    input addr_t    [NUM_TENANTS-1:0]                 job_par_i,
+    input addr_t    [NUM_TENANTS-1:0]                 job_q_i,
+    input logic     [NUM_TENANTS-1:0]                 job_first_i,
+
+    // Contexts and visits
+    input logic    [NUM_CONTEXTS-1:0]               ctx_busy_i,
+    input tenant_t [NUM_CONTEXTS-1:0]               ctx_owner_i,
+    input logic    [NUM_CONTEXTS-1:0][TICKET_W-1:0] tickets_i,
+    input logic    [NUM_CONTEXTS-1:0]               issued_all_i,
+    input logic    [NUM_CONTEXTS-1:0]               ctx_first_i,
+    input tenant_t                                  visit_tenant_i,
+    input logic                                     visit_ctx_valid_i,
+    input ctx_t                                     visit_ctx_i,
+    input logic                                     visit_waiting_i,
+
+    // Claims and loads
+    output logic                      claim_o,
+    output logic                      claim_fill_o,
+    output logic    [NUM_TENANTS-1:0] claim_grant_o,
+    output tenant_t                   claim_tenant_o,
+    output ctx_t                      claim_ctx_o,
+    output tenant_t                   fill_tenant_o,
+    output logic                      load_done_o,
+    output status_e                   load_status_o,
+    output tenant_t                   load_owner_o,
+
+    // Spills
+    output logic    spill_start_o,
+    output ctx_t    victim_ctx_o,
+    output tenant_t victim_tenant_o,
+    output logic    victim_data_o,
+    output logic    spill_done_o,
+    output logic    spill_err_o,
+    output tenant_t spill_owner_o,
+
+    // Setup and fill reads
+    output logic     rd_req_valid_o,
+    output rd_req_t  rd_req_o,
+    input  logic     rd_req_ready_i,
+    input  logic     rd_word_valid_i,
+    input  rd_word_t rd_word_i,
+    output logic     rd_word_ready_o,
+
+    // Tree-mask generator
+    output logic                          tm_valid_o,
+    output logic    [NODE_CNT_W-1:0]      tm_nodes_o,
+    output logic    [ MAX_NODES-1:0][7:0] tm_parents_o,
+    input  logic                          tm_ready_i,
+    input  logic                          tm_node_valid_i,
+    input  logic    [    NODE_W-1:0]      tm_node_i,
+    input  logic    [ MAX_NODES-1:0]      tm_ancestors_i,
+    input  logic                          tm_done_valid_i,
+    input  status_e                       tm_done_status_i,
+    output logic                          tm_done_ready_o,
+
+    // Context stores
+    output logic                         q_wr_valid_o,
+    output q_wr_t                        q_wr_o,
+    input  logic                         q_wr_ready_i,
+    output logic                         mask_wr_valid_o,
+    output mask_wr_t                     mask_wr_o,
+    input  logic                         mask_wr_ready_i,
+    output logic                         stat_rd_valid_o,
+    output ctx_row_t                     stat_rd_o,
+    input  logic                         stat_rd_ready_i,
+    input  logic                         stat_rsp_valid_i,
+    input  row_stat_t                    stat_rsp_i,
+    output logic                         stat_rsp_ready_o,
+    output logic                         stat_wr_valid_o,
+    output stat_wr_t                     stat_wr_o,
+    input  logic                         stat_wr_ready_i,
+    output logic                         acc_rd_valid_o,
+    output ctx_row_t                     acc_rd_o,
+    input  logic                         acc_rd_ready_i,
+    input  logic                         acc_rsp_valid_i,
+    input  logic      [ACC_ROW_BITS-1:0] acc_rsp_i,
+    output logic                         acc_rsp_ready_o,
+    output logic                         acc_wr_valid_o,
+    output acc_wr_t                      acc_wr_o,
+    input  logic                         acc_wr_ready_i,
+
+    // Save-area writes
+    output logic     spill_req_valid_o,
+    output wr_req_t  spill_req_o,
+    input  logic     spill_req_ready_i,
+    output logic     spill_beat_valid_o,
+    output wr_beat_t spill_beat_o,
+    input  logic     spill_beat_ready_i,
+    input  logic     spill_rsp_valid_i,
+    input  wr_rsp_t  spill_rsp_i,
+
+    // Counted events
+    output logic spill_event_o,
+    output logic fill_event_o
+);
+
+  // Give a free context and the loader to a new job first, else to the spilled job of the next visit
+  tenant_t new_tenant;
+  logic claim_ctx_found;
+  logic fill_found;
+  logic fill_allowed;
+  logic load_busy;
+  logic loading_q;
+  tenant_t load_owner_q;
+
+  always_comb begin
+    claim_ctx_o = '0;
+    claim_ctx_found = 1'b0;
+    for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
+      if (!ctx_busy_i[c]) begin
+        claim_ctx_o = ctx_t'(c);
+        claim_ctx_found = 1'b1;
+      end
+    end
+
+    // Take the first spilled tenant in round order from the current visit
+    fill_found = 1'b0;
+    fill_tenant_o = '0;
+    for (int i = NUM_TENANTS - 1; i >= 0; i--) begin
+      tenant_t t;
+      t = visit_tenant_i + tenant_t'(i);
+      if (spilled_i[t]) begin
+        fill_found = 1'b1;
+        fill_tenant_o = t;
+      end
+    end
+  end
+
+  // Look-ahead fills stop while a new job is on its way
+  assign fill_allowed = fill_found && (new_job_i == '0) && !new_pending_i;
+  assign claim_o = !load_busy && claim_ctx_found && ((new_job_i != '0) || fill_allowed);
+  assign claim_fill_o = (new_job_i == '0);
+  assign claim_tenant_o = claim_fill_o ? fill_tenant_o : new_tenant;
+
+  yr_arb_rr #(
+      .N(NUM_TENANTS)
+  ) u_claim_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (new_job_i),
+      .accept_i (claim_o && !claim_fill_o),
+      .gnt_o    (claim_grant_o),
+      .gnt_idx_o(new_tenant)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_owner_q <= '0;
+      loading_q <= 1'b0;
+    end else if (claim_o) begin
+      load_owner_q <= claim_tenant_o;
+      loading_q <= 1'b1;
+    end else if (load_done_o) begin
+      loading_q <= 1'b0;
+    end
+  end
+
+  yr_sched_load u_load (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (claim_o),
+      .fill_i          (claim_fill_o && !job_first_i[claim_tenant_o]),
+      .ctx_i           (claim_ctx_o),
+      .nodes_i         (job_nodes_i[claim_tenant_o]),
+      .grp_i           (job_grp_i[claim_tenant_o]),
+      .rows_m1_i       (job_rows_m1_i[claim_tenant_o]),
+      .par_i           (job_par_i[claim_tenant_o]),
+      .q_i             (job_q_i[claim_tenant_o]),
+      .save_base_i     (save_base_i[claim_tenant_o]),
+      .busy_o          (load_busy),
+      .status_o        (load_status_o),
+      .rd_req_valid_o  (rd_req_valid_o),
+      .rd_req_o        (rd_req_o),
+      .rd_req_ready_i  (rd_req_ready_i),
+      .rd_word_valid_i (rd_word_valid_i),
+      .rd_word_i       (rd_word_i),
+      .rd_word_ready_o (rd_word_ready_o),
+      .tm_valid_o      (tm_valid_o),
+      .tm_nodes_o      (tm_nodes_o),
+      .tm_parents_o    (tm_parents_o),
+      .tm_ready_i      (tm_ready_i),
+      .tm_node_valid_i (tm_node_valid_i),
+      .tm_node_i       (tm_node_i),
+      .tm_ancestors_i  (tm_ancestors_i),
+      .tm_done_valid_i (tm_done_valid_i),
+      .tm_done_status_i(tm_done_status_i),
+      .tm_done_ready_o (tm_done_ready_o),
+      .q_wr_valid_o    (q_wr_valid_o),
+      .q_wr_o          (q_wr_o),
+      .q_wr_ready_i    (q_wr_ready_i),
+      .mask_wr_valid_o (mask_wr_valid_o),
+      .mask_wr_o       (mask_wr_o),
+      .mask_wr_ready_i (mask_wr_ready_i),
+      .stat_wr_valid_o (stat_wr_valid_o),
+      .stat_wr_o       (stat_wr_o),
+      .stat_wr_ready_i (stat_wr_ready_i),
+      .acc_wr_valid_o  (acc_wr_valid_o),
+      .acc_wr_o        (acc_wr_o),
+      .acc_wr_ready_i  (acc_wr_ready_i)
+  );
+
+  assign load_done_o  = loading_q && !load_busy;
+  assign load_owner_o = load_owner_q;
+
+  // Spill a drained context whose visit has ended when a job waits and no context is free
+  logic spill_want;
+  logic spill_busy;
+  logic [NUM_CONTEXTS-1:0] victim_ok;
+  tenant_t spill_owner_q;
+
+  always_comb begin
+    victim_ok = '0;
+    victim_ctx_o = '0;
+    for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
+      tenant_t owner;
+      owner = ctx_owner_i[c];
+      victim_ok[c] = ctx_busy_i[c] && streaming_i[owner] && tickets_i[c] == '0 &&
+                     !issued_all_i[c] && !(visit_ctx_valid_i && visit_ctx_i == ctx_t'(c)) &&
+                     (served_i[owner] || visit_waiting_i);
+      if (victim_ok[c]) victim_ctx_o = ctx_t'(c);
+    end
+  end
+
+  assign victim_tenant_o = ctx_owner_i[victim_ctx_o];
+  assign victim_data_o = !ctx_first_i[victim_ctx_o];
+  assign spill_want = ((new_job_i != '0) || fill_found) && !claim_ctx_found && !spill_busy &&
+                      (in_spill_i == '0);
+  assign spill_start_o = spill_want && (victim_ok != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_owner_q <= '0;
+    end else if (spill_start_o) begin
+      spill_owner_q <= victim_tenant_o;
+    end
+  end
+
+  assign spill_owner_o = spill_owner_q;
+
+  yr_sched_spill u_spill (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (spill_start_o && victim_data_o),
+      .ctx_i           (victim_ctx_o),
+      .rows_m1_i       (job_rows_m1_i[victim_tenant_o]),
+      .save_base_i     (save_base_i[victim_tenant_o]),
+      .busy_o          (spill_busy),
+      .done_o          (spill_done_o),
+      .err_o           (spill_err_o),
+      .stat_rd_valid_o (stat_rd_valid_o),
+      .stat_rd_o       (stat_rd_o),
+      .stat_rd_ready_i (stat_rd_ready_i),
+      .stat_rsp_valid_i(stat_rsp_valid_i),
+      .stat_rsp_i      (stat_rsp_i),
+      .stat_rsp_ready_o(stat_rsp_ready_o),
+      .acc_rd_valid_o  (acc_rd_valid_o),
+      .acc_rd_o        (acc_rd_o),
+      .acc_rd_ready_i  (acc_rd_ready_i),
+      .acc_rsp_valid_i (acc_rsp_valid_i),
+      .acc_rsp_i       (acc_rsp_i),
+      .acc_rsp_ready_o (acc_rsp_ready_o),
+      .wr_req_valid_o  (spill_req_valid_o),
+      .wr_req_o        (spill_req_o),
+      .wr_req_ready_i  (spill_req_ready_i),
+      .wr_beat_valid_o (spill_beat_valid_o),
+      .wr_beat_o       (spill_beat_o),
+      .wr_beat_ready_i (spill_beat_ready_i),
+      .wr_rsp_valid_i  (spill_rsp_valid_i),
+      .wr_rsp_i        (spill_rsp_i)
+  );
+
+  // Count spills and fills as they start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_event_o <= 1'b0;
+      fill_event_o  <= 1'b0;
+    end else begin
+      spill_event_o <= spill_start_o;
+      fill_event_o  <= claim_o && claim_fill_o;
+    end
+  end
+
+  // Checks
+  `YR_ASSERT(a_spill_drained,
+             spill_start_o |-> (tickets_i[victim_ctx_o] == '0 && !issued_all_i[victim_ctx_o]))
+  `YR_ASSERT(a_claim_free, claim_o |-> !ctx_busy_i[claim_ctx_o])
+  `YR_ASSERT(a_claim_drained, claim_o |-> (tickets_i[claim_ctx_o] == '0))
+  `YR_ASSERT(a_victim_streams, spill_start_o |-> streaming_i[victim_tenant_o])
+  `YR_ASSERT_NEVER(a_spill_and_claim, spill_start_o && claim_o && claim_ctx_o == victim_ctx_o)
+
+endmodule
