@@ -7,9 +7,10 @@ the job's pages to the KV fetch unit, finalizes the outputs, and retires and com
 also owns the sequence lock changes of a running job, and it tells the allocator and the walk
 engine which tenant has a live job on which sequence.
 
-A job keeps its context from setup to retire. Spill and fill are not built yet, so a job whose
-context cannot be claimed waits until one is free, and at most four tenants share the stream at
-any time.
+When more jobs are live than there are contexts, a job between pages can lose its context to a
+spill, which writes its accumulator rows and row statistics to its tenant's save area, and get a
+context back by a fill, which reads them again, reloads the query rows and rebuilds the ancestor
+masks. Any number of tenants up to 16 share the stream this way.
 
 Ports
 -----
@@ -32,7 +33,7 @@ and are taken in the cycle they are valid.
    * - ``save_base_i``
      - in
      - 16 x ``addr_t``
-     - ``SAVE_BASE`` per tenant, unused until spill and fill are built
+     - ``SAVE_BASE`` per tenant
    * - ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``
      - in, out, in
      - ``dispatch_t``
@@ -106,10 +107,18 @@ and are taken in the cycle they are valid.
      - out, in
      - ``q_wr_t``, ``mask_wr_t``
      - Query and mask rows of a context
-   * - ``stat_*``, ``acc_*``, ``spill_*``
+   * - ``stat_rd_*``, ``stat_rsp_*``, ``acc_rd_*``, ``acc_rsp_*``
      - out, in
-     - see ``yr_pkg``
-     - Spill and fill ports, held idle (valid low, response ready high)
+     - ``ctx_row_t``, ``row_stat_t``, 4,096 bits
+     - Spill reads of a context's row statistics and accumulator rows
+   * - ``stat_wr_*``, ``acc_wr_*``
+     - out, in
+     - ``stat_wr_t``, ``acc_wr_t``
+     - Fill writes of row statistics and accumulator rows
+   * - ``spill_req_*``, ``spill_beat_*``, ``spill_rsp_*``
+     - out, in
+     - ``wr_req_t``, ``wr_beat_t``, ``wr_rsp_t``
+     - The ``WR_SPILL`` client of the AXI write port
    * - ``retire_valid_o``, ``retire_ready_i``, ``retire_o``
      - out, in, out
      - ``retire_t``
@@ -121,7 +130,7 @@ and are taken in the cycle they are valid.
    * - ``spill_event_o``, ``fill_event_o``
      - out
      - 1, 1
-     - Counted events, held low
+     - One-cycle pulse for every spill and every fill started
 
 Job states
 ----------
@@ -147,10 +156,22 @@ port takes one job at a time by round robin, so the payload is held stable until
      - ``J_RESERVE``, or ``J_UNLOCK`` on a failure
    * - ``J_RESERVE``, ``J_RESERVING``
      - The scratch request to be taken, then SCRATCH_RESERVED
-     - ``J_STREAM``, or ``J_UNLOCK`` on a failed reservation
+     - ``J_START``, or ``J_UNLOCK`` on a failed reservation
+   * - ``J_START``
+     - The stream start, one job a cycle
+     - ``J_STREAM``, or ``J_DRAIN`` on an abort
    * - ``J_STREAM``
-     - The last page to be issued and its context to have no ticket in flight
-     - ``J_FIN``, or ``J_DRAIN`` on an abort
+     - The last page to be issued and its context to have no ticket in flight, or a spill
+     - ``J_FIN``, ``J_SPILL``, or ``J_DRAIN`` on an abort
+   * - ``J_SPILL``
+     - The end of its spill, which frees the context
+     - ``J_SPILLED``, or ``J_DRAIN`` on an abort or a write error
+   * - ``J_SPILLED``
+     - A free context and the loader, as the next fill
+     - ``J_FILL``, or ``J_DRAIN`` on an abort
+   * - ``J_FILL``
+     - The end of its fill
+     - ``J_START``, or ``J_DRAIN`` on an abort, a read error or a malformed tree
    * - ``J_FIN``, ``J_FINISHING``
      - The finalize request to be taken, then its completion
      - ``J_WRITTEN``, or ``J_DRAIN`` on an abort
@@ -183,8 +204,9 @@ the first cycle after it. The ring front end does not dispatch a second TREE of 
 Setup
 -----
 
-When a context is free and the setup engine is idle, one waiting job (round robin over tenants)
-claims the lowest free context. Setup runs one job at a time.
+When a context is free and the loader is idle, one waiting job (round robin over tenants) claims
+the lowest free context. A new job always goes before a fill. The loader runs one setup or fill
+at a time.
 
 The engine first reads the parent array as one burst of ``ceil(nodes / 32)`` beats at ``par``,
 then the R = ``nodes x grp`` query rows at ``q + 256 r`` in bursts of up to 8 rows (64 beats) that
@@ -277,8 +299,9 @@ Hold
 ----
 
 ``hold_o`` is a register. It is high in the cycle after any cycle in which a tenant without a job
-has ``tree_pending_i`` set, or a job is between claiming its context and the answer to its
-reservation. A job that waits for a free context does not count, because it does not read yet. The
+has ``tree_pending_i`` set, a job is between claiming its context and the answer to its
+reservation, or a job is in its fill. A job that waits for a free context does not count, because
+it does not read yet. The
 KV fetch unit then limits the stream to 9 read tags, and the scheduler loads a page of a context
 only while that context has fewer than 3 tickets in flight.
 
@@ -348,18 +371,78 @@ The BUSY update keeps a FREE from taking the sequence between the lock read and 
 Spill and fill
 --------------
 
-Spill and fill are not built. The statistics, accumulator and ``WR_SPILL`` ports are held idle,
-``save_base_i`` is unused, and ``spill_event_o`` and ``fill_event_o`` stay low. A job waits in
-``J_CTX`` while all four contexts are busy, so the look-ahead fill, the spill of a context whose
-visit has ended and the spill at a job's last page do not happen, and a fifth backlogged tenant is
-served only when a job retires. The fairness target with 16 backlogged tenants and the start
-latency with all contexts busy cannot be met until spill and fill are added.
+``yr_sched_ctx`` decides which job gets a context and which context is spilled. The save-area
+layout and the rules seen at the ports are given in the Interface document (Scheduling, Spill and
+fill). This section covers how the scheduler follows them.
+
+A spill is wanted when a new job waits in ``J_CTX`` or a spilled job waits in ``J_SPILLED``, no
+context is free, and no spill is running. The victim is the lowest context that satisfies all of
+these:
+
+* its job is in ``J_STREAM`` and not aborting,
+* it has no ticket in flight, and its job's last page has not been issued,
+* it is not the context of the visit in progress, nor of the tenant being picked,
+* its tenant's visit has ended since the job last started, or the visit logic waits for a spilled
+  tenant.
+
+The last rule spills a context as soon as its visit ends, and the escape keeps the visit logic
+from waiting forever for a fill while every context holds a job that has not been visited. In
+the cycle the spill starts, the context is parked in ``yr_sched_issue`` (no more pages) and its
+stream cursor (next block, pages left, next tree page, first flag) is copied into the job table.
+A job that has not issued a page is released at once without writing anything, and its fill
+sets up the job again from the start.
+
+``yr_sched_spill`` reads the R row statistics into flops (one row every three cycles), writes
+them as ``ceil(R / 2)`` beats at ``SAVE_BASE + 32768``, and then writes the accumulator rows as
+``16 R`` beats at ``SAVE_BASE``. Bursts are up to 64 beats and cut at 4 KiB boundaries. A burst
+is requested only when all its beats can follow without a gap, as the write port requires: the
+statistics are in flops, and the accumulator rows are read one ahead into a row register. This
+holds because the victim's accumulator banks have no other user while it is drained. The spill
+ends when every write response has arrived. The context is then free, and the job is
+``J_SPILLED``, or aborts with AXI_ERROR if a response carried an error.
+
+A fill is given to the first spilled job after the current visit's tenant in round order, so the
+tenant of the next visit is filled while the current one streams. No fill is claimed while a new
+job waits for a context or a tenant without a job has a TREE on its way. ``yr_sched_load`` then
+runs the setup (parent array, query rows, masks) and ``yr_sched_fill`` on the one read client.
+The fill's reads of the statistics and accumulator regions are issued after the setup's last
+request, and words go to the setup until it has all of its own. The fill writes eight statistics
+rows from each word and one accumulator row from every four words. A read error in either part
+gives AXI_ERROR, and a tree that no longer validates gives MALFORMED_TREE; the job then aborts
+through ``J_DRAIN`` with its new context. Otherwise the job waits in ``J_START`` and the issue
+unit resumes its cursor.
+
+The visit logic takes spilled jobs into the round (``owed_i`` of ``yr_sched_issue``). When it
+picks a tenant whose job is away, it waits in ``V_WAIT`` until that job is resident again, then
+credits the visit as usual, so a spilled tenant keeps its deficit and its turn.
+
+``spill_event_o`` pulses in the cycle after a spill starts and ``fill_event_o`` in the cycle
+after a fill claims its context.
+
+Budget
+~~~~~~
+
+A fill of a 64-row job reads about 1,570 beats (512 of query rows, 1,024 of accumulator rows, 32
+of statistics and the parent array), and a spill writes 1,056 beats. The read path leaves the
+loader 4 tags, or 7 while the stream is held, so at 500 cycles of latency a fill takes about
+2,000 cycles with the hold and about 3,500 without. A visit of a weight-w tenant with 64-row
+pages streams 256 w beats. With 16 backlogged tenants on four contexts every visit therefore
+needs a fill several times longer than the visit, and the array is busy for roughly
+``256 w / (1,570 + 256 w)`` of the time. A round of 16 tenants at weights 1 to 4 takes about
+35,000 cycles, so a 200,000-cycle window holds about 5.7 rounds, and one visit of a weight-1
+tenant is about 18% of its share in that window. The fairness target relative to the weight
+share cannot be met per window in that configuration, which the Known issues list records.
+
+For the start latency, a spill is started as soon as a tenant without a job has a TREE on its
+way and no context is free, and the new job's setup goes ahead of any fill. A fill that is
+already running is not stopped, so the new job can wait up to one fill for the loader.
 
 Reset
 -----
 
-Every job state, flag, context owner, ticket count, deficit, visit register and port valid is
-reset. The job table's fields and the setup buffers are not, and they are read only for jobs that
+Every job state, flag, context owner, ticket count, deficit, visit register, stream cursor of a
+spilled job, spill and fill state and port valid is reset. A spill or fill in flight is abandoned,
+and its writes and reads still outstanding at the AXI port are abandoned with the port. The job table's fields and the setup buffers are not, and they are read only for jobs that
 were dispatched after reset. ``cmd_ready_o`` and ``rd_word_ready_o`` are low in reset and in the
 first cycle after it.
 
@@ -372,7 +455,15 @@ Implementation
    * - Module
      - Contents
    * - ``yr_sched``
-     - Job table, context claim, job state machines, abort handling, hold, port requests
+     - Job table, job state machines, abort handling, hold, port requests
+   * - ``yr_sched_ctx``
+     - Context claim, fill choice, victim choice, spill and fill counters
+   * - ``yr_sched_load``
+     - Setup and fill on the one read client
+   * - ``yr_sched_fill``
+     - Save-area reads and the statistics and accumulator writes of a fill
+   * - ``yr_sched_spill``
+     - Statistics and accumulator reads of a victim and its save-area writes
    * - ``yr_sched_setup``
      - Setup reads, query row assembly, tree-mask hand-off, ancestor store and mask rows
    * - ``yr_sched_issue``

@@ -246,8 +246,9 @@ module yr_sched_ctx
 
   assign victim_tenant_o = ctx_owner_i[victim_ctx_o];
   assign victim_data_o = !ctx_first_i[victim_ctx_o];
-  assign spill_want = ((new_job_i != '0) || fill_found) && !claim_ctx_found && !spill_busy &&
-                      (in_spill_i == '0);
+  // Start freeing a context already at the doorbell of a new tenant, to save its dispatch time
+  assign spill_want = ((new_job_i != '0) || fill_found || new_pending_i) && !claim_ctx_found &&
+                      !spill_busy && (in_spill_i == '0);
   assign spill_start_o = spill_want && (victim_ok != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

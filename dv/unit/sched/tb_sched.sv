@@ -1892,6 +1892,8 @@ module tb_sched;
     if (spill_events < seen_spills || fill_events != seen_refills)
       fail("spill or fill events do not match the spills and fills");
     if (seen_spill_err == 0 || seen_fill_err == 0) fail("no spill or fill error was injected");
+    if (seen_away_abort == 0) fail("no job failed while spilled");
+    if (seen_away_drain == 0) fail("no FREE met a spilled job");
   endtask
 
   // Reset while a spill is being written or a fill is being read
