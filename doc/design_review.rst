@@ -77,9 +77,10 @@ them as XFAIL until then. The unit testbenches named here pass.
      - high
      - Each context counts its page tickets in flight. Only a drained context is spilled, filled
        or finalized.
-     - Case ``dr6_many_tenants`` (eight tenants at a quantum of 16 with 300 to 500 cycles of
-       latency, every output checked), and the scheduler's assertion that no context is finalized
-       with tickets in flight. Spill and fill are not built yet.
+     - Cases ``dr6_many_tenants`` (eight tenants at a quantum of 16 with 300 to 500 cycles of
+       latency, every output checked) and ``spill_ten_tenants``, unit ``sched`` (random arrivals
+       on 10 and 16 tenants, every finalized context compared with the same job run alone), and
+       assertions that no spill, fill or finalize starts on a context with tickets in flight
    * - DR-7
      - A weight-1 tenant sends short TREEs back to back. Each job makes it newly backlogged, so
        it jumps the round and takes a quantum every time, about half of the engine.
@@ -129,9 +130,10 @@ them as XFAIL until then. The unit testbenches named here pass.
        cycles after admission and 3,200 after its doorbell.
      - high
      - Measured from the doorbell. While a tenant without a job has a doorbell pending or a new
-       job is in setup, the stream is held to 9 tags, look-ahead fills stop and the preempted job
-       keeps at most 3 pages in flight. Contexts are spilled as soon as their visit ends when
-       tenants outnumber contexts.
+       job is in setup or fill, the stream is held to 9 tags, look-ahead fills stop and the
+       preempted job keeps at most 3 pages in flight. Contexts are spilled as soon as their visit
+       ends when tenants outnumber contexts, and a spill starts at a new tenant's doorbell when no
+       context is free. A fill already running is not stopped (see the known issues).
      - None yet. Planned: a start-latency case at 500-cycle latency with all four contexts busy,
        timed from the doorbell to the first array cycle.
    * - DR-13

@@ -16,14 +16,24 @@ Failing case
   and its slot without walking the table, leaving its pages charged, and to state that in the
   specification.
 
-Features not built
-------------------
+Spill and fill
+--------------
 
-* Spill and fill of job contexts are not built. A job of a fifth backlogged tenant waits until
-  one of the four contexts is free, so a long job can delay other tenants' jobs without bound.
-  The scheduler's spill ports and the save area are unused.
-* For the same reason the fairness target (16 tenants at weights 1 to 4) and the start-latency
-  target with all contexts busy have no test and no figure.
+* The fairness target (16 tenants at weights 1 to 4, every tenant within 5% of its weight share
+  over every 200,000-cycle window) and the start-latency target with all four contexts busy have
+  no measured figure from the scheduler's own tests. The arithmetic in the Scheduler document
+  (Spill and fill, Budget) shows that with 16 backlogged tenants every visit needs a fill of about
+  1,570 read beats, a window holds about 5.7 rounds, and one visit of a weight-1 tenant is then
+  about 18% of its share, so the relative target is not expected to hold per window.
+* A fill that is running when a new tenant's TREE arrives is not stopped. The new job's setup
+  waits for it, up to about 2,000 cycles at 500 cycles of latency, which alone can exceed the
+  2,500-cycle start-latency target.
+* With more backlogged tenants than contexts a context is spilled at the end of every visit, so a
+  job of a weight-1 tenant is spilled and filled once per page. Spill traffic (1,056 write beats
+  per spill) has priority over output writes at the write port.
+* The ancestor masks are rebuilt from ``par`` at every fill rather than saved, so ``par``, like
+  ``q``, must stay unchanged until the TREE completes. A changed ``par`` that no longer validates
+  fails the job with MALFORMED_TREE late, after its draft rows are written.
 
 Targets not fully measured
 --------------------------

@@ -33,7 +33,7 @@ Targets
      - ``make test-top``
    * - Fairness, 16 tenants at weights 1 to 4
      - within 5% of the weight share per 200,000-cycle window
-     - not measured, because spill and fill are not built
+     - not measured, see the Known issues document for the arithmetic
      - none
    * - Start of a newly backlogged tenant
      - within 2,500 cycles of its doorbell

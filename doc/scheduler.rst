@@ -482,8 +482,13 @@ Verification
 
 The unit testbench ``dv/unit/sched`` drives the scheduler with stub models of the ring front end,
 the setup read client, the KV write unit, the KV fetch unit and arrays (a page latency, then a
-serial array that takes ``cost / 16`` cycles per page), the sequence table's lock flops, the
-allocator and the completion unit. It uses the real tree-mask generator. Expected values come
+serial array that takes ``cost / 16`` cycles per page), the write port's spill client, the
+sequence table's lock flops, the allocator and the completion unit. It uses the real tree-mask
+generator and the real statistics and accumulator stores. The array stub reads and rewrites rows
+of the page's context in the stores for every page, with values that depend on the old row, the
+page, and the query and mask rows loaded into that context, and reads every row back at
+finalize. The testbench's own model computes the same rows from the job's operands alone, so a
+resumed job must end with exactly the rows of the same job run without a spill. Expected values come
 from the testbench's own model: the query rows from the memory model, the mask rows from the
 parent array, the page list from L and ``nodes``, and the lock updates and status from the error
 plan of each job. It checks every page field, every query and mask row, ticket counts against the
@@ -516,6 +521,15 @@ cycles without a handshake.
      - A third tenant arrives while two long jobs stream with pages of 256 array cycles
    * - Reset
      - Reset with eight jobs in every stage, then four jobs dispatched from the first cycle after
+   * - Spill and fill
+     - 40 jobs arriving at random on 10 tenants and 30 on 16, with spill-write errors, fill-read
+       errors, draft-row errors and FREEs that meet spilled jobs, every finalized context compared
+       with the model. Each spill is checked to start with no ticket in flight and before the
+       job's last page, to stay inside the tenant's save area and 4 KiB bursts, and to be written
+       completely before its context is reused. Each fill may read only what a spill wrote.
+   * - Reset in a spill or fill
+     - Reset while a spill burst is open, and again while a fill's reads are outstanding, then six
+       jobs
 
 ``make test-sched`` runs seed 1 in the simulator with four states, seeds 1 to 3 in the simulator
 from a random two-state start, and seeds 1 to 3 in Verilator. All seven runs pass, with these

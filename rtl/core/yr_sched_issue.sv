@@ -249,23 +249,22 @@ module yr_sched_issue
             cur_ctx_q <= ctx_of[pick];
             jump_q <= pick_jump;
             if (!pick_jump) resume_valid_q <= 1'b0;
-            if (pick_resume) begin
-              visit_q <= V_SERVE;
-            end else begin
-              visit_q <= tenant_ready[pick] ? V_CREDIT : V_WAIT;
-            end
-          end
-        end
-        V_WAIT: begin
-          if (tenant_ready[cur_q]) begin
-            cur_ctx_q <= ctx_of[cur_q];
-            visit_q   <= V_CREDIT;
-          end else if (!owed_i[cur_q]) begin
-            visit_q <= V_PICK;
+            visit_q <= pick_resume ? V_SERVE : V_CREDIT;
           end
         end
         V_CREDIT: visit_q <= V_ADD;
-        V_ADD: visit_q <= V_SERVE;
+        V_ADD: visit_q <= V_WAIT;
+
+        // Serve once the tenant is resident. A visit that earns no positive deficit ends here,
+        // so that a spilled tenant is credited without a fill.
+        V_WAIT: begin
+          if (!deficit_positive || !in_round[cur_q]) begin
+            visit_q <= V_PICK;
+          end else if (tenant_ready[cur_q]) begin
+            cur_ctx_q <= ctx_of[cur_q];
+            visit_q   <= V_SERVE;
+          end
+        end
         V_SERVE: begin
           if (!charging && (visit_over || interrupt)) begin
             if (!visit_over) begin
@@ -443,10 +442,22 @@ module yr_sched_issue
   assign tree_page_o = tree_page_q;
   assign tree_left_o = tree_left_q;
 
-  // Visit state for the choice of victims
-  assign visit_end_o = (visit_q == V_SERVE) && !charging && visit_over;
+  // Visit state for the choice of victims: a visit counts as served only if it issued a page
+  logic visit_paged_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      visit_paged_q <= 1'b0;
+    end else if (visit_q == V_PICK) begin
+      visit_paged_q <= 1'b0;
+    end else if (load) begin
+      visit_paged_q <= 1'b1;
+    end
+  end
+
+  assign visit_end_o = (visit_q == V_SERVE) && !charging && visit_over && visit_paged_q;
   assign visit_tenant_o = cur_q;
-  assign waiting_o = (visit_q == V_WAIT);
+  assign waiting_o = (visit_q == V_WAIT) && deficit_positive && !tenant_ready[cur_q];
 
   always_comb begin
     visit_ctx_valid_o = 1'b0;
@@ -454,8 +465,11 @@ module yr_sched_issue
     if (visit_q == V_PICK) begin
       visit_ctx_valid_o = pick_valid && tenant_ready[pick];
       visit_ctx_o = ctx_of[pick];
-    end else if (visit_q != V_WAIT) begin
+    end else if (visit_q == V_SERVE) begin
       visit_ctx_valid_o = 1'b1;
+    end else begin
+      visit_ctx_valid_o = tenant_ready[cur_q];
+      visit_ctx_o = ctx_of[cur_q];
     end
   end
 

@@ -1865,8 +1865,8 @@ module tb_sched;
         case (pick(0, 19))
           0, 1: err = ERR_SPILL_AXI;
           2, 3: err = ERR_FILL_AXI;
-          4: err = ERR_WRITTEN;
-          5: drain = 1;
+          4, 5, 6: err = ERR_WRITTEN;
+          7, 8: drain = 1;
           default: ;
         endcase
         queue_job(new_job(pick(0, tenants - 1), pick(100, 1200), nodes, grp, err, drain));
