@@ -19,6 +19,13 @@ Failing case
 Spill and fill
 --------------
 
+* ``spill_ten_tenants`` fails. Ten TREE jobs of 300 to 509 tokens on four contexts, at 300 to
+  500 cycles of read latency, complete nothing within the harness's 300,000-cycle progress
+  watchdog. With ten tenants at weight 1 every visit issues one page and then needs a fill of
+  about 1,570 beats, so a round of ten visits takes about 25,000 cycles and the first job needs
+  about 30 rounds. This explains a trip of the watchdog, but the run was not traced, so a
+  livelock of the victim and fill choice has not been ruled out.
+
 * The fairness target (16 tenants at weights 1 to 4, every tenant within 5% of its weight share
   over every 200,000-cycle window) and the start-latency target with all four contexts busy have
   no measured figure from the scheduler's own tests. The arithmetic in the Scheduler document
