@@ -24,8 +24,9 @@ Spill and fill
   watchdog. With ten tenants at weight 1 every visit issues one page and then needs a fill of
   about 1,570 beats, so a round of ten visits takes about 25,000 cycles and the first job needs
   about 30 rounds. ``spill_ten_short``, the same ten tenants with jobs of 33 to 90 tokens, passes
-  with every job spilled and filled on the way (its last TREE ends near cycle 76,000), which
-  points to slow progress rather than a livelock, but the long run was not traced.
+  with ten jobs sharing four contexts (its last TREE ends near cycle 76,000), which points to slow
+  progress rather than a livelock, but the long run was not traced and the case does not read
+  ``SPILL_COUNT``.
 
 * The fairness target (16 tenants at weights 1 to 4, every tenant within 5% of its weight share
   over every 200,000-cycle window) and the start-latency target with all four contexts busy have

@@ -1,5 +1,5 @@
-# Ten tenants with short TREE jobs on four contexts: every job is spilled and filled at least
-# once, and every output is scored
+# Ten tenants with short TREE jobs on four contexts, so that contexts are spilled and filled, and
+# every output is scored
 seed 73
 watchdog cycles=20000000 hang=2000000
 mem read=5..20 write=5..20
