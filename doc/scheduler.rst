@@ -532,8 +532,10 @@ cycles without a handshake.
        jobs
 
 ``make test-sched`` runs seed 1 in the simulator with four states, seeds 1 to 3 in the simulator
-from a random two-state start, and seeds 1 to 3 in Verilator. All seven runs pass, with these
-figures over all of them.
+from a random two-state start, and seeds 1 to 3 in Verilator. Six runs pass. Verilator seed 3
+fails the testbench's own coverage demand, because none of its jobs planned for a fill-read
+error was filled with data, so no such error was injected; every check of the design passed in
+that run (see the Known issues document). The figures below are over the seven runs.
 
 .. list-table::
    :header-rows: 1
@@ -542,26 +544,34 @@ figures over all of them.
      - Seeds 1 to 3
      - Checked
    * - Share of weight 1, 2, 3 tenants (weight share 0.167, 0.333, 0.500)
-     - 0.162 to 0.165, 0.330 to 0.332, 0.504 to 0.508
+     - 0.163, 0.330, 0.508 in every run
      - within 5% of the weight share
    * - Short-job tenant against the long job, cost units in the same window
      - 9,216 against 17,408 in every run
      - at most 1.1 times the long job
    * - Newly backlogged tenant, reservation to first page
-     - 78 to 109 cycles
+     - 95 to 112 cycles
      - at most 400 cycles (a page takes 256)
+   * - Spills and fills in the two spill phases
+     - 1,283 to 2,475 spills, 1,900 to 2,600 finalized rows compared per run
+     - at least one spill and fill, one spill-write and one fill-read error, one draft-row
+       failure and one FREE of a spilled job, events equal to the fills seen
+
+The planted faults below were run before spill and fill were added, and have not been run again
+since.
 
 Ten planted faults were each caught by the testbench: no hold limit, no total limit, no DRAINING
 check, no READING update, finalize without drained tickets, credit without the weight, a jump that
 is never used up, a wrong mask row count per node, aborts that do not stop the stream, and a wrong
 token count on the last tree page.
 
-The top-level harness, built with the scheduler and the other units, was run on 16 of its cases.
-These 14 pass, and every TREE output of them is within 2 BF16 ulps of the golden values:
-``serving_step``, ``tree_shapes``, ``malformed_tree``, ``several_tenants``, ``dr5_deferral``,
-``dr6_many_tenants``, ``tree_prefix_1000``, ``tree_prefix_8192``, ``random_mix``,
-``reset_mid_traffic``, ``weight_zero``, ``mem_latency_1``, ``mem_latency_500`` and
-``target_read_beats``. In the last one, 87.2% of the cycles of a 64-row tree over an 8,192-token
-prefix carry a read beat (500-cycle latency, 10% R stalls, target 85%). ``free_during_tree`` and
-``dr2_free_tree_error`` fail with FOREIGN_SEQUENCE, because the KV fetch unit refuses a page whose
-count is 0, which is the state of every page that a FREE of a READING sequence has deferred.
+With spill and fill built, the top-level harness was run on ``dr6_many_tenants``,
+``spill_errors``, ``spill_ten_short``, ``target_read_beats``, ``serving_step``,
+``tree_prefix_8192`` and ``several_tenants``, which pass, with every TREE output of them within
+2 BF16 ulps of the golden values. ``spill_errors`` fails the first spill write of one tenant and
+the first fill read of another, and checks that both jobs complete with AXI_ERROR, that their
+tenants' page counts match the model, and that the six other jobs complete. In
+``target_read_beats`` 87.1% of the cycles carry a read beat (target 85%).
+``spill_ten_tenants`` fails (see the Known issues document). ``random_mix``,
+``reset_mid_traffic``, ``free_during_tree`` and ``dr2_free_tree_error`` had not finished on the
+spill and fill design when this was written, so they have no result here.
