@@ -559,9 +559,10 @@ not (spilled). A spilled job keeps its deficit and its place in the round, and i
 once it has been filled again. The engine fills the job of the next visit ahead, while the current
 visit streams. A job of a newly backlogged tenant is given a context before any fill.
 
-A context is spilled only when a job waits for a context and none is free or being freed. The
-victim is a resident job that has issued a page, has none in flight and whose last page is not yet
-issued, preferably one whose visit has ended. A job whose last page has been issued is never
+A context is spilled only when a job waits for a context, or a tenant without a job has a
+dispatchable TREE descriptor in fetch, and no context is free or being freed. The victim is a
+resident job with no page in flight whose last page is not yet issued, one whose visit has issued
+a page and ended unless the round waits for a spilled tenant. A job whose last page has been issued is never
 spilled: it is finalized and retires, and a tenant owed service waits for that context. Only a
 context with no page in flight is spilled, filled or finalized.
 
