@@ -19,10 +19,6 @@ Failing case
 Spill and fill
 --------------
 
-* The top-level cases ``random_mix``, ``reset_mid_traffic``, ``free_during_tree`` and
-  ``dr2_free_tree_error`` have not been run to the end on the design with spill and fill, so
-  their outcome is unknown.
-
 * ``make test-sched`` fails in Verilator with seed 3: the spill phases injected no fill-read
   error in that run, which the testbench requires, because the jobs planned for one were never
   filled with data. Nothing else failed in that run. The fix is to plan fill-read errors on more

@@ -567,11 +567,10 @@ token count on the last tree page.
 
 With spill and fill built, the top-level harness was run on ``dr6_many_tenants``,
 ``spill_errors``, ``spill_ten_short``, ``target_read_beats``, ``serving_step``,
-``tree_prefix_8192`` and ``several_tenants``, which pass, with every TREE output of them within
-2 BF16 ulps of the golden values. ``spill_errors`` fails the first spill write of one tenant and
-the first fill read of another, and checks that both jobs complete with AXI_ERROR, that their
-tenants' page counts match the model, and that the six other jobs complete. In
-``target_read_beats`` 87.1% of the cycles carry a read beat (target 85%).
-``spill_ten_tenants`` fails (see the Known issues document). ``random_mix``,
-``reset_mid_traffic``, ``free_during_tree`` and ``dr2_free_tree_error`` had not finished on the
-spill and fill design when this was written, so they have no result here.
+``tree_prefix_8192``, ``several_tenants``, ``random_mix``, ``reset_mid_traffic``,
+``free_during_tree`` and ``dr2_free_tree_error``, which pass, with every TREE output of them
+within 2 BF16 ulps of the golden values. ``spill_errors`` fails the first spill write of one
+tenant and the first fill read of another, and checks that both jobs complete with AXI_ERROR,
+that their tenants' page counts match the model, and that the six other jobs complete. In
+``target_read_beats`` 87.1% of the cycles carry a read beat (target 85%). ``spill_ten_tenants``
+fails (see the Known issues document).
