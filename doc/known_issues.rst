@@ -41,14 +41,38 @@ Failing cases
   the stream to hold more data than its 12 tags, or the arrays to take groups of different pages in
   any order, which changes the page tickets of the scheduler.
 
-Features not built
-------------------
+Spill and fill
+--------------
 
-* Spill and fill of job contexts are not built. A job of a fifth backlogged tenant waits until
-  one of the four contexts is free, so a long job can delay other tenants' jobs without bound.
-  The scheduler's spill ports and the save area are unused.
-* For the same reason the fairness target (16 tenants at weights 1 to 4) and the start-latency
-  target with all contexts busy have no test and no figure.
+* ``make test-sched`` fails in Verilator with seed 3: the spill phases injected no fill-read
+  error in that run, which the testbench requires, because the jobs planned for one were never
+  filled with data. Nothing else failed in that run. The fix is to plan fill-read errors on more
+  jobs or to inject one on a job already spilled. The six other runs pass.
+
+* ``spill_ten_tenants`` fails. Ten TREE jobs of 300 to 509 tokens on four contexts, at 300 to
+  500 cycles of read latency, complete nothing within the harness's 300,000-cycle progress
+  watchdog. With ten tenants at weight 1 every visit issues one page and then needs a fill of
+  about 1,570 beats, so a round of ten visits takes about 25,000 cycles and the first job needs
+  about 30 rounds. ``spill_ten_short``, the same ten tenants with jobs of 33 to 90 tokens, passes
+  with ten jobs sharing four contexts (its last TREE ends near cycle 76,000), which points to slow
+  progress rather than a livelock, but the long run was not traced and the case does not read
+  ``SPILL_COUNT``.
+
+* The fairness target (16 tenants at weights 1 to 4, every tenant within 5% of its weight share
+  over every 200,000-cycle window) and the start-latency target with all four contexts busy have
+  no measured figure from the scheduler's own tests. The arithmetic in the Scheduler document
+  (Spill and fill, Budget) shows that with 16 backlogged tenants every visit needs a fill of about
+  1,570 read beats, a window holds about 5.7 rounds, and one visit of a weight-1 tenant is then
+  about 18% of its share, so the relative target is not expected to hold per window.
+* A fill that is running when a new tenant's TREE arrives is not stopped. The new job's setup
+  waits for it, up to about 2,000 cycles at 500 cycles of latency, which alone can exceed the
+  2,500-cycle start-latency target.
+* With more backlogged tenants than contexts a context is spilled at the end of every visit, so a
+  job of a weight-1 tenant is spilled and filled once per page. Spill traffic (1,056 write beats
+  per spill) has priority over output writes at the write port.
+* The ancestor masks are rebuilt from ``par`` at every fill rather than saved, so ``par``, like
+  ``q``, must stay unchanged until the TREE completes. A changed ``par`` that no longer validates
+  fails the job with MALFORMED_TREE late, after its draft rows are written.
 
 Failing case and missed target
 ------------------------------
