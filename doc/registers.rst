@@ -5,7 +5,9 @@ The engine is programmed through its AXI4-Lite subordinate port, which decodes 1
 (128 KiB). The space holds one global block, one block of registers per tenant and one 4 KiB
 doorbell page per tenant. Map the whole space to the host driver or hypervisor, and map each
 tenant's doorbell page into that tenant's own address space, so that a tenant can ring its
-doorbell but can change no setting.
+doorbell but can change no setting. The block itself refuses unprivileged accesses outside the
+doorbell pages, so a tenant whose accesses are unprivileged cannot reach the settings even where
+the interconnect maps them.
 
 .. list-table::
    :header-rows: 1
@@ -27,11 +29,17 @@ Access rules
 ~~~~~~~~~~~~
 
 Every register is 32 bits wide. Address bits 1 and 0 are ignored, so a byte address selects the
-word that contains it. ``AWPROT`` and ``ARPROT`` are not checked.
+word that contains it.
+
+The global block and the tenant blocks accept only privileged accesses, those with bit 0 of
+``AWPROT`` or ``ARPROT`` set. An unprivileged access there completes with SLVERR. A write then
+has no effect, and a read returns 0. The doorbell pages accept any protection. Bits 1
+(non-secure) and 2 (instruction) are ignored everywhere.
 
 A write takes effect only when all four byte strobes are set. A write is refused when any of the
 following holds:
 
+* it is unprivileged and outside the doorbell pages,
 * its strobes are not all set,
 * the address is unmapped or the register is read-only,
 * it sets a bit outside the register's fields (reserved bits must be written as 0),
@@ -39,8 +47,8 @@ following holds:
 * the register is locked, as the tables state.
 
 A refused write returns SLVERR and changes nothing: no register, no doorbell and no pulse to the
-engine. An accepted write returns OKAY. A read of an unmapped address returns 0 with SLVERR.
-Reserved bits read as 0.
+engine. An accepted write returns OKAY. A read of an unmapped address, or an unprivileged read
+outside the doorbell pages, returns 0 with SLVERR. Reserved bits read as 0.
 
 The block serves one write and one read at a time, and holds ``AWREADY``, ``WREADY`` or ``ARREADY``
 low until the response of the previous transfer on that channel has been taken. You can present
@@ -55,7 +63,10 @@ While ``rst_ni`` is low every ready and valid of the port is low and no transfer
 returns every register to the value in the tables, clears the counters and abandons any
 transfer in progress, so a write whose B response has not been sent leaves no trace and is never
 answered. An address or data beat taken before the reset is discarded. The readys rise in the
-cycle after the register block leaves reset.
+cycle after the register block leaves reset. The block takes its reset from the engine's reset
+synchronizer, so it leaves reset two clock edges after ``rst_ni`` rises, and no transfer is taken
+in those two cycles either. An access that you present in any cycle after ``rst_ni`` rises is held
+until the readys rise and is then served normally.
 
 Global block
 ~~~~~~~~~~~~
@@ -182,6 +193,9 @@ address bits 39 to 32 in its bits 7 to 0.
      - [7:0] ``COUNT``, [11:8] ``OWNER`` and [31] ``DONE`` of the last ``DBG_PAGE`` read.
 
 The six counters are 32 bits wide, count up by one per event and wrap from ``0xFFFF_FFFF`` to 0.
+Events that meet in one cycle are all counted in that cycle, so two faults in one cycle raise
+``FAULT_COUNT`` by 2, and a failed read burst and a failed write burst raise ``AXI_ERROR_COUNT``
+by 2.
 They are read-only and only a reset clears them, so take the difference of two readings. An
 event is seen by every read whose AR handshake comes at least one clock edge after the edge that
 sampled the event.
@@ -194,7 +208,7 @@ Tenant blocks
 ~~~~~~~~~~~~~
 
 Tenant ``t`` has the registers below at ``0x01000 + 0x100 t`` plus the offset. Offsets from
-``0x68`` to ``0xFC`` are unmapped.
+``0x6C`` to ``0xFC`` are unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -343,6 +357,11 @@ Tenant ``t`` has the registers below at ``0x01000 + 0x100 t`` plus the offset. O
      - 0
      - [8:0] ``SEQ`` of the last sequence that took a table fault from a failed block-table
        write-back, [31] ``VALID`` once there has been one.
+   * - ``0x68``
+     - ``ARRAY_CYCLES``
+     - RO
+     - 0
+     - Array-busy cycles of the tenant's jobs.
 
 ``LIMIT`` and ``RESERVE`` both reset to 0, so a tenant can allocate no page until you raise its
 ``LIMIT``. Raise ``LIMIT`` before ``RESERVE`` and lower ``RESERVE`` before ``LIMIT``. Because the
@@ -351,6 +370,15 @@ always finds its pages.
 
 Every operand range of a command must lie inside ``[WIN_BASE, WIN_BASE + WIN_SIZE)``. A window
 of size 0 lets the tenant name no operand.
+
+An array-busy cycle is a clock cycle in which the QK array takes one query row of a page into its
+multipliers. The cycle is charged to the tenant named in the ticket of that page. Finalize passes,
+cycles in which the array waits for words and the PV array's cycles are not counted. A page of
+``g`` groups for a job of ``r`` query rows therefore adds ``g r`` to the tenant's count, whether
+or not its reads failed. ``ARRAY_CYCLES`` is 32 bits wide, wraps from ``0xFFFF_FFFF`` to 0 and
+follows the read rule of the global counters. The scheduler's fairness target is stated in
+array-busy cycles, so you can measure each tenant's share by reading ``ARRAY_CYCLES`` of all
+tenants at the start and end of a window.
 
 A write of ``RING_CTRL`` with ``CLEAR_HALT`` set clears ``HALTED`` and the three error bits, and
 the ring resumes fetching at ``SQ_HEAD``. Write ``0x3`` to clear a halt and keep the ring on.
@@ -418,7 +446,8 @@ Signals to the engine
 ~~~~~~~~~~~~~~~~~~~~~
 
 Inside the engine the register block (``yr_regs``) drives the settings to the units and takes
-their status. The settings are plain flop outputs, and a pulse is high for one cycle, in the
+their status. Its write channels, settings and doorbells are in ``yr_regs_write``, its read
+channels and counters in ``yr_regs_read``, and the address map in ``yr_regs_pkg``. The settings are plain flop outputs, and a pulse is high for one cycle, in the
 cycle in which the new value first appears on the settings.
 
 .. list-table::
@@ -456,8 +485,13 @@ cycle in which the new value first appears on the settings.
      - Shown in ``STATUS.IDLE``.
    * - ``events_i``
      - in
-     - One pulse per counted event (``reg_events_t``): ``fault``, ``cpl_written``,
-       ``cpl_error``, ``axi_error``, ``spill`` and ``fill``, in counter order.
+     - Events of the cycle (``reg_events_t``), in counter order: ``fault`` (a count of up to
+       4), ``cpl_written``, ``cpl_error``, ``axi_error`` (a count of up to 2), ``spill`` and
+       ``fill``. Each value is added to its counter.
+   * - ``busy_valid_i``, ``busy_tenant_i``
+     - in
+     - One array-busy cycle of the tenant given, counted in its ``ARRAY_CYCLES``. The tenant is
+       read only while the valid is high.
    * - ``dbg_req_valid_o``, ``dbg_page_o``, ``dbg_req_ready_i``
      - out, in
      - Page count read started by ``DBG_PAGE``. The page is held until the request is taken.

@@ -40,7 +40,10 @@ module yr_qk_array
     input  logic     out_credit_i,
 
     output logic       score_valid_o,
-    output score_row_t score_o
+    output score_row_t score_o,
+
+    output logic    busy_valid_o,
+    output tenant_t busy_tenant_o
 );
   `include "yr_assert.svh"
 
@@ -119,7 +122,9 @@ module yr_qk_array
       .fin_job_o        (fin_job_o),
       .out_credit_i     (out_credit_i),
       .issue_valid_o    (issue_valid),
-      .issue_o          (issue)
+      .issue_o          (issue),
+      .busy_valid_o     (busy_valid_o),
+      .busy_tenant_o    (busy_tenant_o)
   );
 
   // Carry the row tag down the pipeline
@@ -203,7 +208,9 @@ module yr_qk_array
   end
 
   // Multiply the scale by log2(e) once, held in the multiplier's output register
-  yr_fp32_mul u_scale (
+  yr_fp32_mul #(
+      .SATURATE(1'b1)
+  ) u_scale (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .valid_i  (1'b1),
@@ -245,7 +252,8 @@ module yr_qk_array
     end
 
     yr_adder_tree #(
-        .INPUTS(HEAD_DIM)
+        .INPUTS  (HEAD_DIM),
+        .SATURATE(1'b1)
     ) u_tree (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
@@ -255,7 +263,9 @@ module yr_qk_array
         .sum_o     (dot[j])
     );
 
-    yr_fp32_mul u_scale_mul (
+    yr_fp32_mul #(
+        .SATURATE(1'b1)
+    ) u_scale_mul (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .valid_i  (dot_valid[j]),

@@ -12,7 +12,7 @@ module tb_datapath;
     input int prefix,
     input int nodes,
     input int grp,
-    input int poison
+    input int kind
   );
   import "DPI-C" function int unsigned dp_q_bits(
     input int id,
@@ -44,12 +44,23 @@ module tb_datapath;
   import "DPI-C" function longint dp_within();
   import "DPI-C" function real dp_worst_ulps();
   import "DPI-C" function longint dp_nan_checked();
+  import "DPI-C" function void dp_set_scale(input int unsigned scale_bits);
+  import "DPI-C" function longint dp_unspecified_skipped();
+  import "DPI-C" function longint dp_saturated_scores();
+  import "DPI-C" function longint dp_infinite_outputs();
 
   // SOFTMAX_SCALE of 1/sqrt(128)
   localparam logic [31:0] Scale = 32'h3db5_04f3;
   localparam int unsigned WatchdogCycles = 60000;
   localparam real TargetShare = 0.999;
-  localparam int unsigned MaxJobs = 8;
+  localparam int unsigned MaxJobs = 16;
+  // Job kinds of the reference, and a SOFTMAX_SCALE of 2^125 that saturates most scaled scores
+  localparam int JobNormal = 0;
+  localparam int JobNanLeaf = 1;
+  localparam int JobHugeQk = 2;
+  localparam int JobHugeV = 3;
+  localparam int JobInfQ = 4;
+  localparam logic [31:0] HugeScale = 32'h7e00_0000;
   localparam int unsigned ChunksPerRow = ROW_BITS / 32;
   localparam int unsigned ChunksPerWord = ROB_WORD_W / 32;
 
@@ -60,6 +71,7 @@ module tb_datapath;
     int grp;
     int rows;
     int ctx;
+    int tenant;
     addr_t out;
     int pages;
     int done_pages;
@@ -94,6 +106,7 @@ module tb_datapath;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic [31:0] scale_bits = Scale;
   longint unsigned cycle = 0;
   int seed = 1;
   int failures = 0;
@@ -109,6 +122,9 @@ module tb_datapath;
   int move_to = 0;
   int feed_gap = 0;
 
+  int busy_expected[NUM_TENANTS];
+  int busy_seen[NUM_TENANTS];
+
   logic [AXI_DATA_W-1:0] memory[longint unsigned];
   burst_t granted[$];
   int beat_count = 0;
@@ -123,6 +139,8 @@ module tb_datapath;
   logic ticket_valid = 1'b0;
   ticket_t ticket;
   logic ticket_ready;
+  logic busy_valid;
+  tenant_t busy_tenant;
   logic word_valid = 1'b0;
   rd_word_t word;
   logic word_is_v;
@@ -189,7 +207,7 @@ module tb_datapath;
   yr_qk_array u_qk (
       .clk_i            (clk),
       .rst_ni           (rst_n),
-      .scale_i          (Scale),
+      .scale_i          (scale_bits),
       .ticket_valid_i   (ticket_valid),
       .ticket_i         (ticket),
       .ticket_ready_o   (ticket_ready),
@@ -214,8 +232,31 @@ module tb_datapath;
       .fin_job_o        (fin_job),
       .out_credit_i     (out_credit),
       .score_valid_o    (score_valid),
-      .score_o          (score)
+      .score_o          (score),
+      .busy_valid_o     (busy_valid),
+      .busy_tenant_o    (busy_tenant)
   );
+
+  // Count array-busy cycles per tenant
+  always @(posedge clk) begin
+    if (rst_n && busy_valid === 1'b1) busy_seen[busy_tenant]++;
+  end
+
+  task automatic check_busy(string phase);
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (busy_seen[t] != busy_expected[t]) begin
+        fail($sformatf(
+             "%s: tenant %0d had %0d array-busy cycles, expected %0d",
+             phase,
+             t,
+             busy_seen[t],
+             busy_expected[t]
+             ));
+      end
+      busy_seen[t] = 0;
+      busy_expected[t] = 0;
+    end
+  endtask
 
   yr_softmax u_softmax (
       .clk_i           (clk),
@@ -301,14 +342,15 @@ module tb_datapath;
     return (jobs[j].prefix + PAGE_TOKENS - 1) / PAGE_TOKENS;
   endfunction
 
-  function automatic int add_job(int prefix, int nodes, int grp, int ctx, addr_t out, bit poison);
+  function automatic int add_job(int prefix, int nodes, int grp, int ctx, addr_t out, int kind);
     job_t job;
-    job.id = dp_job_new(prefix, nodes, grp, int'(poison));
+    job.id = dp_job_new(prefix, nodes, grp, kind);
     job.prefix = prefix;
     job.nodes = nodes;
     job.grp = grp;
     job.rows = nodes * grp;
     job.ctx = ctx;
+    job.tenant = (5 * num_jobs + 3) % NUM_TENANTS;
     job.out = out;
     job.pages = (prefix + PAGE_TOKENS - 1) / PAGE_TOKENS + (nodes + PAGE_TOKENS - 1) / PAGE_TOKENS;
     job.done_pages = 0;
@@ -434,6 +476,7 @@ module tb_datapath;
     if (tokens > PAGE_TOKENS) tokens = PAGE_TOKENS;
     ticket = '{
         ctx: ctx_t'(jobs[j].ctx),
+        tenant: tenant_t'(jobs[j].tenant),
         rows_m1: ROW_W'(jobs[j].rows - 1),
         tokens: 5'(tokens),
         tree: tree,
@@ -442,6 +485,7 @@ module tb_datapath;
         last: p == jobs[j].pages - 1
     };
     expect_done[jobs[j].ctx].push_back('{job: j, err: p == jobs[j].err_page});
+    busy_expected[jobs[j].tenant] += jobs[j].rows * ((tokens + GROUP_TOKENS - 1) / GROUP_TOKENS);
     `HANDSHAKE(ticket_valid, ticket_ready);
     count = 0;
     for (int g = 0; g < tokens; g += GROUP_TOKENS) begin
@@ -697,10 +741,10 @@ module tb_datapath;
     @(negedge clk);
 
     // Mixed jobs with word gaps, a word error, an output error and a context move
-    void'(add_job(1, 1, 1, 0, 40'h40_3000_0000, 1'b0));
-    void'(add_job(15, 23, 2, 1, 40'h40_3001_0700, 1'b0));
-    void'(add_job(16, 64, 1, 2, 40'h40_3002_0300, 1'b1));
-    void'(add_job(17, 16, 4, 3, 40'h40_3003_0f00, 1'b0));
+    void'(add_job(1, 1, 1, 0, 40'h40_3000_0000, JobNormal));
+    void'(add_job(15, 23, 2, 1, 40'h40_3001_0700, JobNormal));
+    void'(add_job(16, 64, 1, 2, 40'h40_3002_0300, JobNanLeaf));
+    void'(add_job(17, 16, 4, 3, 40'h40_3003_0f00, JobNormal));
     jobs[2].err_page = 1;
     jobs[3].bad_burst = 1'b1;
     move_job = 1;
@@ -716,10 +760,11 @@ module tb_datapath;
       mover();
     join
     for (int j = 0; j <= 3; j++) check_outputs(j);
+    check_busy("mixed stream");
 
     // Two 64-row jobs with words always ready, timed at the QK output
-    void'(add_job(64, 1, 64, 0, 40'h40_3004_0000, 1'b0));
-    void'(add_job(48, 2, 32, 1, 40'h40_3005_0100, 1'b0));
+    void'(add_job(64, 1, 64, 0, 40'h40_3004_0000, JobNormal));
+    void'(add_job(48, 2, 32, 1, 40'h40_3005_0100, JobNormal));
     load_context(4, 0);
     load_context(5, 1);
     groups = 0;
@@ -737,10 +782,11 @@ module tb_datapath;
     join
     measure = 1'b0;
     for (int j = 4; j <= 5; j++) check_outputs(j);
+    check_busy("timed stream");
 
     // Reset in the middle of two jobs, then the same jobs again from the start
-    void'(add_job(40, 8, 4, 2, 40'h40_3006_0800, 1'b0));
-    void'(add_job(24, 9, 7, 3, 40'h40_3007_0000, 1'b0));
+    void'(add_job(40, 8, 4, 2, 40'h40_3006_0800, JobNormal));
+    void'(add_job(24, 9, 7, 3, 40'h40_3007_0000, JobNormal));
     load_context(6, 2);
     load_context(7, 3);
     make_plan(6, 7, 1'b0);
@@ -758,6 +804,10 @@ module tb_datapath;
     $display("tb_datapath: cycle %0d, reset with %0d and %0d pages of jobs 6 and 7 retired", cycle,
              jobs[6].done_pages, jobs[7].done_pages);
     restart(6, 7);
+    foreach (busy_seen[t]) begin
+      busy_seen[t] = 0;
+      busy_expected[t] = 0;
+    end
     load_context(6, 2);
     load_context(7, 3);
     make_plan(6, 7, 1'b0);
@@ -766,6 +816,46 @@ module tb_datapath;
       finalize_jobs(6, 7, 1'b0);
     join
     for (int j = 6; j <= 7; j++) check_outputs(j);
+    check_busy("stream after reset");
+
+    // Extreme inputs: scores beyond the FP32 range, overflowing outputs and an infinite Q element
+    void'(add_job(20, 8, 2, 0, 40'h40_3008_0000, JobHugeQk));
+    void'(add_job(17, 6, 3, 1, 40'h40_3009_0000, JobHugeV));
+    void'(add_job(9, 12, 2, 2, 40'h40_300a_0000, JobInfQ));
+    void'(add_job(12, 5, 1, 3, 40'h40_300b_0000, JobNormal));
+    for (int j = 8; j <= 11; j++) load_context(j, j - 8);
+    $display("tb_datapath: cycle %0d, extreme inputs start", cycle);
+    make_plan(8, 11, 1'b0);
+    feed_gap = 10;
+    fork
+      feed_plan();
+      finalize_jobs(8, 11, 1'b0);
+    join
+    for (int j = 8; j <= 11; j++) check_outputs(j);
+    check_busy("extreme inputs");
+
+    // Change the scale between jobs so that the scaling itself saturates
+    scale_bits = HugeScale;
+    dp_set_scale(HugeScale);
+    repeat (8) @(negedge clk);
+    void'(add_job(30, 10, 2, 0, 40'h40_300c_0000, JobNormal));
+    void'(add_job(16, 16, 4, 1, 40'h40_300d_0000, JobNormal));
+    load_context(12, 0);
+    load_context(13, 1);
+    $display("tb_datapath: cycle %0d, saturating scale starts", cycle);
+    make_plan(12, 13, 1'b0);
+    fork
+      feed_plan();
+      finalize_jobs(12, 13, 1'b0);
+    join
+    for (int j = 12; j <= 13; j++) check_outputs(j);
+    check_busy("saturating scale");
+    $display("tb_datapath: %0d saturated scores, %0d infinite outputs, %0d unspecified elements",
+             dp_saturated_scores(), dp_infinite_outputs(), dp_unspecified_skipped());
+    if (dp_saturated_scores() == 0 || dp_infinite_outputs() == 0 || dp_unspecified_skipped() == 0)
+    begin
+      fail("the extreme jobs reached no saturated score, infinite output or unspecified row");
+    end
 
     if (rows_seen != groups * MAX_ROWS) begin
       fail($sformatf("timed stream issued %0d rows, expected %0d", rows_seen, groups * MAX_ROWS));
