@@ -67,6 +67,7 @@ const std::map<std::string, uint32_t> kTenant = {
     {"WIN_BASE_HI", YR_WIN_BASE_HI},   {"WIN_SIZE_LO", YR_WIN_SIZE_LO},
     {"WIN_SIZE_HI", YR_WIN_SIZE_HI},   {"RING_CTRL", YR_RING_CTRL},
     {"RING_STATUS", YR_RING_STATUS},   {"FAULT_SEQ", YR_FAULT_SEQ},
+    {"ARRAY_CYCLES", YR_ARRAY_CYCLES},
 };
 
 const std::map<std::string, uint32_t> kDoorbell = {
