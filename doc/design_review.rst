@@ -5,7 +5,10 @@ The architecture plan was reviewed before any RTL was written. The reviewers had
 requirements and the plan. They worked concrete cases through it, with operations meeting on the
 same state, full queues, errors and resets in mid-operation, and recomputed its budgets. Every
 finding below came with a failing case, and the plan was changed for each. DR-1 to DR-13 are from
-that review, and R2-1 to R2-6 are from a second review.
+that review, and R2-1 to R2-6 are from a second review. The R3 rows come from the review of spill
+and fill, which had the requirements, the Interface specification, the Scheduler, Registers and
+Microarchitecture documents and the top-level testbench, and not the RTL. Their cases fail
+against the design as it stands, are listed as known issues, and wait for the fixes given.
 
 A case named below is a top-level command file in ``dv/tests/cases`` and runs under
 ``make test-top``. A unit is a testbench in ``dv/unit`` and runs under ``make test-<unit>``. The
@@ -134,8 +137,7 @@ them as XFAIL until then. The unit testbenches named here pass.
        preempted job keeps at most 3 pages in flight. Contexts are spilled as soon as their visit
        ends when tenants outnumber contexts, and a spill starts at a new tenant's doorbell when no
        context is free. A fill already running is not stopped (see the known issues).
-     - None yet. Planned: a start-latency case at 500-cycle latency with all four contexts busy,
-       timed from the doorbell to the first array cycle.
+     - Case ``review_start_latency`` (fails, see R3-1)
    * - DR-13
      - The plan read "within 5% of its weight share" as 5 percentage points, which passes a
        weight-1 tenant that gets nothing in a window. Read as written, the target cannot be met
@@ -204,3 +206,54 @@ them as XFAIL until then. The unit testbenches named here pass.
        arbitrates the sub-bank collisions that remain.
      - Partly: unit ``page_alloc`` (collisions on one sub-bank from four lanes, a 2,048-page walk
        rotating from an offset). Planned: FORK timing on a sequence built by such a chain.
+   * - R3-1
+     - Tenants 3 to 6 each stream a 64-row TREE over a 1,024-token prefix at 500 cycles of
+       latency, so all four contexts are busy, when tenant 7 rings its doorbell for a one-node
+       TREE with an empty prefix. A victim must have no page in flight and must not be the
+       context of the current or the next visit. With one-page visits (weight 1, ``QUANTUM``
+       256) and four tickets over all contexts, the other contexts each hold a ticket nearly all
+       the time. No context is spilled, and the new job waits for a retire. Tenant 7's
+       ``ARRAY_CYCLES`` reads 0 at 2,500 cycles after the doorbell (1 expected), and its TREE
+       completes about 66,000 cycles after the doorbell, after three of the four jobs. Even with
+       a victim at once, the context is free only after the spill's last write response: 500
+       cycles of descriptor fetch, 192 to read 64 statistics rows, 1,056 write beats and 500 to
+       the last B, then at least 500 for ``par`` and 500 for the first page, 3,248 cycles in all
+       against 2,500.
+     - high
+     - Choose the victim at the doorbell of a tenant without a job and stop its pages, so it
+       drains within one page, instead of waiting for a context that happens to be drained.
+       Let the new job claim the context when the spill starts, because setup writes only the
+       query and mask rows, which a spill does not read, and hold its first page until the spill
+       has read the last accumulator row. The start is then about 500 cycles of fetch plus the
+       larger of the spill reads (1,248) and the setup and first page (about 1,500), near 2,000
+       cycles. A context kept free for newcomers while tenants outnumber contexts also meets the
+       target, at the cost of one streaming context.
+     - Case ``review_start_latency`` (the same one-node TREE alone passes the same check)
+   * - R3-2
+     - Six tenants each send one 64-row TREE (16 nodes, 4 heads) over a 512-token prefix at 200
+       to 300 cycles of read and write latency, nothing else running. No TREE completes and the
+       progress watchdog stops the run 300,000 cycles after the submissions. The six jobs take
+       about 50,000 array cycles in all. It hangs with seeds 74 and 77. Six tenants with
+       256-token prefixes at 100 to 300 cycles (case ``review_free_spilled``) and sixteen tenants
+       with 160 to 420 tokens (case ``review_spill_sixteen``) complete, so the hang is not simply
+       a matter of more jobs than contexts.
+     - high
+     - None from the documents, which show no state in which every job waits. The job table,
+       the visit logic and the ticket counts at the hang must be traced in the RTL. With the fix,
+       the scheduler testbench should assert that some job changes state within a bound while
+       jobs are live.
+     - Case ``review_spill_six``
+   * - R3-3
+     - A TREE runs on a fork whose last page is partial and shared, so its draft rows first copy
+       that page and switch the table entry. While the job is spilled, software writes a second
+       root into ``par``. The next fill fails the job with MALFORMED_TREE, as the Spill and fill
+       section says, but the copy-on-write stays committed. The TREE attention section says that
+       MALFORMED_TREE fails a job before it has any effect, and the model, which checked ``par``
+       at dispatch, expects OK. The two sections cannot both hold.
+     - medium
+     - Save the 64 ancestor-mask rows (16 beats) with the row statistics at a spill and write
+       them back at the fill, so that ``par`` is read and checked once, at setup, and a fill can
+       fail only with AXI_ERROR. Otherwise state in the TREE attention section and under Failed
+       commands that a tree found malformed at a fill fails after its draft rows and keeps a
+       committed copy-on-write.
+     - Case ``review_par_changed_spilled``

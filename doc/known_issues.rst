@@ -1,9 +1,10 @@
 Known issues
 ============
 
-Every unit testbench in ``make test`` passes, and every top-level case but one. The list below
-holds that failing case, the missed or unmeasured targets, the features not built yet and the
-weaknesses found by tests or by reading the design. Failing cases that do not fail CI are listed,
+Every unit testbench in ``make test`` passes, and so did every top-level case of the last full
+run but one. Three cases added by the review of spill and fill, run on their own, fail as well.
+The list below holds the failing cases, the missed or unmeasured targets, the features not built
+yet and the weaknesses found by tests or by reading the design. Failing cases that do not fail CI are listed,
 with their reasons, in ``dv/tests/known_issues.txt``.
 
 Failing case
@@ -15,6 +16,22 @@ Failing case
   on an error path. The fix is to let FREE of a sequence with a table fault release the sequence
   and its slot without walking the table, leaving its pages charged, and to state that in the
   specification.
+
+Failing cases of spill and fill
+-------------------------------
+
+These cases come from the design review of spill and fill (rows R3-1 to R3-3) and fail against
+the design as it stands.
+
+* ``review_start_latency``: a tenant whose TREE arrives while four 64-row jobs stream at 500
+  cycles of latency gets no spill. Its job waits for one of the four to retire, so its first array
+  cycle comes tens of thousands of cycles after the doorbell, against 2,500. The same one-node TREE
+  with a context free starts in time.
+* ``review_spill_six``: six 64-row jobs over 512-token prefixes at 200 to 300 cycles of latency
+  hang, and no TREE completes. The cause is not yet traced.
+* ``review_par_changed_spilled``: a parent array made malformed while its job is spilled fails the
+  job with MALFORMED_TREE at the next fill, after its copy of a shared partial page is committed,
+  which the TREE attention section rules out.
 
 Spill and fill
 --------------
@@ -64,7 +81,7 @@ Verification not done yet
   completion unit, count-lane sharing) are not run in CI, and the table has no rows in the
   scheduler, KV write unit, block-table cache, page allocator or datapath, which landed after
   the draw.
-* Design review cases without a covering test: DR-7, DR-12, DR-13, R2-4 and R2-5 (see the design
+* Design review cases without a covering test: DR-7, DR-13, R2-4 and R2-5 (see the design
   review table).
 * Line and branch coverage, formal proofs, synthesis and layout have not been run on the whole
   design. Unit-level synthesis estimates were taken by hand and are not part of the project.
@@ -77,7 +94,7 @@ Verification not done yet
 * Several faults in one cycle are checked in the register testbench with driven event counts.
   The count that the ring front end forms has no test of its own, and no top-level case makes two
   faults meet in one cycle.
-* ``ARRAY_CYCLES`` is checked at the ports of the register block and the QK array, but no
-  top-level case reads it.
+* ``ARRAY_CYCLES`` is checked at the ports of the register block and the QK array. At the top
+  level only ``review_start_latency`` reads it, for a job of one array-busy cycle.
 * The wrap of the event counters and of ``ARRAY_CYCLES`` from ``0xFFFF_FFFF`` to 0 is not
   simulated.

@@ -389,6 +389,24 @@ Test plan
    * - ``mem_latency_1``, ``mem_latency_500``
      - One workload with single-cycle memory, and with latency 1 to 500, 30% R stalls, AR, AW
        and W backpressure and a change of settings mid-run
+   * - ``review_start_latency``
+     - A one-node TREE of a new tenant at 500-cycle latency, alone and with four 64-row jobs
+       streaming, its ``ARRAY_CYCLES`` read 2,500 cycles after the doorbell (R3-1)
+   * - ``review_spill_six``
+     - Six 64-row jobs over 512-token prefixes on four contexts (R3-2)
+   * - ``review_spill_sixteen``
+     - Sixteen tenants at weights 1 to 4 with one 64-row job each, every output scored
+   * - ``review_spill_errors``
+     - Error responses on a spill's statistics and accumulator bursts, on a save-area read, and
+       on the fill's reads of ``par`` and ``q``, beside jobs without errors
+   * - ``review_free_spilled``
+     - FREE of the sequences of two jobs that spill and fill, and the numbers used again
+   * - ``review_par_changed_spilled``
+     - A parent array made malformed while its job, which copied a shared partial page, is
+       spilled (R3-3)
+   * - ``review_reset_spill``
+     - Reset with six jobs spilling and filling at 300 to 500 cycles of latency, the spill and
+       fill counters read after it, then the same work again
 
 The runner also runs the memory model's self-test (legal random traffic with latency, stalls,
 interleaving and reordering, error injection, and one hand-made breach of each rule), the
@@ -428,7 +446,8 @@ figures below.
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The fairness and start-latency targets, a spill at a job's last page and the assertion that no
-context is spilled with tickets in flight (DR-6) are inside the engine and are left to the unit
-testbenches. The free-list choice
+The fairness target, a spill at a job's last page and the assertion that no context is spilled
+with tickets in flight (DR-6) are inside the engine and are left to the unit testbenches. The
+start latency is seen at the ports through ``ARRAY_CYCLES``: a one-node TREE with an empty prefix
+has exactly one array-busy cycle, its first, so the register reads 1 once the job has started. The free-list choice
 (block ``i`` from list ``(i + offset) mod 16``) is not visible at the ports.

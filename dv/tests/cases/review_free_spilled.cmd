@@ -1,0 +1,70 @@
+# FREE of the sequence of a spilled job
+seed 74
+mem read=10..40 write=10..40
+data addr=0x4020000000 rows=256
+data addr=0x4021000000 rows=256
+parents addr=0x4030000000 nodes=16 shape=random
+data addr=0x4030001000 rows=64
+data addr=0x4030008000 rows=16
+data addr=0x403000c000 rows=16
+SEQ_NEW ten=3 seq=123
+APPEND seq=123 tok=256 k=0x4020000000 v=0x4021000000
+data addr=0x4040000000 rows=256
+data addr=0x4041000000 rows=256
+parents addr=0x4050000000 nodes=16 shape=random
+data addr=0x4050001000 rows=64
+data addr=0x4050008000 rows=16
+data addr=0x405000c000 rows=16
+SEQ_NEW ten=4 seq=124
+APPEND seq=124 tok=256 k=0x4040000000 v=0x4041000000
+data addr=0x4060000000 rows=256
+data addr=0x4061000000 rows=256
+parents addr=0x4070000000 nodes=16 shape=random
+data addr=0x4070001000 rows=64
+data addr=0x4070008000 rows=16
+data addr=0x407000c000 rows=16
+SEQ_NEW ten=5 seq=125
+APPEND seq=125 tok=256 k=0x4060000000 v=0x4061000000
+data addr=0x4080000000 rows=256
+data addr=0x4081000000 rows=256
+parents addr=0x4090000000 nodes=16 shape=random
+data addr=0x4090001000 rows=64
+data addr=0x4090008000 rows=16
+data addr=0x409000c000 rows=16
+SEQ_NEW ten=6 seq=126
+APPEND seq=126 tok=256 k=0x4080000000 v=0x4081000000
+data addr=0x40a0000000 rows=256
+data addr=0x40a1000000 rows=256
+parents addr=0x40b0000000 nodes=16 shape=random
+data addr=0x40b0001000 rows=64
+data addr=0x40b0008000 rows=16
+data addr=0x40b000c000 rows=16
+SEQ_NEW ten=7 seq=127
+APPEND seq=127 tok=256 k=0x40a0000000 v=0x40a1000000
+data addr=0x40c0000000 rows=256
+data addr=0x40c1000000 rows=256
+parents addr=0x40d0000000 nodes=16 shape=random
+data addr=0x40d0001000 rows=64
+data addr=0x40d0008000 rows=16
+data addr=0x40d000c000 rows=16
+SEQ_NEW ten=8 seq=128
+APPEND seq=128 tok=256 k=0x40c0000000 v=0x40c1000000
+wait
+
+mem read=100..300 write=100..300
+TREE seq=123 nodes=16 grp=4 par=0x4030000000 q=0x4030001000 kn=0x4030008000 vn=0x403000c000 out=0x4030020000 expect=OK
+TREE seq=124 nodes=16 grp=4 par=0x4050000000 q=0x4050001000 kn=0x4050008000 vn=0x405000c000 out=0x4050020000 expect=OK
+TREE seq=125 nodes=16 grp=4 par=0x4070000000 q=0x4070001000 kn=0x4070008000 vn=0x407000c000 out=0x4070020000 expect=OK
+TREE seq=126 nodes=16 grp=4 par=0x4090000000 q=0x4090001000 kn=0x4090008000 vn=0x409000c000 out=0x4090020000 expect=OK
+TREE seq=127 nodes=16 grp=4 par=0x40b0000000 q=0x40b0001000 kn=0x40b0008000 vn=0x40b000c000 out=0x40b0020000 expect=OK
+TREE seq=128 nodes=16 grp=4 par=0x40d0000000 q=0x40d0001000 kn=0x40d0008000 vn=0x40d000c000 out=0x40d0020000 expect=OK
+wait cycles=8000
+FREE seq=128 expect=OK
+FREE seq=127 expect=OK
+wait
+check
+
+# The sequence numbers and table slots are free again
+SEQ_NEW ten=8 seq=128 expect=OK
+SEQ_NEW ten=7 seq=127 expect=OK
+wait
