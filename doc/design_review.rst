@@ -213,9 +213,10 @@ them as XFAIL until then. The unit testbenches named here pass.
        context of the current or the next visit. With one-page visits (weight 1, ``QUANTUM``
        256) and four tickets over all contexts, the other contexts each hold a ticket nearly all
        the time. No context is spilled, and the new job waits for a retire. Tenant 7's
-       ``ARRAY_CYCLES`` reads 0 at 2,500 cycles after the doorbell (1 expected), and its TREE
-       completes about 66,000 cycles after the doorbell, after three of the four jobs. Even with
-       a victim at once, the context is free only after the spill's last write response: 500
+       ``ARRAY_CYCLES`` reads 0 at 2,500 cycles after the doorbell (1 expected). In a run with
+       seed 74 carried past that check, its TREE completes 66,030 cycles after the doorbell,
+       after three of the four jobs. Even with a victim at once, the context is free only after
+       the spill's last write response: 500
        cycles of descriptor fetch, 192 to read 64 statistics rows, 1,056 write beats and 500 to
        the last B, then at least 500 for ``par`` and 500 for the first page, 3,248 cycles in all
        against 2,500.
@@ -224,9 +225,9 @@ them as XFAIL until then. The unit testbenches named here pass.
        drains within one page, instead of waiting for a context that happens to be drained.
        Let the new job claim the context when the spill starts, because setup writes only the
        query and mask rows, which a spill does not read, and hold its first page until the spill
-       has read the last accumulator row. The start is then about 500 cycles of fetch plus the
-       larger of the spill reads (1,248) and the setup and first page (about 1,500), near 2,000
-       cycles. A context kept free for newcomers while tenants outnumber contexts also meets the
+       has read the last accumulator row. The start then comes at the later of the victim's drain
+       and spill reads, counted from the doorbell (about 770 and 1,248), and the fetch, setup
+       and first page (about 1,550), near 2,020 cycles. A context kept free for newcomers while tenants outnumber contexts also meets the
        target, at the cost of one streaming context.
      - Case ``review_start_latency`` (the same one-node TREE alone passes the same check)
    * - R3-2
