@@ -397,8 +397,9 @@ Test plan
    * - ``review_spill_sixteen``
      - Sixteen tenants at weights 1 to 4 with one 64-row job each, every output scored
    * - ``review_spill_errors``
-     - Error responses on a spill's statistics and accumulator bursts, on a save-area read, and
-       on the fill's reads of ``par`` and ``q``, beside jobs without errors
+     - Error responses on a spill's statistics burst, on a save-area read, and on the fill's
+       reads of ``par`` and ``q``, beside jobs without errors. A rule on an accumulator burst of
+       tenant 5 is armed but does not fire with seed 73, because that job is never spilled.
    * - ``review_free_spilled``
      - FREE of the sequences of two jobs that spill and fill, and the numbers used again
    * - ``review_par_changed_spilled``

@@ -69,8 +69,8 @@ wait
 
 # Tenant 4 fails on its first spill burst (statistics), tenant 5 on an accumulator burst,
 # tenant 6 on its first save-area read, tenant 7 on its second read of par and tenant 8 on
-# the first query burst of a fill. Tenants 3, 9 and 10 have no error. Tenant 5 is not always
-# spilled in time, so the model decides its status from the burst that failed, if any.
+# the first query burst of a fill. Tenants 3, 9 and 10 have no error. Tenant 5 is not spilled
+# with this seed, so the model decides its status from the burst that failed, if any.
 error write range=0x4002040000..0x40020483ff count=1
 error write range=0x4002050000..0x40020583ff count=3
 error read range=0x4002060000..0x40020683ff count=1
