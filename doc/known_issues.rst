@@ -41,6 +41,22 @@ Failing cases
   the stream to hold more data than its 12 tags, or the arrays to take groups of different pages in
   any order, which changes the page tickets of the scheduler.
 
+Failing cases of spill and fill
+-------------------------------
+
+These cases come from the design review of spill and fill (rows R3-1 to R3-3) and fail against
+the design as it stands.
+
+* ``review_start_latency``: a tenant whose TREE arrives while four 64-row jobs stream at 500
+  cycles of latency gets no spill. Its job waits for one of the four to retire, so its first array
+  cycle comes tens of thousands of cycles after the doorbell, against 2,500. The same one-node TREE
+  with a context free starts in time.
+* ``review_spill_six``: six 64-row jobs over 512-token prefixes at 200 to 300 cycles of latency
+  hang, and no TREE completes. The cause is not yet traced.
+* ``review_par_changed_spilled``: a parent array made malformed while its job is spilled fails the
+  job with MALFORMED_TREE at the next fill, after its copy of a shared partial page is committed,
+  which the TREE attention section rules out.
+
 Spill and fill
 --------------
 
@@ -221,7 +237,7 @@ Verification not done yet
 * Several faults in one cycle are checked in the register testbench with driven event counts.
   The count that the ring front end forms has no test of its own, and no top-level case makes two
   faults meet in one cycle.
-* ``ARRAY_CYCLES`` is checked at the ports of the register block and the QK array, but no
-  top-level case reads it.
+* ``ARRAY_CYCLES`` is checked at the ports of the register block and the QK array. At the top
+  level only ``review_start_latency`` reads it, for a job of one array-busy cycle.
 * The wrap of the event counters and of ``ARRAY_CYCLES`` from ``0xFFFF_FFFF`` to 0 is not
   simulated.
