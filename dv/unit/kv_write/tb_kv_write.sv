@@ -787,6 +787,17 @@ module tb_kv_write;
     check("TREE draft rows beside a long APPEND");
   endfunction
 
+  // Present a second command while the first one runs, so it must wait for the command context
+  function automatic void script_back_to_back(int base);
+    add(STEP_NEW, base, Tenant);
+    add(STEP_NEW, base + 1, OtherTenant);
+    add(STEP_APPEND_START, base, 300);
+    add(STEP_APPEND_START, base + 1, 20);
+    add(STEP_APPEND_FINISH, base);
+    add(STEP_APPEND_FINISH, base + 1);
+    check("APPEND presented while another APPEND runs");
+  endfunction
+
   function automatic void script_reset(int base);
     add(STEP_NEW, base, Tenant);
     add(STEP_APPEND_START, base, 300);
@@ -1291,6 +1302,7 @@ module tb_kv_write;
     script_errors(90);
     script_concurrent(100);
     script_undo_reads(130);
+    script_back_to_back(140);
     add(STEP_MEMORY, 0, 2);
     add(STEP_NEW, 120, Tenant);
     add(STEP_APPEND, 120, 300);
