@@ -15,13 +15,6 @@ Failing cases
   on an error path. The fix is to let FREE of a sequence with a table fault release the sequence
   and its slot without walking the table, leaving its pages charged, and to state that in the
   specification.
-* ``axi_errors_walk`` (seed 79): a FORK whose table walk read gets SLVERR on the first beat of
-  a three-beat burst must complete with AXI_ERROR and leave every count as it was. Instead the
-  page allocator's count assertion fires, about 50 cycles after the failed read, for pages that
-  were never allocated, so the walk appears to use the data of the failed beat.
-* ``status_order`` (seed 75): a FORK whose walk read of the second table line fails (SLVERR on
-  the middle beat) while the first line takes a count past 255 completes with COUNT_OVERFLOW.
-  The Interface specification gives AXI_ERROR when both happen in one command.
 * ``reset_mid_units`` (seed 78): after the reset during SEQ_NEW decode and after the reset during
   a FREE walk, the serving step that follows (APPEND, FORK, TREE on the child, ACCEPT, FREE of
   the parent) goes wrong at its TREE. The TREE completes with OK, but no pool page written while

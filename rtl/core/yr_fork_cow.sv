@@ -281,7 +281,8 @@ module yr_fork_cow
         walk_err_q <= 1'b0;
       end else if (merge_now) begin
         merged_q <= merged_q + LINE_CNT_W'(1);
-        if (!probe_rsp_i.hit && memory_err_q) walk_err_q <= 1'b1;
+        // A failed burst fails the walk even where the cache supplied the line
+        if (memory_err_q) walk_err_q <= 1'b1;
       end
     end
   end
@@ -397,10 +398,12 @@ module yr_fork_cow
   logic [LANES-1:0] lane_rsp;
   logic [BLOCK_CNT_W-1:0] count_limit;
 
-  // Count only merged lines, and for FREE only once the whole table has arrived
+  // Count only merged lines, and for FREE only once the whole table has arrived. Stop at a failed
+  // read, since the lines of its word carry no page IDs and the undo covers only what was raised.
   assign count_limit = undo_q ? undo_limit_q : blocks_q;
-  assign count_go = (state_q == WALK || state_q == UNDO) && (undo_q || !overflow_q) &&
-                    (undo_q || is_fork_q || (merged_q == lines_q && !walk_err_q)) &&
+  assign count_go = (state_q == WALK || state_q == UNDO) &&
+                    (undo_q || (!overflow_q && !walk_err_q)) &&
+                    (undo_q || is_fork_q || merged_q == lines_q) &&
                     (issue_block_q < count_limit);
   assign count_read = count_go && !count_line_ready_q &&
                       (undo_q || (LINE_CNT_W'(issue_block_q >> 4) < merged_q));
@@ -495,7 +498,7 @@ module yr_fork_cow
 
   assign walk_finished = (merged_q == lines_q);
   assign counts_finished = (counts_out_q == '0) &&
-                           (overflow_q || issue_block_q >= blocks_q || (!is_fork_q && walk_err_q));
+                           (overflow_q || issue_block_q >= blocks_q || walk_err_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
