@@ -15,15 +15,6 @@ Failing cases
   on an error path. The fix is to let FREE of a sequence with a table fault release the sequence
   and its slot without walking the table, leaving its pages charged, and to state that in the
   specification.
-* ``reset_mid_units`` (seed 78): after the reset during SEQ_NEW decode and after the reset during
-  a FREE walk, the serving step that follows (APPEND, FORK, TREE on the child, ACCEPT, FREE of
-  the parent) goes wrong at its TREE. The TREE completes with OK, but no pool page written while
-  it ran holds the expected rows of the shared partial page, ACCEPT then leaves a wrong K row at
-  position 37, and ``DBG_PAGE_INFO`` reads count 0 for a page that the model holds at count 1.
-  The same step passes after the other three resets of the case and in ``reset_mid_traffic``,
-  and it fails in the same way with a 4-cycle reset. Tenant 4's SEQ_NEW, APPEND and FORK run
-  beside the TREE and allocate from the same fresh pool. The fault has not been narrowed further,
-  and a fault of the harness's page matching is not ruled out.
 * ``extreme_scores`` (seed 77): query and key rows of one sign near 3e18 give scores past the
   largest FP32 value. The specification asks the adder trees and the scaling to saturate, which
   is not built yet, so the rows that see those tokens come out as NaN (3 of the 5 TREEs).

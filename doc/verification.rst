@@ -227,7 +227,10 @@ The engine picks page IDs freely, so the model never predicts them. It learns th
 after a command that wrote rows completes, each new page object is matched with a pool page
 written during the command whose K and V rows equal the model's rows for that block. The match
 also checks the data. A page ID is trusted only while the model's page object is alive, and two
-live page objects may not share one ID.
+live page objects may not share one ID. The engine unlocks a sequence when a command completes
+inside it, so an ACCEPT queued behind a TREE can move its first rows before the TREE's completion
+entry reaches memory. While such an ACCEPT is in flight, each position that it writes may hold
+either the model's row or the row that the ACCEPT moves there.
 
 Commands are applied in the order their completions arrive. Commands on one sequence complete in
 ring order, so their outcome is exact. A command that fails several checks gets the one status
@@ -482,9 +485,10 @@ The error-path, order, protection, saturation and reset cases were added later a
 rest of the list on 3 jobs (``JOBS=3 bash dv/scripts/run_top.sh``, reusing one build), against a
 top level that includes the protection check of the register block. ``axi_errors_rings``,
 ``axi_errors_tables``, ``axi_errors_append``, ``axi_errors_tree`` and ``lite_protection`` pass.
-``axi_errors_walk``, ``status_order``, ``extreme_scores`` and ``reset_mid_units`` fail and are
-in the known-issues list with the cause seen. The figures above were not measured again in that
-run.
+``extreme_scores`` fails and is in the known-issues list with the cause seen. The figures above
+were not measured again in that run. ``axi_errors_walk``, ``status_order`` and
+``reset_mid_units`` failed in that run and pass since the walk stops its increments at a failed
+read and the harness accepts rows already moved by a queued ACCEPT.
 
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~

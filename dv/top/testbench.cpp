@@ -1123,19 +1123,53 @@ int32_t Testbench::page_serial(uint32_t physical) const {
   return static_cast<int32_t>(found->second);
 }
 
-bool Testbench::rows_match(uint16_t seq, uint32_t block, uint32_t physical) const {
+bool Testbench::rows_match(uint16_t seq, uint32_t block, uint32_t physical, const RowPairs* later) const {
   const ModelSequence& sequence = model_.sequence(seq);
   const ModelPage& page = model_.pages().at(sequence.blocks.at(block));
   uint32_t rows = std::min(kTokensPerPage, sequence.length + sequence.pending - block * kTokensPerPage);
   uint64_t base = setup_.model.pool_base + uint64_t{kPageBytes} * physical;
   Row row;
   for (uint32_t slot = 0; slot < rows; ++slot) {
+    const std::pair<Row, Row>* moved = nullptr;
+    if (later != nullptr) {
+      auto found = later->find(block * kTokensPerPage + slot);
+      if (found != later->end()) moved = &found->second;
+    }
     memory_.read(base + kRowBytes * slot, row.data(), kRowBytes);
-    if (row != page.key[slot]) return false;
+    if (row != page.key[slot] && (moved == nullptr || row != moved->first)) return false;
     memory_.read(base + kPageBytes / 2 + kRowBytes * slot, row.data(), kRowBytes);
-    if (row != page.value[slot]) return false;
+    if (row != page.value[slot] && (moved == nullptr || row != moved->second)) return false;
   }
   return true;
+}
+
+// Rows that the next command on the sequence, an ACCEPT, may already have moved. The sequence is
+// unlocked when the command completes inside the engine, so the ACCEPT can write its first rows
+// before this command's completion entry reaches memory. Each such row may hold either value.
+Testbench::RowPairs Testbench::later_rows(const Command& command) const {
+  RowPairs rows;
+  uint16_t seq = command.descriptor.seq();
+  if (seq >= kSequences) return rows;
+  const Command* next = nullptr;
+  for (const auto& entry : rings_[command.tenant].in_flight) {
+    const Command& other = *entry.second;
+    if (other.serial <= command.serial || other.descriptor.seq() != seq) continue;
+    if (next == nullptr || other.serial < next->serial) next = &other;
+  }
+  if (next == nullptr || next->descriptor.opcode() != kAccept) return rows;
+
+  // Follow the model's ACCEPT, which fails without moving a row if a path bit is at or above S
+  const ModelSequence& sequence = model_.sequence(seq);
+  uint64_t path = next->descriptor.addr(0);
+  if (sequence.pending < 64 && (path >> sequence.pending) != 0) return rows;
+  uint32_t kept = 0;
+  for (uint32_t node = 0; node < sequence.pending; ++node) {
+    if (!(path >> node & 1)) continue;
+    uint32_t from = sequence.length + node;
+    rows.emplace(sequence.length + kept, std::make_pair(model_.key_at(seq, from), model_.value_at(seq, from)));
+    ++kept;
+  }
+  return rows;
 }
 
 // A page written while the command ran that holds the first rows of the block, as a copy would
@@ -1181,6 +1215,7 @@ void Testbench::learn_pages(const Command& command, uint32_t first_position, uin
     return key;
   };
   bool indexed = false;
+  RowPairs later = later_rows(command);
   auto match = [&](uint32_t block) -> int32_t {
     if (!indexed) {
       indexed = true;
@@ -1200,13 +1235,20 @@ void Testbench::learn_pages(const Command& command, uint32_t first_position, uin
     const ModelPage& page = model_.pages().at(sequence.blocks[block]);
     uint32_t first_row = std::max(first_position, block * kTokensPerPage) % kTokensPerPage;
     if (end_position == first_position) first_row = 0;
+    std::set<uint32_t> candidates;
     auto matches = index.equal_range(row_key(first_row, page.key[first_row].data()));
+    for (auto candidate = matches.first; candidate != matches.second; ++candidate) candidates.insert(candidate->second);
+    auto moved = later.find(block * kTokensPerPage + first_row);
+    if (moved != later.end()) {
+      matches = index.equal_range(row_key(first_row, moved->second.first.data()));
+      for (auto candidate = matches.first; candidate != matches.second; ++candidate) candidates.insert(candidate->second);
+    }
     int32_t chosen = -1;
     unsigned alike = 0;
-    for (auto candidate = matches.first; candidate != matches.second; ++candidate) {
-      if (!claimable(candidate->second) || !rows_match(seq, block, candidate->second)) continue;
+    for (uint32_t candidate : candidates) {
+      if (!claimable(candidate) || !rows_match(seq, block, candidate, &later)) continue;
       ++alike;
-      if (chosen < 0) chosen = static_cast<int32_t>(candidate->second);
+      if (chosen < 0) chosen = static_cast<int32_t>(candidate);
     }
     if (alike > 1) {
       note("seq " + std::to_string(seq) + " block " + std::to_string(block) + ": " + std::to_string(alike) +
@@ -1225,7 +1267,7 @@ void Testbench::learn_pages(const Command& command, uint32_t first_position, uin
     int32_t known = model_.page(serial).physical;
     std::string where = "seq " + std::to_string(seq) + " block " + std::to_string(block);
     if (known >= 0) {
-      if (rows_match(seq, block, static_cast<uint32_t>(known))) continue;
+      if (rows_match(seq, block, static_cast<uint32_t>(known), &later)) continue;
 
       // The engine copied a page that the model saw unshared after a sharer left
       if (block == first_block && partial) {
@@ -1252,7 +1294,7 @@ void Testbench::learn_pages(const Command& command, uint32_t first_position, uin
       int32_t old = model_.pages().at(effect.replaced_page).physical;
       std::string text = where + ": the engine wrote the partial page in place while its sharer left";
       if (old >= 0 && model_.undo_copy(seq, block, effect.replaced_page) &&
-          rows_match(seq, block, static_cast<uint32_t>(old))) {
+          rows_match(seq, block, static_cast<uint32_t>(old), &later)) {
         note(text);
         continue;
       }

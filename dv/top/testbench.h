@@ -157,7 +157,9 @@ class Testbench {
   void completion_data(uint8_t tenant, const WriteEvent& event);
   void on_write_data(const WriteEvent& event);
   int32_t find_copy(const Command& command, uint16_t seq, uint32_t block) const;
-  bool rows_match(uint16_t seq, uint32_t block, uint32_t physical) const;
+  using RowPairs = std::map<uint32_t, std::pair<Row, Row>>;
+  RowPairs later_rows(const Command& command) const;
+  bool rows_match(uint16_t seq, uint32_t block, uint32_t physical, const RowPairs* later = nullptr) const;
   int32_t match_page(const Command& command, uint16_t seq, uint32_t block, uint32_t first_position, uint32_t end_position);
   void attribute_errors(Command& command, bool& possible, bool& required) const;
   bool command_touches(const Command& command, uint64_t address, bool read) const;
