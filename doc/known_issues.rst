@@ -9,22 +9,6 @@ with their reasons, in ``dv/tests/known_issues.txt``.
 Failing cases
 -------------
 
-* ``axi_errors_walk`` (seed 79): a FORK whose table walk read gets SLVERR on the first beat of
-  a three-beat burst must complete with AXI_ERROR and leave every count as it was. Instead the
-  page allocator's count assertion fires, about 50 cycles after the failed read, for pages that
-  were never allocated, so the walk appears to use the data of the failed beat.
-* ``status_order`` (seed 75): a FORK whose walk read of the second table line fails (SLVERR on
-  the middle beat) while the first line takes a count past 255 completes with COUNT_OVERFLOW.
-  The Interface specification gives AXI_ERROR when both happen in one command.
-* ``reset_mid_units`` (seed 78): after the reset during SEQ_NEW decode and after the reset during
-  a FREE walk, the serving step that follows (APPEND, FORK, TREE on the child, ACCEPT, FREE of
-  the parent) goes wrong at its TREE. The TREE completes with OK, but no pool page written while
-  it ran holds the expected rows of the shared partial page, ACCEPT then leaves a wrong K row at
-  position 37, and ``DBG_PAGE_INFO`` reads count 0 for a page that the model holds at count 1.
-  The same step passes after the other three resets of the case and in ``reset_mid_traffic``,
-  and it fails in the same way with a 4-cycle reset. Tenant 4's SEQ_NEW, APPEND and FORK run
-  beside the TREE and allocate from the same fresh pool. The fault has not been narrowed further,
-  and a fault of the harness's page matching is not ruled out.
 * ``read_share_spread_beats``: the 64-row tree over an 8,192-token prefix reaches a read beat in
   79.3% of its cycles, below the 85% target, when the memory takes 300 to 700 cycles and
   interleaves the beats of every due burst (``make perf``). The same tree reaches 87.5% and 87.9%
