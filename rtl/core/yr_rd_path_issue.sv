@@ -56,7 +56,6 @@ module yr_rd_path_issue
   logic [TagCountW-1:0] stream_tags_q;
   logic stream_turn_q;
   logic [CreditW-1:0] credit_q;
-  logic others_quiet_q;
 
   logic ar_valid_q;
   ar_t ar_q;
@@ -73,7 +72,6 @@ module yr_rd_path_issue
   logic [CreditW-1:0] credit_cost;
   logic [NUM_RD_CLIENTS-1:0] other_valid;
   logic [NUM_RD_CLIENTS-1:0] other_grant;
-  logic [NUM_RD_TAGS-1:0] other_busy;
   logic pick_stream;
   logic [NUM_RD_CLIENTS-1:0] grant;
   logic granted;
@@ -89,19 +87,11 @@ module yr_rd_path_issue
       if (free_q[t]) new_tag = TagW'(t);
     end
   end
-  assign any_free   = |free_q;
+  assign any_free = |free_q;
   assign can_accept = active_q && any_free && !skid_valid_q;
 
   // Choose between the stream and the fixed-priority clients
-  always_comb begin
-    if (hold_i) begin
-      stream_limit = TagCountW'(STREAM_TAGS_HELD);
-    end else if (others_quiet_q) begin
-      stream_limit = TagCountW'(STREAM_TAGS_ALONE);
-    end else begin
-      stream_limit = TagCountW'(STREAM_TAGS_MAX);
-    end
-  end
+  assign stream_limit = hold_i ? TagCountW'(STREAM_TAGS_HELD) : TagCountW'(STREAM_TAGS_MAX);
   assign stream_eligible = req_valid_i[RD_STREAM] && (stream_tags_q < stream_limit);
   assign stream_paced = stream_eligible && (credit_q >= CreditW'(MAX_BURST_BEATS));
 
@@ -173,19 +163,6 @@ module yr_rd_path_issue
 
   always_ff @(posedge clk_i) begin
     if (granted) beats_m1_q[new_tag] <= grant_req.beats_m1;
-  end
-
-  // Let the stream hold two more tags while it reads alone. The flag lags by a cycle, which is
-  // safe because a client that starts to request takes that cycle's grant ahead of the stream,
-  // and the stream holds no turn while the other clients are quiet.
-  assign other_busy = ~free_q & ~stream_owned_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      others_quiet_q <= 1'b0;
-    end else begin
-      others_quiet_q <= (other_valid == '0) && (other_busy == '0);
-    end
   end
 
   // Pace the stream at one beat per cycle once its first pair is out. Bursts issued together fall
@@ -260,10 +237,7 @@ module yr_rd_path_issue
   `YR_ASSERT_NEVER(free_of_free_tag_a, free_valid_i && free_q[free_tag_i])
   `YR_ASSERT_NEVER(grant_without_tag_a, granted && !free_q[new_tag])
   `YR_ASSERT(stream_count_a, stream_tags_q == TagCountW'($countones(stream_owned_q & ~free_q)))
-  `YR_ASSERT(stream_tags_max_a, stream_tags_q <= TagCountW'(STREAM_TAGS_ALONE))
-  `YR_ASSERT_NEVER(
-      stream_shared_over_a,
-      grant[RD_STREAM] && !others_quiet_q && stream_tags_q >= TagCountW'(STREAM_TAGS_MAX))
+  `YR_ASSERT(stream_tags_max_a, stream_tags_q <= TagCountW'(STREAM_TAGS_MAX))
   `YR_ASSERT_NEVER(stream_over_limit_a, grant[RD_STREAM] && stream_tags_q >= stream_limit)
   `YR_ASSERT_NEVER(stream_unpaced_a, grant[RD_STREAM] && credit_q < CreditW'(MAX_BURST_BEATS))
   `YR_ASSERT(credit_max_a, credit_q <= CreditW'(CreditMax))

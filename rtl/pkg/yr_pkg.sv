@@ -70,8 +70,6 @@ package yr_pkg;
   localparam int unsigned MAX_BURST_BEATS = 64;
   localparam int unsigned BEATS_W = 6;
   localparam int unsigned STREAM_TAGS_MAX = 12;
-  localparam int unsigned RD_TAGS_RESERVED = 2;
-  localparam int unsigned STREAM_TAGS_ALONE = NUM_RD_TAGS - RD_TAGS_RESERVED;
   localparam int unsigned STREAM_TAGS_HELD = 9;
   localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
 

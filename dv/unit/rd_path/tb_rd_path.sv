@@ -163,8 +163,6 @@ module tb_rd_path;
   int unsigned ar_number;
   bit tag_open[NUM_RD_TAGS];
   int unsigned stream_held;
-  int unsigned others_held;
-  bit others_quiet;
   bit stream_owed;
   int unsigned credit;
   longint unsigned words_checked;
@@ -174,7 +172,6 @@ module tb_rd_path;
 
   // Scenarios the random phases must reach
   int unsigned seen_stream_full;
-  int unsigned seen_stream_alone;
   int unsigned seen_stream_held;
   int unsigned seen_stream_turn;
   int unsigned seen_tags_exhausted;
@@ -321,7 +318,6 @@ module tb_rd_path;
            "stream word at 0x%0h: is_v %0b, expected %0b", entry.addr, stream_is_v, entry.is_v));
     end
     if (entry.last && c == STREAM) stream_held--;
-    if (entry.last && c != STREAM) others_held--;
     words_checked++;
   endfunction
 
@@ -329,17 +325,12 @@ module tb_rd_path;
   function automatic void check_grants();
     logic [CLIENTS-1:0] granted = req_valid & req_ready;
     logic [CLIENTS-1:0] others = req_valid;
-    int unsigned limit = hold ? STREAM_TAGS_HELD :
-        others_quiet ? STREAM_TAGS_ALONE : STREAM_TAGS_MAX;
+    int unsigned limit = hold ? STREAM_TAGS_HELD : STREAM_TAGS_MAX;
     bit below_limit = req_valid[STREAM] && stream_held < limit;
     bit stream_eligible = below_limit && credit >= MAX_BURST_BEATS;
     others[STREAM] = 1'b0;
-
-    // The stream may hold more tags in the next cycle if no other client requests or holds one
-    others_quiet   = others == '0 && others_held == 0;
     if (below_limit && !stream_eligible) seen_stream_paced++;
     if (req_valid[STREAM] && stream_held >= STREAM_TAGS_MAX) seen_stream_full++;
-    if (stream_held >= STREAM_TAGS_ALONE) seen_stream_alone++;
     if (req_valid[STREAM] && hold && stream_held >= STREAM_TAGS_HELD) seen_stream_held++;
     if (granted[STREAM] && others != '0) seen_stream_turn++;
     if (u_dut.tag_busy == '1) seen_tags_exhausted++;
@@ -356,7 +347,6 @@ module tb_rd_path;
       stream_owed = 1'b0;
       stream_held++;
     end else if (granted != '0) begin
-      others_held++;
       for (int c = 0; c < CLIENTS; c++) begin
         if (granted[c] && (others & ((CLIENTS'(1) << c) - 1)) != '0) begin
           fail($sformatf("client %0d granted over a higher-priority client", c));
@@ -499,8 +489,6 @@ module tb_rd_path;
     foreach (tag_open[t]) tag_open[t] = 1'b0;
     stream_k_open = 1'b0;
     stream_held = 0;
-    others_held = 0;
-    others_quiet = 1'b0;
     stream_owed = 1'b0;
     credit = CREDIT_MAX;
     req_valid_next = '0;
@@ -649,12 +637,12 @@ module tb_rd_path;
 
   task automatic check_scenarios();
     $display(
-        "scenarios: stream at 12 tags %0d, at 14 alone %0d, at 9 under hold %0d, stream turns %0d, all tags busy %0d, error words %0d, interleaved beats %0d, stream paced %0d",
-        seen_stream_full, seen_stream_alone, seen_stream_held, seen_stream_turn,
-        seen_tags_exhausted, seen_error_words, seen_interleave, seen_stream_paced);
-    if (seen_stream_full == 0 || seen_stream_alone == 0 || seen_stream_held == 0 ||
-        seen_stream_turn == 0 || seen_tags_exhausted == 0 || seen_error_words == 0 ||
-        seen_interleave == 0 || seen_stream_paced == 0) begin
+        "scenarios: stream at 12 tags %0d, at 9 under hold %0d, stream turns %0d, all tags busy %0d, error words %0d, interleaved beats %0d, stream paced %0d",
+        seen_stream_full, seen_stream_held, seen_stream_turn, seen_tags_exhausted,
+        seen_error_words, seen_interleave, seen_stream_paced);
+    if (seen_stream_full == 0 || seen_stream_held == 0 || seen_stream_turn == 0 ||
+        seen_tags_exhausted == 0 || seen_error_words == 0 || seen_interleave == 0 ||
+        seen_stream_paced == 0) begin
       fail("the random phases missed a scenario");
     end
   endtask
@@ -673,7 +661,6 @@ module tb_rd_path;
     hold_timer = 0;
     clients_n = CLIENTS;
     seen_stream_full = 0;
-    seen_stream_alone = 0;
     seen_stream_held = 0;
     seen_stream_turn = 0;
     seen_tags_exhausted = 0;
