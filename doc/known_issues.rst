@@ -27,9 +27,14 @@ Failing cases
   read path alone at a fixed latency with interleaved beats from 80% to 84% to about 90%, but left
   this case where it was (79.6% before). Taking the groups of a page in the order their data
   completes is not expected to help, because the four bursts of a page arrive together under
-  interleaving and the arrays take the pages of a job one at a time. Meeting the target here needs
-  the stream to hold more data than its 12 tags, or the arrays to take groups of different pages in
-  any order, which changes the page tickets of the scheduler.
+  interleaving and the arrays take the pages of a job one at a time. Letting the stream hold 14
+  tags while the other read clients were quiet reached 81.1% here, the best figure so far, but
+  lowered the fixed-latency case with interleaved beats from 87.5% to 87.2%, so it was removed.
+  With more bursts in flight, more are interleaved at once and each arrives more slowly. A tag
+  was then held for about 1,100 cycles instead of 970, and a straight-line estimate from the two
+  points needs about 22 stream tags for 85%, more than the 16 IDs of the port. Meeting the target
+  here needs the arrays to take groups of different pages in any order, which changes the page
+  tickets of the scheduler.
 
 Features not built
 ------------------

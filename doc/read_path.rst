@@ -216,6 +216,58 @@ other orders are measured and printed only.
 
 The top-level figures, with the arrays as the consumer, are in the Measured results document.
 
+Two changes were measured at the top level against a 64-row tree over an 8,192-token prefix with
+10% random R stalls (``make perf``). The first, the issue credit above, is built. The second let
+the stream hold up to 14 tags while no other read client had a request waiting or a burst in
+flight and ``hold_i`` was low, still 9 under ``hold_i`` and 12 otherwise, so two tags always stayed
+free for the other clients. The reorder buffer has a slot for every tag, so it needed no change.
+The second change was removed again, because it lowered one figure, failed one top-level case and
+left the spread case below target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Latency
+     - Memory return order
+     - Issue credit, 12 tags (built)
+     - 14 tags while alone (removed)
+   * - 500 cycles
+     - Beats of due bursts interleaved (``target_read_beats``)
+     - 87.5%
+     - 87.2%
+   * - 500 cycles
+     - Whole bursts in AR order (``read_share_fixed_500``)
+     - 87.9%
+     - 87.9%
+   * - 300 to 700 cycles
+     - Whole bursts as they fall due (``read_share_spread_bursts``)
+     - 85.5%
+     - 86.0%
+   * - 300 to 700 cycles
+     - Beats of due bursts interleaved (``read_share_spread_beats``)
+     - 79.3%
+     - 81.1%
+
+In the read path testbench alone (seeds 1 to 3, both simulators) the 14-tag rule raised the
+share at 300 to 700 cycles with interleaved beats to 86.9% to 89.0% and with whole bursts in
+random order to 84.0% to 85.9%. At 500 cycles the three orders gave 89.9% to 90.2%, 89.7% to
+90.3% and 82.2% to 85.7%, within the spread of the seeds.
+
+With the 14-tag rule, ``make lint`` and ``make test-rd_path`` passed, and Verilator passed
+seeds 4 to 7 as well. Of the top-level cases that stream, ``serving_step``, ``tree_shapes``,
+``tree_prefix_1000``, ``tree_prefix_8192``, ``target_read_beats``, ``several_tenants``,
+``dr6_many_tenants``, ``random_mix`` and ``dr2_free_tree_error`` passed, and
+``free_during_tree`` failed. In that case page 12 of the freed sequence still had a count of 1
+when the counts were read, 500 cycles after the FREE was fetched. FORK timing was unchanged (789
+and 965 cycles).
+
+The two extra tags gained little at the top level because the time for which a tag is held grows
+with the number of tags. If the stream holds all of its tags, a tag is held for 768 / 0.793, or
+about 970 cycles, with 12 tags and 896 / 0.811, or about 1,100 cycles, with 14. More bursts in
+flight means more bursts interleaved at once, so each of them arrives more slowly. Carried on in a
+straight line, the two points call for about 22 stream tags to reach 85%, which is more than the
+16 IDs of the port.
+
 Implementation
 --------------
 

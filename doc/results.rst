@@ -19,12 +19,14 @@ Targets
        R stalls
      - at least 85%
      - 87.5% of the cycles from doorbell to completion with the beats of due bursts
-       interleaved, 87.9% with whole bursts in order
+       interleaved, 87.9% with whole bursts in order. A stream limit of 14 tags while the other
+       read clients were quiet gave 87.2% and 87.9%, and was removed (see Read path, Throughput)
      - ``make perf`` (cases ``target_read_beats``, ``read_share_fixed_500``)
    * - The same tree at 300 to 700 cycles of latency, 10% random R stalls
      - at least 85%
      - 85.5% with whole bursts in the order they fall due. 79.3% with the beats of due bursts
-       interleaved, which misses the target (see Known issues)
+       interleaved, which misses the target (see Known issues). The removed 14-tag limit gave
+       86.0% and 81.1%
      - ``make perf`` (cases ``read_share_spread_bursts``, ``read_share_spread_beats``)
    * - FORK of a 32,768-token sequence
      - at most 1,500 cycles
