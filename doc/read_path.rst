@@ -258,7 +258,8 @@ seeds 4 to 7 as well. Of the top-level cases that stream, ``serving_step``, ``tr
 ``tree_prefix_1000``, ``tree_prefix_8192``, ``target_read_beats``, ``several_tenants``,
 ``dr6_many_tenants``, ``random_mix`` and ``dr2_free_tree_error`` passed, and
 ``free_during_tree`` failed. In that case page 12 of the freed sequence still had a count of 1
-when the counts were read, 500 cycles after the FREE was fetched. FORK timing was unchanged (789
+when the counts were read, 500 cycles after the FREE was fetched. The same case passes with the
+12-tag limit. FORK timing was unchanged (789
 and 965 cycles).
 
 The two extra tags gained little at the top level because the time for which a tag is held grows
