@@ -145,9 +145,9 @@ module tb_fork_cow;
   int unsigned write_beat = 0;
   burst_t write_rsps[$];
   int unsigned write_rsp_due[$];
-  bit probe_open = 1'b0;
-  bt_probe_req_t probe_at;
-  int unsigned probe_due = 0;
+  bt_probe_req_t probes[$];
+  int unsigned probe_due[$];
+  int unsigned probes_overlapped = 0;
   lane_rsp_t lane_queue[NUM_COUNT_LANES][$];
   count_req_t single_sent[Singles][$];
   int unsigned single_count[page_t];
@@ -735,17 +735,23 @@ module tb_fork_cow;
       end
       rd_req_ready <= ($urandom_range(3) != 0);
 
-      // Probes answer from the cache model
+      // Probes answer from the cache model, in order and once each, with several in flight
       probe_rsp_valid <= 1'b0;
       if (probe_valid && probe_ready) begin
-        probe_open = 1'b1;
-        probe_at = probe;
-        probe_due = cycle + $urandom_range(3, 1);
+        int unsigned due;
+        due = cycle + $urandom_range(3, 1);
+        if ((probe_due.size() != 0) && (due <= probe_due[$])) due = probe_due[$] + 1;
+        if (probes.size() != 0) probes_overlapped++;
+        probes.push_back(probe);
+        probe_due.push_back(due);
       end
-      if (probe_open && (cycle >= probe_due)) begin
+      if ((probes.size() != 0) && (cycle >= probe_due[0])) begin
         int i;
+        bt_probe_req_t probe_at;
         bt_probe_rsp_t rsp;
         rsp = '0;
+        probe_at = probes.pop_front();
+        void'(probe_due.pop_front());
         i = find_active(probe_at.seq, 1'b0);
         if (i < 0) begin
           $error("fork_cow: probe of seq %0d with no command on it", probe_at.seq);
@@ -767,7 +773,6 @@ module tb_fork_cow;
         end
         probe_rsp_valid <= 1'b1;
         probe_rsp <= rsp;
-        probe_open = 1'b0;
       end
       probe_ready <= ($urandom_range(3) != 0);
 
@@ -939,11 +944,12 @@ module tb_fork_cow;
       $display("FAIL tb_fork_cow: %0d lane requests withdrawn before they were taken", lane_withdrawn);
       errors++;
     end
-    $display("tb_fork_cow: %0d walks over 64 lines, %0d FREEs of READING sequences, %0d cache hits",
-             long_walks, parked_frees, probe_hits);
+    $display("tb_fork_cow: %0d walks over 64 lines, %0d FREEs of READING sequences, %0d cache hits, %0d probes behind another",
+             long_walks, parked_frees, probe_hits, probes_overlapped);
     if ((status_seen[ST_OK] < Commands / 2) || (status_seen[ST_AXI_ERROR] == 0) ||
-        (status_seen[ST_COUNT_OVERFLOW] == 0) || (long_walks == 0) || (single_done < 100)) begin
-      $display("FAIL tb_fork_cow: too few completions, failures, long walks or client counts");
+        (status_seen[ST_COUNT_OVERFLOW] == 0) || (long_walks == 0) || (single_done < 100) ||
+        (probes_overlapped == 0)) begin
+      $display("FAIL tb_fork_cow: too few completions, failures, long walks, overlapped probes or client counts");
       errors++;
     end
     if (errors == 0) begin
