@@ -49,22 +49,48 @@ module yr_bt_cache_tags
 
   logic [BT_LINES-1:0] line_valid_q;
   logic [BT_LINES-1:0] line_dirty_q;
-  tag_t line_tag_q[BT_LINES];
   way_t victim_way_q[BT_SETS];
 
-  // Read the four ways of the set
   logic [BT_WAYS-1:0] way_valid;
   logic [BT_WAYS-1:0] way_dirty;
   logic [BT_WAYS-1:0] way_hit;
   tag_t [BT_WAYS-1:0] way_tag;
+  tag_t [BT_WAYS-1:0] update_tag;
+`ifndef SYNTHESIS
+  tag_t line_tag[BT_LINES];
+`endif
 
+  // Keep one tag array per way, so that each stays below the flop-array limit of synthesis
+  for (genvar w = 0; w < BT_WAYS; w++) begin : g_way
+    tag_t tag_q[BT_SETS];
+
+    always_ff @(posedge clk_i) begin
+      if (update_i && allocate_i && (update_way_i == way_t'(w))) begin
+        tag_q[update_set_i] <= '{
+            seq: allocate_seq_i,
+            line_high: allocate_line_high_i,
+            slot: allocate_slot_i
+        };
+      end
+    end
+
+    assign way_tag[w] = tag_q[lookup_set_i];
+    assign update_tag[w] = tag_q[update_set_i];
+
+`ifndef SYNTHESIS
+    for (genvar s = 0; s < BT_SETS; s++) begin : g_set
+      assign line_tag[s*BT_WAYS+w] = tag_q[s];
+    end
+`endif
+  end
+
+  // Read the four ways of the set
   always_comb begin
     for (int w = 0; w < BT_WAYS; w++) begin
       logic [LineAddrW-1:0] index;
       index = {lookup_set_i, way_t'(w)};
       way_valid[w] = line_valid_q[index];
       way_dirty[w] = line_dirty_q[index];
-      way_tag[w] = line_tag_q[index];
       way_hit[w] = way_valid[w] && (way_tag[w].seq == lookup_seq_i) &&
                    (way_tag[w].line_high == lookup_line_high_i);
     end
@@ -123,16 +149,6 @@ module yr_bt_cache_tags
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (update_i && allocate_i) begin
-      line_tag_q[update_index] <= '{
-          seq: allocate_seq_i,
-          line_high: allocate_line_high_i,
-          slot: allocate_slot_i
-      };
-    end
-  end
-
   // Check
 `ifndef SYNTHESIS
   logic duplicate_tag;
@@ -143,8 +159,8 @@ module yr_bt_cache_tags
       for (int a = 0; a < BT_WAYS; a++) begin
         for (int b = a + 1; b < BT_WAYS; b++) begin
           if (line_valid_q[s*BT_WAYS+a] && line_valid_q[s*BT_WAYS+b] &&
-              (line_tag_q[s*BT_WAYS+a].seq == line_tag_q[s*BT_WAYS+b].seq) &&
-              (line_tag_q[s*BT_WAYS+a].line_high == line_tag_q[s*BT_WAYS+b].line_high)) begin
+              (line_tag[s*BT_WAYS+a].seq == line_tag[s*BT_WAYS+b].seq) &&
+              (line_tag[s*BT_WAYS+a].line_high == line_tag[s*BT_WAYS+b].line_high)) begin
             duplicate_tag = 1'b1;
           end
         end
@@ -158,7 +174,7 @@ module yr_bt_cache_tags
   `YR_ASSERT(a_one_hit, $onehot0(way_hit))
   `YR_ASSERT_NEVER(
       a_allocate_over_hit,
-      update_i && allocate_i && line_valid_q[update_index] && (line_tag_q[update_index].seq == allocate_seq_i) && (line_tag_q[update_index].line_high == allocate_line_high_i))
+      update_i && allocate_i && line_valid_q[update_index] && (update_tag[update_way_i].seq == allocate_seq_i) && (update_tag[update_way_i].line_high == allocate_line_high_i))
   `YR_ASSERT_NEVER(a_dirty_valid, |(line_dirty_q & ~line_valid_q))
 
 endmodule
