@@ -40,6 +40,7 @@ module yr_fork_cow
     output logic     rd_req_valid_o,
     output rd_req_t  rd_req_o,
     input  logic     rd_req_ready_i,
+    output logic     table_read_o,
     input  logic     rd_word_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Burst ends are known from the line count, and the child writes need no cookie
@@ -79,6 +80,7 @@ module yr_fork_cow
   localparam int unsigned BLOCK_CNT_W = BLOCK_W + 1;
   localparam int unsigned LANES = NUM_COUNT_LANES;
   localparam int unsigned CHILD_BURST = 16;
+  localparam int unsigned TABLE_BURST = 16;
   localparam int unsigned OUTSTANDING_W = 8;
   localparam int unsigned PROBES = 2;
   localparam int unsigned PROBES_W = $clog2(PROBES + 1);
@@ -145,14 +147,18 @@ module yr_fork_cow
   assign total_tokens = cmd_i.entry.length + len_t'(cmd_i.entry.draft);
   assign cmd_blocks   = BLOCK_CNT_W'((17'(total_tokens) + 17'(PAGE_TOKENS - 1)) >> 4);
 
-  // Table reads, at most two bursts of 64 lines
+  // Table reads in bursts of 16 lines
+  // Short bursts let the walk hold several tags at once, which gives it a larger share of an R
+  // channel that interleaves its beats with the stream's.
   logic [LINE_CNT_W-1:0] read_line_q;
   logic rd_valid_q;
   rd_req_t rd_q;
   logic read_more;
   logic [LINE_CNT_W-1:0] read_left;
+  logic [LINE_CNT_W-1:0] read_len;
 
   assign read_left = lines_q - read_line_q;
+  assign read_len  = (read_left > LINE_CNT_W'(TABLE_BURST)) ? LINE_CNT_W'(TABLE_BURST) : read_left;
   assign read_more = (state_q == WALK) && (read_line_q < lines_q) && !rd_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -164,9 +170,8 @@ module yr_fork_cow
         read_line_q <= '0;
       end
       if (read_more) begin
-        rd_valid_q <= 1'b1;
-        read_line_q <= read_line_q + ((read_left > LINE_CNT_W'(MAX_BURST_BEATS)) ?
-                                      LINE_CNT_W'(MAX_BURST_BEATS) : read_left);
+        rd_valid_q  <= 1'b1;
+        read_line_q <= read_line_q + read_len;
       end else if (rd_req_ready_i) begin
         rd_valid_q <= 1'b0;
       end
@@ -176,8 +181,7 @@ module yr_fork_cow
   always_ff @(posedge clk_i) begin
     if (read_more) begin
       rd_q.addr <= table_q + (addr_t'(read_line_q) << 5);
-      rd_q.beats_m1 <= (read_left > LINE_CNT_W'(MAX_BURST_BEATS)) ?
-                       BEATS_W'(MAX_BURST_BEATS - 1) : BEATS_W'(read_left - LINE_CNT_W'(1));
+      rd_q.beats_m1 <= BEATS_W'(read_len - LINE_CNT_W'(1));
     end
   end
 
@@ -240,6 +244,19 @@ module yr_fork_cow
       word_err_q  <= rd_word_i.err;
     end
   end
+
+  // Flag the walk's table reads
+  // The flag holds the stream to its reduced tag count until every table line has arrived.
+  logic table_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_read_q <= 1'b0;
+    end else begin
+      table_read_q <= (state_q == WALK) && (probe_line_q < lines_q);
+    end
+  end
+  assign table_read_o = table_read_q;
 
   // Hold each probed line's memory copy until its answer
   yr_fifo #(
