@@ -157,9 +157,9 @@ The cache holds 256 lines of 16 page IDs (one beat each) in 64 sets of 4 ways, t
 and line index, write-back and write-allocate. A write to a line that holds no valid entry yet
 allocates it without a fill (``no_fill``). An evicted dirty line waits in the write-back buffer
 until its B. A fill of a line in the buffer is served from it. A table walk (FORK, FREE) streams
-the table from memory in 32-beat bursts and replaces each beat by the line from the cache or the
-buffer. While the walk reads its table, the stream is held to 9 read tags, so the walk can keep
-several bursts in flight and takes a larger share of an R channel that interleaves bursts. The walk keeps two probes in flight and takes their answers in order, so a line is merged
+the table from memory in 64-beat bursts and replaces each beat by the line from the cache or the
+buffer. While the walk reads its table, the stream is held to 9 read tags, so fewer stream bursts
+share the R channel with the table bursts. The walk keeps two probes in flight and takes their answers in order, so a line is merged
 about every other cycle. Write-back buffer entries of the walked sequence are kept, even after
 their B, until the walk has merged its last beat, because the memory may have returned the old
 line. An entry whose write-back failed is kept until FREE invalidates its line, because memory

@@ -80,7 +80,6 @@ module yr_fork_cow
   localparam int unsigned BLOCK_CNT_W = BLOCK_W + 1;
   localparam int unsigned LANES = NUM_COUNT_LANES;
   localparam int unsigned CHILD_BURST = 16;
-  localparam int unsigned TABLE_BURST = 32;
   localparam int unsigned OUTSTANDING_W = 8;
   localparam int unsigned PROBES = 2;
   localparam int unsigned PROBES_W = $clog2(PROBES + 1);
@@ -147,9 +146,9 @@ module yr_fork_cow
   assign total_tokens = cmd_i.entry.length + len_t'(cmd_i.entry.draft);
   assign cmd_blocks   = BLOCK_CNT_W'((17'(total_tokens) + 17'(PAGE_TOKENS - 1)) >> 4);
 
-  // Table reads in bursts of 32 lines
-  // Four bursts fit in the tags a held stream leaves free, so none waits for an earlier one, and
-  // together they take a larger share of an R channel that interleaves the beats of all bursts.
+  // Table reads, at most two bursts of 64 lines
+  // More, shorter bursts were measured and made the FORK slower, because the memory interleaves
+  // them and the walk merges its lines in table order.
   logic [LINE_CNT_W-1:0] read_line_q;
   logic rd_valid_q;
   rd_req_t rd_q;
@@ -158,7 +157,8 @@ module yr_fork_cow
   logic [LINE_CNT_W-1:0] read_len;
 
   assign read_left = lines_q - read_line_q;
-  assign read_len  = (read_left > LINE_CNT_W'(TABLE_BURST)) ? LINE_CNT_W'(TABLE_BURST) : read_left;
+  assign read_len  = (read_left > LINE_CNT_W'(MAX_BURST_BEATS)) ? LINE_CNT_W'(MAX_BURST_BEATS) :
+                                                                  read_left;
   assign read_more = (state_q == WALK) && (read_line_q < lines_q) && !rd_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
