@@ -556,9 +556,7 @@ spilled to the tenants' save areas and filled again.
 
 While a tenant without a job has a dispatchable TREE descriptor in fetch, or a new job is in setup
 or fill, the running stream is limited to 9 read IDs and no look-ahead fill starts. A halted ring,
-a ring whose completion ring is full, or a ring waiting on a sequence lock does not count. The
-stream is also limited to 9 read IDs while a FORK or FREE walk reads its table, from the start of
-the walk until its last table line has arrived. Look-ahead fill is not affected by a walk.
+a ring whose completion ring is full, or a ring waiting on a sequence lock does not count.
 
 Text command format
 -------------------

@@ -158,8 +158,7 @@ and line index, write-back and write-allocate. A write to a line that holds no v
 allocates it without a fill (``no_fill``). An evicted dirty line waits in the write-back buffer
 until its B. A fill of a line in the buffer is served from it. A table walk (FORK, FREE) streams
 the table from memory in 64-beat bursts and replaces each beat by the line from the cache or the
-buffer. While the walk reads its table, the stream is held to 9 read tags, so fewer stream bursts
-share the R channel with the table bursts. The walk keeps two probes in flight and takes their answers in order, so a line is merged
+buffer. The walk keeps two probes in flight and takes their answers in order, so a line is merged
 about every other cycle. Write-back buffer entries of the walked sequence are kept, even after
 their B, until the walk has merged its last beat, because the memory may have returned the old
 line. An entry whose write-back failed is kept until FREE invalidates its line, because memory

@@ -83,10 +83,7 @@ Tags and priorities
 -------------------
 
 A request is granted only when a tag is free. The lowest free tag is taken. The stream may hold at
-most 12 tags, or 9 while ``hold_i`` is asserted. The engine asserts ``hold_i`` while a new job
-waits for the stream or is in setup or fill, and while a FORK or FREE walk reads its table (see
-Scheduling in the interface specification). A walk's table bursts then find free tags sooner and
-share the R channel with fewer stream bursts. If ``hold_i`` rises while the stream holds more
+most 12 tags, or 9 while ``hold_i`` is asserted. If ``hold_i`` rises while the stream holds more
 than 9, the stream simply receives no tag until it is below 9 again. The other clients share
 whatever tags are free, in the fixed priority ``RD_SETUP``, ``RD_DESC``, ``RD_CFILL``,
 ``RD_WALK``, ``RD_KVW``.

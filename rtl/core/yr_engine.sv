@@ -400,8 +400,6 @@ module yr_engine
   logic probe_rsp_valid;
   bt_probe_rsp_t probe_rsp;
   logic walk_active;
-  logic table_read;
-  logic stream_hold;
   seq_t walk_seq;
   seq_t wb_query_seq;
   logic wb_pending;
@@ -590,7 +588,6 @@ module yr_engine
       .rd_req_valid_o      (rd_req_valid[RD_WALK]),
       .rd_req_o            (rd_req[RD_WALK]),
       .rd_req_ready_i      (rd_req_ready[RD_WALK]),
-      .table_read_o        (table_read),
       .rd_word_valid_i     (rd_word_valid[RD_WALK]),
       .rd_word_i           (rd_word),
       .rd_word_ready_o     (rd_word_ready[RD_WALK]),
@@ -858,9 +855,6 @@ module yr_engine
   logic stream_word_is_v;
   logic stream_word_ready;
 
-  // Limit the stream's tags during setup, fill and table walks
-  assign stream_hold = hold || table_read;
-
   yr_kv_fetch u_kv_fetch (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -870,7 +864,7 @@ module yr_engine
       .page_ready_o     (page_ready),
       .page_fail_valid_o(page_fail_valid),
       .page_fail_o      (page_fail),
-      .hold_i           (stream_hold),
+      .hold_i           (hold),
       .stream_tags_o    (),
       .ticket_valid_o   (ticket_valid),
       .ticket_o         (ticket),

@@ -40,7 +40,6 @@ module yr_fork_cow
     output logic     rd_req_valid_o,
     output rd_req_t  rd_req_o,
     input  logic     rd_req_ready_i,
-    output logic     table_read_o,
     input  logic     rd_word_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Burst ends are known from the line count, and the child writes need no cookie
@@ -147,18 +146,13 @@ module yr_fork_cow
   assign cmd_blocks   = BLOCK_CNT_W'((17'(total_tokens) + 17'(PAGE_TOKENS - 1)) >> 4);
 
   // Table reads, at most two bursts of 64 lines
-  // More, shorter bursts were measured and made the FORK slower, because the memory interleaves
-  // them and the walk merges its lines in table order.
   logic [LINE_CNT_W-1:0] read_line_q;
   logic rd_valid_q;
   rd_req_t rd_q;
   logic read_more;
   logic [LINE_CNT_W-1:0] read_left;
-  logic [LINE_CNT_W-1:0] read_len;
 
   assign read_left = lines_q - read_line_q;
-  assign read_len  = (read_left > LINE_CNT_W'(MAX_BURST_BEATS)) ? LINE_CNT_W'(MAX_BURST_BEATS) :
-                                                                  read_left;
   assign read_more = (state_q == WALK) && (read_line_q < lines_q) && !rd_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -170,8 +164,9 @@ module yr_fork_cow
         read_line_q <= '0;
       end
       if (read_more) begin
-        rd_valid_q  <= 1'b1;
-        read_line_q <= read_line_q + read_len;
+        rd_valid_q <= 1'b1;
+        read_line_q <= read_line_q + ((read_left > LINE_CNT_W'(MAX_BURST_BEATS)) ?
+                                      LINE_CNT_W'(MAX_BURST_BEATS) : read_left);
       end else if (rd_req_ready_i) begin
         rd_valid_q <= 1'b0;
       end
@@ -181,7 +176,8 @@ module yr_fork_cow
   always_ff @(posedge clk_i) begin
     if (read_more) begin
       rd_q.addr <= table_q + (addr_t'(read_line_q) << 5);
-      rd_q.beats_m1 <= BEATS_W'(read_len - LINE_CNT_W'(1));
+      rd_q.beats_m1 <= (read_left > LINE_CNT_W'(MAX_BURST_BEATS)) ?
+                       BEATS_W'(MAX_BURST_BEATS - 1) : BEATS_W'(read_left - LINE_CNT_W'(1));
     end
   end
 
@@ -244,19 +240,6 @@ module yr_fork_cow
       word_err_q  <= rd_word_i.err;
     end
   end
-
-  // Flag the walk's table reads
-  // The flag holds the stream to its reduced tag count until every table line has arrived.
-  logic table_read_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_read_q <= 1'b0;
-    end else begin
-      table_read_q <= (state_q == WALK) && (probe_line_q < lines_q);
-    end
-  end
-  assign table_read_o = table_read_q;
 
   // Hold each probed line's memory copy until its answer
   yr_fifo #(
