@@ -19,15 +19,21 @@ Failing case and missed target
 ------------------------------
 
 * ``fork_latency_500``: FORK of a 32,768-token sequence at 500 cycles of memory latency and 10% R
-  stalls takes 1,359 cycles at the ports alone, but 1,914 beside TREE jobs and APPENDs of three
-  other tenants, against 1,500. The 128 beats of the parent table are read as two 64-beat bursts,
-  and the memory interleaves their beats at random with those of up to 12 stream bursts, so the
-  table arrives over several hundred cycles instead of about 140. One change was made and
-  measured (two walk probes in flight, which took the FORK alone from 1,597 to 1,359 cycles).
-  A second attempt was not made in time. Shorter table bursts or a read priority for walks in
-  the read path would raise the walk's share of the R channel, and probing the cache before the
-  table arrives would take the probes off the path, at the cost of a second line store. After
-  the chain of FORK and FREE through 16 sequence numbers the FORK takes 1,365 cycles.
+  stalls takes 1,359 cycles at the ports alone and 1,365 after the chain of FORK and FREE through
+  16 sequence numbers, but 1,914 beside TREE jobs and APPENDs of three other tenants, against
+  1,500 (``make perf``). The 128 beats of the parent table are read as two 64-beat bursts, and the
+  memory interleaves their beats at random with those of up to 12 stream bursts, so the table
+  arrives over several hundred cycles instead of about 140. The count updates need the lines in
+  table order at one line every four cycles, so a table that arrives late delays the whole walk.
+
+  Three changes were measured. Two walk probes in flight took the FORK alone from 1,597 to 1,359
+  cycles and were kept. Holding the stream to 9 read tags while a walk reads its table, with the
+  table read as four 32-beat bursts, gave 1,901 cycles beside the other tenants but 1,431 alone
+  and 1,427 after the chain, because the memory also interleaves the walk's own bursts and the
+  first lines arrive later. The same hold with two 64-beat bursts gave 1,359 alone, 1,382 after
+  the chain and 1,960 beside the other tenants. Both were reverted (see Measured results). A read
+  priority for walk bursts in the read path, or probing the cache before the table arrives, which
+  takes a second line store, has not been tried.
 
 Targets not fully measured
 --------------------------

@@ -417,7 +417,11 @@ cases were run again on 2 and 3 jobs and passed: ``table_fault``, ``undo_refill_
 ``wb_twice``, ``wb_walk_merge``, ``slot_reuse``, ``slot_number_reuse``, ``fork_during_cow``,
 ``count_overflow``, ``dr3_cow_error``, ``append_sizes``, ``accept_paths``, ``serving_step``,
 ``random_mix``, ``random_stress`` and ``fork_timing``. ``fork_latency_500`` fails on its second FORK (see the known
-issues). The other cases were not run again.
+issues). The other cases were not run again. Two walk designs that hold the stream during table
+reads were each run on 3 jobs with ``fork_latency_500``, ``fork_timing``, ``fork_during_cow``,
+``count_overflow``, ``wb_walk_merge``, ``slot_reuse``, ``target_read_beats``, ``serving_step`` and
+``random_mix``. Every case passed but ``fork_latency_500``, and both designs were reverted (see
+Measured results). The design as it stands is the one measured before them.
 
 .. list-table::
    :header-rows: 1
