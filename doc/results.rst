@@ -25,7 +25,7 @@ Targets
      - at most 1,500 cycles
      - 1,359 cycles alone, 1,914 cycles beside TREE jobs and APPENDs of three other tenants
        (missed, see the known issues), 1,365 cycles after a FORK and FREE chain through 16
-       sequence numbers, and no better in the other walk designs measured (see below)
+       sequence numbers, and not met by the other walk designs measured (see below)
      - ``make perf`` (case ``fork_latency_500``)
    * - FORK of a 32,768-token sequence at 20 to 60 cycles of memory latency
      - at most 1,500 cycles
@@ -52,7 +52,9 @@ FORK designs at 500 cycles of latency
 Three designs of the table walk were measured with the cases of ``make perf``, run through the
 top-level runner on 3 jobs. The first is the one in the design. The other two hold the stream to
 9 read tags while a FORK or FREE walk reads its table and were reverted, because each made a
-figure worse. All three passed ``fork_timing``, ``fork_during_cow``, ``count_overflow``,
+figure worse. A version with eight 16-beat table bursts was replaced before it was measured,
+because only 7 tags are left while the stream is held, so its last burst would have waited for
+one of the walk's own tags and a second memory latency. All three passed ``fork_timing``, ``fork_during_cow``, ``count_overflow``,
 ``wb_walk_merge``, ``slot_reuse``, ``target_read_beats``, ``serving_step`` and ``random_mix``.
 
 .. list-table::
