@@ -9,7 +9,8 @@ KNOWN=dv/tests/known_issues.txt
 JOBS=${JOBS:-$(nproc)}
 CXXFLAGS="-std=c++17 -O2 -Wall -Idv/top -Isw"
 HARNESS_CPP="dv/top/testbench.cpp dv/top/memory.cpp dv/top/lite_driver.cpp dv/top/ref_model.cpp
-  dv/top/command_file.cpp dv/top/descriptor.cpp dv/top/operands.cpp dv/top/setup.cpp dv/top/random_case.cpp"
+  dv/top/command_file.cpp dv/top/descriptor.cpp dv/top/operands.cpp dv/top/setup.cpp dv/top/random_case.cpp
+  dv/top/testbench_sched.cpp dv/top/service.cpp"
 mkdir -p "$BUILD/run"
 
 if [ $# -gt 0 ]; then

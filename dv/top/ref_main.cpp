@@ -33,6 +33,17 @@ int run(const std::string& path) {
       lines.insert(lines.begin() + static_cast<long>(index) + 1, generated.begin(), generated.end());
       continue;
     }
+    // Run a repeated TREE once, with the ACCEPT of an empty path that follows it
+    if (lines[index].is_command() && lines[index].has("loop")) {
+      lines[index].fields.erase("loop");
+      Line accept;
+      accept.number = lines[index].number;
+      accept.keyword = "ACCEPT";
+      accept.fields["seq"] = lines[index].text("seq");
+      accept.fields["path"] = "";
+      if (lines[index].has("ten")) accept.fields["ten"] = lines[index].text("ten");
+      lines.insert(lines.begin() + static_cast<long>(index) + 1, accept);
+    }
     const Line& line = lines[index];
     if (line.keyword == "seed") {
       seed = parse_number(line.words.at(0));

@@ -145,6 +145,7 @@ void Testbench::start_reset(unsigned cycles) {
   page_reads_.clear();
   page_read_active_ = false;
   error_responses_at_reset_ = axi_->error_responses();
+  sched_reset();
 
   // Read the reset values in the first cycle after reset, then program
   expect_register(YR_ID, 0xffffffffu, YR_ID_RESET, "ID after reset");
@@ -206,6 +207,7 @@ int Testbench::run() {
     poll_completions();
     service_arrivals();
     advance();
+    sched_step();
 
     // A failed assertion or a watchdog ends the run even when failures may accumulate
     if (assertion_reported_) break;
@@ -281,6 +283,7 @@ void Testbench::advance() {
 
 bool Testbench::execute(const Line& line) {
   const std::string& keyword = line.keyword;
+  if (sched_directive(line)) return true;
   if (line.is_command()) return submit(line);
 
   if (keyword == "seed") return true;
@@ -636,6 +639,7 @@ bool Testbench::submit(const Line& line) {
     ++ring.trees;
     model_.set_tree_live(static_cast<uint8_t>(tenant), true);
   }
+  sched_before_doorbell(*command);
   std::weak_ptr<Command> weak = command;
   lite_->write(doorbell_register(static_cast<unsigned>(tenant), YR_DB_SQ_TAIL), ring.sq_tail,
                [this, weak](uint32_t, uint8_t response) {
@@ -997,7 +1001,7 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
     if (opcode == kAppend) learn_pages(*command, length_before, sequence.length, command->effect);
     if (opcode == kTree) {
       learn_pages(*command, length_before, length_before + sequence.pending, command->effect);
-      dump_tree(*command);
+      if (!sched_repeat_output(*command)) dump_tree(*command);
     }
     if (opcode == kAccept && sequence.length > length_before) {
       for (uint32_t block = length_before / kTokensPerPage; block < RefModel::blocks_for(sequence.length); ++block) {
@@ -1031,6 +1035,7 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
 
   // Check the tenant's pages and charge once it has nothing in flight
   if (ring.in_flight.empty()) check_tenant_pages(command->tenant);
+  sched_after_score(*command);
 }
 
 std::string Testbench::running_commands() const {
@@ -1598,6 +1603,7 @@ void Testbench::on_read(const ReadEvent& event) {
   std::string where = "read of " + std::to_string(event.beats) + " beats at " + hex(address);
   const ModelConfig& config = setup_.model;
 
+  sched_traffic(true, address, bytes);
   if (event.response != kRespOkay) {
     error_events_.push_back(ErrorEvent{event.cycle + 0, true, address, static_cast<unsigned>(bytes)});
     note("error response injected on " + where);
@@ -1619,6 +1625,7 @@ void Testbench::on_read(const ReadEvent& event) {
     }
     if (covers(ring.save_base, YR_SAVE_AREA_BYTES, address, bytes)) {
       if (rings_[tenant].trees == 0) fail(where + ": save area of tenant " + std::to_string(tenant) + " with no TREE");
+      sched_save_read(tenant, address, bytes);
       return;
     }
   }
@@ -1708,6 +1715,7 @@ void Testbench::completion_write(uint8_t tenant, const WriteEvent& event) {
 
 void Testbench::on_write_data(const WriteEvent& event) {
   uint64_t bytes = uint64_t{kBeatBytes} * event.beats - event.address % kBeatBytes;
+  sched_traffic(false, event.address, bytes);
   for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
     const TenantSetup& ring = setup_.tenant[tenant];
     if (covers(ring.cq_base, uint64_t{kCompletionBytes} * ring.cq_size, event.address, bytes)) {
@@ -1753,6 +1761,7 @@ void Testbench::on_write(const WriteEvent& event) {
     }
     if (covers(ring.save_base, YR_SAVE_AREA_BYTES, address, bytes)) {
       if (state.trees == 0) fail(where + ": save area of tenant " + std::to_string(tenant) + " with no TREE");
+      sched_save_write(tenant, address, bytes, !failed);
       if (failed) error_events_.push_back(ErrorEvent{event.cycle, false, address, static_cast<unsigned>(bytes)});
       return;
     }

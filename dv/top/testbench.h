@@ -16,6 +16,7 @@
 #include "lite_driver.h"
 #include "memory.h"
 #include "ref_model.h"
+#include "service.h"
 #include "setup.h"
 
 namespace yr {
@@ -166,6 +167,27 @@ class Testbench {
   std::string running_commands() const;
   bool claimable(uint32_t physical) const;
 
+  // Scheduler measurements, triggers and repeated jobs (testbench_sched.cpp)
+  bool sched_directive(const Line& line);
+  void sched_step();
+  void sched_before_doorbell(const Command& command);
+  void sched_after_score(const Command& command);
+  bool sched_repeat_output(const Command& command);
+  void sched_traffic(bool read, uint64_t address, uint64_t bytes);
+  void sched_save_write(unsigned tenant, uint64_t address, uint64_t bytes, bool done);
+  void sched_save_read(unsigned tenant, uint64_t address, uint64_t bytes);
+  void sched_reset();
+  void loop_start(const Line& line);
+  void loop_queue(const Line& tree);
+  void share_start(const Line& line);
+  void share_stop();
+  void share_step();
+  void share_report();
+  bool sharing_reads_due() const;
+  void latency_step();
+  void trigger_wait(const Line& line, bool read);
+  void counters_directive(const Line& line);
+
   void fail(const std::string& text);
   void note(const std::string& text);
 
@@ -225,6 +247,10 @@ class Testbench {
   bool final_started_ = false;
   bool final_checked_ = false;
   bool assertion_reported_ = false;
+
+  SchedState sched_;
+  bool latency_poll_pending_ = false;
+  bool latency_job_over_ = false;
 };
 
 }  // namespace yr

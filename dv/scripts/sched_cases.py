@@ -1,0 +1,305 @@
+#!/usr/bin/env python3
+"""Write the scheduler, spill and fill command files of dv/tests/cases."""
+
+import argparse
+import pathlib
+
+SAVE_ALL = "0x40_0200_0000..0x40_0210_0000"
+SQ_BASE = 0x40_0100_0000
+SQ_STRIDE = 0x4_0000
+SAVE_BASE = 0x40_0200_0000
+SAVE_STRIDE = 0x1_0000
+SAVE_BYTES = 33 * 1024
+
+
+def hex40(value):
+    text = f"{value:010x}"
+    return f"0x{text[:2]}_{text[2:6]}_{text[6:]}"
+
+
+def window(tenant):
+    return 0x40_2000_0000 + 0x2000_0000 * ((tenant - 3) % 16)
+
+
+class Job:
+    """One tenant's sequence, its prefix and the operands of one TREE."""
+
+    def __init__(self, tenant, seq, prefix, nodes=64, grp=1, slot=0):
+        self.tenant = tenant
+        self.seq = seq
+        self.prefix = prefix
+        self.nodes = nodes
+        self.grp = grp
+        base = window(tenant)
+        self.k = base
+        self.v = base + 0x0400_0000
+        operands = base + 0x1000_0000 + 0x0100_0000 * slot
+        self.par = operands
+        self.q = operands + 0x1000
+        self.kn = operands + 0x8000
+        self.vn = operands + 0xC000
+        self.out = operands + 0x2_0000
+
+    def data(self):
+        lines = []
+        if self.prefix:
+            lines.append(f"data addr={hex40(self.k)} rows={self.prefix}")
+            lines.append(f"data addr={hex40(self.v)} rows={self.prefix}")
+        lines.append(f"parents addr={hex40(self.par)} nodes={self.nodes} shape=random")
+        lines.append(f"data addr={hex40(self.q)} rows={self.nodes * self.grp}")
+        lines.append(f"data addr={hex40(self.kn)} rows={self.nodes}")
+        lines.append(f"data addr={hex40(self.vn)} rows={self.nodes}")
+        return lines
+
+    def create(self):
+        lines = [f"SEQ_NEW ten={self.tenant} seq={self.seq}"]
+        if self.prefix:
+            lines.append(f"APPEND seq={self.seq} tok={self.prefix} k={hex40(self.k)} v={hex40(self.v)}")
+        return lines
+
+    def tree(self, extra=""):
+        text = (f"TREE seq={self.seq} nodes={self.nodes} grp={self.grp} par={hex40(self.par)} "
+                f"q={hex40(self.q)} kn={hex40(self.kn)} vn={hex40(self.vn)} out={hex40(self.out)}")
+        return text + (" " + extra if extra else "")
+
+    def accept(self, extra=""):
+        return f"ACCEPT seq={self.seq} path=" + (" " + extra if extra else "")
+
+    def save_range(self):
+        low = SAVE_BASE + SAVE_STRIDE * self.tenant
+        return f"{hex40(low)}..{hex40(low + SAVE_BYTES)}"
+
+    def kn_range(self):
+        return f"{hex40(self.kn)}..{hex40(self.kn + 256 * self.nodes)}"
+
+
+def setup(jobs):
+    lines = []
+    for job in jobs:
+        lines += job.data()
+        lines += job.create()
+    lines.append("wait")
+    return lines
+
+
+def reference_runs(jobs):
+    """Run every job once, at most four at a time, so that no context is spilled."""
+    lines = ["", "# Run each job once without spills, for the golden values and the later bit-for-bit checks",
+             "repeats compare"]
+    for first in range(0, len(jobs), 4):
+        group = jobs[first:first + 4]
+        lines += [job.tree("expect=OK") for job in group]
+        lines += [job.accept("expect=OK") for job in group]
+        lines.append("wait")
+    return lines
+
+
+def fairness(args):
+    jobs = [Job(tenant, 200 + tenant, args.fair_prefix) for tenant in range(16)]
+    lines = ["# DR-13: 16 tenants at weights 1 to 4 backlogged with 64-row trees at 500-cycle latency",
+             "seed 70", "watchdog hang=3000000"]
+    lines += [f"tenant {job.tenant} weight={1 + job.tenant % 4}" for job in jobs]
+    lines += setup(jobs)
+    lines += reference_runs(jobs)
+    lines += ["", "# Keep every tenant backlogged and measure after a warm-up", "counters mark",
+              "mem read=500..500 write=500..500 rstall=10"]
+    lines += [job.tree("loop=2 expect=OK") for job in jobs]
+    lines += [f"wait cycles={args.fair_warmup}", "fairness start tenants=0..15 interval=10000 window=200000 target=5",
+              f"wait cycles={args.fair_measure}", "fairness stop", "loop stop", "wait",
+              "counters expect spills=moved fills=moved balanced=on", "check"]
+    return lines
+
+
+def start_latency(args):
+    busy = [Job(tenant, 220 + tenant, args.busy_prefix) for tenant in range(4)]
+    late = [Job(tenant, 220 + tenant, 64, nodes=16, grp=4) for tenant in range(4, 7)]
+    lines = ["# DR-12: a newly backlogged tenant starts within 2,500 cycles while all four contexts are busy",
+             "seed 71", "watchdog hang=1000000"]
+    lines += setup(busy + late)
+    lines += ["", "counters mark", "mem read=500..500 write=500..500 rstall=10"]
+    lines += [job.tree("expect=OK") for job in busy]
+    lines.append("wait cycles=20000")
+    for job in late:
+        lines += [f"# Tenant {job.tenant} has had no job, so it is newly backlogged",
+                  "measure start max_cycles=2500", job.tree("expect=OK"), f"wait ten={job.tenant}",
+                  "wait cycles=3000"]
+    lines += ["wait", "counters expect spills=moved fills=moved balanced=on", "check"]
+    return lines
+
+
+def short_jobs(args):
+    jobs = [Job(tenant, 230 + tenant, 512) for tenant in range(3)]
+    short = Job(3, 233, 16)
+    lines = ["# DR-7: a tenant with short TREEs back to back takes no more than its weight share",
+             "seed 72", "watchdog hang=2000000"]
+    lines += setup(jobs + [short])
+    lines += reference_runs(jobs + [short])
+    lines += ["", "counters mark", "mem read=100..200 write=100..200 rstall=10"]
+    lines += [job.tree("loop=2 expect=OK") for job in jobs + [short]]
+    lines += ["wait cycles=50000",
+              "fairness start tenants=0..3 upper=3 report=0,1,2 interval=10000 window=100000 target=5",
+              f"wait cycles={args.short_measure}", "fairness stop", "loop stop", "wait",
+              "counters expect spills=zero fills=zero", "check"]
+    return lines
+
+
+def few_rows(args):
+    jobs = [Job(0, 240, 512), Job(1, 241, 512), Job(2, 242, 1024, nodes=1, grp=2), Job(3, 243, 1024, nodes=1, grp=2)]
+    lines = ["# R2-5: jobs of two query rows take no more than their share against 64-row jobs",
+             "seed 73", "watchdog hang=2000000"]
+    lines += setup(jobs)
+    lines += reference_runs(jobs)
+    lines += ["", "counters mark", "mem read=100..200 write=100..200 rstall=10"]
+    lines += [job.tree("loop=2 expect=OK") for job in jobs]
+    lines += ["wait cycles=50000",
+              "fairness start tenants=0..3 upper=2,3 report=0,1 rows=2:2,3:2 interval=10000 window=100000 target=5",
+              f"wait cycles={args.short_measure}", "fairness stop", "loop stop", "wait",
+              "counters expect spills=zero fills=zero", "check"]
+    return lines
+
+
+def blocked_rings(args):
+    main = Job(0, 250, 8192)
+    locked = Job(1, 251, 64, nodes=1, grp=1)
+    halted = Job(2, 252, 16, nodes=4, grp=1)
+    full = Job(3, 253, 16, nodes=4, grp=1)
+    lock_tokens = 1024
+    lock_k = window(1) + 0x0800_0000
+    lock_v = window(1) + 0x0C00_0000
+    sq2 = SQ_BASE + SQ_STRIDE * 2
+    lines = ["# R2-4: halted, completion-full and lock-waiting rings do not throttle another tenant's stream",
+             "seed 74", "mem read=10..40 write=10..40", "tenant 3 cq=4"]
+    lines += setup([main, locked, halted, full])
+    lines += [f"data addr={hex40(lock_k)} rows={lock_tokens}", f"data addr={hex40(lock_v)} rows={lock_tokens}"]
+    lines += ["", "# Tenant 2 halts on a failed fetch of its TREE",
+              f"error read range={hex40(sq2)}..{hex40(sq2 + 0x1000)} count=1",
+              halted.tree("expect=OK"), "wait cycles=2000", "reg read RING_STATUS ten=2 mask=3 expect=3",
+              "", "# Tenant 3 fills its completion ring and then queues a TREE",
+              "cq hold ten=3", "SEQ_NEW ten=3 seq=300", "SEQ_NEW ten=3 seq=301", "SEQ_NEW ten=3 seq=302",
+              "wait ten=3", full.tree("expect=OK"), "wait cycles=2000", "expect pending=1 ten=3",
+              "", "# Tenant 0's tree runs while tenant 1's TREE waits behind an APPEND of its sequence",
+              "mem read=500..500 write=500..500 rstall=10", "counters mark", "measure min_read_share=85",
+              main.tree("expect=OK"),
+              f"APPEND seq={locked.seq} tok={lock_tokens} k={hex40(lock_k)} v={hex40(lock_v)} expect=OK",
+              locked.tree("expect=OK"), "wait ten=0", "counters expect spills=zero fills=zero",
+              "", "# Release the blocked rings", "cq release ten=3", "reg write RING_CTRL ten=2 value=3",
+              "wait", "expect errors=1", "check"]
+    return lines
+
+
+def spill_free_abort(args):
+    jobs = [Job(tenant, 260 + tenant, 256) for tenant in range(5)]
+    lines = ["# FREE of a spilled job's sequence, abort of a spilled job, and both together",
+             "seed 75", "watchdog hang=1000000"]
+    lines += setup(jobs)
+    lines += ["", "counters mark", "mem read=100..200 write=100..200 rstall=10",
+              jobs[0].tree("expect=OK"), jobs[1].tree("expect=AXI_ERROR"), jobs[2].tree("expect=AXI_ERROR"),
+              jobs[3].tree("expect=OK"), jobs[4].tree("expect=OK"),
+              "", "# Free tenant 0's sequence once its job has been spilled",
+              f"wait write range={jobs[0].save_range()} timeout=400000", f"FREE seq={jobs[0].seq} expect=OK",
+              "", "# Fail tenant 1's tree-token read after its job has been spilled",
+              f"wait write range={jobs[1].save_range()} timeout=400000",
+              f"error read range={jobs[1].kn_range()} count=1 resp=decerr",
+              "", "# Free tenant 2's sequence after its spill, then fail its job",
+              f"wait write range={jobs[2].save_range()} timeout=400000", f"FREE seq={jobs[2].seq} expect=OK",
+              f"error read range={jobs[2].kn_range()} count=1 resp=slverr",
+              "wait", "expect errors=2", "counters expect spills=moved fills=moved", "check"]
+    return lines
+
+
+def spill_axi_error(args):
+    jobs = [Job(tenant, 270 + tenant, 256) for tenant in range(5)]
+    lines = ["# SLVERR and DECERR on a spill write and on a fill read: the job fails, the others go on",
+             "seed 76", "watchdog hang=1000000"]
+    lines += setup(jobs)
+    lines += ["mem read=100..200 write=100..200 rstall=10"]
+    phases = [("write", "slverr"), ("read", "decerr"), ("write", "decerr"), ("read", "slverr")]
+    for index, (kind, response) in enumerate(phases, start=1):
+        what = "spill write" if kind == "write" else "fill read"
+        lines += ["", f"# {response.upper()} on the first {what}", "counters mark",
+                  f"error {kind} range={SAVE_ALL} count=1 resp={response}"]
+        lines += [job.tree() for job in jobs]
+        lines += ["wait", f"expect errors={index}", "counters expect spills=moved"]
+        lines += [job.accept("expect=OK") for job in jobs]
+        lines += ["wait", "check"]
+    return lines
+
+
+def spill_reset(args):
+    jobs = [Job(tenant, 280 + tenant, 256) for tenant in range(5)]
+    step = Job(0, 290, 40, nodes=8, grp=2, slot=1)
+    lines = ["# Reset while a spill write and while a fill read is in flight, then a serving step",
+             "seed 77", "watchdog hang=1000000"]
+    for trigger in ("write", "read"):
+        what = "spill write" if trigger == "write" else "fill read"
+        lines += [""]
+        lines += setup(jobs)
+        lines += ["mem read=100..200 write=100..200 rstall=10"]
+        lines += [job.tree() for job in jobs]
+        lines += [f"# Reset with a {what} outstanding",
+                  f"wait {trigger} range={SAVE_ALL} timeout=400000", "reset cycles=3",
+                  "mem read=1..4 write=1..4 rstall=0"]
+        lines += ["# A serving step on the same sequence numbers"]
+        lines += step.data()
+        lines += [f"SEQ_NEW ten=0 seq={jobs[0].seq} expect=OK",
+                  f"APPEND seq={jobs[0].seq} tok=40 k={hex40(step.k)} v={hex40(step.v)} expect=OK",
+                  f"FORK seq={jobs[0].seq} new={step.seq} expect=OK",
+                  Job(0, step.seq, 40, nodes=8, grp=2, slot=1).tree("expect=OK"),
+                  f"ACCEPT seq={step.seq} path=0,2,5 expect=OK",
+                  f"FREE seq={jobs[0].seq} expect=OK", f"FREE seq={step.seq} expect=OK", "wait", "check"]
+        lines += [f"SEQ_NEW ten={job.tenant} seq={job.seq} expect=OK" for job in jobs[1:]]
+        lines += ["wait"] + [f"FREE seq={job.seq} expect=OK" for job in jobs[1:]] + ["wait"]
+    return lines
+
+
+def spill_last_page(args):
+    busy = [Job(tenant, 300 + tenant, args.busy_prefix) for tenant in range(1, 4)]
+    victim = Job(0, 300, 256, nodes=16, grp=4)
+    late = Job(4, 304, 64, nodes=16, grp=4)
+    lines = ["# A tenant becomes owed service just as the victim issues its last pages",
+             "seed 78", "watchdog hang=1000000"]
+    lines += setup(busy + [victim, late])
+    lines += ["", "counters mark", "mem read=300..500 write=300..500 rstall=10"]
+    lines += [job.tree("expect=OK") for job in busy]
+    for delay in (0, 150, 400):
+        lines += ["", f"# Tenant 4's doorbell {delay} cycles after the read of the victim's last prefix page",
+                  victim.tree("expect=OK"), f"wait read seq={victim.seq} block=last timeout=600000"]
+        if delay:
+            lines.append(f"wait cycles={delay}")
+        lines += [late.tree("expect=OK"), "wait ten=0", "wait ten=4", victim.accept("expect=OK"),
+                  late.accept("expect=OK"), "wait ten=0", "wait ten=4"]
+    lines += ["wait", "counters expect spills=moved fills=moved balanced=on", "check"]
+    return lines
+
+
+CASES = {
+    "sched_fairness": fairness,
+    "sched_start_latency": start_latency,
+    "sched_short_jobs": short_jobs,
+    "sched_few_rows": few_rows,
+    "sched_blocked_rings": blocked_rings,
+    "spill_free_abort": spill_free_abort,
+    "spill_axi_error": spill_axi_error,
+    "spill_reset": spill_reset,
+    "spill_last_page": spill_last_page,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", type=pathlib.Path, default=pathlib.Path("dv/tests/cases"))
+    parser.add_argument("--fair-prefix", type=int, default=512)
+    parser.add_argument("--fair-warmup", type=int, default=200000)
+    parser.add_argument("--fair-measure", type=int, default=600000)
+    parser.add_argument("--busy-prefix", type=int, default=1536)
+    parser.add_argument("--short-measure", type=int, default=300000)
+    args = parser.parse_args()
+    for name, build in CASES.items():
+        lines = build(args)
+        text = f"# Generated by dv/scripts/sched_cases.py\n{lines[0]}\n" + "\n".join(lines[1:]) + "\n"
+        (args.out / f"{name}.cmd").write_text(text)
+        print(f"sched_cases: wrote {name}.cmd ({len(lines)} lines)")
+
+
+if __name__ == "__main__":
+    main()

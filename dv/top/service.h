@@ -1,0 +1,111 @@
+// Service share and start latency measurement
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "command_file.h"
+#include "descriptor.h"
+
+namespace yr {
+
+// One reading of every measured tenant's ARRAY_CYCLES, widened past the 32-bit wrap
+struct ServiceSample {
+  uint64_t start = 0;
+  std::array<uint64_t, kTenants> cycle{};
+  std::array<uint64_t, kTenants> value{};
+};
+
+enum class ShareCheck { kBoth, kUpper, kReport };
+
+struct ShareSettings {
+  std::vector<unsigned> tenants;
+  std::array<uint32_t, kTenants> weight{};
+  std::array<ShareCheck, kTenants> check{};
+  std::array<double, kTenants> cost_per_cycle{};
+  uint64_t interval = 10000;
+  uint64_t window = 200000;
+  double target = 0.05;
+};
+
+struct ShareResult {
+  unsigned windows = 0;
+  double worst_relative = 0.0;
+  double worst_points = 0.0;
+  unsigned worst_tenant = 0;
+  uint64_t worst_window = 0;
+  double worst_share = 0.0;
+  double worst_weight_share = 0.0;
+  std::vector<std::string> starved;
+  std::array<double, kTenants> low_share{};
+  std::array<double, kTenants> high_share{};
+  std::string error;
+};
+
+// Shares of array-busy cycles over every window that the samples span
+ShareResult evaluate_shares(const ShareSettings& settings, const std::vector<ServiceSample>& samples);
+
+// State of the scheduler measurements, triggers and repeated jobs in the testbench
+struct SchedState {
+  // Share measurement
+  bool sharing = false;
+  bool stopping = false;
+  ShareSettings share;
+  uint64_t next_round = 0;
+  unsigned round_reads = 0;
+  ServiceSample round;
+  std::array<uint32_t, kTenants> raw{};
+  std::array<uint64_t, kTenants> wide{};
+  std::array<bool, kTenants> seen{};
+  std::vector<ServiceSample> samples;
+
+  // Start latency of the next TREE
+  bool latency_next = false;
+  uint64_t latency_max = 0;
+  bool latency_active = false;
+  bool latency_done = false;
+  unsigned latency_tenant = 0;
+  uint64_t latency_serial = 0;
+  uint32_t latency_base = 0;
+  uint64_t latency_start = 0;
+  uint64_t latency_last_poll = 0;
+  uint64_t latency_poll_gap = 0;
+  unsigned latency_polls = 0;
+
+  // Traffic trigger
+  bool trigger_armed = false;
+  bool trigger_hit = false;
+  bool trigger_read = true;
+  uint64_t trigger_low = 0;
+  uint64_t trigger_high = 0;
+  uint64_t trigger_cycle = 0;
+
+  // Repeated TREE and ACCEPT pairs
+  bool looping = false;
+  std::deque<Line> queued;
+  std::map<uint64_t, Line> loop_accepts;
+  Line last_tree;
+  uint64_t loop_pairs = 0;
+
+  // Outputs of repeated jobs, compared bit for bit
+  bool compare_repeats = false;
+  std::map<uint64_t, std::vector<uint8_t>> outputs;
+  uint64_t repeats_compared = 0;
+
+  // Save-area beats written by each tenant's current job
+  std::array<std::set<uint64_t>, kTenants> saved{};
+  uint64_t save_reads = 0;
+  uint64_t save_writes = 0;
+
+  // SPILL_COUNT and FILL_COUNT at the last mark
+  bool counters_marked = false;
+  uint32_t spill_mark = 0;
+  uint32_t fill_mark = 0;
+};
+
+}  // namespace yr
