@@ -83,10 +83,14 @@ mutants:
 
 test: test-units test-top mutants
 
-# Measured targets: read-beat share of a 64-row tree over 8,192 tokens, and FORK of 32,768 tokens
+# Measured targets: read-beat share, FORK of 32,768 tokens, fairness of 16 tenants and start latency
+PERF_CASES := target_read_beats fork_timing sched_fairness sched_start_latency
+
 perf:
-	@bash dv/scripts/run_top.sh dv/tests/cases/target_read_beats.cmd dv/tests/cases/fork_timing.cmd
-	@grep -h "measure:" $(BUILD)/dv/top/run/target_read_beats/sim.log $(BUILD)/dv/top/run/fork_timing/sim.log
+	@bash dv/scripts/run_top.sh $(foreach c,$(PERF_CASES),dv/tests/cases/$(c).cmd); status=$$?; \
+	for c in $(PERF_CASES); do \
+	  grep -h "measure:" $(BUILD)/dv/top/run/$$c/sim.log || { echo "perf: $$c printed no figure"; status=1; }; \
+	done; exit $$status
 
 model:
 	@bash model/run.sh

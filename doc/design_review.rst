@@ -86,8 +86,9 @@ them as XFAIL until then. The unit testbenches named here pass.
      - high
      - The jump is allowed once per round and charged to the deficit, which may go negative and
        carries over between jobs. Only a tenant idle for a whole round is newly backlogged.
-     - None yet. Planned: a fairness case with one tenant sending short TREEs back to back among
-       backlogged tenants.
+     - Case ``sched_short_jobs`` (a weight-1 tenant repeating 64-row trees over 16 tokens beside
+       three tenants on 512-token trees, its share of array cycles checked against a quarter in
+       every 100,000-cycle window)
    * - DR-8
      - Interleaved decoding of four sequences puts every page of each in one count bank under a
        global allocation rotation, and a single-port bank cannot do a read-modify-write every
@@ -132,8 +133,9 @@ them as XFAIL until then. The unit testbenches named here pass.
        job is in setup, the stream is held to 9 tags, look-ahead fills stop and the preempted job
        keeps at most 3 pages in flight. Contexts are spilled as soon as their visit ends when
        tenants outnumber contexts.
-     - None yet. Planned: a start-latency case at 500-cycle latency with all four contexts busy,
-       timed from the doorbell to the first array cycle.
+     - Case ``sched_start_latency`` (three newly backlogged tenants, one after the other, with all
+       four contexts busy at 500-cycle latency and 10% R stalls, each timed from its doorbell to
+       its first array cycle against 2,500 cycles), run by ``make perf``
    * - DR-13
      - The plan read "within 5% of its weight share" as 5 percentage points, which passes a
        weight-1 tenant that gets nothing in a window. Read as written, the target cannot be met
@@ -143,8 +145,9 @@ them as XFAIL until then. The unit testbenches named here pass.
      - The target is kept and measured as written. The quantum defaults to one 64-row page per
        weight unit, and a no-starvation check runs per window. A miss goes into the known issues
        with this arithmetic.
-     - None yet. Planned: 16 tenants at weights 1 to 4, reporting the worst relative deviation
-       per tenant and 200,000-cycle window.
+     - Case ``sched_fairness`` (16 tenants at weights 1 to 4 at 500-cycle latency and 10% R
+       stalls, the worst relative deviation over every 200,000-cycle window stepped by 10,000
+       cycles, and no window without service for any tenant), run by ``make perf``
    * - R2-1
      - A FORK or FREE walk reads the table from memory and merges each beat with the cache and
        the write-back buffer. A beat read before a write-back landed is stale. When that
@@ -182,17 +185,18 @@ them as XFAIL until then. The unit testbenches named here pass.
      - high
      - The hold applies only while a dispatchable TREE is in fetch or a job is in setup or fill.
        Halted, completion-full and lock-waiting rings do not count.
-     - Partly: unit ``sched`` checks the hold output against the rule in random traffic. Planned:
-       each of the three blocked rings beside a running TREE, with the read-beat share measured.
+     - Unit ``sched`` (the hold output against the rule in random traffic), case
+       ``sched_blocked_rings`` (a halted ring, a full completion ring and a lock-waiting TREE
+       beside the 8,192-token tree, which must still reach 85% of cycles with a read beat)
    * - R2-5
      - A page is charged 4R array cycles, so a job with one query row pays 4 cycles for a page
        that takes 256 read beats. Jobs with few rows take more than their weighted share of the
        port.
      - high
      - A page costs the larger of its array cycles and its read beats.
-     - Partly: the scheduler charges a page the larger of its array cycles and its read beats,
-       and unit ``sched`` checks weighted shares. Planned: a fairness case with jobs of one to four
-       query rows beside 64-row jobs.
+     - Unit ``sched`` (weighted shares), case ``sched_few_rows`` (two tenants with two query rows
+       beside two with 64, the few-row tenants' share of charged service checked against their
+       weight share in every 100,000-cycle window)
    * - R2-6
      - A chain of FORKs, each child numbered one below its parent and adding one page, keeps
        i + q constant, so every block of the last sequence comes from one list and sits in one

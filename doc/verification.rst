@@ -27,6 +27,9 @@ document, and every TREE output is scored against float64 golden values computed
      - Default configuration and register programming
    * - ``dv/top/random_case.{h,cpp}``
      - Random command streams
+   * - ``dv/top/testbench_sched.cpp``, ``dv/top/service.{h,cpp}``
+     - Fairness and start-latency measurements, traffic triggers, repeated jobs and the spill
+       checks
    * - ``dv/top/yr_engine_checks.sv``
      - Concurrent handshake assertions, bound into ``yr_engine``
    * - ``dv/top/main.cpp``
@@ -35,6 +38,8 @@ document, and every TREE output is scored against float64 golden values computed
      - Self-test of the memory model, and the reference model run on its own
    * - ``dv/scripts/golden.py``, ``dv/scripts/run_top.sh``
      - Golden values and scoring, and the runner
+   * - ``dv/scripts/sched_cases.py``
+     - Writes the scheduler and spill command files (``sched_*.cmd``, ``spill_*.cmd``)
    * - ``dv/tests/cases/*.cmd``, ``dv/tests/known_issues.txt``
      - Command files and the known-issues list
 
@@ -138,6 +143,10 @@ the tenant that owns its sequence at submission (for SEQ_NEW, ``ten``), unless t
    * - ``opcode=``, ``grp=``, ``arg=``, ``count=``, ``addr0=`` to ``addr4=``, ``byteN=``
      - Raw descriptor fields, applied last, for fields that a command does not use, bad
        opcodes and reserved bytes.
+   * - ``loop=N``
+     - On a TREE: submit the TREE and an ACCEPT of the empty path N times, and the pair once
+       more whenever one of these ACCEPTs completes, until ``loop stop``. The stand-alone
+       reference model runs the pair once.
 
 Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` and may contain
 ``_``. A range is written ``LOW..HIGH``.
@@ -198,6 +207,29 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
      - Waits for a quiet engine, then reads ``USED`` and the pages of every tenant
    * - ``lite stall=P``, ``watchdog cycles= hang=``
      - Random BREADY and RREADY stalls on the register port, and the watchdog limits
+   * - ``loop stop``
+     - Stops submitting repeated TREE and ACCEPT pairs
+   * - ``repeats compare``
+     - From now on a successful TREE whose inputs (prefix rows, operands, ``grp`` and scale)
+       equal those of an earlier TREE is compared with that TREE's output bit for bit and is
+       not dumped. The first run of each input is dumped and scored as usual.
+   * - ``fairness start tenants=LIST [interval=] [window=] [target=] [upper=LIST]
+       [report=LIST] [rows=T:R,...]``, ``fairness stop``
+     - Share measurement (see below). ``upper`` tenants are checked only for taking more than
+       their weight share, ``report`` tenants only for starvation, and ``rows`` gives the query
+       rows of a tenant whose jobs have fewer than 64
+   * - ``measure start [max_cycles=N]``
+     - Start latency of the next TREE (see below), failing above N cycles
+   * - ``wait read|write range=LOW..HIGH [timeout=N]``, ``wait read seq=S block=B|last``
+     - Waits for the next read burst (AR handshake) or write burst (last W beat) that overlaps
+       the range or the pool page of block B of sequence S, and fails after N cycles (2,000,000
+       by default)
+   * - ``counters mark``, ``counters expect spills=moved|zero fills=moved|zero [balanced=on]``
+     - Reads ``SPILL_COUNT`` and ``FILL_COUNT``, and checks their change since the mark.
+       ``balanced`` requires as many fills as spills, which holds when no job ended while
+       spilled
+   * - ``expect errors=N``
+     - Exactly N bursts have had an injected error response since the start of the run
 
 At the end of every case the harness waits for the last completions and their MSI writes, then
 runs the final check.
@@ -280,6 +312,11 @@ Checks
      - End of the case (every page when the pool has at most 8,192 pages)
    * - TREE outputs within 2 BF16 ulps of float64 for at least 99.9% of elements
      - End of the case, by ``golden.py``
+   * - A TREE repeated on the same inputs writes the same output bits as its first run
+     - Every completion after ``repeats compare``
+   * - A read of a save area covers only beats that the tenant's current job wrote there and
+       whose write response has arrived
+     - Every AR handshake on a save area
 
 Accuracy
 ~~~~~~~~
@@ -294,6 +331,36 @@ An output element is within 2 ulps when ``|got - exact| <= 2 ulp(exact)``, where
 ``|x| < 2^-126``. An exact NaN requires a NaN and an exact infinity the same infinity. The share
 of elements within 2 ulps over all TREEs of a case must be at least 99.9%. The data directives
 draw values from a normal distribution, so no operand is subnormal.
+
+Fairness and start latency
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both figures are taken at the register port from ``ARRAY_CYCLES`` of the Registers document,
+which counts the cycles in which the QK array takes a query row of one of the tenant's jobs.
+
+For fairness the harness reads ``ARRAY_CYCLES`` of every measured tenant once per interval (10,000
+cycles unless the case gives less), widening each 32-bit reading over its wrap. For every pair of
+readings that are at least one window apart (200,000 cycles) it takes each tenant's increase,
+divides it by the sum over the measured tenants, and compares that share with the tenant's weight
+share (its ``WEIGHT`` over the sum of the measured tenants' weights). Windows therefore start at
+every reading, so they are stepped by the interval. The run prints each tenant's lowest and
+highest share, and one ``measure:`` line with the worst relative deviation
+(``|share - weight share| / weight share``), the tenant and window where it occurred, and beside
+it the worst deviation in percentage points. A tenant with no array cycle in a window fails the
+case, and so does a worst relative deviation above the target (5%). The 16 readings of one round
+are taken one after the other, about 5 cycles apart, so a window's end points differ between
+tenants by less than 100 cycles.
+
+A job with R < 64 query rows takes 4 R array cycles per page and is charged the larger of that
+and 256, as the Interface specification states. With ``rows=`` the harness scales such a tenant's
+array cycles by ``max(4 R, 256) / 4 R``, so that its share is the share of charged service.
+
+For the start latency the harness reads the tenant's ``ARRAY_CYCLES``, rings the doorbell of its
+TREE as the next transfer on the register port, and then reads ``ARRAY_CYCLES`` back to back until
+it moves. The figure runs from the response of the first read to the response of the read that
+saw the change. It is an upper bound on the time from the doorbell to the first array cycle, by
+at most the poll interval, which the run prints beside it (about 5 to 10 cycles on an otherwise
+quiet register port). The tenant must have had no job before, so that it is newly backlogged.
 
 Test plan
 ---------
@@ -388,6 +455,45 @@ Test plan
    * - ``mem_latency_1``, ``mem_latency_500``
      - One workload with single-cycle memory, and with latency 1 to 500, 30% R stalls, AR, AW
        and W backpressure and a change of settings mid-run
+   * - ``sched_fairness``
+     - DR-13: 16 tenants at weights 1 to 4 (four of each), each repeating a 64-row TREE over a
+       256-token prefix and an ACCEPT of the empty path at 500-cycle latency and 10% R stalls,
+       measured over 400,000 cycles after a warm-up of 100,000, with ``SPILL_COUNT`` and
+       ``FILL_COUNT`` moving and equal at the end. Each job is first run alone, four at a time,
+       and every repeat must equal that run bit for bit
+   * - ``sched_start_latency``
+     - DR-12: four tenants on 64-row trees over 1,536 tokens at 500-cycle latency and 10% R
+       stalls, then the TREEs of three newly backlogged tenants one after the other, each
+       measured against 2,500 cycles
+   * - ``sched_short_jobs``
+     - DR-7: three tenants repeating 64-row trees over 512 tokens and one repeating 64-row trees
+       over 16 tokens, all at weight 1, the short-job tenant checked against taking more than a
+       quarter of the array cycles in any 100,000-cycle window, no spill or fill with four
+       tenants
+   * - ``sched_few_rows``
+     - R2-5: two tenants repeating trees of two query rows over 1,024 tokens beside two
+       repeating 64-row trees over 512 tokens, the few-row tenants checked against taking more
+       than their share of charged service, no spill or fill
+   * - ``sched_blocked_rings``
+     - R2-4: a halted ring (failed fetch of its TREE), a ring whose completion ring is full with
+       a TREE queued, and a TREE waiting on its sequence behind an APPEND of 1,024 tokens, all
+       beside the read-beat target tree of ``target_read_beats``, which must still reach 85%
+   * - ``spill_free_abort``
+     - Five tenants on four contexts: FREE of a spilled job's sequence (counts drop, pages wait
+       for the job), a spilled job failed by DECERR on its tree-token read after its fill, and
+       both on one job
+   * - ``spill_axi_error``
+     - SLVERR and DECERR on the first spill write and on the first fill read, each in a round of
+       five tenants: that job completes with AXI_ERROR, the others with OK, and the pool is
+       whole afterwards
+   * - ``spill_reset``
+     - A reset while a spill write is outstanding and again while a fill read is outstanding,
+       register reads in the first cycles after each, then a serving step on the same sequence
+       numbers
+   * - ``spill_last_page``
+     - A fifth tenant's doorbell 0, 150 and 400 cycles after the victim's read of its last
+       prefix page, so that the victim has its last pages in flight when the tenant becomes
+       owed service. Outputs, counts and counters checked
 
 The runner also runs the memory model's self-test (legal random traffic with latency, stalls,
 interleaving and reordering, error injection, and one hand-made breach of each rule), the
@@ -427,7 +533,10 @@ figures below.
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The fairness and start-latency targets, a spill at a job's last page and the assertion that no
-context is spilled with tickets in flight (DR-6) are inside the engine and are left to the unit
-testbenches. The free-list choice
-(block ``i`` from list ``(i + offset) mod 16``) is not visible at the ports.
+Whether a spill or fill starts on a context with tickets in flight (DR-6) is not visible at the
+ports. The scheduler's assertion covers it. ``spill_last_page`` shows only that outputs, counts
+and counters stay right when a tenant becomes owed service near the victim's last page, not
+whether the engine finalized or spilled it. A job that fails while spilled (a draft-row write
+that fails before the job is filled again) is not arranged by any case, because the scratch pages
+are chosen by the engine. The free-list choice (block ``i`` from list ``(i + offset) mod 16``) is
+not visible at the ports.

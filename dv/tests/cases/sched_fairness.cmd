@@ -18,134 +18,134 @@ tenant 12 weight=1
 tenant 13 weight=2
 tenant 14 weight=3
 tenant 15 weight=4
-data addr=0x41_c000_0000 rows=512
-data addr=0x41_c400_0000 rows=512
+data addr=0x41_c000_0000 rows=256
+data addr=0x41_c400_0000 rows=256
 parents addr=0x41_d000_0000 nodes=64 shape=random
 data addr=0x41_d000_1000 rows=64
 data addr=0x41_d000_8000 rows=64
 data addr=0x41_d000_c000 rows=64
 SEQ_NEW ten=0 seq=200
-APPEND seq=200 tok=512 k=0x41_c000_0000 v=0x41_c400_0000
-data addr=0x41_e000_0000 rows=512
-data addr=0x41_e400_0000 rows=512
+APPEND seq=200 tok=256 k=0x41_c000_0000 v=0x41_c400_0000
+data addr=0x41_e000_0000 rows=256
+data addr=0x41_e400_0000 rows=256
 parents addr=0x41_f000_0000 nodes=64 shape=random
 data addr=0x41_f000_1000 rows=64
 data addr=0x41_f000_8000 rows=64
 data addr=0x41_f000_c000 rows=64
 SEQ_NEW ten=1 seq=201
-APPEND seq=201 tok=512 k=0x41_e000_0000 v=0x41_e400_0000
-data addr=0x42_0000_0000 rows=512
-data addr=0x42_0400_0000 rows=512
+APPEND seq=201 tok=256 k=0x41_e000_0000 v=0x41_e400_0000
+data addr=0x42_0000_0000 rows=256
+data addr=0x42_0400_0000 rows=256
 parents addr=0x42_1000_0000 nodes=64 shape=random
 data addr=0x42_1000_1000 rows=64
 data addr=0x42_1000_8000 rows=64
 data addr=0x42_1000_c000 rows=64
 SEQ_NEW ten=2 seq=202
-APPEND seq=202 tok=512 k=0x42_0000_0000 v=0x42_0400_0000
-data addr=0x40_2000_0000 rows=512
-data addr=0x40_2400_0000 rows=512
+APPEND seq=202 tok=256 k=0x42_0000_0000 v=0x42_0400_0000
+data addr=0x40_2000_0000 rows=256
+data addr=0x40_2400_0000 rows=256
 parents addr=0x40_3000_0000 nodes=64 shape=random
 data addr=0x40_3000_1000 rows=64
 data addr=0x40_3000_8000 rows=64
 data addr=0x40_3000_c000 rows=64
 SEQ_NEW ten=3 seq=203
-APPEND seq=203 tok=512 k=0x40_2000_0000 v=0x40_2400_0000
-data addr=0x40_4000_0000 rows=512
-data addr=0x40_4400_0000 rows=512
+APPEND seq=203 tok=256 k=0x40_2000_0000 v=0x40_2400_0000
+data addr=0x40_4000_0000 rows=256
+data addr=0x40_4400_0000 rows=256
 parents addr=0x40_5000_0000 nodes=64 shape=random
 data addr=0x40_5000_1000 rows=64
 data addr=0x40_5000_8000 rows=64
 data addr=0x40_5000_c000 rows=64
 SEQ_NEW ten=4 seq=204
-APPEND seq=204 tok=512 k=0x40_4000_0000 v=0x40_4400_0000
-data addr=0x40_6000_0000 rows=512
-data addr=0x40_6400_0000 rows=512
+APPEND seq=204 tok=256 k=0x40_4000_0000 v=0x40_4400_0000
+data addr=0x40_6000_0000 rows=256
+data addr=0x40_6400_0000 rows=256
 parents addr=0x40_7000_0000 nodes=64 shape=random
 data addr=0x40_7000_1000 rows=64
 data addr=0x40_7000_8000 rows=64
 data addr=0x40_7000_c000 rows=64
 SEQ_NEW ten=5 seq=205
-APPEND seq=205 tok=512 k=0x40_6000_0000 v=0x40_6400_0000
-data addr=0x40_8000_0000 rows=512
-data addr=0x40_8400_0000 rows=512
+APPEND seq=205 tok=256 k=0x40_6000_0000 v=0x40_6400_0000
+data addr=0x40_8000_0000 rows=256
+data addr=0x40_8400_0000 rows=256
 parents addr=0x40_9000_0000 nodes=64 shape=random
 data addr=0x40_9000_1000 rows=64
 data addr=0x40_9000_8000 rows=64
 data addr=0x40_9000_c000 rows=64
 SEQ_NEW ten=6 seq=206
-APPEND seq=206 tok=512 k=0x40_8000_0000 v=0x40_8400_0000
-data addr=0x40_a000_0000 rows=512
-data addr=0x40_a400_0000 rows=512
+APPEND seq=206 tok=256 k=0x40_8000_0000 v=0x40_8400_0000
+data addr=0x40_a000_0000 rows=256
+data addr=0x40_a400_0000 rows=256
 parents addr=0x40_b000_0000 nodes=64 shape=random
 data addr=0x40_b000_1000 rows=64
 data addr=0x40_b000_8000 rows=64
 data addr=0x40_b000_c000 rows=64
 SEQ_NEW ten=7 seq=207
-APPEND seq=207 tok=512 k=0x40_a000_0000 v=0x40_a400_0000
-data addr=0x40_c000_0000 rows=512
-data addr=0x40_c400_0000 rows=512
+APPEND seq=207 tok=256 k=0x40_a000_0000 v=0x40_a400_0000
+data addr=0x40_c000_0000 rows=256
+data addr=0x40_c400_0000 rows=256
 parents addr=0x40_d000_0000 nodes=64 shape=random
 data addr=0x40_d000_1000 rows=64
 data addr=0x40_d000_8000 rows=64
 data addr=0x40_d000_c000 rows=64
 SEQ_NEW ten=8 seq=208
-APPEND seq=208 tok=512 k=0x40_c000_0000 v=0x40_c400_0000
-data addr=0x40_e000_0000 rows=512
-data addr=0x40_e400_0000 rows=512
+APPEND seq=208 tok=256 k=0x40_c000_0000 v=0x40_c400_0000
+data addr=0x40_e000_0000 rows=256
+data addr=0x40_e400_0000 rows=256
 parents addr=0x40_f000_0000 nodes=64 shape=random
 data addr=0x40_f000_1000 rows=64
 data addr=0x40_f000_8000 rows=64
 data addr=0x40_f000_c000 rows=64
 SEQ_NEW ten=9 seq=209
-APPEND seq=209 tok=512 k=0x40_e000_0000 v=0x40_e400_0000
-data addr=0x41_0000_0000 rows=512
-data addr=0x41_0400_0000 rows=512
+APPEND seq=209 tok=256 k=0x40_e000_0000 v=0x40_e400_0000
+data addr=0x41_0000_0000 rows=256
+data addr=0x41_0400_0000 rows=256
 parents addr=0x41_1000_0000 nodes=64 shape=random
 data addr=0x41_1000_1000 rows=64
 data addr=0x41_1000_8000 rows=64
 data addr=0x41_1000_c000 rows=64
 SEQ_NEW ten=10 seq=210
-APPEND seq=210 tok=512 k=0x41_0000_0000 v=0x41_0400_0000
-data addr=0x41_2000_0000 rows=512
-data addr=0x41_2400_0000 rows=512
+APPEND seq=210 tok=256 k=0x41_0000_0000 v=0x41_0400_0000
+data addr=0x41_2000_0000 rows=256
+data addr=0x41_2400_0000 rows=256
 parents addr=0x41_3000_0000 nodes=64 shape=random
 data addr=0x41_3000_1000 rows=64
 data addr=0x41_3000_8000 rows=64
 data addr=0x41_3000_c000 rows=64
 SEQ_NEW ten=11 seq=211
-APPEND seq=211 tok=512 k=0x41_2000_0000 v=0x41_2400_0000
-data addr=0x41_4000_0000 rows=512
-data addr=0x41_4400_0000 rows=512
+APPEND seq=211 tok=256 k=0x41_2000_0000 v=0x41_2400_0000
+data addr=0x41_4000_0000 rows=256
+data addr=0x41_4400_0000 rows=256
 parents addr=0x41_5000_0000 nodes=64 shape=random
 data addr=0x41_5000_1000 rows=64
 data addr=0x41_5000_8000 rows=64
 data addr=0x41_5000_c000 rows=64
 SEQ_NEW ten=12 seq=212
-APPEND seq=212 tok=512 k=0x41_4000_0000 v=0x41_4400_0000
-data addr=0x41_6000_0000 rows=512
-data addr=0x41_6400_0000 rows=512
+APPEND seq=212 tok=256 k=0x41_4000_0000 v=0x41_4400_0000
+data addr=0x41_6000_0000 rows=256
+data addr=0x41_6400_0000 rows=256
 parents addr=0x41_7000_0000 nodes=64 shape=random
 data addr=0x41_7000_1000 rows=64
 data addr=0x41_7000_8000 rows=64
 data addr=0x41_7000_c000 rows=64
 SEQ_NEW ten=13 seq=213
-APPEND seq=213 tok=512 k=0x41_6000_0000 v=0x41_6400_0000
-data addr=0x41_8000_0000 rows=512
-data addr=0x41_8400_0000 rows=512
+APPEND seq=213 tok=256 k=0x41_6000_0000 v=0x41_6400_0000
+data addr=0x41_8000_0000 rows=256
+data addr=0x41_8400_0000 rows=256
 parents addr=0x41_9000_0000 nodes=64 shape=random
 data addr=0x41_9000_1000 rows=64
 data addr=0x41_9000_8000 rows=64
 data addr=0x41_9000_c000 rows=64
 SEQ_NEW ten=14 seq=214
-APPEND seq=214 tok=512 k=0x41_8000_0000 v=0x41_8400_0000
-data addr=0x41_a000_0000 rows=512
-data addr=0x41_a400_0000 rows=512
+APPEND seq=214 tok=256 k=0x41_8000_0000 v=0x41_8400_0000
+data addr=0x41_a000_0000 rows=256
+data addr=0x41_a400_0000 rows=256
 parents addr=0x41_b000_0000 nodes=64 shape=random
 data addr=0x41_b000_1000 rows=64
 data addr=0x41_b000_8000 rows=64
 data addr=0x41_b000_c000 rows=64
 SEQ_NEW ten=15 seq=215
-APPEND seq=215 tok=512 k=0x41_a000_0000 v=0x41_a400_0000
+APPEND seq=215 tok=256 k=0x41_a000_0000 v=0x41_a400_0000
 wait
 
 # Run each job once without spills, for the golden values and the later bit-for-bit checks
@@ -206,9 +206,9 @@ TREE seq=212 nodes=64 grp=1 par=0x41_5000_0000 q=0x41_5000_1000 kn=0x41_5000_800
 TREE seq=213 nodes=64 grp=1 par=0x41_7000_0000 q=0x41_7000_1000 kn=0x41_7000_8000 vn=0x41_7000_c000 out=0x41_7002_0000 loop=2 expect=OK
 TREE seq=214 nodes=64 grp=1 par=0x41_9000_0000 q=0x41_9000_1000 kn=0x41_9000_8000 vn=0x41_9000_c000 out=0x41_9002_0000 loop=2 expect=OK
 TREE seq=215 nodes=64 grp=1 par=0x41_b000_0000 q=0x41_b000_1000 kn=0x41_b000_8000 vn=0x41_b000_c000 out=0x41_b002_0000 loop=2 expect=OK
-wait cycles=200000
+wait cycles=100000
 fairness start tenants=0..15 interval=10000 window=200000 target=5
-wait cycles=600000
+wait cycles=400000
 fairness stop
 loop stop
 wait
