@@ -44,6 +44,8 @@ module yr_regs
     input fault_seq_t   [NUM_TENANTS-1:0] fault_seq_i,
     input logic                           idle_i,
     input reg_events_t                    events_i,
+    input logic                           busy_valid_i,
+    input tenant_t                        busy_tenant_i,
 
     // Page count read for DBG_PAGE
     output logic       dbg_req_valid_o,
@@ -57,6 +59,7 @@ module yr_regs
 
   // Address map
   localparam int unsigned DOORBELL_BIT = 16;
+  localparam int unsigned PROT_PRIVILEGED = 0;
   localparam int unsigned PAGE_OFFSET_W = 12;
   localparam int unsigned TENANT_OFFSET_W = 8;
   localparam int unsigned REGION_W = DOORBELL_BIT - PAGE_OFFSET_W;
@@ -110,6 +113,7 @@ module yr_regs
   localparam logic [TENANT_OFFSET_W-1:0] OFF_RING_CTRL = 8'h5c;
   localparam logic [TENANT_OFFSET_W-1:0] OFF_RING_STATUS = 8'h60;
   localparam logic [TENANT_OFFSET_W-1:0] OFF_FAULT_SEQ = 8'h64;
+  localparam logic [TENANT_OFFSET_W-1:0] OFF_ARRAY_CYCLES = 8'h68;
 
   localparam logic [PAGE_OFFSET_W-1:0] OFF_DB_SQ_TAIL = 12'h000;
   localparam logic [PAGE_OFFSET_W-1:0] OFF_DB_CQ_HEAD = 12'h004;
@@ -226,6 +230,7 @@ module yr_regs
     REG_RING_CTRL,
     REG_RING_STATUS,
     REG_FAULT_SEQ,
+    REG_ARRAY_CYCLES,
     REG_DB_SQ_TAIL,
     REG_DB_CQ_HEAD
   } reg_e;
@@ -328,6 +333,7 @@ module yr_regs
         OFF_RING_CTRL: sel.id = REG_RING_CTRL;
         OFF_RING_STATUS: sel.id = REG_RING_STATUS;
         OFF_FAULT_SEQ: sel.id = REG_FAULT_SEQ;
+        OFF_ARRAY_CYCLES: sel.id = REG_ARRAY_CYCLES;
         default: sel.id = REG_NONE;
       endcase
     end
@@ -348,6 +354,9 @@ module yr_regs
   logic [RESERVE_SUM_W-1:0] reserve_sum_q, reserve_sum_d;
   logic [NUM_COUNTERS-1:0] events_q;
   word_t [NUM_COUNTERS-1:0] counter_q;
+  logic array_busy_q;
+  tenant_t array_busy_tenant_q;
+  word_t [NUM_TENANTS-1:0] array_cycles_q;
   logic idle_q;
 
   logic [NUM_TENANTS-1:0] sq_doorbell_q, sq_doorbell_d;
@@ -367,6 +376,7 @@ module yr_regs
   logic aw_full_q, aw_full_d;
   logic w_full_q, w_full_d;
   logic [AXIL_ADDR_W-1:0] aw_addr_q;
+  logic aw_privileged_q;
   word_t w_data_q;
   logic [AXIL_STRB_W-1:0] w_strb_q;
   reg_sel_t wr_sel_q;
@@ -387,6 +397,7 @@ module yr_regs
   rd_state_e rd_state_q, rd_state_d;
   logic arready_q, arready_d;
   logic [AXIL_ADDR_W-1:0] ar_addr_q;
+  logic ar_privileged_q;
   logic rvalid_q, rvalid_d;
   word_t rdata_q, rdata_d;
   logic [1:0] rresp_q, rresp_d;
@@ -447,6 +458,7 @@ module yr_regs
   always_ff @(posedge clk_i) begin
     if (s_axil_awvalid_i && awready_q) begin
       aw_addr_q <= s_axil_awaddr_i;
+      aw_privileged_q <= s_axil_awprot_i[PROT_PRIVILEGED];
     end
     if (s_axil_wvalid_i && wready_q) begin
       w_data_q <= s_axil_wdata_i;
@@ -536,8 +548,8 @@ module yr_regs
       default: wr_legal_d = 1'b0;
     endcase
 
-    // Refuse partial strobes
-    if (w_strb_q != '1) begin
+    // Refuse partial strobes, and unprivileged writes outside the doorbell pages
+    if (w_strb_q != '1 || (!aw_privileged_q && !aw_addr_q[DOORBELL_BIT])) begin
       wr_legal_d = 1'b0;
     end
   end
@@ -704,6 +716,23 @@ module yr_regs
     end
   end
 
+  // Count array-busy cycles per tenant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      array_busy_q   <= 1'b0;
+      array_cycles_q <= '0;
+    end else begin
+      array_busy_q <= busy_valid_i;
+      if (array_busy_q) begin
+        array_cycles_q[array_busy_tenant_q] <= array_cycles_q[array_busy_tenant_q] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    array_busy_tenant_q <= busy_tenant_i;
+  end
+
   // Step the read channel
   always_comb begin
     rd_state_d = rd_state_q;
@@ -800,8 +829,15 @@ module yr_regs
         rdata_d[SEQ_W-1:0] = fault_seq.seq;
         rdata_d[FLAG_BIT]  = fault_seq.valid;
       end
+      REG_ARRAY_CYCLES: rdata_d = array_cycles_q[sel.tenant];
       default: hit = 1'b0;
     endcase
+
+    // Hide the global and tenant blocks from unprivileged reads
+    if (!ar_privileged_q && !ar_addr_q[DOORBELL_BIT]) begin
+      rdata_d = '0;
+      hit = 1'b0;
+    end
 
     rresp_d = hit ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
   end
@@ -825,6 +861,7 @@ module yr_regs
   always_ff @(posedge clk_i) begin
     if (s_axil_arvalid_i && arready_q) begin
       ar_addr_q <= s_axil_araddr_i;
+      ar_privileged_q <= s_axil_arprot_i[PROT_PRIVILEGED];
     end
     if (rd_state_q == RD_LOOKUP) begin
       rdata_q <= rdata_d;
@@ -848,14 +885,16 @@ module yr_regs
   assign dbg_req_valid_o = dbg_state_q == DBG_REQ;
   assign dbg_page_o = dbg_page_q;
 
-  // Protection bits and unused response fields
+  // Secure and instruction bits of the protection, and unused response fields
   logic unused_inputs;
-  assign unused_inputs = ^{s_axil_awprot_i, s_axil_arprot_i, aw_addr_q[1:0], dbg_rsp_i};
+  assign unused_inputs = ^{s_axil_awprot_i[2:1], s_axil_arprot_i[2:1], aw_addr_q[1:0], dbg_rsp_i};
 
   // Handshakes
-  `YR_ASSERT_STABLE(aw_stable_a, s_axil_awvalid_i, s_axil_awready_o, s_axil_awaddr_i)
+  `YR_ASSERT_STABLE(aw_stable_a, s_axil_awvalid_i, s_axil_awready_o, {s_axil_awaddr_i,
+                                                                      s_axil_awprot_i})
   `YR_ASSERT_STABLE(w_stable_a, s_axil_wvalid_i, s_axil_wready_o, {s_axil_wdata_i, s_axil_wstrb_i})
-  `YR_ASSERT_STABLE(ar_stable_a, s_axil_arvalid_i, s_axil_arready_o, s_axil_araddr_i)
+  `YR_ASSERT_STABLE(ar_stable_a, s_axil_arvalid_i, s_axil_arready_o, {s_axil_araddr_i,
+                                                                      s_axil_arprot_i})
   `YR_ASSERT_STABLE(b_stable_a, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o)
   `YR_ASSERT_STABLE(r_stable_a, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o, s_axil_rresp_o})
   `YR_ASSERT_STABLE(dbg_req_stable_a, dbg_req_valid_o, dbg_req_ready_i, dbg_page_o)
@@ -865,6 +904,8 @@ module yr_regs
   `YR_ASSERT_NEVER(r_early_a, s_axil_rvalid_o && rd_state_q != RD_RESP)
   `YR_ASSERT_NEVER(aw_ready_full_a, s_axil_awready_o && aw_full_q)
   `YR_ASSERT_NEVER(w_ready_full_a, s_axil_wready_o && w_full_q)
+  `YR_ASSERT_KNOWN(array_busy_known_a, busy_valid_i)
+  `YR_ASSERT(array_busy_tenant_known_a, busy_valid_i |-> !$isunknown(busy_tenant_i))
   `YR_ASSERT_NEVER(dbg_rsp_unexpected_a, dbg_rsp_valid_i && dbg_state_q != DBG_WAIT)
   `YR_ASSERT(dbg_rsp_page_a, dbg_rsp_valid_i |-> dbg_rsp_i.page == dbg_page_q)
 
