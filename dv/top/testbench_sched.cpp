@@ -6,10 +6,6 @@
 #include "testbench.h"
 #include "yr_regs.h"
 
-#ifndef YR_ARRAY_CYCLES
-#define YR_ARRAY_CYCLES 0x68u
-#endif
-
 namespace yr {
 
 namespace {
