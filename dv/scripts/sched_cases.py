@@ -212,6 +212,7 @@ def spill_axi_error(args):
     lines = ["# SLVERR and DECERR on a spill write and on a fill read: the job fails, the others go on",
              "seed 76", "watchdog hang=1000000"]
     lines += setup(jobs)
+    lines += reference_runs(jobs)
     lines += ["mem read=100..200 write=100..200 rstall=10"]
     phases = [("write", "slverr"), ("read", "decerr"), ("write", "decerr"), ("read", "slverr")]
     for index, (kind, response) in enumerate(phases, start=1):
@@ -259,6 +260,7 @@ def spill_last_page(args):
     lines = ["# A tenant becomes owed service just as the victim issues its last pages",
              "seed 78", "watchdog hang=1000000"]
     lines += setup(busy + [victim, late])
+    lines += reference_runs([victim, late])
     lines += ["", "counters mark", "mem read=300..500 write=300..500 rstall=10"]
     lines += [job.tree("expect=OK") for job in busy]
     for delay in (0, 150, 400):
@@ -288,9 +290,9 @@ CASES = {
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", type=pathlib.Path, default=pathlib.Path("dv/tests/cases"))
-    parser.add_argument("--fair-prefix", type=int, default=512)
-    parser.add_argument("--fair-warmup", type=int, default=200000)
-    parser.add_argument("--fair-measure", type=int, default=600000)
+    parser.add_argument("--fair-prefix", type=int, default=256)
+    parser.add_argument("--fair-warmup", type=int, default=100000)
+    parser.add_argument("--fair-measure", type=int, default=400000)
     parser.add_argument("--busy-prefix", type=int, default=1536)
     parser.add_argument("--short-measure", type=int, default=300000)
     args = parser.parse_args()

@@ -43,6 +43,21 @@ data addr=0x40_5000_c000 rows=64
 SEQ_NEW ten=4 seq=274
 APPEND seq=274 tok=256 k=0x40_4000_0000 v=0x40_4400_0000
 wait
+
+# Run each job once without spills, for the golden values and the later bit-for-bit checks
+repeats compare
+TREE seq=270 nodes=64 grp=1 par=0x41_d000_0000 q=0x41_d000_1000 kn=0x41_d000_8000 vn=0x41_d000_c000 out=0x41_d002_0000 expect=OK
+TREE seq=271 nodes=64 grp=1 par=0x41_f000_0000 q=0x41_f000_1000 kn=0x41_f000_8000 vn=0x41_f000_c000 out=0x41_f002_0000 expect=OK
+TREE seq=272 nodes=64 grp=1 par=0x42_1000_0000 q=0x42_1000_1000 kn=0x42_1000_8000 vn=0x42_1000_c000 out=0x42_1002_0000 expect=OK
+TREE seq=273 nodes=64 grp=1 par=0x40_3000_0000 q=0x40_3000_1000 kn=0x40_3000_8000 vn=0x40_3000_c000 out=0x40_3002_0000 expect=OK
+ACCEPT seq=270 path= expect=OK
+ACCEPT seq=271 path= expect=OK
+ACCEPT seq=272 path= expect=OK
+ACCEPT seq=273 path= expect=OK
+wait
+TREE seq=274 nodes=64 grp=1 par=0x40_5000_0000 q=0x40_5000_1000 kn=0x40_5000_8000 vn=0x40_5000_c000 out=0x40_5002_0000 expect=OK
+ACCEPT seq=274 path= expect=OK
+wait
 mem read=100..200 write=100..200 rstall=10
 
 # SLVERR on the first spill write

@@ -44,6 +44,14 @@ SEQ_NEW ten=4 seq=304
 APPEND seq=304 tok=64 k=0x40_4000_0000 v=0x40_4400_0000
 wait
 
+# Run each job once without spills, for the golden values and the later bit-for-bit checks
+repeats compare
+TREE seq=300 nodes=16 grp=4 par=0x41_d000_0000 q=0x41_d000_1000 kn=0x41_d000_8000 vn=0x41_d000_c000 out=0x41_d002_0000 expect=OK
+TREE seq=304 nodes=16 grp=4 par=0x40_5000_0000 q=0x40_5000_1000 kn=0x40_5000_8000 vn=0x40_5000_c000 out=0x40_5002_0000 expect=OK
+ACCEPT seq=300 path= expect=OK
+ACCEPT seq=304 path= expect=OK
+wait
+
 counters mark
 mem read=300..500 write=300..500 rstall=10
 TREE seq=301 nodes=64 grp=1 par=0x41_f000_0000 q=0x41_f000_1000 kn=0x41_f000_8000 vn=0x41_f000_c000 out=0x41_f002_0000 expect=OK
