@@ -225,10 +225,10 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
      - Waits for the next read burst (AR handshake) or write burst (last W beat) that overlaps
        the range or the pool page of block B of sequence S, and fails after N cycles (2,000,000
        by default)
-   * - ``counters mark``, ``counters expect spills=moved|zero fills=moved|zero [balanced=on]``
-     - Reads ``SPILL_COUNT`` and ``FILL_COUNT``, and checks their change since the mark.
-       ``balanced`` requires as many fills as spills, which holds when no job ended while
-       spilled
+   * - ``counters mark``, ``counters expect spills=moved|zero fills=moved|zero [unfilled=N]``
+     - Reads ``SPILL_COUNT`` and ``FILL_COUNT`` and checks their change since the mark.
+       ``unfilled`` requires exactly N more spills than fills, the number of jobs that ended
+       while spilled (a failed spill write ends its job so)
    * - ``expect errors=N``
      - Exactly N bursts have had an injected error response since the start of the run
 

@@ -106,7 +106,7 @@ def fairness(args):
     lines += [job.tree("loop=2 expect=OK") for job in jobs]
     lines += [f"wait cycles={args.fair_warmup}", "fairness start tenants=0..15 interval=10000 window=200000 target=5",
               f"wait cycles={args.fair_measure}", "fairness stop", "loop stop", "wait",
-              "counters expect spills=moved fills=moved balanced=on", "check"]
+              "counters expect spills=moved fills=moved unfilled=0", "check"]
     return lines
 
 
@@ -123,7 +123,7 @@ def start_latency(args):
         lines += [f"# Tenant {job.tenant} has had no job, so it is newly backlogged",
                   "measure start max_cycles=2500", job.tree("expect=OK"), f"wait ten={job.tenant}",
                   "wait cycles=3000"]
-    lines += ["wait", "counters expect spills=moved fills=moved balanced=on", "check"]
+    lines += ["wait", "counters expect spills=moved fills=moved unfilled=0", "check"]
     return lines
 
 
@@ -203,7 +203,7 @@ def spill_free_abort(args):
               "", "# Free tenant 2's sequence after its spill, then fail its job",
               f"wait write range={jobs[2].save_range()} timeout=400000", f"FREE seq={jobs[2].seq} expect=OK",
               f"error read range={jobs[2].kn_range()} count=1 resp=slverr",
-              "wait", "expect errors=2", "counters expect spills=moved fills=moved", "check"]
+              "wait", "expect errors=2", "counters expect spills=moved fills=moved unfilled=0", "check"]
     return lines
 
 
@@ -220,7 +220,8 @@ def spill_axi_error(args):
         lines += ["", f"# {response.upper()} on the first {what}", "counters mark",
                   f"error {kind} range={SAVE_ALL} count=1 resp={response}"]
         lines += [job.tree() for job in jobs]
-        lines += ["wait", f"expect errors={index}", "counters expect spills=moved"]
+        unfilled = 1 if kind == "write" else 0
+        lines += ["wait", f"expect errors={index}", f"counters expect spills=moved unfilled={unfilled}"]
         lines += [job.accept("expect=OK") for job in jobs]
         lines += ["wait", "check"]
     return lines
@@ -270,7 +271,7 @@ def spill_last_page(args):
             lines.append(f"wait cycles={delay}")
         lines += [late.tree("expect=OK"), "wait ten=0", "wait ten=4", victim.accept("expect=OK"),
                   late.accept("expect=OK"), "wait ten=0", "wait ten=4"]
-    lines += ["wait", "counters expect spills=moved fills=moved balanced=on", "check"]
+    lines += ["wait", "counters expect spills=moved fills=moved unfilled=0", "check"]
     return lines
 
 

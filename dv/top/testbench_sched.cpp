@@ -479,10 +479,10 @@ void Testbench::counters_directive(const Line& line) {
   }
   std::string spills = line.has("spills") ? line.text("spills") : "any";
   std::string fills = line.has("fills") ? line.text("fills") : "any";
-  bool balanced = line.has("balanced") && line.text("balanced") == "on";
+  int64_t unfilled = line.has("unfilled") ? static_cast<int64_t>(line.get("unfilled")) : -1;
   bool mark = first == "mark";
   wait_reason_ = "SPILL_COUNT and FILL_COUNT";
-  wait_until_ = [this, values, pending, mark, spills, fills, balanced]() {
+  wait_until_ = [this, values, pending, mark, spills, fills, unfilled]() {
     if (*pending != 0) return false;
     if (mark) {
       sched_.counters_marked = true;
@@ -500,8 +500,9 @@ void Testbench::counters_directive(const Line& line) {
     };
     judge("SPILL_COUNT", spills, spilled);
     judge("FILL_COUNT", fills, filled);
-    if (balanced && spilled != filled) {
-      fail(std::to_string(spilled) + " spills and " + std::to_string(filled) + " fills, every spilled job ran to its end");
+    if (unfilled >= 0 && static_cast<int64_t>(spilled) - static_cast<int64_t>(filled) != unfilled) {
+      fail(std::to_string(spilled) + " spills and " + std::to_string(filled) + " fills, but " + std::to_string(unfilled) +
+           " jobs ended while spilled");
     }
     return true;
   };

@@ -212,5 +212,5 @@ wait cycles=400000
 fairness stop
 loop stop
 wait
-counters expect spills=moved fills=moved balanced=on
+counters expect spills=moved fills=moved unfilled=0
 check

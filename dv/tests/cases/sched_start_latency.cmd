@@ -83,5 +83,5 @@ TREE seq=226 nodes=16 grp=4 par=0x40_9000_0000 q=0x40_9000_1000 kn=0x40_9000_800
 wait ten=6
 wait cycles=3000
 wait
-counters expect spills=moved fills=moved balanced=on
+counters expect spills=moved fills=moved unfilled=0
 check

@@ -70,7 +70,7 @@ TREE seq=273 nodes=64 grp=1 par=0x40_3000_0000 q=0x40_3000_1000 kn=0x40_3000_800
 TREE seq=274 nodes=64 grp=1 par=0x40_5000_0000 q=0x40_5000_1000 kn=0x40_5000_8000 vn=0x40_5000_c000 out=0x40_5002_0000
 wait
 expect errors=1
-counters expect spills=moved
+counters expect spills=moved unfilled=1
 ACCEPT seq=270 path= expect=OK
 ACCEPT seq=271 path= expect=OK
 ACCEPT seq=272 path= expect=OK
@@ -89,7 +89,7 @@ TREE seq=273 nodes=64 grp=1 par=0x40_3000_0000 q=0x40_3000_1000 kn=0x40_3000_800
 TREE seq=274 nodes=64 grp=1 par=0x40_5000_0000 q=0x40_5000_1000 kn=0x40_5000_8000 vn=0x40_5000_c000 out=0x40_5002_0000
 wait
 expect errors=2
-counters expect spills=moved
+counters expect spills=moved unfilled=0
 ACCEPT seq=270 path= expect=OK
 ACCEPT seq=271 path= expect=OK
 ACCEPT seq=272 path= expect=OK
@@ -108,7 +108,7 @@ TREE seq=273 nodes=64 grp=1 par=0x40_3000_0000 q=0x40_3000_1000 kn=0x40_3000_800
 TREE seq=274 nodes=64 grp=1 par=0x40_5000_0000 q=0x40_5000_1000 kn=0x40_5000_8000 vn=0x40_5000_c000 out=0x40_5002_0000
 wait
 expect errors=3
-counters expect spills=moved
+counters expect spills=moved unfilled=1
 ACCEPT seq=270 path= expect=OK
 ACCEPT seq=271 path= expect=OK
 ACCEPT seq=272 path= expect=OK
@@ -127,7 +127,7 @@ TREE seq=273 nodes=64 grp=1 par=0x40_3000_0000 q=0x40_3000_1000 kn=0x40_3000_800
 TREE seq=274 nodes=64 grp=1 par=0x40_5000_0000 q=0x40_5000_1000 kn=0x40_5000_8000 vn=0x40_5000_c000 out=0x40_5002_0000
 wait
 expect errors=4
-counters expect spills=moved
+counters expect spills=moved unfilled=0
 ACCEPT seq=270 path= expect=OK
 ACCEPT seq=271 path= expect=OK
 ACCEPT seq=272 path= expect=OK

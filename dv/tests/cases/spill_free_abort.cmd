@@ -66,5 +66,5 @@ FREE seq=262 expect=OK
 error read range=0x42_1000_8000..0x42_1000_c000 count=1 resp=slverr
 wait
 expect errors=2
-counters expect spills=moved fills=moved
+counters expect spills=moved fills=moved unfilled=0
 check
