@@ -476,9 +476,11 @@ Test plan
        repeating 64-row trees over 512 tokens, the few-row tenants checked against taking more
        than their share of charged service, no spill or fill
    * - ``sched_blocked_rings``
-     - R2-4: a halted ring (failed fetch of its TREE), a ring whose completion ring is full with
-       a TREE queued, and a TREE waiting on its sequence behind an APPEND of 1,024 tokens, all
-       beside the read-beat target tree of ``target_read_beats``, which must still reach 85%
+     - R2-4: a halted ring (failed fetch of its TREE) and a ring whose completion ring is full
+       with a TREE queued, for the whole run of the read-beat target tree of
+       ``target_read_beats``, which must still reach 85%, and a TREE waiting on its sequence
+       behind an APPEND of 1,024 tokens for part of it. The APPEND's own reads count in the
+       share, so the lock-waiting ring is the weakest of the three checks
    * - ``spill_free_abort``
      - Five tenants on four contexts: FREE of a spilled job's sequence (counts drop, pages wait
        for the job), a spilled job failed by DECERR on its tree-token read after its fill, and
