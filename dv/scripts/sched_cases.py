@@ -188,21 +188,22 @@ def blocked_rings(args):
 
 
 def spill_free_abort(args):
-    jobs = [Job(tenant, 260 + tenant, 256) for tenant in range(5)]
+    jobs = [Job(tenant, 260 + tenant, 256) for tenant in range(7)]
+    plain = [job.tree("expect=OK") for job in jobs[3:]]
     lines = ["# FREE of a spilled job's sequence, abort of a spilled job, and both together",
              "seed 75", "watchdog hang=1000000"]
     lines += setup(jobs)
-    lines += ["", "counters mark", "mem read=100..200 write=100..200 rstall=10",
-              jobs[0].tree("expect=OK"), jobs[1].tree("expect=AXI_ERROR"), jobs[2].tree("expect=AXI_ERROR"),
-              jobs[3].tree("expect=OK"), jobs[4].tree("expect=OK"),
-              "", "# Free tenant 0's sequence once its job has been spilled",
+    lines += ["", "# Seven tenants on four contexts, so that spills go on after one job fails",
+              "counters mark", "mem read=100..200 write=100..200 rstall=10",
+              jobs[0].tree("expect=OK"), jobs[1].tree("expect=AXI_ERROR"), jobs[2].tree("expect=AXI_ERROR")] + plain
+    lines += ["", "# Free tenant 0's sequence once its job has been spilled",
               f"wait write range={jobs[0].save_range()} timeout=400000", f"FREE seq={jobs[0].seq} expect=OK",
+              "", "# Free tenant 2's sequence after its spill, then fail its tree-token read",
+              f"wait write range={jobs[2].save_range()} timeout=400000", f"FREE seq={jobs[2].seq} expect=OK",
+              f"error read range={jobs[2].kn_range()} count=1 resp=slverr",
               "", "# Fail tenant 1's tree-token read after its job has been spilled",
               f"wait write range={jobs[1].save_range()} timeout=400000",
               f"error read range={jobs[1].kn_range()} count=1 resp=decerr",
-              "", "# Free tenant 2's sequence after its spill, then fail its job",
-              f"wait write range={jobs[2].save_range()} timeout=400000", f"FREE seq={jobs[2].seq} expect=OK",
-              f"error read range={jobs[2].kn_range()} count=1 resp=slverr",
               "wait", "expect errors=2", "counters expect spills=moved fills=moved unfilled=0", "check"]
     return lines
 

@@ -42,8 +42,25 @@ data addr=0x40_5000_8000 rows=64
 data addr=0x40_5000_c000 rows=64
 SEQ_NEW ten=4 seq=264
 APPEND seq=264 tok=256 k=0x40_4000_0000 v=0x40_4400_0000
+data addr=0x40_6000_0000 rows=256
+data addr=0x40_6400_0000 rows=256
+parents addr=0x40_7000_0000 nodes=64 shape=random
+data addr=0x40_7000_1000 rows=64
+data addr=0x40_7000_8000 rows=64
+data addr=0x40_7000_c000 rows=64
+SEQ_NEW ten=5 seq=265
+APPEND seq=265 tok=256 k=0x40_6000_0000 v=0x40_6400_0000
+data addr=0x40_8000_0000 rows=256
+data addr=0x40_8400_0000 rows=256
+parents addr=0x40_9000_0000 nodes=64 shape=random
+data addr=0x40_9000_1000 rows=64
+data addr=0x40_9000_8000 rows=64
+data addr=0x40_9000_c000 rows=64
+SEQ_NEW ten=6 seq=266
+APPEND seq=266 tok=256 k=0x40_8000_0000 v=0x40_8400_0000
 wait
 
+# Seven tenants on four contexts, so that spills go on after one job fails
 counters mark
 mem read=100..200 write=100..200 rstall=10
 TREE seq=260 nodes=64 grp=1 par=0x41_d000_0000 q=0x41_d000_1000 kn=0x41_d000_8000 vn=0x41_d000_c000 out=0x41_d002_0000 expect=OK
@@ -51,19 +68,21 @@ TREE seq=261 nodes=64 grp=1 par=0x41_f000_0000 q=0x41_f000_1000 kn=0x41_f000_800
 TREE seq=262 nodes=64 grp=1 par=0x42_1000_0000 q=0x42_1000_1000 kn=0x42_1000_8000 vn=0x42_1000_c000 out=0x42_1002_0000 expect=AXI_ERROR
 TREE seq=263 nodes=64 grp=1 par=0x40_3000_0000 q=0x40_3000_1000 kn=0x40_3000_8000 vn=0x40_3000_c000 out=0x40_3002_0000 expect=OK
 TREE seq=264 nodes=64 grp=1 par=0x40_5000_0000 q=0x40_5000_1000 kn=0x40_5000_8000 vn=0x40_5000_c000 out=0x40_5002_0000 expect=OK
+TREE seq=265 nodes=64 grp=1 par=0x40_7000_0000 q=0x40_7000_1000 kn=0x40_7000_8000 vn=0x40_7000_c000 out=0x40_7002_0000 expect=OK
+TREE seq=266 nodes=64 grp=1 par=0x40_9000_0000 q=0x40_9000_1000 kn=0x40_9000_8000 vn=0x40_9000_c000 out=0x40_9002_0000 expect=OK
 
 # Free tenant 0's sequence once its job has been spilled
 wait write range=0x40_0200_0000..0x40_0200_8400 timeout=400000
 FREE seq=260 expect=OK
 
-# Fail tenant 1's tree-token read after its job has been spilled
-wait write range=0x40_0201_0000..0x40_0201_8400 timeout=400000
-error read range=0x41_f000_8000..0x41_f000_c000 count=1 resp=decerr
-
-# Free tenant 2's sequence after its spill, then fail its job
+# Free tenant 2's sequence after its spill, then fail its tree-token read
 wait write range=0x40_0202_0000..0x40_0202_8400 timeout=400000
 FREE seq=262 expect=OK
 error read range=0x42_1000_8000..0x42_1000_c000 count=1 resp=slverr
+
+# Fail tenant 1's tree-token read after its job has been spilled
+wait write range=0x40_0201_0000..0x40_0201_8400 timeout=400000
+error read range=0x41_f000_8000..0x41_f000_c000 count=1 resp=decerr
 wait
 expect errors=2
 counters expect spills=moved fills=moved unfilled=0
