@@ -33,12 +33,43 @@ Targets
      - ``make test-top``
    * - Fairness, 16 tenants at weights 1 to 4
      - within 5% of the weight share per 200,000-cycle window
-     - not measured, because spill and fill are not built
-     - none
-   * - Start of a newly backlogged tenant
+     - FAIRNESS_FIGURE
+     - ``make perf`` (case ``sched_fairness``)
+   * - Start of a newly backlogged tenant, all four contexts busy, 500-cycle latency, 10% R
+       stalls
      - within 2,500 cycles of its doorbell
-     - not measured at the top level
-     - none
+     - 104,535 cycles (upper bound, polled every 19 cycles). The tenant starts only when a busy
+       job retires
+     - ``make perf`` (case ``sched_start_latency``)
+
+Scheduler shares
+----------------
+
+These cases check a share against the weight share in every 100,000-cycle window stepped by
+10,000 cycles. The share is of array-busy cycles, and for jobs of two query rows of charged
+service (array cycles times 64 / 2).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Figure
+     - Target that measured it
+   * - ``sched_short_jobs`` (DR-7), four tenants at weight 1, one of them with short jobs
+     - the short-job tenant takes 15.0% to 17.6% of the array cycles against a weight share of
+       25%, the others 26.8% to 28.6%
+     - ``make test-top``
+   * - ``sched_few_rows`` (R2-5), two tenants with two query rows beside two with 64
+     - the few-row tenants take 25.4% to 26.2% of the charged service against 25%, worst
+       relative excess 4.7% against 5%
+     - ``make test-top``
+   * - ``sched_blocked_rings`` (R2-4), 64-row tree over 8,192 tokens beside three blocked rings
+     - read beats in 86.5% of the cycles against 85%
+     - ``make test-top``
+
+The first two were run on the design before the change that starts a spill at a new tenant's
+doorbell, and the third before spill and fill and ``ARRAY_CYCLES`` were merged. None of the three
+spills a context.
 
 Unit figures
 ------------

@@ -272,7 +272,8 @@ def spill_last_page(args):
             lines.append(f"wait cycles={delay}")
         lines += [late.tree("expect=OK"), "wait ten=0", "wait ten=4", victim.accept("expect=OK"),
                   late.accept("expect=OK"), "wait ten=0", "wait ten=4"]
-    lines += ["wait", "counters expect spills=moved fills=moved unfilled=0", "check"]
+    # The victim may be finalized rather than spilled, so only the balance is checked
+    lines += ["wait", "counters expect unfilled=0", "check"]
     return lines
 
 

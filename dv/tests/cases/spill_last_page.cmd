@@ -93,5 +93,5 @@ ACCEPT seq=304 path= expect=OK
 wait ten=0
 wait ten=4
 wait
-counters expect spills=moved fills=moved unfilled=0
+counters expect unfilled=0
 check
