@@ -1,13 +1,13 @@
 Known issues
 ============
 
-Every unit testbench in ``make test`` passes, and every top-level case but one. The list below
-holds that failing case, the missed or unmeasured targets, the features not built yet and the
-weaknesses found by tests or by reading the design. Failing cases that do not fail CI are listed,
-with their reasons, in ``dv/tests/known_issues.txt``.
+Every unit testbench in ``make test`` passes. The top-level cases listed below fail, and so do
+the missed targets, the features not built yet and the weaknesses found by tests or by reading
+the design. Failing cases that do not fail CI are listed, with their reasons, in
+``dv/tests/known_issues.txt``.
 
-Failing case
-------------
+Failing cases
+-------------
 
 * ``table_fault``: when the write-back of a table line fails, the line is lost, and a later FREE
   of that sequence walks the old table in memory. It then decrements pages that the sequence no
@@ -15,15 +15,16 @@ Failing case
   on an error path. The fix is to let FREE of a sequence with a table fault release the sequence
   and its slot without walking the table, leaving its pages charged, and to state that in the
   specification.
-
-Features not built
-------------------
-
-* Spill and fill of job contexts are not built. A job of a fifth backlogged tenant waits until
-  one of the four contexts is free, so a long job can delay other tenants' jobs without bound.
-  The scheduler's spill ports and the save area are unused.
-* For the same reason the fairness target (16 tenants at weights 1 to 4) and the start-latency
-  target with all contexts busy have no test and no figure.
+* ``sched_start_latency``: with four tenants' 64-row jobs in the four contexts, a fifth tenant's
+  TREE gets no context until one of those jobs retires. Its first array cycle came 104,535
+  cycles after its doorbell against 2,500. No context is spilled for it.
+* ``spill_axi_error``: of the four rounds of five jobs, the first and third spill one context
+  (and the injected write error fails that job with AXI_ERROR as specified), but the second and
+  fourth spill none, so the fifth job waits for a job to retire and the fill-read errors are
+  never exercised. This is the same fault as above.
+* ``spill_last_page``: SPILL_PENDING
+* ``spill_free_abort``: SFA_PENDING
+* ``sched_fairness``: FAIR_PENDING
 
 Targets not fully measured
 --------------------------
@@ -56,8 +57,10 @@ Verification not done yet
   completion unit, count-lane sharing) are not run in CI, and the table has no rows in the
   scheduler, KV write unit, block-table cache, page allocator or datapath, which landed after
   the draw.
-* Design review cases without a covering test: DR-7, DR-12, DR-13, R2-4 and R2-5 (see the design
-  review table).
+* A job that fails while it is spilled (a draft-row write that fails before its fill) is not
+  arranged by any top-level case, because the engine chooses the scratch pages.
+* ``sched_short_jobs``, ``sched_few_rows`` and ``sched_blocked_rings`` were last run on designs
+  from before the latest scheduler change (see the Measured results document).
 * Line and branch coverage, formal proofs, synthesis and layout have not been run on the whole
   design. Unit-level synthesis estimates were taken by hand and are not part of the project.
 * The Murphi models were cut to 3 pages and a count limit of 2 to stay within five minutes, as

@@ -225,10 +225,12 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
      - Waits for the next read burst (AR handshake) or write burst (last W beat) that overlaps
        the range or the pool page of block B of sequence S, and fails after N cycles (2,000,000
        by default)
-   * - ``counters mark``, ``counters expect spills=moved|zero fills=moved|zero [unfilled=N]``
+   * - ``counters mark``, ``counters expect spills=moved|zero fills=moved|zero
+       [unfilled=N|LOW..HIGH]``
      - Reads ``SPILL_COUNT`` and ``FILL_COUNT`` and checks their change since the mark.
-       ``unfilled`` requires exactly N more spills than fills, the number of jobs that ended
-       while spilled (a failed spill write ends its job so)
+       ``unfilled`` gives how many more spills than fills there must be, the number of jobs that
+       ended while spilled (a failed spill write ends its job so). A range is for a failed job
+       that may or may not have been spilled when it failed
    * - ``expect errors=N``
      - Exactly N bursts have had an injected error response since the start of the run
 
@@ -532,6 +534,13 @@ figures below.
    * - Output elements within 2 ulps, ``random_mix`` and ``random_stress``
      - 99.9%
      - 100% and 99.9995% (the worst at 4.9 ulps)
+
+The scheduler and spill cases are long, because a fair share needs many rounds at 500 cycles of
+latency. Their lengths in cycles were: ``sched_fairness`` FAIR_CYCLES, ``sched_few_rows``
+597,541, ``sched_short_jobs`` 535,019, ``sched_blocked_rings`` 392,625 and the spill cases
+130,000 to 220,000 each. On a machine shared with other builds the harness ran at 500 to 2,000
+cycles a second, so ``sched_short_jobs`` and ``sched_few_rows`` took 18 minutes each with five
+runs side by side, and ``sched_blocked_rings`` 5.5 minutes with two. FAIR_TIME
 
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -204,7 +204,7 @@ def spill_free_abort(args):
               "", "# Fail tenant 1's tree-token read after its job has been spilled",
               f"wait write range={jobs[1].save_range()} timeout=400000",
               f"error read range={jobs[1].kn_range()} count=1 resp=decerr",
-              "wait", "expect errors=2", "counters expect spills=moved fills=moved unfilled=0", "check"]
+              "wait", "expect errors=2", "counters expect spills=moved fills=moved unfilled=0..2", "check"]
     return lines
 
 

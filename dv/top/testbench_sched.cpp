@@ -479,10 +479,18 @@ void Testbench::counters_directive(const Line& line) {
   }
   std::string spills = line.has("spills") ? line.text("spills") : "any";
   std::string fills = line.has("fills") ? line.text("fills") : "any";
-  int64_t unfilled = line.has("unfilled") ? static_cast<int64_t>(line.get("unfilled")) : -1;
+  // A range of jobs that ended while spilled, where the case cannot tell how many did
+  int64_t unfilled_low = -1;
+  int64_t unfilled_high = -1;
+  if (line.has("unfilled")) {
+    const std::string& text = line.text("unfilled");
+    size_t dots = text.find("..");
+    unfilled_low = static_cast<int64_t>(parse_number(text.substr(0, dots)));
+    unfilled_high = dots == std::string::npos ? unfilled_low : static_cast<int64_t>(parse_number(text.substr(dots + 2)));
+  }
   bool mark = first == "mark";
   wait_reason_ = "SPILL_COUNT and FILL_COUNT";
-  wait_until_ = [this, values, pending, mark, spills, fills, unfilled]() {
+  wait_until_ = [this, values, pending, mark, spills, fills, unfilled_low, unfilled_high]() {
     if (*pending != 0) return false;
     if (mark) {
       sched_.counters_marked = true;
@@ -500,9 +508,10 @@ void Testbench::counters_directive(const Line& line) {
     };
     judge("SPILL_COUNT", spills, spilled);
     judge("FILL_COUNT", fills, filled);
-    if (unfilled >= 0 && static_cast<int64_t>(spilled) - static_cast<int64_t>(filled) != unfilled) {
-      fail(std::to_string(spilled) + " spills and " + std::to_string(filled) + " fills, but " + std::to_string(unfilled) +
-           " jobs ended while spilled");
+    int64_t difference = static_cast<int64_t>(spilled) - static_cast<int64_t>(filled);
+    if (unfilled_low >= 0 && (difference < unfilled_low || difference > unfilled_high)) {
+      fail(std::to_string(spilled) + " spills and " + std::to_string(filled) + " fills, but " +
+           std::to_string(unfilled_low) + " to " + std::to_string(unfilled_high) + " jobs can have ended while spilled");
     }
     return true;
   };

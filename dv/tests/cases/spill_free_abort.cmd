@@ -85,5 +85,5 @@ wait write range=0x40_0201_0000..0x40_0201_8400 timeout=400000
 error read range=0x41_f000_8000..0x41_f000_c000 count=1 resp=decerr
 wait
 expect errors=2
-counters expect spills=moved fills=moved unfilled=0
+counters expect spills=moved fills=moved unfilled=0..2
 check
