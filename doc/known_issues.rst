@@ -19,10 +19,10 @@ Failing cases
   TREE gets no context until one of those jobs retires. Its first array cycle came 104,535
   cycles after its doorbell against 2,500. No context is spilled for it.
 * ``spill_axi_error``: of the four rounds of five jobs, the first and third spill one context
-  (and the injected write error fails that job with AXI_ERROR as specified), but the second and
-  fourth spill none, so the fifth job waits for a job to retire and the fill-read errors are
-  never exercised. This is the same fault as above.
-* ``spill_last_page``: SPILL_PENDING
+  (the injected write error then fails that job with AXI_ERROR, the other four complete with OK
+  and no page is lost, as specified), but the second and fourth spill none. The fifth job waits
+  for a job to retire, so the fill-read errors (SLVERR and DECERR) are never exercised. This is
+  probably the same fault as in ``sched_start_latency``.
 * ``spill_free_abort``: SFA_PENDING
 * ``sched_fairness``: FAIR_PENDING
 
