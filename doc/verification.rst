@@ -484,9 +484,10 @@ Test plan
        behind an APPEND of 1,024 tokens for part of it. The APPEND's own reads count in the
        share, so the lock-waiting ring is the weakest of the three checks
    * - ``spill_free_abort``
-     - Five tenants on four contexts: FREE of a spilled job's sequence (counts drop, pages wait
-       for the job), a spilled job failed by DECERR on its tree-token read after its fill, and
-       both on one job
+     - Seven tenants on four contexts: FREE of a spilled job's sequence (counts drop, pages wait
+       for the job), a spilled job failed by DECERR on a later read of its ``kn`` rows, and both
+       on one job. The failing read may come from the draft-row copy while the job is still
+       spilled, so zero to two jobs may end while spilled
    * - ``spill_axi_error``
      - SLVERR and DECERR on the first spill write and on the first fill read, each in a round of
        five tenants: that job completes with AXI_ERROR, the others with OK, and the pool is
