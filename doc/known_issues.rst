@@ -23,8 +23,14 @@ Failing cases
   and no page is lost, as specified), but the second and fourth spill none. The fifth job waits
   for a job to retire, so the fill-read errors (SLVERR and DECERR) are never exercised. This is
   probably the same fault as in ``sched_start_latency``.
-* ``spill_free_abort``: SFA_PENDING
-* ``sched_fairness``: FAIR_PENDING
+* ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 27.3%
+  against 5% (tenant 14 at weight 3 got 5.45% of the array cycles against 7.5%), and the worst
+  deviation 2.05 percentage points. No tenant went without service in any window. This is the
+  miss that the design review predicted for the relative target (DR-13). With 16 tenants on four
+  contexts nearly every visit costs a spill and a fill, about 1,568 read beats for one 64-row
+  page of 256, so a window holds only a few rounds and one page more or less is a large part of
+  a small share. The run stops at the missed target, so this case's drain, its last bit-for-bit
+  comparisons, its golden scores and its final check were not run.
 
 Targets not fully measured
 --------------------------

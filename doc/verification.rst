@@ -537,11 +537,13 @@ figures below.
      - 100% and 99.9995% (the worst at 4.9 ulps)
 
 The scheduler and spill cases are long, because a fair share needs many rounds at 500 cycles of
-latency. Their lengths in cycles were: ``sched_fairness`` FAIR_CYCLES, ``sched_few_rows``
+latency. Their lengths in cycles were: ``sched_fairness`` 689,777 to the end of its measurement, ``sched_few_rows``
 597,541, ``sched_short_jobs`` 535,019, ``sched_blocked_rings`` 392,625 and the spill cases
 130,000 to 220,000 each. On a machine shared with other builds the harness ran at 500 to 2,000
 cycles a second, so ``sched_short_jobs`` and ``sched_few_rows`` took 18 minutes each with five
-runs side by side, and ``sched_blocked_rings`` 5.5 minutes with two. FAIR_TIME
+runs side by side, and ``sched_blocked_rings`` 5.5 minutes with two. ``sched_fairness`` reached the end of its
+measurement after 16 minutes beside one other run. A case stops at its first failure, so a
+missed fairness target ends the run there, before the drain and the final check.
 
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
