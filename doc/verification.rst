@@ -545,6 +545,13 @@ runs side by side, and ``sched_blocked_rings`` 5.5 minutes with two. ``sched_fai
 measurement after 16 minutes beside one other run. A case stops at its first failure, so a
 missed fairness target ends the run there, before the drain and the final check.
 
+On the design with spill and fill, ``spill_reset``, ``spill_last_page`` and ``spill_free_abort``
+pass, and ``sched_fairness``, ``sched_start_latency`` and ``spill_axi_error`` fail (see the known
+issues). ``sched_short_jobs``, ``sched_few_rows`` and ``sched_blocked_rings`` passed on the
+earlier designs that the Measured results document names. The other top-level cases have not
+been run again since the scheduler measurements were added to the harness, except
+``serving_step`` and ``target_read_beats``, which pass.
+
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
