@@ -550,7 +550,9 @@ pass, and ``sched_fairness``, ``sched_start_latency`` and ``spill_axi_error`` fa
 issues). ``sched_short_jobs``, ``sched_few_rows`` and ``sched_blocked_rings`` passed on the
 earlier designs that the Measured results document names. The other top-level cases have not
 been run again since the scheduler measurements were added to the harness, except
-``serving_step`` and ``target_read_beats``, which pass.
+``target_read_beats`` (before spill and fill), and ``serving_step``, ``several_tenants`` and
+``dr6_many_tenants`` on the design with spill and fill. The first two pass, and
+``dr6_many_tenants`` fails (see the known issues).
 
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
