@@ -495,6 +495,7 @@ module tb_sched;
   int seen_away_drain;
   int seen_spill_err;
   int seen_fill_err;
+  bit fill_err_owed;
   int checked_rows;
   int spill_events;
   int fill_events;
@@ -896,6 +897,10 @@ module tb_sched;
           for (int b = 0; b < beats; b++) begin
             if (!save_mem.exists(addr + addr_t'(BEAT_BYTES * b)))
               fail($sformatf("fill reads %h, which no spill wrote", addr + addr_t'(BEAT_BYTES * b)));
+          end
+          // Fail the first clean fill with data if no planned fill-read error has been injected
+          if (fill_err_owed && seen_fill_err == 0 && job.err == ERR_NONE && !job.drain) begin
+            job.err = ERR_FILL_AXI;
           end
           if (job.err == ERR_FILL_AXI && !job.err_injected) begin
             err_beat[addr] = 1;
@@ -1882,7 +1887,9 @@ module tb_sched;
   task automatic phase_spills();
     longint checked_before = checked_rows;
     phase_spill(40, 10, "40 jobs arriving at random on 10 tenants");
+    fill_err_owed = 1;
     phase_spill(30, 16, "30 jobs arriving at random on 16 tenants");
+    fill_err_owed = 0;
     $display("spill: %0d spills (%0d with data), %0d fills, events %0d and %0d, %0d rows checked",
              seen_spills, seen_data_spills, seen_refills, spill_events, fill_events,
              checked_rows - checked_before);
@@ -1965,6 +1972,7 @@ module tb_sched;
     seen_away_drain = 0;
     seen_spill_err = 0;
     seen_fill_err = 0;
+    fill_err_owed = 0;
     checked_rows = 0;
     spill_events = 0;
     fill_events = 0;
