@@ -386,7 +386,16 @@ these:
   tenant.
 
 The last rule spills a context as soon as its visit ends, and the escape keeps the visit logic
-from waiting forever for a fill while every context holds a job that has not been visited. In
+from waiting forever for a fill while every context holds a job that has not been visited.
+
+A served context seldom drains by itself, because the four tickets in flight are spread over the
+contexts and a context's last ticket tends to come back when its next visit has already started.
+So when a spill is wanted and no context qualifies, the lowest context that meets every rule but
+the ticket count is marked to drain (``drain_o`` of ``yr_sched_ctx``). The issue unit loads no page
+of a marked context, so its tickets come back within one page latency and it is spilled. Its
+tenant sits out the round while it drains, keeps its deficit, and is owed a visit again once the
+spill starts. The mark is dropped when a spill starts, when a context becomes free, or when no
+job waits for one. In
 the cycle the spill starts, the context is parked in ``yr_sched_issue`` (no more pages) and its
 stream cursor (next block, pages left, next tree page, first flag) is copied into the job table.
 A job that has not issued a page is released at once without writing anything, and its fill

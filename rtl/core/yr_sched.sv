@@ -222,6 +222,7 @@ module yr_sched
   logic [NUM_CONTEXTS-1:0] issued_all;
   logic [NUM_CONTEXTS-1:0] stop;
   logic [NUM_CONTEXTS-1:0] park;
+  logic [NUM_CONTEXTS-1:0] drain;
   logic [NUM_CONTEXTS-1:0] ctx_first;
   logic [NUM_CONTEXTS-1:0][BLOCK_W:0] ctx_block;
   logic [NUM_CONTEXTS-1:0][BLOCK_W:0] ctx_prefix_left;
@@ -366,6 +367,7 @@ module yr_sched
       .load_status_o     (load_status),
       .load_owner_o      (load_owner_q),
       .spill_start_o     (spill_start),
+      .drain_o           (drain),
       .victim_ctx_o      (victim_ctx),
       .victim_tenant_o   (victim_tenant),
       .victim_data_o     (victim_data),
@@ -508,6 +510,7 @@ module yr_sched
       .start_first_i      (cur_first_q[start_tenant]),
       .stop_i             (stop),
       .park_i             (park),
+      .drain_i            (drain),
       .issued_all_o       (issued_all),
       .tickets_o          (tickets),
       .first_o            (ctx_first),

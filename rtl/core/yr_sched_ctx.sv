@@ -49,6 +49,7 @@ module yr_sched_ctx
 
     // Spills
     output logic    spill_start_o,
+    output logic    [NUM_CONTEXTS-1:0] drain_o,
     output ctx_t    victim_ctx_o,
     output tenant_t victim_tenant_o,
     output logic    victim_data_o,
@@ -226,6 +227,7 @@ module yr_sched_ctx
   assign load_owner_o = load_owner_q;
 
   // Spill a drained context whose visit has ended when a job waits and no context is free
+  logic spill_need;
   logic spill_want;
   logic spill_busy;
   logic [NUM_CONTEXTS-1:0] victim_ok;
@@ -247,9 +249,51 @@ module yr_sched_ctx
   assign victim_tenant_o = ctx_owner_i[victim_ctx_o];
   assign victim_data_o = !ctx_first_i[victim_ctx_o];
   // Start freeing a context already at the doorbell of a new tenant, to save its dispatch time
-  assign spill_want = ((new_job_i != '0) || fill_found || new_pending_i) && !claim_ctx_found &&
-                      !spill_busy && (in_spill_i == '0);
+  assign spill_need = ((new_job_i != '0) || fill_found || new_pending_i) && !claim_ctx_found;
+  assign spill_want = spill_need && !spill_busy && (in_spill_i == '0);
   assign spill_start_o = spill_want && (victim_ok != '0);
+
+  // Mark a served context to drain when no context is drained. Without the mark a context's last
+  // ticket tends to come back only when its next visit starts, so no victim would ever be found.
+  logic [NUM_CONTEXTS-1:0] drain_ok;
+  logic drain_found;
+  ctx_t drain_pick;
+  logic drain_valid_q;
+  ctx_t drain_ctx_q;
+  logic drain_keep;
+
+  always_comb begin
+    drain_ok   = '0;
+    drain_pick = '0;
+    for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
+      tenant_t owner;
+      owner = ctx_owner_i[c];
+      drain_ok[c] = ctx_busy_i[c] && streaming_i[owner] && !issued_all_i[c] &&
+                    !(visit_ctx_valid_i && visit_ctx_i == ctx_t'(c)) && served_i[owner];
+      if (drain_ok[c]) drain_pick = ctx_t'(c);
+    end
+  end
+
+  assign drain_found = drain_ok != '0;
+  assign drain_keep = drain_valid_q && spill_need && !spill_start_o && ctx_busy_i[drain_ctx_q] &&
+                      streaming_i[ctx_owner_i[drain_ctx_q]] && !issued_all_i[drain_ctx_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_valid_q <= 1'b0;
+      drain_ctx_q   <= '0;
+    end else if (drain_valid_q) begin
+      drain_valid_q <= drain_keep;
+    end else if (spill_want && !spill_start_o && drain_found) begin
+      drain_valid_q <= 1'b1;
+      drain_ctx_q   <= drain_pick;
+    end
+  end
+
+  always_comb begin
+    drain_o = '0;
+    if (drain_valid_q) drain_o[drain_ctx_q] = 1'b1;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -310,6 +354,7 @@ module yr_sched_ctx
   `YR_ASSERT(a_claim_free, claim_o |-> !ctx_busy_i[claim_ctx_o])
   `YR_ASSERT(a_claim_drained, claim_o |-> (tickets_i[claim_ctx_o] == '0))
   `YR_ASSERT(a_victim_streams, spill_start_o |-> streaming_i[victim_tenant_o])
+  `YR_ASSERT(a_drain_needed, drain_valid_q |-> ctx_busy_i[drain_ctx_q])
   `YR_ASSERT_NEVER(a_spill_and_claim, spill_start_o && claim_o && claim_ctx_o == victim_ctx_o)
 
 endmodule

@@ -41,6 +41,7 @@ module yr_sched_issue
     // Context state
     input  logic [NUM_CONTEXTS-1:0]                stop_i,
     input  logic [NUM_CONTEXTS-1:0]                park_i,
+    input  logic [NUM_CONTEXTS-1:0]                drain_i,
     output logic [NUM_CONTEXTS-1:0]                issued_all_o,
     output logic [NUM_CONTEXTS-1:0][  TicketW-1:0] tickets_o,
     output logic [NUM_CONTEXTS-1:0]                first_o,
@@ -130,7 +131,7 @@ module yr_sched_issue
     tenant_ready = '0;
     ctx_of = '0;
     for (int c = 0; c < NUM_CONTEXTS; c++) begin
-      ctx_ready[c] = active_q[c] && !stop_i[c];
+      ctx_ready[c] = active_q[c] && !stop_i[c] && !drain_i[c];
       if (ctx_ready[c]) begin
         tenant_ready[tenant_q[c]] = 1'b1;
         ctx_of[tenant_q[c]] = ctx_t'(c);
@@ -486,6 +487,7 @@ module yr_sched_issue
   `YR_ASSERT_NEVER(a_start_tickets, start_i && tickets_q[start_ctx_i] != '0)
   `YR_ASSERT(a_start_pages, start_i |-> (start_tree_left_i != '0))
   `YR_ASSERT_NEVER(a_park_loaded, load && park_i[cur_ctx_q])
+  `YR_ASSERT_NEVER(a_drain_loaded, load && drain_i[cur_ctx_q])
 
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_park_checks
     `YR_ASSERT(a_park_drained, park_i[c] |-> (tickets_q[c] == '0 && !issued_all_q[c]))
