@@ -16,13 +16,9 @@ Failing cases
   and its slot without walking the table, leaving its pages charged, and to state that in the
   specification.
 * ``sched_start_latency``: with four tenants' 64-row jobs in the four contexts, a fifth tenant's
-  TREE gets no context until one of those jobs retires. Its first array cycle came 104,535
-  cycles after its doorbell against 2,500. No context is spilled for it.
-* ``spill_axi_error``: of the four rounds of five jobs, the first and third spill one context
-  (the injected write error then fails that job with AXI_ERROR, the other four complete with OK
-  and no page is lost, as specified), but the second and fourth spill none. The fifth job waits
-  for a job to retire, so the fill-read errors (SLVERR and DECERR) are never exercised. This is
-  probably the same fault as in ``sched_start_latency``.
+  first array cycle comes 16,496 cycles after its doorbell against 2,500. A context is now
+  spilled for it (before, none was, and it waited 104,535 cycles for a job to retire), but where
+  the remaining time goes has not been traced.
 * ``dr6_many_tenants``: with spill and fill, none of the eight TREEs at a quantum of 16
   completes within 300,000 cycles, and the progress watchdog ends the run. The case passed
   before spill and fill were merged. At this quantum a tenant needs 16 visits for one page, and
@@ -39,11 +35,6 @@ Failing cases
 
 Spill and fill
 --------------
-
-* ``make test-sched`` fails in Verilator with seed 3: the spill phases injected no fill-read
-  error in that run, which the testbench requires, because the jobs planned for one were never
-  filled with data. Nothing else failed in that run. The fix is to plan fill-read errors on more
-  jobs or to inject one on a job already spilled. The six other runs pass.
 
 * ``spill_ten_tenants`` fails. Ten TREE jobs of 300 to 509 tokens on four contexts, at 300 to
   500 cycles of read latency, complete nothing within the harness's 300,000-cycle progress

@@ -541,10 +541,10 @@ cycles without a handshake.
        jobs
 
 ``make test-sched`` runs seed 1 in the simulator with four states, seeds 1 to 3 in the simulator
-from a random two-state start, and seeds 1 to 3 in Verilator. Six runs pass. Verilator seed 3
-fails the testbench's own coverage demand, because none of its jobs planned for a fill-read
-error was filled with data, so no such error was injected; every check of the design passed in
-that run (see the Known issues document). The figures below are over the seven runs.
+from a random two-state start, and seeds 1 to 3 in Verilator, and all seven runs pass. The
+16-tenant spill phase fails the first fill of a job planned without an error when no planned
+fill-read error has been injected by then, so every run exercises one. The figures below are
+over the seven runs.
 
 .. list-table::
    :header-rows: 1
@@ -559,10 +559,10 @@ that run (see the Known issues document). The figures below are over the seven r
      - 9,216 against 17,408 in every run
      - at most 1.1 times the long job
    * - Newly backlogged tenant, reservation to first page
-     - 95 to 112 cycles
+     - 97 to 113 cycles
      - at most 400 cycles (a page takes 256)
    * - Spills and fills in the two spill phases
-     - 1,283 to 2,475 spills, 1,900 to 2,600 finalized rows compared per run
+     - 1,786 to 2,502 spills, 1,927 to 2,472 finalized rows compared per run
      - at least one spill and fill, one spill-write and one fill-read error, one draft-row
        failure and one FREE of a spilled job, events equal to the fills seen
 
