@@ -19,11 +19,6 @@ Failing cases
   first array cycle comes 16,496 cycles after its doorbell against 2,500. A context is now
   spilled for it (before, none was, and it waited 104,535 cycles for a job to retire), but where
   the remaining time goes has not been traced.
-* ``dr6_many_tenants``: with spill and fill, none of the eight TREEs at a quantum of 16
-  completes within 300,000 cycles, and the progress watchdog ends the run. The case passed
-  before spill and fill were merged. At this quantum a tenant needs 16 visits for one page, and
-  the run looks as if a spilled job is filled for every visit, whether or not it earns a page.
-  The scheduler change that credits such a visit without a fill was not merged or run here.
 * ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 27.3%
   against 5% (tenant 14 at weight 3 got 5.45% of the array cycles against 7.5%), and the worst
   deviation 2.05 percentage points. No tenant went without service in any window. This is the

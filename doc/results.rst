@@ -40,8 +40,8 @@ Targets
    * - Start of a newly backlogged tenant, all four contexts busy, 500-cycle latency, 10% R
        stalls
      - within 2,500 cycles of its doorbell
-     - 104,535 cycles (upper bound, polled every 19 cycles). The tenant starts only when a busy
-       job retires
+     - 16,496 cycles (upper bound, polled every 8 cycles or less). A busy context is spilled for
+       the tenant, but the start is still late. Missed, see the known issues
      - ``make perf`` (case ``sched_start_latency``)
 
 Scheduler shares

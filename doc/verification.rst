@@ -545,14 +545,15 @@ runs side by side, and ``sched_blocked_rings`` 5.5 minutes with two. ``sched_fai
 measurement after 16 minutes beside one other run. A case stops at its first failure, so a
 missed fairness target ends the run there, before the drain and the final check.
 
-On the design with spill and fill, ``spill_reset``, ``spill_last_page`` and ``spill_free_abort``
-pass, and ``sched_fairness``, ``sched_start_latency`` and ``spill_axi_error`` fail (see the known
-issues). ``sched_short_jobs``, ``sched_few_rows`` and ``sched_blocked_rings`` passed on the
-earlier designs that the Measured results document names. The other top-level cases have not
-been run again since the scheduler measurements were added to the harness, except
-``target_read_beats`` (before spill and fill), and ``serving_step``, ``several_tenants`` and
-``dr6_many_tenants`` on the design with spill and fill. The first two pass, and
-``dr6_many_tenants`` fails (see the known issues).
+On the design with spill and fill and the drain mark, ``dr6_many_tenants``, ``spill_axi_error``
+and ``serving_step`` pass (``dr6_many_tenants`` ends at cycle 347,649, its first TREE at cycle
+203,080, against 199,594 and 45,401 without the drain mark; the case does not read
+``SPILL_COUNT``, so the cause of the slower run is not measured), and ``sched_start_latency`` fails (see the known issues).
+``sched_fairness``, ``sched_short_jobs``, ``sched_few_rows``, ``sched_blocked_rings``,
+``tree_prefix_8192``, ``target_read_beats``, ``random_mix``, ``reset_mid_traffic``,
+``free_during_tree`` and ``dr2_free_tree_error`` have not been run on that design. The other
+top-level cases have not been run again since the scheduler measurements were added to the
+harness.
 
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
