@@ -31,14 +31,15 @@ Failing cases
 Spill and fill
 --------------
 
-* ``spill_ten_tenants`` fails. Ten TREE jobs of 300 to 509 tokens on four contexts, at 300 to
-  500 cycles of read latency, complete nothing within the harness's 300,000-cycle progress
-  watchdog. With ten tenants at weight 1 every visit issues one page and then needs a fill of
-  about 1,570 beats, so a round of ten visits takes about 25,000 cycles and the first job needs
-  about 30 rounds. ``spill_ten_short``, the same ten tenants with jobs of 33 to 90 tokens, passes
-  with ten jobs sharing four contexts (its last TREE ends near cycle 76,000), which points to slow
-  progress rather than a livelock, but the long run was not traced and the case does not read
-  ``SPILL_COUNT``.
+* ``spill_ten_tenants`` fails on the 300,000-cycle progress watchdog, and this is slow progress
+  rather than a livelock. Run from a copy of the case with only the hang watchdog raised to
+  3,000,000 cycles, the ten TREEs (272 pages in all) are submitted at cycle 75,184, the first ends
+  at cycle 496,350 and the last at 632,681, and every output is within 2 ulps of the golden
+  values. That is about 2,050 cycles a page, a spill and a fill per one-page visit of a weight-1
+  tenant, and because all ten jobs advance together the first one ends only near the end of the
+  run. The case as written is therefore too long for the default watchdog. It needs either a
+  longer hang watchdog, as ``sched_start_latency`` has, or shorter jobs, and that choice belongs
+  to the case, which is unchanged. The run did not read ``SPILL_COUNT``.
 
 * The fairness target (16 tenants at weights 1 to 4, every tenant within 5% of its weight share
   over every 200,000-cycle window) and the start-latency target with all four contexts busy have
