@@ -18,7 +18,10 @@ Failing cases
 * ``sched_start_latency``: with four tenants' 64-row jobs in the four contexts, a fifth tenant's
   first array cycle comes 16,496 cycles after its doorbell against 2,500. A context is now
   spilled for it (before, none was, and it waited 104,535 cycles for a job to retire), but where
-  the remaining time goes has not been traced.
+  the remaining time goes has not been traced. Reading ``yr_sched_issue`` shows one candidate: a
+  visit that waits in ``V_WAIT`` for a spilled tenant's fill does not give way to a newly
+  backlogged tenant, so the new job's first page can wait for a spill and a fill of another job.
+  Whether this is where the time goes has not been checked by a run.
 * ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 27.3%
   against 5% (tenant 14 at weight 3 got 5.45% of the array cycles against 7.5%), and the worst
   deviation 2.05 percentage points. No tenant went without service in any window. This is the
