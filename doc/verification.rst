@@ -548,13 +548,14 @@ missed fairness target ends the run there, before the drain and the final check.
 On the design with spill and fill and the drain mark, ``dr6_many_tenants``, ``spill_axi_error``,
 ``serving_step``, ``several_tenants``, ``random_mix``, ``reset_mid_traffic``,
 ``free_during_tree``, ``dr2_free_tree_error``, ``target_read_beats`` (87.1% of the cycles with a
-read beat), ``spill_errors``, ``spill_ten_short``, ``spill_free_abort``, ``spill_reset`` and
+read beat), ``spill_errors``, ``spill_ten_short``, ``spill_free_abort``, ``spill_reset``,
 ``spill_last_page``, ``tree_prefix_8192`` and ``sched_blocked_rings`` (86.9% with the rings
-blocked) pass, and ``sched_start_latency`` fails (see the known issues). ``dr6_many_tenants`` ends at cycle 347,649 and its first TREE at cycle 203,080, against 199,594
-and 45,401 without the drain mark. The case does not read ``SPILL_COUNT``, so the cause of the
-slower run is not measured. ``sched_fairness``, ``sched_short_jobs`` and ``sched_few_rows`` have not been run
-on that design, and the other top-level cases have not
-been run again since the scheduler measurements were added to the harness.
+blocked) pass, and ``sched_start_latency`` fails (see the known issues). ``dr6_many_tenants``
+ends at cycle 347,649 and its first TREE at cycle 203,080, against 199,594 and 45,401 without
+the drain mark. The case does not read ``SPILL_COUNT``, so the cause of the slower run is not
+measured. ``sched_fairness``, ``sched_short_jobs`` and ``sched_few_rows`` have not been run on
+that design, and the other top-level cases have not been run again since the scheduler
+measurements were added to the harness.
 
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
