@@ -83,15 +83,15 @@ mutants:
 
 test: test-units test-top mutants
 
-# Measured targets: read-beat share of a 64-row tree over 8,192 tokens, and FORK of 32,768 tokens
+# Measured targets: read-beat share, FORK of 32,768 tokens, fairness of 16 tenants and start latency
 PERF_CASES := target_read_beats read_share_fixed_500 read_share_spread_bursts \
-  read_share_spread_beats fork_timing fork_latency_500
+  read_share_spread_beats fork_timing fork_latency_500 sched_fairness sched_start_latency
 
 perf:
-	@bash dv/scripts/run_top.sh $(PERF_CASES:%=dv/tests/cases/%.cmd); \
-	  status=$$?; \
-	  for c in $(PERF_CASES); do grep -H "measure:" $(BUILD)/dv/top/run/$$c/sim.log; done; \
-	  exit $$status
+	@bash dv/scripts/run_top.sh $(foreach c,$(PERF_CASES),dv/tests/cases/$(c).cmd); status=$$?; \
+	for c in $(PERF_CASES); do \
+	  grep -H "measure:" $(BUILD)/dv/top/run/$$c/sim.log || { echo "perf: $$c printed no figure"; status=1; }; \
+	done; exit $$status
 
 model:
 	@bash model/run.sh

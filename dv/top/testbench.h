@@ -17,6 +17,7 @@
 #include "lite_driver.h"
 #include "memory.h"
 #include "ref_model.h"
+#include "service.h"
 #include "setup.h"
 
 namespace yr {
@@ -193,6 +194,27 @@ class Testbench {
   void check_output_untouched(const Command& command, Status status, const std::string& name);
   bool child_table_write(const WriteEvent& event, uint32_t slot);
 
+  // Scheduler measurements, triggers and repeated jobs (testbench_sched.cpp)
+  bool sched_directive(const Line& line);
+  void sched_step();
+  void sched_before_doorbell(const Command& command);
+  void sched_after_score(const Command& command);
+  bool sched_repeat_output(const Command& command);
+  void sched_traffic(bool read, uint64_t address, uint64_t bytes);
+  void sched_save_write(unsigned tenant, uint64_t address, uint64_t bytes, bool done);
+  void sched_save_read(unsigned tenant, uint64_t address, uint64_t bytes);
+  void sched_reset();
+  void loop_start(const Line& line);
+  void loop_queue(const Line& tree);
+  void share_start(const Line& line);
+  void share_stop();
+  void share_step();
+  void share_report();
+  bool sharing_reads_due() const;
+  void latency_step();
+  void trigger_wait(const Line& line, bool read);
+  void counters_directive(const Line& line);
+
   void fail(const std::string& text);
   void note(const std::string& text);
 
@@ -257,6 +279,10 @@ class Testbench {
   bool final_started_ = false;
   bool final_checked_ = false;
   bool assertion_reported_ = false;
+
+  SchedState sched_;
+  bool latency_poll_pending_ = false;
+  bool latency_job_over_ = false;
 };
 
 }  // namespace yr
