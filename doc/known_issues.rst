@@ -1,22 +1,14 @@
 Known issues
 ============
 
-<<<<<<< HEAD
 Every unit testbench in ``make test`` passes. The top-level cases listed below fail. The list
 holds those cases, the missed or unmeasured targets, the features not built yet and the
 weaknesses found by tests or by reading the design. Failing cases that do not fail CI are listed,
 with their reasons, in ``dv/tests/known_issues.txt``.
-=======
-Every unit testbench in ``make test`` passes. The top-level cases listed below fail, and so do
-the missed targets, the features not built yet and the weaknesses found by tests or by reading
-the design. Failing cases that do not fail CI are listed, with their reasons, in
-``dv/tests/known_issues.txt``.
->>>>>>> spillfix
 
 Failing cases
 -------------
 
-<<<<<<< HEAD
 * ``read_share_spread_beats``: the 64-row tree over an 8,192-token prefix reaches a read beat in
   79.3% of its cycles, below the 85% target, when the memory takes 300 to 700 cycles and
   interleaves the beats of every due burst (``make perf``). The same tree reaches 87.5% and 87.9%
@@ -37,6 +29,21 @@ Failing cases
   points needs about 22 stream tags for 85%, more than the 16 IDs of the port. Meeting the target
   here needs the arrays to take groups of different pages in any order, which changes the page
   tickets of the scheduler.
+* ``sched_start_latency``: with four tenants' 64-row jobs in the four contexts, a fifth tenant's
+  first array cycle comes 16,496 cycles after its doorbell against 2,500. A context is now
+  spilled for it (before, none was, and it waited 104,535 cycles for a job to retire), but where
+  the remaining time goes has not been traced. Reading ``yr_sched_issue`` shows one candidate: a
+  visit that waits in ``V_WAIT`` for a spilled tenant's fill does not give way to a newly
+  backlogged tenant, so the new job's first page can wait for a spill and a fill of another job.
+  Whether this is where the time goes has not been checked by a run.
+* ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 27.3%
+  against 5% (tenant 14 at weight 3 got 5.45% of the array cycles against 7.5%), and the worst
+  deviation 2.05 percentage points. No tenant went without service in any window. This is the
+  miss that the design review predicted for the relative target (DR-13). With 16 tenants on four
+  contexts nearly every visit costs a spill and a fill, about 1,568 read beats for one 64-row
+  page of 256, so a window holds only a few rounds and one page more or less is a large part of
+  a small share. The run stops at the missed target, so this case's drain, its last bit-for-bit
+  comparisons, its golden scores and its final check were not run.
 
 Failing cases of spill and fill
 -------------------------------
@@ -53,29 +60,6 @@ the design as it stands.
 * ``review_par_changed_spilled``: a parent array made malformed while its job is spilled fails the
   job with MALFORMED_TREE at the next fill, after its copy of a shared partial page is committed,
   which the TREE attention section rules out.
-=======
-* ``table_fault``: when the write-back of a table line fails, the line is lost, and a later FREE
-  of that sequence walks the old table in memory. It then decrements pages that the sequence no
-  longer references, which the allocator's count assertion reports. This corrupts page counts
-  on an error path. The fix is to let FREE of a sequence with a table fault release the sequence
-  and its slot without walking the table, leaving its pages charged, and to state that in the
-  specification.
-* ``sched_start_latency``: with four tenants' 64-row jobs in the four contexts, a fifth tenant's
-  first array cycle comes 16,496 cycles after its doorbell against 2,500. A context is now
-  spilled for it (before, none was, and it waited 104,535 cycles for a job to retire), but where
-  the remaining time goes has not been traced. Reading ``yr_sched_issue`` shows one candidate: a
-  visit that waits in ``V_WAIT`` for a spilled tenant's fill does not give way to a newly
-  backlogged tenant, so the new job's first page can wait for a spill and a fill of another job.
-  Whether this is where the time goes has not been checked by a run.
-* ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 27.3%
-  against 5% (tenant 14 at weight 3 got 5.45% of the array cycles against 7.5%), and the worst
-  deviation 2.05 percentage points. No tenant went without service in any window. This is the
-  miss that the design review predicted for the relative target (DR-13). With 16 tenants on four
-  contexts nearly every visit costs a spill and a fill, about 1,568 read beats for one 64-row
-  page of 256, so a window holds only a few rounds and one page more or less is a large part of
-  a small share. The run stops at the missed target, so this case's drain, its last bit-for-bit
-  comparisons, its golden scores and its final check were not run.
->>>>>>> spillfix
 
 Spill and fill
 --------------
@@ -226,7 +210,6 @@ Weaknesses
 Verification not done yet
 -------------------------
 
-<<<<<<< HEAD
 * Failed spill writes and fill reads have no row in the table of failed transfers and no case,
   because spill and fill are not built. A failed FREE walk read and a failed ACCEPT row move
   have no top-level case, and the outcome of a failed FREE walk read is not specified.
@@ -251,18 +234,10 @@ Verification not done yet
 * Line and branch coverage, formal proofs and layout have not been run on the whole design. The
   synthesized netlist has not been proved equal to the RTL, has not been simulated, and its hold
   times have not been checked, because synthesis does not time hold.
-=======
-* The 12 planted faults whose catching test is the top-level suite (front end, walk engine,
-  completion unit, count-lane sharing) are not run in CI, and the table has no rows in the
-  scheduler, KV write unit, block-table cache, page allocator or datapath, which landed after
-  the draw.
 * A job that fails while it is spilled (a draft-row write that fails before its fill) is not
   arranged by any top-level case, because the engine chooses the scratch pages.
 * ``sched_short_jobs``, ``sched_few_rows`` and ``sched_blocked_rings`` were last run on designs
   from before the latest scheduler change (see the Measured results document).
-* Line and branch coverage, formal proofs, synthesis and layout have not been run on the whole
-  design. Unit-level synthesis estimates were taken by hand and are not part of the project.
->>>>>>> spillfix
 * The Murphi models were cut to 3 pages and a count limit of 2 to stay within five minutes, as
   the Protocol models document describes.
 * ``make test`` takes longer than ten minutes, mostly the Verilator build of the whole design.
