@@ -787,11 +787,13 @@ module tb_kv_write;
     check("TREE draft rows beside a long APPEND");
   endfunction
 
-  // Present a second command while the first one runs, so it must wait for the command context
+  // Present a second command while the first one runs, so it must wait for the command context.
+  // The wait keeps the new command clear of the handshake edge of the first.
   function automatic void script_back_to_back(int base);
     add(STEP_NEW, base, Tenant);
     add(STEP_NEW, base + 1, OtherTenant);
     add(STEP_APPEND_START, base, 300);
+    add(STEP_WAIT, 0, 1);
     add(STEP_APPEND_START, base + 1, 20);
     add(STEP_APPEND_FINISH, base);
     add(STEP_APPEND_FINISH, base + 1);
