@@ -69,7 +69,7 @@ module tb_ring_fe;
   // Outputs and harness-driven inputs
   ring_idx_t [NUM_TENANTS-1:0] sq_head;
   logic [NUM_TENANTS-1:0][3:0] ring_status;
-  logic fault;
+  fault_count_t fault_count;
   logic retire_valid = 1'b0;
   tenant_t retire_tenant = '0;
   logic desc_req_valid;
@@ -178,7 +178,7 @@ module tb_ring_fe;
       .clear_halt_i('0),
       .sq_head_o(sq_head),
       .ring_status_o(ring_status),
-      .fault_o(fault),
+      .fault_count_o(fault_count),
       .cq_tail_i(cq_tail),
       .cpl_retire_valid_i(retire_valid),
       .cpl_retire_tenant_i(retire_tenant),
@@ -242,7 +242,7 @@ module tb_ring_fe;
     errors++;
   end
   a_no_halt :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (ring_status == '0) && !fault)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ring_status == '0) && (fault_count == '0))
   else begin
     $error("ring_fe: ring status or fault raised with no failed transfer");
     errors++;
