@@ -19,7 +19,8 @@ TREE seq=12 nodes=20 grp=1 par=0x40_3000_0000 q=0x40_3000_1000 kn=0x40_3000_8000
 wait cycles=6000
 FREE seq=12 expect=OK
 wait fetched ten=3
-wait cycles=500
+# Allow the walk's table read at 400 to 500 cycles of latency and the decrements after it
+wait cycles=2000
 expect pending=2 ten=3
 expect seq=12 pages=0
 
