@@ -97,11 +97,16 @@ parallel. A test that fails without a mutant fails the whole run. Each mutant is
 ``build/mutants/<id>``, where the line is checked to still hold the old text and is replaced. If
 the line has moved, the old text is used where it occurs exactly once in the file. The row's test
 then runs in the copy as ``make test-<unit>-sim <unit>_SEEDS=1``, which is the simulator alone on
-one seed, from a four-state and a random start, or as ``make test-top``. The copies run in
-parallel on ``nproc`` jobs. ``JOBS`` sets another number. ``MUTANT_TIMEOUT`` sets the time limit
-of one unit test in seconds (300 by default) and ``MUTANT_TOP_TIMEOUT`` that of a top-level run
-(3,600 by default, because the build of the whole design alone takes five to ten minutes). The
-output of a test is kept in ``test.log`` of its copy.
+one seed, from a four-state and a random start. A ``test-top`` row runs the top-level runner on a
+short list of cases (``serving_step``, ``decode_malformed``, ``decode_foreign``, ``slot_reuse``,
+``several_tenants``, ``cq_flow_control``, ``random_stress``, ``random_mix``, ``fork_during_cow``
+and ``free_during_tree``, or the list in ``MUTANT_TOP_CASES``), because each such row builds the
+whole engine again. The unmodified copy runs the same list. The
+copies run in parallel on ``nproc`` jobs. ``JOBS`` sets another number. ``MUTANT_TIMEOUT`` sets
+the time limit of one unit test in seconds (300 by default) and ``MUTANT_TOP_TIMEOUT`` that of a
+top-level run (3,600 by default). The proofs of equivalence start at once, beside the tests, and
+their results are read when the rows are judged. The output of a test is kept in ``test.log`` of
+its copy.
 
 .. list-table::
    :header-rows: 1

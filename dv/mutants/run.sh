@@ -10,7 +10,7 @@ work=build/mutants
 jobs=${JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-300}
 top_limit=${MUTANT_TOP_TIMEOUT:-3600}
-top_cases=${MUTANT_TOP_CASES:-serving_step decode_malformed decode_foreign slot_reuse several_tenants cq_flow_control}
+top_cases=${MUTANT_TOP_CASES:-serving_step decode_malformed decode_foreign slot_reuse several_tenants cq_flow_control random_stress random_mix fork_during_cow free_during_tree}
 with_top=0
 ids=()
 for arg in "$@"; do
