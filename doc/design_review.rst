@@ -235,7 +235,8 @@ them as XFAIL until then. The unit testbenches named here pass.
        and spill reads, counted from the doorbell (about 770 and 1,248), and the fetch, setup
        and first page (about 1,550), near 2,020 cycles. A context kept free for newcomers while tenants outnumber contexts also meets the
        target, at the cost of one streaming context.
-     - Case ``review_start_latency`` (the same one-node TREE alone passes the same check)
+     - Case ``review_start_latency`` (the same one-node TREE alone passes the same check). It
+       still fails after a context is marked to drain for a new tenant, see the known issues
    * - R3-2
      - Six tenants each send one 64-row TREE (16 nodes, 4 heads) over a 512-token prefix at 200
        to 300 cycles of read and write latency, nothing else running. No TREE completes and the
@@ -249,7 +250,7 @@ them as XFAIL until then. The unit testbenches named here pass.
        the visit logic and the ticket counts at the hang must be traced in the RTL. With the fix,
        the scheduler testbench should assert that some job changes state within a bound while
        jobs are live.
-     - Case ``review_spill_six``
+     - Case ``review_spill_six``, which still fails (see the known issues)
    * - R3-3
      - A TREE runs on a fork whose last page is partial and shared, so its draft rows first copy
        that page and switch the table entry. While the job is spilled, software writes a second
@@ -263,4 +264,4 @@ them as XFAIL until then. The unit testbenches named here pass.
        fail only with AXI_ERROR. Otherwise state in the TREE attention section and under Failed
        commands that a tree found malformed at a fill fails after its draft rows and keeps a
        committed copy-on-write.
-     - Case ``review_par_changed_spilled``
+     - Case ``review_par_changed_spilled``, which fails, because neither fix is made yet

@@ -1,8 +1,8 @@
 Known issues
 ============
 
-Every unit testbench in ``make test`` passes. The top-level cases listed below fail. The list
-holds those cases, the missed or unmeasured targets, the features not built yet and the
+Every unit testbench in ``make test`` passes, and so does every planted fault of the table. The
+top-level cases listed below fail. The list holds those cases, the missed targets and the
 weaknesses found by tests or by reading the design. Failing cases that do not fail CI are listed,
 with their reasons, in ``dv/tests/known_issues.txt``.
 
@@ -30,7 +30,8 @@ Failing cases
   here needs the arrays to take groups of different pages in any order, which changes the page
   tickets of the scheduler.
 * ``sched_start_latency``: with four tenants' 64-row jobs in the four contexts, a fifth tenant's
-  first array cycle comes 16,496 cycles after its doorbell against 2,500. A context is now
+  first array cycle comes 16,496 cycles after its doorbell against 2,500 (16,980 in the last run
+  of ``make test``). A context is now
   spilled for it (before, none was, and it waited 104,535 cycles for a job to retire), but where
   the remaining time goes has not been traced. Reading ``yr_sched_issue`` shows one candidate: a
   visit that waits in ``V_WAIT`` for a spilled tenant's fill does not give way to a newly
@@ -49,14 +50,18 @@ Failing cases of spill and fill
 -------------------------------
 
 These cases come from the design review of spill and fill (rows R3-1 to R3-3) and fail against
-the design as it stands.
+the design as it stands. The scheduler change that marks a context to drain when a new tenant
+arrives (a second attempt at R3-1) did not make ``review_start_latency`` pass.
 
 * ``review_start_latency``: a tenant whose TREE arrives while four 64-row jobs stream at 500
   cycles of latency gets no spill. Its job waits for one of the four to retire, so its first array
   cycle comes tens of thousands of cycles after the doorbell, against 2,500. The same one-node TREE
   with a context free starts in time.
 * ``review_spill_six``: six 64-row jobs over 512-token prefixes at 200 to 300 cycles of latency
-  hang, and no TREE completes. The cause is not yet traced.
+  hang, and no TREE completes within the 300,000-cycle progress watchdog. This is a hang of the
+  scheduler with more jobs than contexts, and it is still there after the scheduler's last
+  change. Its cause has not been traced. Six jobs over 256-token prefixes and sixteen jobs over
+  160 to 420 tokens complete (``review_free_spilled``, ``review_spill_sixteen``).
 * ``review_par_changed_spilled``: a parent array made malformed while its job is spilled fails the
   job with MALFORMED_TREE at the next fill, after its copy of a shared partial page is committed,
   which the TREE attention section rules out.
@@ -74,12 +79,6 @@ Spill and fill
   longer hang watchdog, as ``sched_start_latency`` has, or shorter jobs, and that choice belongs
   to the case, which is unchanged. The run did not read ``SPILL_COUNT``.
 
-* The fairness target (16 tenants at weights 1 to 4, every tenant within 5% of its weight share
-  over every 200,000-cycle window) and the start-latency target with all four contexts busy have
-  no measured figure from the scheduler's own tests. The arithmetic in the Scheduler document
-  (Spill and fill, Budget) shows that with 16 backlogged tenants every visit needs a fill of about
-  1,570 read beats, a window holds about 5.7 rounds, and one visit of a weight-1 tenant is then
-  about 18% of its share, so the relative target is not expected to hold per window.
 * A fill that is running when a new tenant's TREE arrives is not stopped. The new job's setup
   waits for it, up to about 2,000 cycles at 500 cycles of latency, which alone can exceed the
   2,500-cycle start-latency target.
@@ -90,13 +89,14 @@ Spill and fill
   ``q``, must stay unchanged until the TREE completes. A changed ``par`` that no longer validates
   fails the job with MALFORMED_TREE late, after its draft rows are written.
 
-Failing case and missed target
-------------------------------
+FORK beside other traffic
+-------------------------
 
 * ``fork_latency_500``: FORK of a 32,768-token sequence at 500 cycles of memory latency and 10% R
   stalls takes 1,359 cycles at the ports alone and 1,365 after the chain of FORK and FREE through
   16 sequence numbers, but 1,914 beside TREE jobs and APPENDs of three other tenants, against
-  1,500 (``make perf``). The 128 beats of the parent table are read as two 64-beat bursts, and the
+  1,500 (``make perf``). The last run of ``make test``, on the design with the scheduler's and
+  the walk's latest changes, measured 2,116 beside the other tenants. The 128 beats of the parent table are read as two 64-beat bursts, and the
   memory interleaves their beats at random with those of up to 12 stream bursts, so the table
   arrives over several hundred cycles instead of about 140. The count updates need the lines in
   table order at one line every four cycles, so a table that arrives late delays the whole walk.
@@ -127,14 +127,11 @@ the layout, as ``doc/results.rst`` records. These points remain.
 * ``make synth`` needs about 9 GB of memory. On the shared machine two of its four full-size runs
   were stopped for lack of memory, one while it wrote the unit paths and one while mapping. Run it
   where 10 GB are free.
-* ``make synth`` with its default settings stops before building anything, because the tag array
-  of the block-table cache (``line_tag_q`` in ``yr_bt_cache_tags``, 256 lines of 20 bits, read
-  four ways at once) holds 5,120 bits of flops outside the RAM wrappers, over the 4,096-bit
-  limit that synthesis and the stock layout flow set on arrays built from flops. The figures were
-  taken with ``make synth SYNTH_ARRAY_BITS=5120``, which lets only that array through, as no other array of flops is over 4,096 bits. The
-  suggested fix is to keep the tags of each way in an array of its own (64 lines of 20 bits, 1,280
-  bits each), which keeps the four-way read in one cycle. ``make synth-units`` fails on
-  ``yr_seq_table`` for the same reason.
+* The figures were taken with ``make synth SYNTH_ARRAY_BITS=5120``, because the tag array of the
+  block-table cache then held 5,120 bits of flops, over the 4,096-bit limit that synthesis and
+  the stock layout flow set on arrays built from flops. The tags of each way are now kept in an
+  array of their own (64 lines of 20 bits), and the cache testbench passes with that change, but
+  ``make synth`` with its default settings has not been run again since.
 * The clock is met by an estimate of the layout that counts buffer trees on nets of high fan-out.
   Timed with ideal clocks and no such buffers, the netlist misses the clock in seven instances,
   by up to 1,388 ps. Layout has to confirm each of them:
@@ -210,40 +207,22 @@ Weaknesses
 Verification not done yet
 -------------------------
 
-* Failed spill writes and fill reads have no row in the table of failed transfers and no case,
-  because spill and fill are not built. A failed FREE walk read and a failed ACCEPT row move
-  have no top-level case, and the outcome of a failed FREE walk read is not specified.
 * Resets land in the middle of a unit only as closely as fixed waits after the descriptor fetch
   allow. The harness prints the reads and writes outstanding at each reset, but it does not
   check that the walk, write-back or copy was in progress at that cycle.
+* ``free_during_tree`` checks the counts 2,000 cycles after the FREE is fetched, because its
+  table walk alone takes one read at 400 to 500 cycles of latency. The check came 500 cycles after
+  the fetch before, which passed only while the walk's table read was issued at once, and failed
+  once the stream held more read tags.
 * When two running TREEs share an ``out`` range, a write there is charged to neither, so the
   check that a failed TREE leaves ``out`` untouched does not cover that case.
-* The table of planted faults has no rows yet in the scheduler, the KV write unit, the
-  block-table cache or the KV fetch unit. They are to be drawn once the changes in progress on
-  those units have landed.
-* Two planted faults (M25 and M34) are caught by no test and stay on the top-level suite, so
-  ``make mutants`` builds the whole design for each of them after the top-level check on the
-  unmodified copy. Neither has been run at the top level, and a whole ``make mutants`` has not
-  been timed: one run was stopped after 37 minutes with the first top-level build still
-  compiling. This keeps ``make test`` far above 30 minutes.
-* The equivalence proof of M34 held, but the corrected ``dv/mutants/prove.sh`` that reads its
-  result has been checked only against the log of that proof and not run again from the start.
-  The proof takes about 16 minutes, which adds to ``make mutants``.
-* Design review cases without a covering test: DR-7, DR-12, DR-13, R2-4 and R2-5 (see the design
-  review table).
 * Line and branch coverage, formal proofs and layout have not been run on the whole design. The
   synthesized netlist has not been proved equal to the RTL, has not been simulated, and its hold
   times have not been checked, because synthesis does not time hold.
 * A job that fails while it is spilled (a draft-row write that fails before its fill) is not
   arranged by any top-level case, because the engine chooses the scratch pages.
-* ``sched_short_jobs``, ``sched_few_rows`` and ``sched_blocked_rings`` were last run on designs
-  from before the latest scheduler change (see the Measured results document).
 * The Murphi models were cut to 3 pages and a count limit of 2 to stay within five minutes, as
   the Protocol models document describes.
-* ``make test`` takes longer than ten minutes, mostly the Verilator build of the whole design.
-* The saturation of scores is checked by the datapath testbench alone. The golden script and the
-  top-level reference model do not apply the rule yet, and no top-level case has a product or
-  score beyond the FP32 range.
 * Several faults in one cycle are checked in the register testbench with driven event counts.
   The count that the ring front end forms has no test of its own, and no top-level case makes two
   faults meet in one cycle.
