@@ -444,6 +444,78 @@ mutants`` has not been measured.
      - constant
      - ``test-axi_wr``
      - survived, waived
+   * - M46
+     - ``yr_kv_write_ctx``
+     - control
+     - constant
+     - ``test-kv_write``
+     - killed
+   * - M47
+     - ``yr_kv_write``
+     - data
+     - index
+     - ``test-kv_write``
+     - killed once the testbench presented an APPEND while another ran, survived before
+   * - M48
+     - ``yr_kv_write``
+     - data
+     - index
+     - ``test-kv_write``
+     - killed
+   * - M49
+     - ``yr_bt_cache``
+     - control
+     - equal
+     - ``test-bt_cache``
+     - killed
+   * - M50
+     - ``yr_bt_cache_wb``
+     - control
+     - index
+     - ``test-bt_cache``
+     - killed
+   * - M51
+     - ``yr_bt_cache_wb``
+     - data
+     - index
+     - ``test-bt_cache``
+     - killed
+   * - M52
+     - ``yr_sched_ctx``
+     - data
+     - not_equal
+     - ``test-sched``
+     - killed
+   * - M53
+     - ``yr_sched_spill``
+     - data
+     - logic
+     - ``test-sched``
+     - killed
+   * - M54
+     - ``yr_sched_spill``
+     - control
+     - constant
+     - ``test-sched``
+     - killed
+   * - M55
+     - ``yr_kv_fetch``
+     - data
+     - equal
+     - ``test-top``
+     - killed
+   * - M56
+     - ``yr_kv_fetch``
+     - control
+     - condition
+     - ``test-top``
+     - killed
+   * - M57
+     - ``yr_kv_fetch``
+     - control
+     - condition
+     - ``test-top``
+     - survived the six-case list; run on the ten-case list by ``make mutants``
 
 Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25 and M28 were drawn with the top-level suite
 as their test. The front end, walk engine and completion unit testbenches now kill all of them
@@ -471,10 +543,13 @@ minutes on the loaded machine. The script's first reading of the log took the pa
 failure and was corrected afterwards, and the corrected script has been checked against that log
 only, not run again from the start.
 
-Rows still to draw
-~~~~~~~~~~~~~~~~~~
+Later draws
+~~~~~~~~~~~
 
 Rows M31 to M45 were drawn with ``draw.sh 3`` from each of the units that landed after the first
 draw: the page allocator, the sequence table, the tree-mask generator, the datapath and the
-write port, in that order. Rows for the scheduler, the KV write unit, the block-table cache and
-the KV fetch unit are to be drawn once the changes in progress on them have landed.
+write port, in that order. Rows M46 to M57 were drawn the same way, after the changes to those
+units had been merged, from the KV write unit, the block-table cache, the scheduler and the KV
+fetch unit (``yr_kv_fetch.sv``, since the read path already had rows). Each draw was committed
+before any of its rows ran. The rows of the KV fetch unit have the top-level suite as their test,
+because no unit testbench compiles that file.
