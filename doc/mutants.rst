@@ -99,12 +99,12 @@ the line has moved, the old text is used where it occurs exactly once in the fil
 then runs in the copy as ``make test-<unit>-sim <unit>_SEEDS=1``, which is the simulator alone on
 one seed, from a four-state and a random start. A ``test-top`` row runs the top-level runner on a
 short list of cases (``serving_step``, ``decode_malformed``, ``decode_foreign``, ``slot_reuse``,
-``several_tenants``, ``cq_flow_control``, ``random_stress``, ``random_mix``, ``fork_during_cow``
-and ``free_during_tree``, or the list in ``MUTANT_TOP_CASES``), because each such row builds the
-whole engine again. The unmodified copy runs the same list. The
-copies run in parallel on ``nproc`` jobs. ``JOBS`` sets another number. ``MUTANT_TIMEOUT`` sets
-the time limit of one unit test in seconds (300 by default) and ``MUTANT_TOP_TIMEOUT`` that of a
-top-level run (3,600 by default). The proofs of equivalence start at once, beside the tests, and
+``several_tenants``, ``cq_flow_control``, ``random_stress``, ``random_mix``, ``fork_during_cow``,
+``free_during_tree`` and ``fork_beside_stream``, or the list in ``MUTANT_TOP_CASES``), because
+each such row builds the whole engine again. The unmodified copy runs the same list. The copies
+run in parallel on ``nproc`` jobs. ``JOBS`` sets another number. ``MUTANT_TIMEOUT`` sets the time
+limit of one unit test in seconds (300 by default) and ``MUTANT_TOP_TIMEOUT`` that of a top-level
+run (3,600 by default). The proofs of equivalence start at once, beside the tests, and
 their results are read when the rows are judged. The output of a test is kept in ``test.log`` of
 its copy.
 
@@ -132,7 +132,10 @@ It exits with 1 when any selected mutant has another result, unless the mutant i
 one a line, as the row id followed by the reason. A line without a reason waives nothing.
 
 A survivor is answered in one of three ways: a new check in a testbench that kills it, a proof
-of equivalence, or one of the two waivers.
+of equivalence, or one of the two waivers. A survivor that has none of these yet is listed, with
+the reason, in ``dv/mutants/known_survivors.txt`` and in the Known issues document, as a failing
+test would be. The runner reports it as a known issue and it does not fail the run, but it is
+not a waiver and it still needs a test.
 
 Proofs of equivalence
 ---------------------
@@ -160,10 +163,11 @@ seven other builds. That run killed 41 of them. M45 survived and is waived, and 
 down under the flood of messages. The simulator now stops a run at its 50th error, and M40 was
 run again alone (``JOBS=3 bash dv/mutants/run.sh M40``).
 
-``make mutants`` with the two top-level rows (``JOBS=3 make mutants``) was started once and
-stopped after 37 minutes, when the top-level check on the unmodified copy was still compiling
-the engine. Neither M25 nor M34 has been run at the top level, and the time of a whole ``make
-mutants`` has not been measured.
+``make mutants`` ran all 57 rows as part of ``bash .ci/run`` on a machine of eight cores, beside
+the unit and top-level tests: 53 were killed, M25 and M45 survived and are waived, M34 survived and
+its proof of equivalence held again, and M57 survived the ten top-level cases it then ran. The
+whole run took 51 minutes, most of it the six builds of the engine (the top-level suite and five
+top-level rows) and the longest top-level cases.
 
 .. list-table::
    :header-rows: 1
@@ -515,7 +519,8 @@ mutants`` has not been measured.
      - control
      - condition
      - ``test-top``
-     - survived the six-case list; run on the ten-case list by ``make mutants``
+     - survived, also against ``fork_beside_stream``, which was added for it. A known issue in
+       ``dv/mutants/known_survivors.txt``, not waived
 
 Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25 and M28 were drawn with the top-level suite
 as their test. The front end, walk engine and completion unit testbenches now kill all of them

@@ -529,6 +529,9 @@ Test plan
    * - ``extreme_scores``
      - Query and key rows near 3e18 of one sign whose scores saturate at both ends of the FP32
        range, value rows near 1e30, and a scale of 8
+   * - ``fork_beside_stream``
+     - Twelve FORK and FREE walks of a 256-page sequence while another tenant's 64-row TREE
+       streams, so that walks and the stream's page-owner checks meet on the count lanes
    * - ``reset_mid_units``
      - Resets during SEQ_NEW decode, a FORK walk, write-backs waiting for their responses, a
        copy-on-write and a FREE walk, each followed by register reads in the first cycle after
