@@ -160,15 +160,20 @@ if (($(wc -w <<<"$waived") > 2)); then
   echo "mutants: FAIL, more than two waivers in $waivers"
   exit 1
 fi
+# Print the reason given for a row in a list file
+reason() {
+  awk -v id="$2" '$1 == id { $1 = ""; print substr($0, 2) }' "$1"
+}
+
 failed=0
 proved=0
 open=0
 while read -r id status _; do
   if [[ $status != killed ]]; then
     if grep -q -x -F "$id" <<<"$waived"; then
-      echo "mutants: $id $status is waived: $(awk -v id="$id" '$1 == id { $1 = ""; print substr($0, 2) }' "$waivers")"
+      echo "mutants: $id $status is waived: $(reason "$waivers" "$id")"
     elif [[ $status == survived ]] && grep -q "^$id " dv/mutants/known_survivors.txt 2>/dev/null; then
-      echo "mutants: $id survived, a known issue with no catching test yet: $(awk -v id="$id" '$1 == id { $1 = ""; print substr($0, 2) }' dv/mutants/known_survivors.txt)"
+      echo "mutants: $id survived, a known issue with no catching test yet: $(reason dv/mutants/known_survivors.txt "$id")"
       open=$((open + 1))
     elif [[ $status == survived && -d dv/mutants/equiv/$id && $(cat "$work/prove_$id.rc" 2>/dev/null) == 0 ]]; then
       echo "mutants: $id survived and is proved equivalent"

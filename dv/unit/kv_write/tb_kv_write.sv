@@ -1259,7 +1259,6 @@ module tb_kv_write;
         u_mem.clear_errors();
         bt_error_entry.delete();
         bt_read_error_entry.delete();
-        bt_read_error_entry.delete();
       end
       STEP_COPY_KEPT: begin
         int block = seqs[step.seq].length / PAGE_TOKENS;
