@@ -326,8 +326,8 @@ top-level rows) and the longest top-level cases.
      - ``yr_ring_fe``
      - control
      - condition
-     - ``test-top``
-     - survives ``test-ring_fe``, waived; not run at the top level
+     - ``test-ring_fe``
+     - survives, waived
    * - M26
      - ``yr_fifo``
      - control
@@ -380,8 +380,8 @@ top-level rows) and the longest top-level cases.
      - ``yr_seq_table``
      - control
      - reset
-     - ``test-top``
-     - survives ``test-seq_table``, proved equivalent; not run at the top level
+     - ``test-seq_table``
+     - survives, proved equivalent
    * - M35
      - ``yr_seq_table``
      - data
