@@ -237,6 +237,7 @@ module tb_kv_fetch;
   int unsigned cnt_rsp_pct;
   int unsigned cnt_latency_max;
   int unsigned ticket_pct;
+  int unsigned ticket_stretch_max;
   int unsigned word_pct;
   bit words_after_ticket;
   int unsigned requests_left[CLIENTS];
@@ -278,6 +279,8 @@ module tb_kv_fetch;
   logic word_is_v_prev;
   bit cnt_refusing;
   int unsigned cnt_timer;
+  bit ticket_refusing;
+  int unsigned ticket_timer;
   int unsigned hold_timer;
 
   // Scenarios every run must reach
@@ -289,6 +292,8 @@ module tb_kv_fetch;
   int unsigned seen_cnt_refused;
   int unsigned seen_bt_refused;
   int unsigned seen_ticket_stall;
+  int unsigned seen_tickets_full;
+  int unsigned seen_pages_full;
   int unsigned seen_page_wait;
   int unsigned seen_word_err;
   int unsigned seen_tags_max;
@@ -361,7 +366,9 @@ module tb_kv_fetch;
     entry.phys = table_map[key];
     entry.table_err = chance(table_err_pct);
     entry.owner = req.tenant;
-    if (chance(foreign_pct)) entry.owner = tenant_t'(req.tenant + tenant_t'(pick(1, NUM_TENANTS - 1)));
+    if (chance(foreign_pct)) begin
+      entry.owner = tenant_t'(req.tenant + tenant_t'(pick(1, NUM_TENANTS - 1)));
+    end
     return entry;
   endfunction
 
@@ -439,10 +446,10 @@ module tb_kv_fetch;
         page_entry_t entry = table_wait.pop_front();
         if (bt_req.write !== 1'b0 || bt_req.no_fill !== 1'b0 || bt_req.seq !== entry.req.seq ||
             bt_req.slot !== entry.req.slot || bt_req.block !== entry.req.block) begin
-          fail($sformatf(
-               "table request write %0b no_fill %0b seq %0d slot %0d block %0d, expected a read of seq %0d slot %0d block %0d",
-               bt_req.write, bt_req.no_fill, bt_req.seq, bt_req.slot, bt_req.block,
-               entry.req.seq, entry.req.slot, entry.req.block));
+          fail($sformatf("table request write %0b no_fill %0b seq %0d slot %0d block %0d%s",
+                         bt_req.write, bt_req.no_fill, bt_req.seq, bt_req.slot, bt_req.block,
+                         $sformatf(", expected a read of seq %0d slot %0d block %0d",
+                                   entry.req.seq, entry.req.slot, entry.req.block)));
         end
         table_pending.push_back('{entry: entry, due: cycle + 64'(pick(1, bt_latency_max))});
       end
@@ -538,7 +545,7 @@ module tb_kv_fetch;
     end
     exp = fails_expected.pop_front();
     if (page_fail !== exp) begin
-      fail($sformatf("page refused for context %0d with status %0d, expected context %0d status %0d",
+      fail($sformatf("page refused for context %0d with status %0d, expected %0d and %0d",
                      page_fail.ctx, page_fail.status, exp.ctx, exp.status));
     end
     pages_checked++;
@@ -565,7 +572,15 @@ module tb_kv_fetch;
     end
     ticket_waiting = ticket_valid && !ticket_ready;
     ticket_prev = ticket;
-    ticket_ready_next = chance(ticket_pct);
+
+    // Hold tickets back now and then for long enough to fill the ticket queue
+    if (ticket_timer == 0) begin
+      ticket_refusing = ticket_stretch_max != 0 && chance(20);
+      ticket_timer = ticket_refusing ? pick(1, ticket_stretch_max) : pick(1, 400);
+    end else begin
+      ticket_timer--;
+    end
+    ticket_ready_next = !ticket_refusing && chance(ticket_pct);
   endfunction
 
   // Check a delivered word against the memory and the error map
@@ -721,8 +736,12 @@ module tb_kv_fetch;
                     stream_tags})) begin
       fail("unknown value on a handshake output");
     end
-    if (int'(stream_tags) > int'(STREAM_TAGS_MAX)) fail($sformatf("stream holds %0d tags", stream_tags));
+    if (int'(stream_tags) > int'(STREAM_TAGS_MAX)) begin
+      fail($sformatf("stream holds %0d tags", stream_tags));
+    end
     if (int'(stream_tags) == int'(STREAM_TAGS_MAX)) seen_tags_max++;
+    if (!u_dut.ticket_room) seen_tickets_full++;
+    if (!u_dut.resolved_ready) seen_pages_full++;
   endfunction
 
   task automatic drive();
@@ -840,6 +859,8 @@ module tb_kv_fetch;
     word_waiting = 1'b0;
     cnt_refusing = 1'b0;
     cnt_timer = 0;
+    ticket_refusing = 1'b0;
+    ticket_timer = 0;
     page_valid_next = 1'b0;
     bt_rsp_valid_next = 1'b0;
     cnt_rsp_valid_next = 1'b0;
@@ -865,6 +886,7 @@ module tb_kv_fetch;
     cnt_ready_pct = pick(ready_pct, 100);
     cnt_rsp_pct = pick(ready_pct, 100);
     ticket_pct = pick(ready_pct, 100);
+    ticket_stretch_max = 0;
     word_pct = pick(ready_pct, 100);
     client_valid_pct = pick(10, 60);
     client_ready_pct = pick(ready_pct, 100);
@@ -902,6 +924,7 @@ module tb_kv_fetch;
     u_mem.set_backpressure(40, 0, 0);
     u_mem.set_ordering(1'b0, 1'b1);
     set_ports(20);
+    ticket_stretch_max = 1500;
     page_pct = 80;
     tree_pct = 10;
     full_pct = 20;
@@ -986,10 +1009,13 @@ module tb_kv_fetch;
              seen_ticket_stall, seen_page_wait, seen_word_err);
     $display("scenarios: stream at 12 tags %0d, client words %0d", seen_tags_max,
              seen_client_words);
+    $display("scenarios: ticket queue full %0d, resolved-page queue full %0d", seen_tickets_full,
+             seen_pages_full);
     if (seen_table_err == 0 || seen_foreign == 0 || seen_owner_ok == 0 || seen_tree == 0 ||
         seen_short_pair == 0 || seen_cnt_refused == 0 || seen_bt_refused == 0 ||
         seen_ticket_stall == 0 || seen_page_wait == 0 || seen_word_err == 0 ||
-        seen_tags_max == 0 || seen_client_words == 0) begin
+        seen_tags_max == 0 || seen_client_words == 0 || seen_tickets_full == 0 ||
+        seen_pages_full == 0) begin
       fail("the phases missed a scenario");
     end
   endtask
@@ -1014,6 +1040,8 @@ module tb_kv_fetch;
     seen_cnt_refused = 0;
     seen_bt_refused = 0;
     seen_ticket_stall = 0;
+    seen_tickets_full = 0;
+    seen_pages_full = 0;
     seen_page_wait = 0;
     seen_word_err = 0;
     seen_tags_max = 0;
