@@ -2,9 +2,9 @@ Known issues
 ============
 
 Every unit testbench in ``make test`` passes, and every planted fault of the table is killed,
-waived or proved equivalent except M57 (below). The top-level cases listed below fail. The list holds those cases, the missed targets and the
-weaknesses found by tests or by reading the design. Failing cases that do not fail CI are listed,
-with their reasons, in ``dv/tests/known_issues.txt``.
+waived or proved equivalent. The top-level cases listed below fail. The list holds those cases,
+the missed targets and the weaknesses found by tests or by reading the design. Failing cases that
+do not fail CI are listed, with their reasons, in ``dv/tests/known_issues.txt``.
 
 Failing cases
 -------------
@@ -184,13 +184,6 @@ the layout, as ``doc/results.rst`` records. These points remain.
 Weaknesses
 ----------
 
-* Planted fault M57 survives. It lets the KV fetch unit leave its page-owner check without the
-  count port's handshake, which drops the request only when that port refuses the unit in that
-  cycle. No top-level case has produced such a refusal, including ``fork_beside_stream``, which
-  was written to make FORK and FREE walks meet the stream on the count lanes, and no unit
-  testbench compiles ``yr_kv_fetch``. It is listed in ``dv/mutants/known_survivors.txt`` and does
-  not fail ``make mutants``. A unit testbench of the KV fetch unit with a stalling count port
-  would catch it.
 * A table line whose write-back failed stays in the cache's write-back buffer until FREE of its
   sequence. While all eight entries hold such lines, every table write that must evict a modified
   line fails its command with AXI_ERROR, whichever tenant issued it. One tenant that never frees

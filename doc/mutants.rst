@@ -169,6 +169,11 @@ its proof of equivalence held again, and M57 survived the ten top-level cases it
 whole run took 51 minutes, most of it the six builds of the engine (the top-level suite and five
 top-level rows) and the longest top-level cases.
 
+The KV fetch testbench was added after that run, and rows M55 to M57 were moved to it. ``JOBS=2
+bash dv/mutants/run.sh M55 M56 M57`` killed all three in 9 seconds, each on a check of the
+testbench within the first 40 cycles of the four-state run. Each was also killed from a random
+start on seed 2, run by hand in its copy.
+
 .. list-table::
    :header-rows: 1
 
@@ -506,33 +511,39 @@ top-level rows) and the longest top-level cases.
      - ``yr_kv_fetch``
      - data
      - equal
-     - ``test-top``
-     - killed
+     - ``test-kv_fetch``
+     - killed (table request with no page waiting)
    * - M56
      - ``yr_kv_fetch``
      - control
      - condition
-     - ``test-top``
-     - killed
+     - ``test-kv_fetch``
+     - killed (owner read of the wrong page)
    * - M57
      - ``yr_kv_fetch``
      - control
      - condition
-     - ``test-top``
-     - survived, also against ``fork_beside_stream``, which was added for it. A known issue in
-       ``dv/mutants/known_survivors.txt``, not waived
+     - ``test-kv_fetch``
+     - killed (owner read withdrawn before the count port took it); survived the top-level
+       cases
 
 Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25 and M28 were drawn with the top-level suite
 as their test. The front end, walk engine and completion unit testbenches now kill all of them
 but M25, so their test column names those testbenches. The sequence table testbench kills M35
 and M36 from the second draw. M25 and M34 survive every unit testbench and keep the top-level
-suite as their test.
+suite as their test. Rows M55 to M57 also had the top-level suite as their test until the KV fetch
+testbench was written, and now name that testbench.
 
 Survivors
 ~~~~~~~~~
 
 M17 survived its first run, because the RAM testbench had no tiled 1R1W RAM that is one macro
 deep. The testbench now checks a 128x64 1R1W RAM, which maps to one register-file macro.
+
+M57 survived the top-level cases, because it drops an owner read only when the count port refuses
+the KV fetch unit in the cycle the read is first offered, which no top-level case produced. The KV
+fetch testbench refuses owner reads for stretches of up to 120 cycles and checks that every
+request stays offered, unchanged, until it is taken.
 
 M25 and M45 are waived, with the reasons in ``dv/mutants/waivers.txt``. M25 loads the decoded
 command in every cycle, which differs from the design only when the operand window is rewritten
@@ -556,5 +567,5 @@ draw: the page allocator, the sequence table, the tree-mask generator, the datap
 write port, in that order. Rows M46 to M57 were drawn the same way, after the changes to those
 units had been merged, from the KV write unit, the block-table cache, the scheduler and the KV
 fetch unit (``yr_kv_fetch.sv``, since the read path already had rows). Each draw was committed
-before any of its rows ran. The rows of the KV fetch unit have the top-level suite as their test,
-because no unit testbench compiles that file.
+before any of its rows ran. The rows of the KV fetch unit first had the top-level suite as their
+test, because no unit testbench compiled that file then.

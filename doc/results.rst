@@ -166,7 +166,8 @@ Unit figures
      - ``make model``
    * - Planted faults
      - 42 of the 43 rows with a unit testbench killed, M45 waived; M25 (waived) and M34 (proved
-       equivalent) not run at the top level
+       equivalent) not run at the top level. M55 to M57, moved to the KV fetch testbench
+       afterwards, killed by ``bash dv/mutants/run.sh M55 M56 M57``
      - ``bash dv/mutants/run.sh`` (the unit rows of ``make mutants``)
 
 Synthesis

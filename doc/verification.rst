@@ -683,14 +683,15 @@ has exactly one array-busy cycle, its first, so the register reads 1 once the jo
 Unit testbenches of the control units
 -------------------------------------
 
-The ring front end, the walk engine, the completion unit and the sequence table each have a unit
-testbench in ``dv/unit``, in the same form as the other unit testbenches. Each one drives its unit
-at the unit's own ports, predicts every result with a model of its own written from the Interface
-specification and the Microarchitecture document, and runs in the simulator from a four-state and
-from a random two-state start and in Verilator, on seeds 1 to 3. Run one with ``make
-test-ring_fe``, ``make test-fork_cow``, ``make test-cpl`` or ``make test-seq_table``. The
-testbenches use the ports as they are on ``main`` and look at no internal signal, so a change
-inside a unit does not break them.
+The ring front end, the walk engine, the completion unit, the sequence table and the KV fetch unit
+each have a unit testbench in ``dv/unit``, in the same form as the other unit testbenches. Each one
+drives its unit at the unit's own ports, predicts every result with a model of its own written from
+the Interface specification and the Microarchitecture document, and runs in the simulator from a
+four-state and from a random two-state start and in Verilator, on seeds 1 to 3. Run one with ``make
+test-ring_fe``, ``make test-fork_cow``, ``make test-cpl``, ``make test-seq_table`` or ``make
+test-kv_fetch``. The testbenches use the ports as they are on ``main`` and check no internal signal,
+so a change inside a unit does not break their checks. The KV fetch testbench reads the full flags
+of the unit's two queues, only to count that its phases filled them.
 
 .. list-table::
    :header-rows: 1
@@ -729,6 +730,19 @@ inside a unit does not break them.
        every cycle, and every lookup answer against the flops of the answer cycle and the fields
        of the lookup cycle. Updates marked ``unless_draining`` are dropped on a DRAINING
        sequence.
+   * - ``kv_fetch``
+     - ``yr_kv_fetch`` with the read path, against the AXI memory model of ``dv/common``. Prefix
+       and tree pages of 1 to 16 tokens, table answers with ``err``, owner reads answered with
+       another tenant, random stalls on every port, a count port that refuses for stretches of
+       up to 120 cycles, tickets held back for up to 1,500 cycles, the five other read clients
+       and a toggling ``hold_i``. The testbench plays the block-table cache and the count port.
+       Its model resolves each page and checks every table request and owner read, every
+       refusal with its context and status, every ticket, the stream's ARs in order with address
+       and length, and every word of the stream and of the other clients against memory, in
+       pair order with ``err`` and ``word_is_v_o``. Every request must stay offered, unchanged,
+       until it is taken. One phase resets the unit in mid-traffic and offers a page in the
+       first cycle after reset. The stream's tag limit under ``hold_i`` is left to the read path
+       testbench.
 
 A command that fails at decode does not wait for a command in flight on its sequence, so its
 completion may report the length read by its lookup a few cycles before that command finished.
