@@ -172,7 +172,9 @@ top-level rows) and the longest top-level cases.
 The KV fetch testbench was added after that run, and rows M55 to M57 were moved to it. ``JOBS=2
 bash dv/mutants/run.sh M55 M56 M57`` killed all three in 9 seconds, each on a check of the
 testbench within the first 40 cycles of the four-state run. Each was also killed from a random
-start on seed 2, run by hand in its copy.
+start on seed 2, run by hand in its copy. M25 and M34 then moved to the ring front end and sequence
+table testbenches, which now compile their files, so no row builds the engine. ``JOBS=2 bash
+dv/mutants/run.sh M25 M34`` reported both as survivors, M25 waived and M34 proved equivalent.
 
 .. list-table::
    :header-rows: 1
@@ -530,8 +532,9 @@ start on seed 2, run by hand in its copy.
 Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25 and M28 were drawn with the top-level suite
 as their test. The front end, walk engine and completion unit testbenches now kill all of them
 but M25, so their test column names those testbenches. The sequence table testbench kills M35
-and M36 from the second draw. M25 and M34 survive every unit testbench and keep the top-level
-suite as their test. Rows M55 to M57 also had the top-level suite as their test until the KV fetch
+and M36 from the second draw. M25 and M34 survive every unit testbench and now name the front end
+and sequence table testbenches too, because the waiver of M25 and the proof of M34 do not rest on
+the test, and the top-level suite would build the engine again for each. Rows M55 to M57 also had the top-level suite as their test until the KV fetch
 testbench was written, and now name that testbench.
 
 Survivors

@@ -46,6 +46,8 @@ document, and every TREE output is scored against float64 golden values computed
      - Writes the scheduler and spill command files (``sched_*.cmd``, ``spill_*.cmd``)
    * - ``dv/tests/cases/*.cmd``, ``dv/tests/known_issues.txt``
      - Command files and the known-issues list
+   * - ``dv/tests/long_cases.txt``
+     - The longest cases, which the runner starts first
 
 Running the tests
 -----------------
@@ -62,7 +64,9 @@ with the seed given in its file, and scores the TREE outputs of each run.
    JOBS=4 bash dv/scripts/run_top.sh                            # four cases at a time
    HARNESS=build/dv/top/obj/Vharness bash dv/scripts/run_top.sh # reuse a build
 
-Each case prints one line. A case that is listed in ``dv/tests/known_issues.txt`` and fails is
+Each case prints one line with its wall time in seconds. The cases named in
+``dv/tests/long_cases.txt`` start first, longest first, so that a parallel run does not end on one
+of them. A case that is listed in ``dv/tests/known_issues.txt`` and fails is
 reported as XFAIL and does not fail the run, a listed case that passes is reported as XPASS, and
 any other failure makes the runner exit with 1. The list holds one case a line, its name followed
 by the reason. A top level that is missing or does not build fails every case.

@@ -19,6 +19,14 @@ else
   cases=("$CASES_DIR"/*.cmd)
 fi
 
+# Start the longest cases first, so that the run does not end on one of them
+if [ -f "$CASES_DIR/../long_cases.txt" ]; then
+  mapfile -t cases < <(printf '%s\n' "${cases[@]}" | awk '
+    NR == FNR { if ($1 !~ /^#/ && NF) rank[$1] = NR; next }
+    { name = $0; sub(/.*\//, "", name); sub(/\.cmd$/, "", name); print (name in rank ? rank[name] : 100000) "\t" FNR "\t" $0 }' \
+    "$CASES_DIR/../long_cases.txt" - | sort -n -k1,1 -k2,2 | cut -f3-)
+fi
+
 status=0
 declare -A known
 if [ -f "$KNOWN" ]; then
@@ -30,17 +38,17 @@ fi
 
 # Report one result, turning a listed failure into XFAIL
 report() {
-  local name=$1 result=$2 detail=$3
+  local name=$1 result=$2 detail=$3 took=${4:+ (${4} s)}
   if [ "$result" = PASS ]; then
     if [ -n "${known[$name]:-}" ]; then
-      echo "XPASS $name (listed as a known issue: ${known[$name]})"
+      echo "XPASS $name$took (listed as a known issue: ${known[$name]})"
     else
-      echo "PASS  $name"
+      echo "PASS  $name$took"
     fi
   elif [ -n "${known[$name]:-}" ]; then
-    echo "XFAIL $name: $detail (known issue: ${known[$name]})"
+    echo "XFAIL $name$took: $detail (known issue: ${known[$name]})"
   else
-    echo "FAIL  $name: $detail"
+    echo "FAIL  $name$took: $detail"
     status=1
   fi
 }
@@ -92,7 +100,7 @@ fi
 
 # Run one case and score its TREE outputs
 run_case() {
-  local file=$1 name out seed
+  local file=$1 name out seed start=$SECONDS
   name=$(basename "$file" .cmd)
   out="$BUILD/run/$name"
   rm -rf "$out"
@@ -101,24 +109,24 @@ run_case() {
   seed=${seed:-1}
   if ! "$HARNESS" +case="$file" +out="$out" +seed="$seed" +verilator+seed+"$seed" \
        +verilator+rand+reset+2 > "$out/sim.log" 2>&1; then
-    echo "$name FAIL $(grep -m1 'FAIL' "$out/sim.log" || tail -1 "$out/sim.log")"
+    echo "$name FAIL $((SECONDS - start)) $(grep -m1 'FAIL' "$out/sim.log" || tail -1 "$out/sim.log")"
     return
   fi
   local dumps
   dumps=$(awk '$1 == "tree_dumps" { print $2 }' "$out/summary.txt")
   if ! python3 dv/scripts/golden.py score "$out" --expect "$dumps" > "$out/golden.log" 2>&1; then
-    echo "$name FAIL $(tail -1 "$out/golden.log")"
+    echo "$name FAIL $((SECONDS - start)) $(tail -1 "$out/golden.log")"
     return
   fi
-  echo "$name PASS"
+  echo "$name PASS $((SECONDS - start))"
 }
 export -f run_case
 export BUILD
 
 if [ "$built" = 1 ]; then
   echo "run_top: running ${#cases[@]} cases on $JOBS jobs"
-  while read -r name result detail; do
-    report "$name" "$result" "$detail"
+  while read -r name result took detail; do
+    report "$name" "$result" "$detail" "$took"
   done < <(printf '%s\n' "${cases[@]}" | xargs -P "$JOBS" -I{} bash -c 'run_case "$@"' _ {})
 else
   for file in "${cases[@]}"; do
