@@ -81,7 +81,8 @@ test-top:
 mutants:
 	@bash dv/mutants/run.sh --top
 
-test: test-units test-top mutants
+# Start the top level first, since its engine build and longest cases set the run time
+test: test-top test-units mutants
 
 # Measured targets: read-beat share, FORK of 32,768 tokens, fairness of 16 tenants and start latency
 PERF_CASES := target_read_beats read_share_fixed_500 read_share_spread_bursts \
