@@ -114,6 +114,7 @@ module yr_fork_cow
 
   // Parked FREEs wait for their job to retire
   logic [NUM_TENANTS-1:0] park_valid_q;
+  logic [NUM_TENANTS-1:0] park_failed_q;
   dispatch_t [NUM_TENANTS-1:0] park_cmd_q;
   logic [NUM_TENANTS-1:0] park_ready;
   tenant_t park_tenant;
@@ -524,6 +525,7 @@ module yr_fork_cow
       undo_q <= 1'b0;
       status_q <= ST_OK;
       park_valid_q <= '0;
+      park_failed_q <= '0;
       invalidate_q <= '0;
     end else begin
       unique case (state_q)
@@ -536,7 +538,12 @@ module yr_fork_cow
             is_fork_q <= 1'b0;
             draining_q <= 1'b0;
             invalidate_q <= '0;
-            state_q <= INVALIDATE;
+            if (park_failed_q[park_tenant]) begin
+              status_q <= ST_AXI_ERROR;
+              state_q  <= PARENT;
+            end else begin
+              state_q <= INVALIDATE;
+            end
           end else if (cmd_valid_i) begin
             cmd_q <= cmd_i;
             is_fork_q <= (cmd_i.cmd.opcode == OP_FORK);
@@ -569,10 +576,10 @@ module yr_fork_cow
               state_q <= UNDO;
             end else if (is_fork_q) begin
               state_q <= CHILD;
-            end else if (status_q != ST_OK) begin
-              state_q <= PARENT;
             end else if (draining_q) begin
               state_q <= PARK;
+            end else if (status_q != ST_OK) begin
+              state_q <= PARENT;
             end else begin
               state_q <= INVALIDATE;
             end
@@ -583,8 +590,11 @@ module yr_fork_cow
             state_q <= CHILD;
           end
         end
+        // A failed FREE of a DRAINING sequence also waits, and restores the lock only after the
+        // job has retired, because the job's own unlock is dropped while the sequence is DRAINING
         PARK: begin
           park_valid_q[cmd_q.cmd.tenant] <= 1'b1;
+          park_failed_q[cmd_q.cmd.tenant] <= (status_q != ST_OK);
           park_cmd_q[cmd_q.cmd.tenant] <= cmd_q;
           state_q <= IDLE;
         end

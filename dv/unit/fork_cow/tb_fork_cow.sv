@@ -137,6 +137,8 @@ module tb_fork_cow;
   int unsigned finished = 0;
   int unsigned status_seen[8];
   int unsigned parked_frees = 0;
+  bit overflow_owed = 1'b0;
+  int unsigned failed_parked_frees = 0;
   int unsigned long_walks = 0;
   int unsigned probe_hits = 0;
   burst_t reads[$];
@@ -433,16 +435,19 @@ module tb_fork_cow;
       if ((item.fail == FAIL_NONE) && (item.blocks != 0)) begin
         unique case ($urandom_range(11))
           0: item.fail = FAIL_WRITE;
-          1: if (active.size() == 0) begin
-            // Set a count to 255 only while no FREE holds back its decrements from the model
-            page_t full;
-            item.fail = FAIL_OVERFLOW;
-            full = seqs[ps].pages[$urandom_range(item.blocks - 1)];
-            counts[full] = 255;
-            expected[full] = 255;
-          end
+          1: overflow_owed = 1'b1;
           default: ;
         endcase
+        // Set a count to 255 only while no FREE holds back its decrements from the model, and
+        // keep an overflow that could not be planted for a later FORK
+        if ((item.fail == FAIL_NONE) && overflow_owed && no_decrements_held()) begin
+          page_t full;
+          item.fail = FAIL_OVERFLOW;
+          full = seqs[ps].pages[$urandom_range(item.blocks - 1)];
+          counts[full] = 255;
+          expected[full] = 255;
+          overflow_owed = 1'b0;
+        end
       end
     end else begin
       item.cmd.cmd.opcode = OP_FREE;
@@ -453,6 +458,14 @@ module tb_fork_cow;
         job_model[seqs[ps].tenant] = 1'b1;
         job_model_seq[seqs[ps].tenant] = seq_t'(ps);
         parked_frees++;
+
+        // Fail the walk of about a third of the FREEs of READING sequences
+        if ((item.fail == FAIL_NONE) && (item.blocks != 0) && ($urandom_range(2) == 0)) begin
+          item.fail = FAIL_READ;
+          seqs[ps].cached[0] = 1'b0;
+          mem[line_addr(seqs[ps].slot, 0)] = true_line(ps, 0);
+        end
+        if (item.fail == FAIL_READ) failed_parked_frees++;
       end
       wb_until[ps] = cycle + $urandom_range(400, 10);
       item.wb_clear = wb_until[ps];
@@ -479,6 +492,12 @@ module tb_fork_cow;
   function automatic bit overflow_walk();
     foreach (active[i]) if (active[i].fail == FAIL_OVERFLOW) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // A failed FREE of a READING sequence waits for its job too, but decrements nothing
+  function automatic bit no_decrements_held();
+    foreach (active[i]) if (active[i].status == ST_OK || active[i].cmd.cmd.opcode != OP_FREE) return 1'b0;
+    return 1'b1;
   endfunction
 
   function automatic bit only_parked();
@@ -577,7 +596,7 @@ module tb_fork_cow;
              item.cmd.cmd.opcode.name(), ps, value.status, value.length, item.status, want_length);
       errors++;
     end
-    if (item.reading && (item.status == ST_OK) && (cycle <= item.job_end)) begin
+    if (item.reading && (cycle <= item.job_end)) begin
       $error("fork_cow: FREE of READING seq %0d completed before its job retired", ps);
       errors++;
     end
@@ -944,12 +963,12 @@ module tb_fork_cow;
       $display("FAIL tb_fork_cow: %0d lane requests withdrawn before they were taken", lane_withdrawn);
       errors++;
     end
-    $display("tb_fork_cow: %0d walks over 64 lines, %0d FREEs of READING sequences, %0d cache hits, %0d probes behind another",
-             long_walks, parked_frees, probe_hits, probes_overlapped);
+    $display("tb_fork_cow: %0d walks over 64 lines, %0d FREEs of READING sequences (%0d with a failed read), %0d cache hits, %0d probes behind another",
+             long_walks, parked_frees, failed_parked_frees, probe_hits, probes_overlapped);
     if ((status_seen[ST_OK] < Commands / 2) || (status_seen[ST_AXI_ERROR] == 0) ||
         (status_seen[ST_COUNT_OVERFLOW] == 0) || (long_walks == 0) || (single_done < 100) ||
-        (probes_overlapped == 0)) begin
-      $display("FAIL tb_fork_cow: too few completions, failures, long walks, overlapped probes or client counts");
+        (probes_overlapped == 0) || (failed_parked_frees == 0)) begin
+      $display("FAIL tb_fork_cow: too few completions, failures, long walks, overlapped probes, failed FREEs of READING sequences or client counts");
       errors++;
     end
     if (errors == 0) begin
