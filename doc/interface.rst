@@ -456,7 +456,8 @@ The outcomes where commands meet are these.
 * Two commands on one sequence from one tenant run in ring order, because the second waits.
 * FREE of a READING sequence releases the pages at once (their counts drop now) and marks the
   sequence DRAINING. Its completion is written after the job retires, and only then are the
-  sequence number and the table slot free again.
+  sequence number and the table slot free again. A FREE of a READING sequence that fails also
+  completes only after the job retires, and leaves the sequence IDLE.
 * FREE completes, and releases its sequence number and table slot, only after every block-table
   write-back of that sequence has its write response. A SEQ_NEW or FORK that names the slot
   before FREE's completion fails with MALFORMED_COMMAND. A new sequence therefore never sees an
@@ -580,6 +581,17 @@ table, every count and every charge are as before the command.
    * - Table walk read (FORK)
      - AXI_ERROR, to the FORK
      - The increments that were made are undone, the child is not live and its slot stays free.
+   * - Table walk read (FREE)
+     - AXI_ERROR, to the FREE
+     - No change. FREE counts pages down only once its whole table has arrived, so a failed
+       beat anywhere in the walk leaves every count as it was, also where the cache supplied
+       the lines before it. The sequence stays live and keeps its table slot, and its
+       table-fault flag is neither set nor cleared. You can issue FREE again. If the sequence
+       was READING and its TREE job aborted while the FREE ran, the job left its draft pages to
+       the FREE, so they stay in the table: S keeps the TREE's node count, the draft rows are
+       undefined and the pages stay charged until a FREE succeeds. While the table cannot be
+       read, every page of the sequence stays charged to the tenant, because the engine learns
+       the page IDs only from the table.
    * - Child-table write (FORK)
      - AXI_ERROR, to the FORK
      - As for a failed walk read. The child's table in memory is undefined. No table fault is
@@ -609,7 +621,9 @@ table, every count and every charge are as before the command.
        before it completes.
    * - ACCEPT row move read or write
      - AXI_ERROR, to the ACCEPT
-     - L and S are unchanged and the draft rows are undefined.
+     - L and S are unchanged, no page is released and no count changes. The draft rows are
+       undefined, and the rows below L are not written. An ACCEPT of the empty path then drops
+       the draft rows, or FREE releases the sequence.
 
 A halted ring fetches and dispatches nothing. Its commands in flight complete. Writing
 ``RING_CTRL.CLEAR_HALT`` resumes fetching at ``SQ_HEAD``. ``FAULT_COUNT`` counts every fault

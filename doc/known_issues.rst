@@ -210,9 +210,23 @@ Weaknesses
 * The tenant of a live job is marked live from the dispatch of its TREE, earlier than the
   models' rule (from its reservation), so pages it frees during job setup are deferred. This is
   safe and only holds pages longer.
+* A TREE job that aborts while a FREE of its READING sequence is running leaves its draft pages to
+  the FREE. If that FREE's table read then fails, the sequence keeps the draft pages in its table
+  and S keeps the failed TREE's node count, as the Interface specification states, until a later
+  FREE. A TREE that fails is otherwise left with S = 0. The job could wait until the FREE has
+  decided its walk and release its own draft pages when the walk fails, but that has not been
+  built.
 
 Verification not done yet
 -------------------------
+
+* No top-level case makes a TREE abort meet a failed FREE walk of its sequence (the weakness
+  above), and the reference model does not follow that outcome. It takes a failed TREE as S = 0,
+  so such a case would report the draft pages as charged beyond the model.
+* After a failed ACCEPT the reference model keeps the draft rows it knows, where the Interface
+  specification calls them undefined. A case that accepts a path again before a new TREE would
+  therefore report rows that differ from the model. ``axi_errors_accept`` drops the draft rows
+  with an ACCEPT of the empty path after each failure.
 
 * Resets land in the middle of a unit only as closely as fixed waits after the descriptor fetch
   allow. The harness prints the reads and writes outstanding at each reset, but it does not

@@ -520,6 +520,17 @@ Test plan
      - Failed parent and query reads (also against a malformed tree), draft-row reads and writes,
        stream reads and output writes, MALFORMED_TREE before QUOTA_EXCEEDED before POOL_EMPTY,
        ``out`` untouched on every failure but AXI_ERROR
+   * - ``axi_errors_free_walk``
+     - Failed FREE walk reads (SLVERR and DECERR on the first and on a middle beat) of a table
+       shared with a child, with the page counts, ``USED``, ``AXI_ERROR_COUNT`` and
+       ``FAULT_COUNT`` read after each, the slot still held and the sequence still usable, a
+       second FREE, a failed FREE of a READING sequence that completes after its TREE, and
+       serving steps of tenants 3 and 4
+   * - ``axi_errors_accept``
+     - Failed ACCEPT row move reads and writes, SLVERR and DECERR on the first and on a later
+       burst, with the page counts, ``USED`` and ``AXI_ERROR_COUNT`` read after each, each
+       followed by an ACCEPT of the empty path, then the path moved without errors and serving
+       steps of tenants 3 and 4
    * - ``status_order``
      - The decode order for FORK (format, ownership, sequence state), pending draft rows before
        the unit's checks, and a failed walk read that meets a count overflow in one FORK
@@ -650,6 +661,14 @@ top level that includes the protection check of the register block. ``axi_errors
 were not measured again in that run. ``axi_errors_walk``, ``status_order`` and
 ``reset_mid_units`` failed in that run and pass since the walk stops its increments at a failed
 read and the harness accepts rows already moved by a queued ACCEPT.
+``axi_errors_free_walk`` and ``axi_errors_accept`` were added when the walk engine began to park
+a failed FREE of a READING sequence until its job retires. Against that top level they passed,
+and so did ``axi_errors_rings``, ``axi_errors_tables``, ``axi_errors_append``,
+``axi_errors_tree``, ``axi_errors_walk``, ``table_fault``, ``wb_twice``, ``wb_walk_merge``,
+``free_during_tree``, ``fork_during_cow``, ``serving_step``, ``dr2_free_tree_error``,
+``spill_free_abort``, ``review_free_spilled`` and ``random_mix`` (on 2 jobs, reusing one build).
+The other cases were not run again. Against the top level before that change,
+``axi_errors_free_walk`` failed where the FREE of the READING sequence completed before its TREE.
 The scheduler and spill cases are long, because a fair share needs many rounds at 500 cycles of
 latency. Their lengths in cycles were: ``sched_fairness`` 689,777 to the end of its measurement, ``sched_few_rows``
 597,541, ``sched_short_jobs`` 535,019, ``sched_blocked_rings`` 392,625 and the spill cases
@@ -716,7 +735,8 @@ inside a unit does not break them.
        allocator lanes. It checks child tables line by line, every page count whenever nothing is
        in flight, the table updates, completions and slot releases, that all 128 lines are
        invalidated and write-backs are done before a FREE releases its sequence, and that a FREE
-       of a READING sequence completes only after its job.
+       of a READING sequence completes only after its job, also when its walk read fails (a third
+       of those walks fail, and a run with none fails).
    * - ``cpl``
      - ``yr_cpl``. Four sources deliver 4,500 outcomes over three phases with new ring sizes (2
        to 32 entries), bases and MSI settings. Write responses return out of order after random

@@ -346,7 +346,9 @@ Effect RefModel::apply(uint8_t tenant, const Descriptor& descriptor, const Opera
   uint8_t opcode = descriptor.opcode();
   uint16_t seq = descriptor.seq();
 
-  // Keep a committed copy-on-write of a failed command
+  // Keep a committed copy-on-write of a failed command. Nothing else changes, so a FREE whose
+  // walk read failed keeps the sequence, its slot and every count, and a failed ACCEPT keeps L,
+  // S and the draft pages.
   if (status != kOk) {
     if ((opcode == kAppend || opcode == kTree) && copy_committed) copy_partial(seq, tenant, effect);
     return effect;
