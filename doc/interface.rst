@@ -587,9 +587,9 @@ table, every count and every charge are as before the command.
        beat anywhere in the walk leaves every count as it was, also where the cache supplied
        the lines before it. The sequence stays live and keeps its table slot, and its
        table-fault flag is neither set nor cleared. You can issue FREE again. If the sequence
-       was READING and its TREE job aborted while the FREE ran, the job left its draft pages to
-       the FREE, so they stay in the table: S keeps the TREE's node count, the draft rows are
-       undefined and the pages stay charged until a FREE succeeds. While the table cannot be
+       was READING and its TREE job aborted before the FREE completed, the job left its draft
+       pages to the FREE, so they stay in the table: S keeps the TREE's node count, the draft
+       rows are undefined and the pages stay charged until a FREE succeeds. While the table cannot be
        read, every page of the sequence stays charged to the tenant, because the engine learns
        the page IDs only from the table.
    * - Child-table write (FORK)

@@ -210,12 +210,13 @@ Weaknesses
 * The tenant of a live job is marked live from the dispatch of its TREE, earlier than the
   models' rule (from its reservation), so pages it frees during job setup are deferred. This is
   safe and only holds pages longer.
-* A TREE job that aborts while a FREE of its READING sequence is running leaves its draft pages to
-  the FREE. If that FREE's table read then fails, the sequence keeps the draft pages in its table
-  and S keeps the failed TREE's node count, as the Interface specification states, until a later
-  FREE. A TREE that fails is otherwise left with S = 0. The job could wait until the FREE has
-  decided its walk and release its own draft pages when the walk fails, but that has not been
-  built.
+* A TREE job that aborts after a FREE of its READING sequence was dispatched, and before that FREE
+  completes, leaves its draft pages to the FREE. If the FREE's table read fails, the sequence
+  keeps the draft pages in its table and S keeps the failed TREE's node count, as the Interface
+  specification states, until a later FREE. A TREE that fails is otherwise left with S = 0.
+  Because a failed FREE of a READING sequence now waits for the job to retire, this also happens
+  when the FREE failed before the job aborted. The job could wait until the FREE has decided its
+  walk and release its own draft pages when the walk fails, but that has not been built.
 
 Verification not done yet
 -------------------------
