@@ -666,7 +666,9 @@ a failed FREE of a READING sequence until its job retires. Against that top leve
 and so did ``axi_errors_rings``, ``axi_errors_tables``, ``axi_errors_append``,
 ``axi_errors_tree``, ``axi_errors_walk``, ``table_fault``, ``wb_twice``, ``wb_walk_merge``,
 ``free_during_tree``, ``fork_during_cow``, ``serving_step``, ``dr2_free_tree_error``,
-``spill_free_abort``, ``review_free_spilled`` and ``random_mix`` (on 2 jobs, reusing one build).
+``spill_free_abort``, ``review_free_spilled``, ``random_mix``, ``reset_mid_units``,
+``slot_number_reuse``, ``status_order``, ``dr5_deferral`` and ``fork_beside_stream`` (on 2 jobs,
+reusing one build).
 The other cases were not run again. Against the top level before that change,
 ``axi_errors_free_walk`` failed where the FREE of the READING sequence completed before its TREE.
 The scheduler and spill cases are long, because a fair share needs many rounds at 500 cycles of
