@@ -219,6 +219,11 @@ the last beat of the burst. When every burst of the job has its response,
 ``fin_done_valid_o`` is asserted for one cycle with the context and the OR of the responses'
 error flags.
 
+The RAM's read and write addresses are held in registers of their own beside the ring pointers.
+Each drives the address pins of all 32 tiles, and those loads would otherwise sit on the compares
+that decide reads and bursts. For the same reason the writer keeps, for each context, the upper
+bits of the output address plus one, so that a burst's address takes a 6-bit add and a select.
+
 Interface rules
 ---------------
 

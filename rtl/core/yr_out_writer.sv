@@ -57,6 +57,7 @@ module yr_out_writer
 
   // Jobs by context
   row_addr_t [NUM_CONTEXTS-1:0] base_q;
+  logic [NUM_CONTEXTS-1:0][RowAddrW-ROW_W-1:0] base_next_q;
   row_idx_t [NUM_CONTEXTS-1:0] rows_m1_q;
   logic [NUM_CONTEXTS-1:0] active_q;
   logic [NUM_CONTEXTS-1:0] issued_q;
@@ -67,11 +68,18 @@ module yr_out_writer
   ptr_t wr_ptr_q;
   ptr_t plan_ptr_q;
   ptr_t rd_ptr_q;
+  logic filled_q;
+
+  // Keep the ring's address registers apart from the pointers. Each drives the address pins of
+  // every tile, and merged with a pointer it loads the pointer compares with those pins.
+  (* keep *) logic [PtrW-1:0] wr_addr_q;
+  (* keep *) logic [PtrW-1:0] rd_addr_q;
   meta_t [OUT_BUF_ROWS-1:0] meta_q;
   logic [ROW_BITS-1:0] rdata;
 
   // Burst planning
   meta_t head;
+  logic [ROW_W:0] head_low;
   row_addr_t head_addr;
   logic [PtrW:0] to_end;
   logic [RowsIn4kW:0] to_4k;
@@ -109,6 +117,7 @@ module yr_out_writer
   always_ff @(posedge clk_i) begin
     if (job_valid_i) begin
       base_q[job_i.ctx] <= job_i.out[AXI_ADDR_W-1-:RowAddrW];
+      base_next_q[job_i.ctx] <= job_i.out[AXI_ADDR_W-1-:RowAddrW-ROW_W] + 1'b1;
       rows_m1_q[job_i.ctx] <= job_i.rows_m1;
     end
   end
@@ -122,18 +131,20 @@ module yr_out_writer
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .write_i(row_valid_i),
-      .waddr_i(wr_ptr_q[PtrW-1:0]),
+      .waddr_i(wr_addr_q),
       .wdata_i(row_data_i),
       .read_i (read),
-      .raddr_i(rd_ptr_q[PtrW-1:0]),
+      .raddr_i(rd_addr_q),
       .rdata_o(rdata)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_ptr_q <= '0;
+      wr_ptr_q  <= '0;
+      wr_addr_q <= '0;
     end else if (row_valid_i) begin
-      wr_ptr_q <= wr_ptr_q + 1'b1;
+      wr_ptr_q  <= wr_ptr_q + 1'b1;
+      wr_addr_q <= wr_addr_q + 1'b1;
     end
   end
 
@@ -145,7 +156,15 @@ module yr_out_writer
 
   // Size the next burst to at most eight rows, within the job and within one 4 KiB page
   assign head = meta_q[plan_ptr_q[PtrW-1:0]];
-  assign head_addr = base_q[head.ctx] + row_addr_t'(head.row);
+
+  // Add the row to the low bits of the base only, and let the carry choose between the upper bits
+  // and their increment, which the job's record holds
+  assign head_low = {1'b0, base_q[head.ctx][ROW_W-1:0]} + {1'b0, head.row};
+  assign head_addr = {
+    head_low[ROW_W] ? base_next_q[head.ctx] : base_q[head.ctx][RowAddrW-1:ROW_W],
+    head_low[ROW_W-1:0]
+  };
+
   assign to_end = {1'b0, rows_m1_q[head.ctx]} - {1'b0, head.row} + 1'b1;
   assign to_4k = (RowsIn4kW + 1)'(1 << RowsIn4kW) - {1'b0, head_addr[RowsIn4kW-1:0]};
 
@@ -231,13 +250,15 @@ module yr_out_writer
   assign beat_o.last = beat_last;
 
   assign advance = !beat_valid_q || beat_fire;
-  assign read = (rd_ptr_q != wr_ptr_q) && !read_pend_q &&
+  assign read = filled_q && !read_pend_q &&
       (!row_valid_q || (advance && (beat_index_q == BeatW'(ROW_BEATS - 1))));
   assign credit_o = read_pend_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_ptr_q <= '0;
+      rd_addr_q <= '0;
+      filled_q <= 1'b0;
       read_pend_q <= 1'b0;
       row_valid_q <= 1'b0;
       beat_valid_q <= 1'b0;
@@ -246,8 +267,12 @@ module yr_out_writer
     end else begin
       read_pend_q <= read;
       if (read) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
+        rd_ptr_q  <= rd_ptr_q + 1'b1;
+        rd_addr_q <= rd_addr_q + 1'b1;
       end
+
+      // Compare the next pointers, so that the read decision starts from a flop
+      filled_q <= (wr_ptr_q + ptr_t'(row_valid_i)) != (rd_ptr_q + ptr_t'(read));
       if (read_pend_q) begin
         row_valid_q  <= 1'b1;
         beat_index_q <= advance ? BeatW'(1) : '0;
@@ -342,6 +367,10 @@ module yr_out_writer
     done_o.err <= err_q[done_ctx];
   end
 
+  `YR_ASSERT(head_addr_a, (!plan_valid_q && (wr_ptr_q != plan_ptr_q)) |->
+                         (head_addr == base_q[head.ctx] + row_addr_t'(head.row)))
+  `YR_ASSERT(filled_a, filled_q == (rd_ptr_q != wr_ptr_q))
+  `YR_ASSERT(addr_copies_a, (wr_addr_q == wr_ptr_q[PtrW-1:0]) && (rd_addr_q == rd_ptr_q[PtrW-1:0]))
   `YR_ASSERT_NEVER(ring_overflow_a, row_valid_i && ((wr_ptr_q - rd_ptr_q) == ptr_t'(OUT_BUF_ROWS)))
   `YR_ASSERT_STABLE(req_stable_a, req_valid_o, req_ready_i, req_o)
   `YR_ASSERT_STABLE(beat_stable_a, beat_valid_o, beat_ready_i, beat_o)
