@@ -45,9 +45,11 @@ module yr_page_alloc_take
   logic rsp_space;
 
   logic [NUM_FREE_LISTS-1:0] available;
-  logic [NUM_FREE_LISTS-1:0] rotated;
+  logic [NUM_FREE_LISTS-1:0] onward;
+  logic [NUM_FREE_LISTS-1:0] first_onward;
+  logic [NUM_FREE_LISTS-1:0] first_any;
+  logic [NUM_FREE_LISTS-1:0] pick;
   logic found;
-  logic [LIST_W-1:0] step;
   logic [LIST_W-1:0] chosen;
   logic use_linked;
   logic use_fresh;
@@ -57,39 +59,46 @@ module yr_page_alloc_take
   // Find the first list with a page, starting at the requested one
   assign available = linked_nonempty_i | fresh_left_i;
 
+  // Search upwards from the requested list and from list 0 side by side, so that the choice stays
+  // one-hot. It heads the path into the link RAMs' chip enables, where a rotation and an index add
+  // took too long.
   always_comb begin
+    logic seen_onward;
+    logic seen_any;
+    seen_onward = 1'b0;
+    seen_any = 1'b0;
     for (int k = 0; k < NUM_FREE_LISTS; k++) begin
-      rotated[k] = available[LIST_W'(k)+slot.list];
+      onward[k] = available[k] && (LIST_W'(k) >= slot.list);
+      first_onward[k] = onward[k] && !seen_onward;
+      first_any[k] = available[k] && !seen_any;
+      seen_onward |= onward[k];
+      seen_any |= available[k];
     end
   end
 
+  assign found = |available;
+  assign pick = (|onward) ? first_onward : first_any;
+
   always_comb begin
-    found = 1'b0;
-    step  = '0;
-    for (int k = NUM_FREE_LISTS - 1; k >= 0; k--) begin
-      if (rotated[k]) begin
-        found = 1'b1;
-        step  = LIST_W'(k);
+    chosen = '0;
+    entry  = '0;
+    for (int k = 0; k < NUM_FREE_LISTS; k++) begin
+      if (pick[k]) begin
+        chosen |= LIST_W'(k);
+        entry  |= linked_ready_i[k] ? head_i[k] : fresh_i[k][EntryW-1:0];
       end
     end
   end
 
-  assign chosen = slot.list + step;
-
   // Prefer recycled pages, and fall back on fresh ones while the next link is in flight
-  assign use_linked = linked_ready_i[chosen];
-  assign use_fresh = !use_linked && fresh_left_i[chosen];
-  assign entry = use_linked ? head_i[chosen] : fresh_i[chosen][EntryW-1:0];
+  assign use_linked = |(pick & linked_ready_i);
+  assign use_fresh = !use_linked && |(pick & fresh_left_i);
   assign page = {entry, chosen};
 
   assign fire = slot_valid && found && (use_linked || use_fresh) && !block_i && rsp_space;
 
-  always_comb begin
-    pop_linked_o = '0;
-    pop_fresh_o = '0;
-    pop_linked_o[chosen] = fire && use_linked;
-    pop_fresh_o[chosen] = fire && use_fresh;
-  end
+  assign pop_linked_o = pick & linked_ready_i & {NUM_FREE_LISTS{fire}};
+  assign pop_fresh_o = pick & ~linked_ready_i & fresh_left_i & {NUM_FREE_LISTS{fire}};
 
   // Hold the request in a skid slice, so that ready never waits for the list choice
   assign in_valid = take_valid_i && alive_i;
@@ -127,6 +136,7 @@ module yr_page_alloc_take
   assign taken_page_o = page;
   assign taken_tenant_o = slot.tenant;
 
+  `YR_ASSERT(one_pick_a, $onehot0(pick) && (found == (pick != '0)))
   `YR_ASSERT_STABLE(take_stable_a, take_valid_i, take_ready_o, take_req_i)
   `YR_ASSERT_KNOWN(take_valid_known_a, take_valid_i)
   `YR_ASSERT_KNOWN(take_rsp_known_a, take_rsp_valid_o)
