@@ -113,6 +113,15 @@ module yr_seq_table
   // Drop a job's update when FREE has taken the sequence over
   assign upd_apply = grant_any && !(upd.unless_draining && lock_q[upd.seq] == LOCK_DRAINING);
 
+  // Decide the drop again at each entry from its own lock, so that the wide lock mux stays off
+  // the path into the flops
+  logic [NUM_SEQS-1:0] apply_at;
+
+  for (genvar e = 0; e < NUM_SEQS; e++) begin : g_apply
+    assign apply_at[e] = grant_any && (upd.seq == seq_t'(e)) &&
+        !(upd.unless_draining && lock_q[e] == LOCK_DRAINING);
+  end
+
   // Apply updates to the flops
   logic wb_fault;
   seq_t wb_fault_seq;
@@ -124,11 +133,13 @@ module yr_seq_table
       fault_q  <= '0;
       tenant_q <= '0;
     end else begin
-      if (upd_apply) begin
-        if (upd.write_live) live_q[upd.seq] <= upd.entry.live;
-        if (upd.write_lock) lock_q[upd.seq] <= upd.entry.lock;
-        if (upd.write_fault) fault_q[upd.seq] <= upd.entry.fault;
-        if (upd.write_fields) tenant_q[upd.seq] <= upd.entry.tenant;
+      for (int e = 0; e < NUM_SEQS; e++) begin
+        if (apply_at[e]) begin
+          if (upd.write_live) live_q[e] <= upd.entry.live;
+          if (upd.write_lock) lock_q[e] <= upd.entry.lock;
+          if (upd.write_fault) fault_q[e] <= upd.entry.fault;
+          if (upd.write_fields) tenant_q[e] <= upd.entry.tenant;
+        end
       end
       if (wb_fault) begin
         fault_q[wb_fault_seq] <= 1'b1;
@@ -240,6 +251,7 @@ module yr_seq_table
   `YR_ASSERT(
       a_create_free_only,
       (upd_apply && upd.write_live && upd.entry.live && upd.write_fields && upd.entry.lock == LOCK_IDLE && upd.write_fault) |-> (!live_q[upd.seq] || lock_q[upd.seq] == LOCK_BUSY))
+  `YR_ASSERT(a_apply_one, apply_at == (upd_apply ? (NUM_SEQS'(1) << upd.seq) : '0))
   `YR_ASSERT(a_fault_live, wb_fault |-> live_q[wb_fault_seq])
 
 endmodule
