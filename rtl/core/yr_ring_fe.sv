@@ -218,15 +218,27 @@ module yr_ring_fe
   assign table_offset = buffer_desc.addr0[AXI_ADDR_W-1:0] - table_base_i;
   assign slot = table_offset[12+:SLOT_W];
 
+  // Take the picked ring's window while its descriptor is read, so that the checks start from flops
+  logic [RANGE_W:0] win_low_q;
+  logic [AXI_ADDR_W:0] win_size_q;
+  logic [RANGE_W:0] win_limit;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == READ) begin
+      win_low_q  <= (RANGE_W + 1)'(win_base_i[tenant_q]);
+      win_size_q <= win_size_i[tenant_q];
+    end
+  end
+
+  assign win_limit = win_low_q + (RANGE_W + 1)'(win_size_q);
+
   function automatic logic outside(input addr_t base, input logic [RANGE_W-1:0] bytes,
-                                   input addr_t win_base, input logic [AXI_ADDR_W:0] win_size);
+                                   input logic [RANGE_W:0] low, input logic [RANGE_W:0] limit);
     logic [RANGE_W:0] start;
     logic [RANGE_W:0] finish;
-    logic [RANGE_W:0] limit;
     start  = (RANGE_W + 1)'(base);
     finish = start + (RANGE_W + 1)'(bytes);
-    limit  = (RANGE_W + 1)'(win_base) + (RANGE_W + 1)'(win_size);
-    return (start < (RANGE_W + 1)'(win_base)) || (finish > limit);
+    return (start < low) || (finish > limit);
   endfunction
 
   always_comb begin
@@ -256,10 +268,9 @@ module yr_ring_fe
         bits_bad = (buffer_desc.addr0[63:AXI_ADDR_W] != '0) ||
                    (buffer_desc.addr1[63:AXI_ADDR_W] != '0);
         align_bad = (buffer_desc.addr0[7:0] != '0) || (buffer_desc.addr1[7:0] != '0);
-        window_bad = outside(buffer_desc.addr0[AXI_ADDR_W-1:0], key_bytes, win_base_i[tenant_q],
-                             win_size_i[tenant_q]) ||
-            outside(buffer_desc.addr1[AXI_ADDR_W-1:0], key_bytes, win_base_i[tenant_q],
-                    win_size_i[tenant_q]);
+        window_bad =
+            outside(buffer_desc.addr0[AXI_ADDR_W-1:0], key_bytes, win_low_q, win_limit) ||
+            outside(buffer_desc.addr1[AXI_ADDR_W-1:0], key_bytes, win_low_q, win_limit);
       end
       OP_FORK: begin
         fields_bad |= (buffer_desc.grp != '0) || (buffer_desc.count != '0) ||
@@ -284,20 +295,13 @@ module yr_ring_fe
         align_bad = (buffer_desc.addr0[5:0] != '0) || (buffer_desc.addr1[7:0] != '0) ||
                     (buffer_desc.addr2[11:0] != '0) || (buffer_desc.addr3[11:0] != '0) ||
                     (buffer_desc.addr4[7:0] != '0);
-        window_bad = outside(
-          buffer_desc.addr0[AXI_ADDR_W-1:0],
-          RANGE_W'(buffer_desc.count[NODE_CNT_W-1:0]),
-          win_base_i[tenant_q],
-          win_size_i[tenant_q]
-        ) || outside(
-          buffer_desc.addr1[AXI_ADDR_W-1:0], row_bytes, win_base_i[tenant_q], win_size_i[tenant_q]
-        ) || outside(
-          buffer_desc.addr2[AXI_ADDR_W-1:0], node_bytes, win_base_i[tenant_q], win_size_i[tenant_q]
-        ) || outside(
-          buffer_desc.addr3[AXI_ADDR_W-1:0], node_bytes, win_base_i[tenant_q], win_size_i[tenant_q]
-        ) || outside(
-          buffer_desc.addr4[AXI_ADDR_W-1:0], row_bytes, win_base_i[tenant_q], win_size_i[tenant_q]
-        );
+        window_bad =
+            outside(buffer_desc.addr0[AXI_ADDR_W-1:0], RANGE_W'(buffer_desc.count[NODE_CNT_W-1:0]),
+                    win_low_q, win_limit) ||
+            outside(buffer_desc.addr1[AXI_ADDR_W-1:0], row_bytes, win_low_q, win_limit) ||
+            outside(buffer_desc.addr2[AXI_ADDR_W-1:0], node_bytes, win_low_q, win_limit) ||
+            outside(buffer_desc.addr3[AXI_ADDR_W-1:0], node_bytes, win_low_q, win_limit) ||
+            outside(buffer_desc.addr4[AXI_ADDR_W-1:0], row_bytes, win_low_q, win_limit);
       end
       OP_ACCEPT: begin
         fields_bad |= (buffer_desc.grp != '0) || (buffer_desc.arg != '0) ||

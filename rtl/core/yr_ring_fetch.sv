@@ -107,10 +107,19 @@ module yr_ring_fetch
     end
   end
 
+  // Form each ring's next descriptor address beside the grant, which then only selects one
+  addr_t [NUM_TENANTS-1:0] next_addr;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      next_addr[t] = sq_base_i[t] + (addr_t'(fetch_q[t]) << 6);
+    end
+  end
+
   // Read one descriptor of two beats
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      req_q.addr <= sq_base_i[grant_tenant] + (addr_t'(fetch_q[grant_tenant]) << 6);
+      req_q.addr <= next_addr[grant_tenant];
       req_q.beats_m1 <= BEATS_W'(DESC_BYTES / BEAT_BYTES - 1);
     end
   end
