@@ -122,19 +122,15 @@ Synthesis
 ---------
 
 Synthesis of the full-size design reaches 2.222 ns at the ASAP7 slow corner by the estimate of
-the layout, as ``doc/results.rst`` records. These points remain.
+the layout, with 111 ps to spare (``make synth``), as the Results document records. These points
+remain.
 
-* ``make synth`` needs about 9 GB of memory. On the shared machine two of its four full-size runs
-  were stopped for lack of memory, one while it wrote the unit paths and one while mapping. Run it
-  where 10 GB are free.
-* The figures were taken with ``make synth SYNTH_ARRAY_BITS=5120``, because the tag array of the
-  block-table cache then held 5,120 bits of flops, over the 4,096-bit limit that synthesis and
-  the stock layout flow set on arrays built from flops. The tags of each way are now kept in an
-  array of their own (64 lines of 20 bits), and the cache testbench passes with that change, but
-  ``make synth`` with its default settings has not been run again since.
+* ``make synth`` needs about 10 GB of memory (9.7 GB at its peak in the last run). On the shared
+  machine two earlier full-size runs were stopped for lack of memory, one while it wrote the unit
+  paths and one while mapping. Run it where 10 GB are free.
 * The clock is met by an estimate of the layout that counts buffer trees on nets of high fan-out.
-  Timed with ideal clocks and no such buffers, the netlist misses the clock in seven instances,
-  by up to 1,388 ps. Layout has to confirm each of them:
+  Timed with ideal clocks and no such buffers, the netlist misses the clock in eight instances, by
+  up to 212 ps (``make synth``). Layout has to confirm each of them:
 
   .. list-table::
      :header-rows: 1
@@ -144,42 +140,58 @@ the layout, as ``doc/results.rst`` records. These points remain.
        - Start and end
        - Suggested change
      * - ``u_pv_array``
-       - -1,388.5
-       - ``u_out.wr_ptr_q[0]`` to ``u_out.rd_ptr_q[5]`` in ``yr_out_writer``, through two nets of
-         some 40 loads each
-       - copy the write pointer for the metadata writes, so that the planning compare reads a
-         lightly loaded copy
-     * - ``u_page_alloc``
-       - -356.6
-       - ``u_take.u_slot.out_q[0]`` to the chip enables of the free-list macros
-       - not examined yet
-     * - ``u_seq_table``
-       - -276.9
-       - ``u_ring_fe.cmd_q[289]`` to ``tenant_q[1176]``
-       - not examined yet
-     * - ``u_ring_fe``
-       - -214.7
-       - ``tenant_q[3]`` to ``format_bad_q``
-       - none needed while the estimate keeps 86 ps
+       - -211.9
+       - ``prod_s2_q[31]`` to ``product_q[1]`` of a ``yr_fp32_bf16_mul`` in a lane, the stage that
+         normalizes, rounds and packs the product
+       - split the rounding from the normalization, which adds a cycle to the lanes
      * - ``u_qk_array``
-       - -169.1
-       - ``diff_s1_q[2]`` to ``sum_s2_q[27]`` of an adder in a ``g_token[3]`` tree
+       - -187.5
+       - ``diff_s1_q[1]`` to ``sum_s2_q[27]`` of an adder in a ``g_token[0]`` tree
        - move the alignment shift of ``yr_fp32_add`` into its first stage, so that the second
-         holds only the add
+         holds only the add (the shift amount is known only late in the first stage, so that
+         stage has to be rebalanced too)
+     * - ``u_ring_fe``
+       - -159.3
+       - ``cmd_q[320]`` to ``pending_q[206]``, through the dispatch decision, 42 cells
+       - not examined (the unit alone misses by 2.6 ps only, in ``u_fetch``)
+     * - ``u_seq_table``
+       - -136.8
+       - ``u_ring_fe.cmd_q[330]`` to the write enable of the ``u_fields`` RAM, through the update
+         arbiter and the drop decision, 46 cells
+       - decide the drop of each updater's request before the arbiter
+     * - ``u_page_alloc``
+       - -124.8
+       - ``g_list[5].u_list.queue_read_q[0]`` to the address pins of that list's link RAM, which
+         one cell drives in 16 tiles
+       - register the link RAM's address, which adds a cycle to the list's reads, or copy it per
+         row of tiles. Moving the pop to the last select of the address made the unit alone worse
+         (-363 ps) and was not kept
      * - ``u_softmax``
-       - -110.4
+       - -121.2
        - the same adder stage in ``u_prob_sum``
        - as for ``u_qk_array``
      * - ``u_sched``
-       - -81.0
-       - ``u_issue.cur_q[2]`` to ``u_issue.credit_q[23]``, 36 cells
+       - -71.9
+       - ``ctx_owner_q[8]`` to ``ctx_busy_q[0]``, 41 cells
+       - not examined
+     * - ``u_kv_fetch``
+       - -15.6
+       - ``u_rd_path.u_deliver.head_q[3][0]`` to ``u_rd_path.u_deliver.pending_meta_q[0]``
        - not examined
 
-  None of these changes was made, because every path meets the clock by the estimate.
-* The design holds 737 RAM macros, 512 of them ``fakeram_512x8`` in the page allocator's free
-  lists and 164 ``fakeram7_64x256``. A floorplan for that many macros has not been tried, and a
-  layout of the whole block will need one.
-* ``yr_pv_array`` has not been synthesized alone. Its figures come from the full-size run only.
+* ``yr_pv_array`` alone misses the estimate of the layout by 7 ps (``make synth-units``), on the
+  path from a bit of ``stage_q`` that carries ``alpha`` to all 128 lanes into the first multiplier
+  stage of ``yr_fp32_mul``. Before the output writer was changed the same run met the clock by
+  3 ps. The lanes were not changed, but synthesis builds them differently once any part of the
+  unit changes. The full-size run meets the clock. A copy of ``alpha`` for each group of lanes
+  would shorten the path. By ideal clocks the unit's worst path (-342.9 ps) is the alignment and
+  add stage of a ``yr_fp32_add`` in a lane's sum of products.
+* ``yr_page_alloc`` alone still misses by ideal clocks in the address and enable pins of the free
+  lists' link RAMs (-190.5 ps, from the take path) and of the count banks (-159.0 ps, from
+  ``u_count.port_done_q``) (``make synth-units``). Both end in one cell that drives 16 tiles.
+* The design holds 745 RAM macros, 520 of them ``fakeram_512x8`` (512 in the page allocator's
+  free lists) and 164 ``fakeram7_64x256``. A floorplan for that many macros has not been tried,
+  and a layout of the whole block will need one.
 
 Weaknesses
 ----------

@@ -173,15 +173,14 @@ Synthesis
 ---------
 
 The full-size ``yr_engine`` was synthesized for ASAP7 with the RVT cells of the slow corner and
-timed there at 2.222 ns (450 MHz), with the constraints in ``syn/yr_engine.sdc``. ``make synth
-SYNTH_ARRAY_BITS=5120`` took 20 minutes of wall time on three threads and 8.8 GB of memory, and
-passed. Two earlier runs on the shared machine were stopped for lack of memory. Every full-size run
-whose synthesis finished wrote the same netlist, byte for byte.
+timed there at 2.222 ns (450 MHz), with the constraints in ``syn/yr_engine.sdc``. ``make synth``,
+with its default limit of 4,096 bits on arrays built from flops, took 23 minutes of wall time on
+three threads and 9.7 GB of memory, and passed.
 
-Synthesis times each path twice.
-The estimate of the layout counts the buffer trees that layout builds on nets of high fan-out,
-wire loads and the clock tree, and is the figure that ``make synth`` passes or fails on. The
-timing with ideal clocks takes every net as the netlist drives it, before any buffering.
+Synthesis times each path twice. The estimate of the layout counts the buffer trees that layout
+builds on nets of high fan-out, wire loads and the clock tree, and is the figure that ``make
+synth`` passes or fails on. The timing with ideal clocks takes every net as the netlist drives it,
+before any buffering.
 
 .. list-table::
    :header-rows: 1
@@ -190,27 +189,23 @@ timing with ideal clocks takes every net as the netlist drives it, before any bu
      - Value
      - Target that measured it
    * - Worst setup slack, estimate of the layout
-     - +86 ps, met (from ``tenant_q`` to ``format_bad_q`` in ``yr_ring_fe``)
-     - ``make synth SYNTH_ARRAY_BITS=5120``
+     - +111 ps, met (into ``format_bad_q`` of ``yr_ring_fe``, from its descriptor buffer)
+     - ``make synth``
    * - Worst setup slack, ideal clocks and unbuffered nets
-     - -1,388 ps, total -1,240,345 ps
-     - ``make synth SYNTH_ARRAY_BITS=5120``
+     - -212 ps, total -260,361 ps
+     - ``make synth``
    * - Cells
-     - 2,888,865, of them 486,387 flops
-     - ``make synth SYNTH_ARRAY_BITS=5120``
+     - 3,045,455, of them 510,385 flops
+     - ``make synth``
    * - Area
-     - 759,624 um\ :sup:`2` (macros 363,884, flops 144,631, other cells 251,109)
-     - ``make synth SYNTH_ARRAY_BITS=5120``
-
-``SYNTH_ARRAY_BITS=5120`` lets the 5,120-bit tag array of the block-table cache be built from
-flops. With the default of 4,096 bits the run stops there (see the known issues).
+     - 783,101 um\ :sup:`2` (macros 365,260, flops 151,721, other cells 266,120)
+     - ``make synth``
 
 The worst endpoint of each instance of the top level, timed by synthesis with ideal clocks and
 unbuffered nets, is listed below. By the estimate of the layout every one of them meets the clock.
-The negative figures come from nets that one small cell drives into tens of loads (the write
-pointer of the output writer in ``yr_pv_array`` drives some 40 loads through one inverter), and
-from the alignment and add stage of the FP32 adder, which synthesis builds as a ripple of full
-adders where the estimate shows time to spare.
+Most negative figures come from the FP32 units, whose carry chains synthesis builds as ripples of
+full adders where the estimate shows time to spare, and from the address and enable pins of the
+RAM macros, which one small cell drives in 16 tiles.
 
 .. list-table::
    :header-rows: 1
@@ -220,83 +215,83 @@ adders where the estimate shows time to spare.
      - Endpoint
      - Cells on the path
    * - (top level)
-     - +510.9
-     - ``fault_seq_q[21]``
-     - 20
+     - +631.9
+     - ``fault_seq_q[29]``
+     - 19
    * - ``u_axi_wr``
-     - +933.1
-     - ``u_w_slice.out_q[77]``
-     - 8
+     - +968.2
+     - ``u_aw_slice.out_q[1]``
+     - 14
    * - ``u_count_share``
-     - +537.3
+     - +613.7
      - ``g_lane[0].g_shared.u_owner.count_q[3]``
-     - 22
+     - 18
    * - ``u_cpl``
-     - +127.4
-     - ``req_q[49]``
-     - 38
-   * - ``u_fork_cow``
-     - +142.2
-     - ``counts_out_q[7]``
-     - 28
-   * - ``u_fork_queue``
-     - +137.8
-     - ``storage_q[0][373]``
-     - 26
-   * - ``u_kv_fetch``
-     - +20.1
-     - ``u_rd_path.u_deliver.pending_meta_q[0]``
+     - +108.8
+     - ``req_q[53]``
      - 39
+   * - ``u_fork_cow``
+     - +227.0
+     - ``raised_q[0]``
+     - 12
+   * - ``u_fork_queue``
+     - +259.8
+     - ``storage_q[1][0]``
+     - 31
+   * - ``u_kv_fetch``
+     - -15.6
+     - ``u_rd_path.u_deliver.pending_meta_q[0]``, from ``u_rd_path.u_deliver.head_q[3][0]``
+     - 40
    * - ``u_kv_write``
-     - +126.5
-     - ``u_cmd_ctx.g_path.u_path.bits_q[23]``
-     - 32
-   * - ``u_kvw_queue``
-     - +387.6
-     - ``storage_q[2][375]``
-     - 27
-   * - ``u_page_alloc``
-     - -356.6
-     - chip enable of a ``g_list[6]`` free-list macro, from ``u_take.u_slot.out_q[0]``
+     - +198.4
+     - ``u_cmd_ctx.value_q[39]``
      - 37
+   * - ``u_kvw_queue``
+     - +458.4
+     - ``storage_q[1][219]``
+     - 30
+   * - ``u_page_alloc``
+     - -124.8
+     - address of the link RAM of the ``g_list[5]`` free list, from its ``queue_read_q[0]``
+     - 20
    * - ``u_pv_array``
-     - -1388.5
-     - ``u_out.rd_ptr_q[5]``, from ``u_out.wr_ptr_q[0]``
-     - 13
-   * - ``u_qk_array``
-     - -169.1
-     - ``sum_s2_q[27]`` of an adder in a ``g_token[3]`` tree, from its ``diff_s1_q[2]``
+     - -211.9
+     - ``product_q[1]`` of a multiplier in ``g_dim[67]``, from its ``prod_s2_q[31]``
      - 34
+   * - ``u_qk_array``
+     - -187.5
+     - ``sum_s2_q[27]`` of an adder in a ``g_token[0]`` tree, from its ``diff_s1_q[1]``
+     - 38
    * - ``u_regs``
-     - +223.9
-     - ``reserve_room_q[20]``
-     - 29
+     - +247.0
+     - ``u_write.reserve_next_q[20]``
+     - 32
    * - ``u_ring_fe``
-     - -214.7
-     - ``format_bad_q``, from ``tenant_q[3]``
-     - 47
+     - -159.3
+     - ``pending_q[206]``, from ``cmd_q[320]``
+     - 42
    * - ``u_rst_sync``
      - +1793.4
      - ``stage_q[0]`` (reset pin)
      - 0
    * - ``u_sched``
-     - -81.0
-     - ``u_issue.credit_q[23]``, from ``u_issue.cur_q[2]``
-     - 36
+     - -71.9
+     - ``ctx_busy_q[0]``, from ``ctx_owner_q[8]``
+     - 41
    * - ``u_seq_table``
-     - -276.9
-     - ``tenant_q[1176]``, from ``u_ring_fe.cmd_q[289]``
-     - 42
+     - -136.8
+     - write enable of the ``u_fields`` RAM, from ``u_ring_fe.cmd_q[330]``
+     - 46
    * - ``u_softmax``
-     - -110.4
-     - ``u_prob_sum`` adder ``sum_s2_q[27]``, from its ``diff_s1_q[2]``
-     - 37
+     - -121.2
+     - ``u_prob_sum`` adder ``sum_s2_q[27]``, from its ``diff_s1_q[1]``
+     - 35
    * - ``u_tree_mask``
-     - +509.3
-     - ``ancestors_q[855]``
+     - +371.2
+     - ``ancestors_q[3146]``
      - 24
 
-The RAM wrappers place 737 macros:
+The RAM wrappers place 745 macros:
 
 .. list-table::
    :header-rows: 1
@@ -305,8 +300,8 @@ The RAM wrappers place 737 macros:
      - Instances
      - Units
    * - ``fakeram_512x8``
-     - 512
-     - ``yr_page_alloc`` (512)
+     - 520
+     - ``yr_page_alloc`` (512), ``yr_kv_write`` (8)
    * - ``fakeram7_64x256``
      - 164
      - ``yr_pv_array`` (128), ``yr_qk_array`` (32), ``yr_kv_write`` (4)
@@ -320,11 +315,52 @@ The RAM wrappers place 737 macros:
      - 8
      - ``yr_fork_cow`` (4), ``yr_seq_table`` (4)
 
+The paths that missed the clock by most in the earlier runs were shortened in the RTL. No unit's
+cycle behaviour changed, except that the ring front end now samples the operand window one cycle
+before its checks:
+
+* The output writer of ``yr_pv_array`` keeps the RAM's read and write addresses in registers of
+  their own, so that the ring pointers no longer drive the address pins of all 32 tiles. It decides
+  reads from a registered flag instead of a pointer compare, and forms a burst's address with a
+  6-bit add and a select.
+* The page allocator's take path chooses its free list one-hot, without a rotation and an index
+  add.
+* The sequence table applies each update at every entry with that entry's own lock, so that the
+  512-way lock mux no longer lies on the path into the flops.
+* The ring front end takes the picked ring's operand window into flops in the cycle the descriptor
+  is read from its buffer, and forms every ring's next descriptor address ahead of the fetch
+  grant.
+
 Each unit of the top level was also synthesized alone, from the same script and constraints, with
-``make synth-units`` (``yr_seq_table`` with ``make synth SYNTH_TOP=yr_seq_table
-SYNTH_ARRAY_BITS=5120``). The port delays then fall on the unit's own ports. ``yr_pv_array`` was
-not run alone, and the run of ``yr_qk_array`` was stopped after its netlist and totals were
-written, while it listed the worst endpoints.
+``make synth-units``. The port delays then fall on the unit's own ports. The four units above were
+run with the default array limit after the changes. The other units' figures are from earlier
+runs, and the run of ``yr_qk_array`` was stopped after its netlist and totals were written, while
+it listed the worst endpoints. The first table gives the worst slack of the four units alone by
+ideal clocks, from ``make synth-units`` before and after the changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack before, ideal clocks (ps)
+     - Worst slack after, ideal clocks (ps)
+     - Worst path after
+   * - ``yr_pv_array``
+     - -830.2 (``u_out.wr_ptr_q`` to ``u_out.rd_ptr_q``)
+     - -342.9 (``u_out`` +34.6)
+     - the alignment and add stage of a ``yr_fp32_add`` in a lane's sum of products
+   * - ``yr_page_alloc``
+     - -650.0
+     - -190.5
+     - ``u_take.u_slot.out_q`` to the address of a free list's link RAM
+   * - ``yr_seq_table``
+     - -137.0
+     - +107.4
+     - ``upd_valid_i`` to the write enable of ``u_fields``
+   * - ``yr_ring_fe``
+     - -127.3
+     - -2.6
+     - ``u_fetch.head_q`` to ``u_fetch.req_q``
 
 .. list-table::
    :header-rows: 1
@@ -340,25 +376,25 @@ written, while it listed the worst endpoints.
      - 4,044
      - +75 ps
    * - ``yr_ring_fe``
-     - 22,182
-     - 2,605
-     - 4,922
-     - +36 ps
+     - 22,120
+     - 2,687
+     - 4,924
+     - +41 ps
    * - ``yr_cpl``
      - 4,746
      - 881
      - 728
      - +32 ps
    * - ``yr_seq_table``
-     - 55,638
-     - 12,941
-     - 11,975
-     - +13 ps
+     - 54,479
+     - 12,944
+     - 11,969
+     - +3 ps
    * - ``yr_page_alloc``
-     - 78,395
+     - 77,250
      - 16,304
-     - 100,134
-     - +4 ps
+     - 100,008
+     - +25 ps
    * - ``yr_count_share``
      - 479
      - 42
@@ -394,6 +430,11 @@ written, while it listed the worst endpoints.
      - 152,624
      - 169,001
      - +2 ps
+   * - ``yr_pv_array``
+     - 1,607,134
+     - 241,364
+     - 419,318
+     - -7 ps, missed
    * - ``yr_softmax``
      - 48,019
      - 8,451
