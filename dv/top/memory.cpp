@@ -436,8 +436,9 @@ void AxiMemory::step(const ManagerOut& out, ResetPhase phase, uint64_t cycles_ru
 
   // Drive the next cycle
   in_.arready = !chance(settings_.ar_stall_percent);
-  in_.awready = !chance(settings_.aw_stall_percent);
-  in_.wready = !chance(settings_.w_stall_percent) && early_beats_.size() < 4 * kMaxBurstBeats;
+  in_.awready = !chance(settings_.aw_stall_percent) && (!settings_.aw_waits_for_data || !early_beats_.empty());
+  in_.wready = !chance(settings_.w_stall_percent) && early_beats_.size() < 4 * kMaxBurstBeats &&
+               (!settings_.w_waits_for_address || !write_addresses_.empty());
   plan_read_data();
   plan_write_response();
 }

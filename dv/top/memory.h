@@ -54,6 +54,9 @@ struct MemorySettings {
   // Without interleaving, start the due burst that became due first rather than the oldest
   bool read_ready_order = false;
   bool reorder_b = true;
+  // Hold AWREADY until the burst's first W beat is taken, or WREADY until its address is taken
+  bool aw_waits_for_data = false;
+  bool w_waits_for_address = false;
 };
 
 // An error fires on every burst overlapping [low, high), or, with count N, on the Nth such burst

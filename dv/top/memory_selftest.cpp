@@ -466,6 +466,15 @@ int main() {
   due_order.read_ready_order = true;
   random_traffic("whole bursts as they become due", due_order, 5, false, false);
 
+  // The exerciser offers W beats without waiting for AWREADY, so both orders must finish
+  MemorySettings address_after_data = slow;
+  address_after_data.aw_waits_for_data = true;
+  random_traffic("address taken after its first data beat", address_after_data, 6, true, true);
+
+  MemorySettings data_after_address = slow;
+  data_after_address.w_waits_for_address = true;
+  random_traffic("data taken after its address", data_after_address, 7, true, true);
+
   error_injection();
   beat_errors();
   breaches();

@@ -60,6 +60,7 @@ Testbench::Testbench(Dut& dut, const Options& options) : dut_(dut), options_(opt
   axi_->on_read = [this](const ReadEvent& event) { on_read(event); };
   axi_->on_write = [this](const WriteEvent& event) { on_write(event); };
   axi_->on_write_data = [this](const WriteEvent& event) { on_write_data(event); };
+  port_attach();
   setup_ = Setup::defaults();
   model_.config = setup_.model;
   owner_hint_.fill(-1);
@@ -292,6 +293,7 @@ void Testbench::advance() {
 bool Testbench::execute(const Line& line) {
   const std::string& keyword = line.keyword;
   if (sched_directive(line)) return true;
+  if (port_directive(line)) return true;
   if (line.is_command()) return submit(line);
 
   if (keyword == "seed") return true;
@@ -447,6 +449,11 @@ void Testbench::memory_directive(const Line& line) {
   if (line.has("interleave")) settings.interleave = line.text("interleave") == "on";
   if (line.has("rorder")) settings.read_ready_order = line.text("rorder") == "ready";
   if (line.has("reorder")) settings.reorder_b = line.text("reorder") == "on";
+  if (line.has("awwait")) settings.aw_waits_for_data = line.text("awwait") == "data";
+  if (line.has("wwait")) settings.w_waits_for_address = line.text("wwait") == "address";
+  if (settings.aw_waits_for_data && settings.w_waits_for_address) {
+    throw ParseError(line.where() + ": awwait=data and wwait=address together would stall every write");
+  }
   axi_->set_settings(settings);
   if (configured_) {
     note("memory latency read " + std::to_string(settings.read_latency_min) + ".." +

@@ -22,6 +22,8 @@
 
 namespace yr {
 
+struct PortState;
+
 // The engine as the testbench sees it, so that this file builds without the simulator
 class Dut {
  public:
@@ -215,6 +217,10 @@ class Testbench {
   void trigger_wait(const Line& line, bool read);
   void counters_directive(const Line& line);
 
+  // Register port under traffic (testbench_port.cpp)
+  void port_attach();
+  bool port_directive(const Line& line);
+
   void fail(const std::string& text);
   void note(const std::string& text);
 
@@ -280,6 +286,7 @@ class Testbench {
   bool final_checked_ = false;
   bool assertion_reported_ = false;
 
+  std::shared_ptr<PortState> port_;
   SchedState sched_;
   bool latency_poll_pending_ = false;
   bool latency_job_over_ = false;
