@@ -42,10 +42,13 @@ void LiteDriver::start() {
   address_done_ = false;
   data_done_ = false;
   if (current_.write) {
-    out_.awvalid = true;
+    start_cycle_ = cycle_;
+    address_delay_ = address_delay_max_ ? static_cast<unsigned>(random_() % (address_delay_max_ + 1)) : 0;
+    data_delay_ = data_delay_max_ ? static_cast<unsigned>(random_() % (data_delay_max_ + 1)) : 0;
+    out_.awvalid = address_delay_ == 0;
     out_.awaddr = current_.address;
     out_.awprot = protection(current_);
-    out_.wvalid = true;
+    out_.wvalid = data_delay_ == 0;
     out_.wdata = current_.data;
     out_.wstrb = current_.strobe;
   } else {
@@ -129,8 +132,12 @@ void LiteDriver::step(const LiteIn& in, ResetPhase phase) {
     if (done) done(data, response);
   }
 
-  // Drive the next cycle
+  // Drive the next cycle, raising a delayed address or data valid whatever the readys are
   if (!active_ && !queue_.empty()) start();
+  if (active_ && current_.write) {
+    if (!address_done_ && !out_.awvalid && cycle_ - start_cycle_ >= address_delay_) out_.awvalid = true;
+    if (!data_done_ && !out_.wvalid && cycle_ - start_cycle_ >= data_delay_) out_.wvalid = true;
+  }
   bool stall = stall_percent_ != 0 && random_() % 100 < stall_percent_;
   out_.bready = active_ && current_.write && !stall;
   out_.rready = active_ && !current_.write && !stall;

@@ -33,6 +33,11 @@ class LiteDriver {
   bool idle() const { return queue_.empty() && !active_; }
   void set_stall_percent(unsigned percent) { stall_percent_ = percent; }
   void set_doorbell_prot(int prot) { doorbell_prot_ = prot; }
+  // Delay AWVALID and WVALID of each write by a random 0 to N cycles after it starts
+  void set_write_delays(unsigned address, unsigned data) {
+    address_delay_max_ = address;
+    data_delay_max_ = data;
+  }
 
   // Call once per rising edge with the engine's outputs sampled before it
   void step(const LiteIn& in, ResetPhase phase);
@@ -55,6 +60,11 @@ class LiteDriver {
   bool data_done_ = false;
   unsigned stall_percent_ = 0;
   int doorbell_prot_ = -1;
+  unsigned address_delay_max_ = 0;
+  unsigned data_delay_max_ = 0;
+  unsigned address_delay_ = 0;
+  unsigned data_delay_ = 0;
+  uint64_t start_cycle_ = 0;
   LiteOut out_;
   LiteIn last_in_;
   LiteOut last_out_;

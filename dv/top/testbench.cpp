@@ -323,8 +323,12 @@ bool Testbench::execute(const Line& line) {
     return true;
   }
   if (keyword == "lite") {
-    if (line.has("stall") || !line.has("doorbell_prot")) {
+    bool delays = line.has("awdelay") || line.has("wdelay");
+    if (line.has("stall") || (!line.has("doorbell_prot") && !delays)) {
       lite_->set_stall_percent(static_cast<unsigned>(line.get("stall", 0)));
+    }
+    if (delays) {
+      lite_->set_write_delays(static_cast<unsigned>(line.get("awdelay", 0)), static_cast<unsigned>(line.get("wdelay", 0)));
     }
     if (line.has("doorbell_prot")) lite_->set_doorbell_prot(static_cast<int>(line.get("doorbell_prot")));
     return true;
@@ -692,6 +696,11 @@ bool Testbench::submit(const Line& line) {
   }
   sched_before_doorbell(*command);
   std::weak_ptr<Command> weak = command;
+  if (port_holds_doorbell(static_cast<unsigned>(tenant), command)) {
+    note("submit line " + std::to_string(line.number) + " tenant " + std::to_string(tenant) + " slot " +
+         std::to_string(command->slot) + " " + line.keyword + " seq " + std::to_string(seq) + ", doorbell held");
+    return true;
+  }
   lite_->write(doorbell_register(static_cast<unsigned>(tenant), YR_DB_SQ_TAIL), ring.sq_tail,
                [this, weak](uint32_t, uint8_t response) {
                  if (response != YR_RESP_OKAY) fail("doorbell write refused");

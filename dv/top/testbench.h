@@ -220,6 +220,8 @@ class Testbench {
   // Register port under traffic (testbench_port.cpp)
   void port_attach();
   bool port_directive(const Line& line);
+  void port_ring(const Line& line);
+  bool port_holds_doorbell(unsigned tenant, const std::shared_ptr<Command>& command);
 
   void fail(const std::string& text);
   void note(const std::string& text);

@@ -1,5 +1,6 @@
 // Register port under traffic
 #include <algorithm>
+#include <map>
 #include <sstream>
 
 #include "testbench.h"
@@ -36,6 +37,8 @@ struct PortState {
   uint32_t last[3] = {};
   uint32_t reads = 0;
   uint32_t busy_reads = 0;
+  // Commands written to a ring whose doorbell is held, per tenant
+  std::map<unsigned, std::vector<std::weak_ptr<void>>> held;
 };
 
 // Count completion entries as their write responses are issued, for the counter bounds
@@ -64,7 +67,7 @@ void Testbench::port_attach() {
 
 bool Testbench::port_directive(const Line& line) {
   if (line.keyword != "port") return false;
-  if (line.words.empty()) throw ParseError(line.where() + ": port read, write, counters, busy or doorbell");
+  if (line.words.empty()) throw ParseError(line.where() + ": port read, write, counters, busy, doorbell, hold, release or ring");
   const std::string& action = line.words[0];
 
   if (action == "counters") {
@@ -161,7 +164,46 @@ bool Testbench::port_directive(const Line& line) {
     return true;
   }
 
-  if (action != "read" && action != "write") throw ParseError(line.where() + ": port read, write, counters, busy or doorbell");
+  if (action == "hold") {
+    // Write descriptors without ringing the doorbell, as a driver that batches them does
+    unsigned tenant = static_cast<unsigned>(line.get("ten"));
+    if (tenant >= kTenants) throw ParseError(line.where() + ": tenant out of range");
+    port_->held[tenant];
+    note("tenant " + std::to_string(tenant) + " holds its doorbell");
+    return true;
+  }
+
+  if (action == "release") {
+    // Ring once with the tail of every descriptor written while held
+    unsigned tenant = static_cast<unsigned>(line.get("ten"));
+    auto found = port_->held.find(tenant);
+    if (found == port_->held.end()) throw ParseError(line.where() + ": the doorbell of this tenant is not held");
+    std::vector<std::weak_ptr<void>> commands = std::move(found->second);
+    port_->held.erase(found);
+    uint32_t tail = rings_[tenant].sq_tail;
+    note("tenant " + std::to_string(tenant) + " rings its doorbell once with tail " + std::to_string(tail) + " for " +
+         std::to_string(commands.size()) + " commands");
+    lite_->write(doorbell_register(tenant, YR_DB_SQ_TAIL), tail, [this, commands](uint32_t, uint8_t response) {
+      if (response != YR_RESP_OKAY) fail("doorbell write refused");
+      for (const auto& weak : commands) {
+        if (auto held = weak.lock()) {
+          Command& command = *std::static_pointer_cast<Command>(held);
+          command.doorbell_cycle = cycle_;
+          command.beats_at_doorbell = axi_->read_beats();
+        }
+      }
+    });
+    return true;
+  }
+
+  if (action == "ring") {
+    port_ring(line);
+    return true;
+  }
+
+  if (action != "read" && action != "write") {
+    throw ParseError(line.where() + ": port read, write, counters, busy, doorbell, hold, release or ring");
+  }
 
   // Raw access by address or by name, with strobes and protection of the case's choice
   uint32_t address;
@@ -217,6 +259,84 @@ bool Testbench::port_directive(const Line& line) {
   wait_reason_ = "register access";
   wait_until_ = [done]() { return *done; };
   return true;
+}
+
+bool Testbench::port_holds_doorbell(unsigned tenant, const std::shared_ptr<Command>& command) {
+  auto found = port_->held.find(tenant);
+  if (found == port_->held.end()) return false;
+  found->second.push_back(std::static_pointer_cast<void>(command));
+  return true;
+}
+
+// Disable a quiet ring, give it new sizes, check the four indices and enable it again
+void Testbench::port_ring(const Line& line) {
+  unsigned tenant = static_cast<unsigned>(line.get("ten"));
+  if (tenant >= kTenants) throw ParseError(line.where() + ": tenant out of range");
+  Ring& ring = rings_[tenant];
+  if (!ring.in_flight.empty() || ring.cq_seen != ring.cq_head) {
+    throw ParseError(line.where() + ": the ring must be quiet, put wait ten=" + std::to_string(tenant) + " before");
+  }
+  TenantSetup& layout = setup_.tenant[tenant];
+  uint32_t sq_size = static_cast<uint32_t>(line.get("sq", layout.sq_size));
+  uint32_t cq_size = static_cast<uint32_t>(line.get("cq", layout.cq_size));
+  bool sq_new = sq_size != layout.sq_size;
+  bool cq_new = cq_size != layout.cq_size;
+  uint32_t sq_index = sq_new ? 0 : ring.sq_tail;
+  uint32_t cq_index = cq_new ? 0 : ring.cq_head;
+  std::string name = "tenant " + std::to_string(tenant);
+  auto done = std::make_shared<bool>(false);
+
+  auto write = [this, name](uint32_t address, uint32_t value, const std::string& what,
+                            std::function<void()> after = nullptr) {
+    lite_->write(address, value, [this, name, value, what, after](uint32_t, uint8_t response) {
+      if (response != YR_RESP_OKAY) fail(name + " write of " + std::to_string(value) + " to " + what + " refused");
+      if (after) after();
+    });
+  };
+  auto expect = [this, name](uint32_t address, uint32_t value, const std::string& what) {
+    lite_->read(address, [this, name, value, what](uint32_t data, uint8_t response) {
+      if (response != YR_RESP_OKAY || data != value) {
+        fail(name + " " + what + " reads " + std::to_string(data) + " after the ring change, expected " +
+             std::to_string(value));
+      } else {
+        note(name + " " + what + " reads " + std::to_string(data));
+      }
+    });
+  };
+
+  note(name + " ring sizes " + std::to_string(layout.sq_size) + " and " + std::to_string(layout.cq_size) +
+       " become " + std::to_string(sq_size) + " and " + std::to_string(cq_size));
+  write(tenant_register(tenant, YR_RING_CTRL), 0, "RING_CTRL");
+  expect(tenant_register(tenant, YR_SQ_HEAD), ring.sq_tail, "SQ_HEAD before the change");
+  write(tenant_register(tenant, YR_SQ_SIZE), sq_size, "SQ_SIZE");
+  write(tenant_register(tenant, YR_CQ_SIZE), cq_size, "CQ_SIZE", [this, tenant, sq_new, cq_new, sq_size, cq_size]() {
+    // Take the new sizes once they are written, and clear the rings as a driver would
+    Ring& state = rings_[tenant];
+    TenantSetup& ring_layout = setup_.tenant[tenant];
+    ring_layout.sq_size = sq_size;
+    ring_layout.cq_size = cq_size;
+    if (sq_new) {
+      state.sq_tail = 0;
+      state.sq_head = 0;
+      memory_.fill(ring_layout.sq_base, 0, uint64_t{kDescriptorBytes} * sq_size);
+    }
+    if (cq_new) {
+      state.cq_head = 0;
+      state.cq_seen = 0;
+      state.phase = 1;
+      state.cq_issued = 0;
+      state.cq_consumed = 0;
+      state.lost_slots.clear();
+      memory_.fill(ring_layout.cq_base, 0, uint64_t{kCompletionBytes} * cq_size);
+    }
+  });
+  expect(tenant_register(tenant, YR_SQ_HEAD), sq_index, "SQ_HEAD");
+  expect(tenant_register(tenant, YR_SQ_TAIL), sq_index, "SQ_TAIL");
+  expect(tenant_register(tenant, YR_CQ_HEAD), cq_index, "CQ_HEAD");
+  expect(tenant_register(tenant, YR_CQ_TAIL), cq_index, "CQ_TAIL");
+  write(tenant_register(tenant, YR_RING_CTRL), YR_RING_CTRL_ENABLE, "RING_CTRL", [done]() { *done = true; });
+  wait_reason_ = "ring change";
+  wait_until_ = [done]() { return *done; };
 }
 
 }  // namespace yr
