@@ -44,6 +44,12 @@ document, and every TREE output is scored against float64 golden values computed
      - Golden values and scoring, and the runner
    * - ``dv/scripts/sched_cases.py``
      - Writes the scheduler and spill command files (``sched_*.cmd``, ``spill_*.cmd``)
+   * - ``dv/scripts/spec_cases.py``
+     - Writes the command files of repeated speculative-decoding cycles
+       (``spec_cycle_tenants``, ``axi_ready_order``, ``axi_write_handshakes``)
+   * - ``dv/top/testbench_port.cpp``
+     - The ``port`` directives: raw register accesses, register checks under traffic and ring
+       changes
    * - ``dv/tests/cases/*.cmd``, ``dv/tests/known_issues.txt``
      - Command files and the known-issues list
    * - ``dv/tests/long_cases.txt``
@@ -174,13 +180,17 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
    * - ``scale bits=``, ``quantum value=``
      - ``SOFTMAX_SCALE`` as FP32 bits, and ``QUANTUM``
    * - ``mem read=MIN..MAX write=MIN..MAX rstall= arstall= awstall= wstall= interleave=on|off
-       rorder=issue|ready reorder=on|off``
+       rorder=issue|ready reorder=on|off awwait=data|none wwait=address|none``
      - Memory latency in cycles, R-channel stall and AR, AW and W backpressure in percent, at
        any time. With ``interleave=on`` every R beat comes from a due burst picked at random.
        With ``interleave=off`` a burst runs to its end once started, and the next one is the
        oldest due burst (``rorder=issue``, the default) or the one that became due first
        (``rorder=ready``). With ``reorder=on`` the B response of a random due write comes next,
-       and with ``reorder=off`` the oldest.
+       and with ``reorder=off`` the oldest. With ``awwait=data`` the memory raises AWREADY only
+       while it holds a W beat whose address has not arrived, and with ``wwait=address`` it
+       raises WREADY only while it holds an address whose data has not all arrived. Both are
+       legal AXI4 subordinates, and a manager that waits for AWREADY before WVALID stalls
+       against the first. The two cannot be set together.
    * - ``error [read|write|both] range=LOW..HIGH count=N resp=slverr|decerr
        beat=first|middle|all``, ``error clear``
      - Error response on every burst overlapping the range, or with ``count`` on the Nth such
@@ -226,9 +236,11 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
        programs the registers from the first cycle after reset
    * - ``check``
      - Waits for a quiet engine, then reads ``USED`` and the pages of every tenant
-   * - ``lite stall=P``, ``lite doorbell_prot=P``, ``watchdog cycles= hang=``
-     - Random BREADY and RREADY stalls on the register port, the AxPROT of doorbell writes, and
-       the watchdog limits
+   * - ``lite stall=P``, ``lite doorbell_prot=P``, ``lite awdelay=N wdelay=N``,
+       ``watchdog cycles= hang=``
+     - Random BREADY and RREADY stalls on the register port, the AxPROT of doorbell writes, the
+       cycles (each drawn from 0 to N) by which every register write raises AWVALID and WVALID
+       after it starts, whatever the readys do, and the watchdog limits
    * - ``loop stop``
      - Stops submitting repeated TREE and ACCEPT pairs
    * - ``repeats compare``
@@ -254,6 +266,32 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
        that may or may not have been spilled when it failed
    * - ``expect errors=N``
      - Exactly N bursts have had an injected error response since the start of the run
+   * - ``port read NAME|addr=A [ten=T] [prot=P] [expect=V] [mask=M] [resp=okay|slverr]``,
+       ``port write NAME|addr=A value=V [ten=T] [strobe=S] [prot=P] [resp=okay|slverr]``
+     - Register access by name or by any 17-bit address, with the strobes given (all four by
+       default). AxPROT is 1 below the doorbell pages and 0 on them unless ``prot`` is given
+   * - ``port counters``
+     - Reads ``CMD_COUNT``, ``ERROR_COUNT`` and ``AXI_ERROR_COUNT`` while the engine runs. Each
+       value must lie between a lower bound, taken when the directive runs, and an upper bound,
+       taken at the response, and must not fall below the previous reading. The bounds count
+       the completion entries (all, and those with a status other than OK) whose write
+       response was issued, and the failed bursts. The lower bound counts only entries issued at
+       least three cycles before the directive, two more than the read rule of the Registers
+       document needs, because the harness does not see the edge of the AR handshake. The upper
+       bound of ``AXI_ERROR_COUNT`` counts every burst given an error, also one whose failing
+       beat has been delivered before its last. Not allowed after a ``reset`` directive
+   * - ``port busy``
+     - Reads ``STATUS`` and requires ``IDLE`` to be 0. The case fails when no command whose
+       descriptor was read before the directive is still without its completion entry at the
+       response, because the check then cannot be made
+   * - ``port doorbell ten=T``
+     - Rings tenant T's submission doorbell again with the tail it holds, which must add no
+       command
+   * - ``port ring ten=T [sq=N] [cq=M]``
+     - On a tenant with nothing in flight: clears ``RING_CTRL.ENABLE``, checks ``SQ_HEAD``,
+       writes both sizes, checks that ``SQ_HEAD``, ``SQ_TAIL``, ``CQ_HEAD`` and ``CQ_TAIL`` are 0
+       for a ring whose size changed and unchanged otherwise, clears the changed rings in memory
+       and sets ``ENABLE`` again
 
 At the end of every case the harness waits for the last completions and their MSI writes, then
 runs the final check.
@@ -601,6 +639,53 @@ Test plan
      - A fifth tenant's doorbell 0, 150 and 400 cycles after the victim's read of its last
        prefix page, so that the victim has its last pages in flight when the tenant becomes
        owed service. Outputs, counts and counters checked
+   * - ``spec_cycle_tenants``
+     - Three speculative-decoding rounds on each of four tenants at once, two of them on rings
+       of 4 and 8 entries that wrap several times. A round is a TREE over
+       a random tree (1 to 64 nodes, up to 64 query rows), an ACCEPT of a root-to-node chain
+       (now and then cut short or empty), an APPEND of 1 to 3 tokens, a FORK for a second
+       beam, the first write to the shared partial page (an APPEND to the beam, or the draft
+       rows of a TREE on either beam, which then gets its ACCEPT), and a FREE of one beam. After the FORK of the first round every page of each
+       tenant reads count 2, and after every round count 1, with ``USED`` against the model
+   * - ``axi_ready_order``
+     - The same rounds on three tenants with whole read bursts returned in the order they fall
+       due (``rorder=ready``) at 1 to 900 cycles, write responses in any order, 20% R stalls,
+       25% AR, AW and W backpressure and register responses stalled, raised to 300 to 900
+       cycles and 40% to 50% for the last of three rounds
+   * - ``axi_write_handshakes``
+     - The same rounds on two tenants against a memory that takes a write address only after
+       its first data beat (``awwait=data``), then one that takes write data only after its
+       address (``wwait=address``)
+   * - ``format_limits``
+     - One node with 64 heads, two with 32, four with 16 and 66 query rows refused. A tenant
+       whose reserve equals its limit fills it exactly, then a TREE, an APPEND and a write to a
+       forked partial page each need one page more and get QUOTA_EXCEEDED, and a TREE that
+       needs the last page of the limit passes. Reserves that add up to the pool, so that a
+       tenant gets its own reserve and not one page more. APPEND of 32,768 tokens refused for
+       the length limit, the pool and the limit. FORK, TREE, ACCEPT and FREE of empty
+       sequences. A tenant whose rings hold two entries
+   * - ``lite_under_traffic``
+     - While three tenants append and stream: ``port counters`` and ``port busy`` several
+       times, byte addresses inside a word, every unmapped range of the map, writes to
+       read-only registers, locked settings, values that break a rule, reserved bits, partial
+       and empty strobes, a reserve sum one above the pool and exactly at it, weight and quantum
+       changed, repeated doorbells, and ``CTRL.ENABLE`` cleared with commands queued, which must
+       stay unfetched until it is set again
+   * - ``lite_write_order``
+     - Register and doorbell writes with the address ahead of the data by up to 8 cycles, the
+       data ahead of the address, and both drawn at random with stalled responses, during
+       serving steps of two tenants, each write read back
+   * - ``ring_resize``
+     - A tenant's rings wrapped at 8 and 4 entries, sizes locked while enabled, sizes 1, 3,
+       4,097, 6,144 and 8,192 refused, ``ENABLE`` refused with a size of 0, then the rings
+       resized to 16 and 32 entries, written again with the same sizes and resized to 2, with
+       commands after each change, and a doorbell rung while the ring is disabled, all while
+       another tenant streams
+   * - ``scale_edges``
+     - ``SOFTMAX_SCALE`` of +0, -0, the smallest subnormal, the smallest normal, -1/sqrt(128)
+       and 16, each read back and used by a 64-row TREE over a 96-token prefix, and
+       ``ARRAY_CYCLES`` after each TREE against 1,792 cycles a TREE (28 groups of four tokens
+       for 64 rows)
 
 The runner also runs the memory model's self-test (legal random traffic with latency, stalls,
 interleaving and reordering, error injection, and one hand-made breach of each rule), the
