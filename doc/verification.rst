@@ -663,7 +663,9 @@ Test plan
        needs the last page of the limit passes. Reserves that add up to the pool, so that a
        tenant gets its own reserve and not one page more. APPEND of 32,768 tokens refused for
        the length limit, the pool and the limit. FORK, TREE, ACCEPT and FREE of empty
-       sequences. A tenant whose rings hold two entries
+       sequences. A tenant whose rings hold two entries. Tenant 15 with sequence 511 in the last
+       table slot, no MSI writes and an operand window that ends exactly at 2^40: APPEND rows
+       and TREE outputs that end at 2^40 pass, and ranges that cross it by one row are refused
    * - ``lite_under_traffic``
      - While three tenants append and stream: ``port counters`` and ``port busy`` several
        times, byte addresses inside a word, every unmapped range of the map, writes to

@@ -1,12 +1,14 @@
 # Command formats at their limits: widest query groups, reserves that add up to the pool, a
-# limit used exactly, the largest APPEND refused before any transfer, empty sequences and
-# rings of two entries
+# limit used exactly, the largest APPEND refused before any transfer, empty sequences, rings of
+# two entries, and the last tenant, sequence number and table slot with an operand window that
+# ends exactly at the top of the 40-bit address space
 seed 303
 pool pages=96
 tenant 8 reserve=40 limit=40
 tenant 9 reserve=24 limit=65536
 tenant 10 reserve=24 limit=32
 tenant 11 reserve=8 limit=8 sq=2 cq=2
+tenant 15 win=0xFF_F000_0000:0x1000_0000 msi=off
 mem read=10..120 write=10..90 rstall=10 awstall=10 wstall=10
 
 # Prefix rows and tree operands of tenant 8 (window 0x40_C000_0000)
@@ -138,5 +140,53 @@ TREE seq=331 nodes=23 grp=2 par=0x41_2400_0000 q=0x41_2400_1000 kn=0x41_2400_800
 ACCEPT seq=331 path=0,2 expect=OK
 FREE seq=330 expect=OK
 FREE seq=331 expect=OK
+wait
+
+# Pages and reserves given back for tenant 15, which sends no message-signalled writes.
+# Operand ranges that end at 2^40 pass and ranges that cross it are refused.
+FREE seq=302 expect=OK
+FREE seq=310 expect=OK
+FREE seq=311 expect=OK
+wait
+tenant 8 reserve=0
+tenant 9 reserve=0
+data addr=0xFF_FFFF_E000 rows=16
+data addr=0xFF_FFFF_F000 rows=16
+data addr=0xFF_F000_0000 rows=40
+data addr=0xFF_F100_0000 rows=40
+parents addr=0xFF_FFFF_A000 nodes=16 shape=random
+data addr=0xFF_FFFF_0000 rows=64
+data addr=0xFF_FFFF_8000 rows=16
+data addr=0xFF_FFFF_9000 rows=16
+
+# Rows from the last 8 KiB of the address space
+SEQ_NEW ten=15 seq=511 bt=0x40_004F_F000
+APPEND seq=511 tok=16 k=0xFF_FFFF_E000 v=0xFF_FFFF_F000 expect=OK
+APPEND seq=511 tok=40 k=0xFF_F000_0000 v=0xFF_F100_0000 expect=OK
+
+# Ranges that cross 2^40 by one row, or start below the window, are refused
+APPEND seq=511 tok=2 k=0xFF_FFFF_FF00 v=0xFF_FFFF_F000 expect=MALFORMED_COMMAND
+APPEND seq=511 tok=17 k=0xFF_FFFF_E000 v=0xFF_FFFF_F000 expect=MALFORMED_COMMAND
+APPEND seq=511 tok=16 k=0xFF_FFFF_E000 v=0xFF_FFFF_F100 expect=MALFORMED_COMMAND
+APPEND seq=511 tok=1 k=0xFF_EFFF_FF00 v=0xFF_FFFF_F000 expect=MALFORMED_COMMAND
+TREE seq=511 nodes=16 grp=4 par=0xFF_FFFF_A000 q=0xFF_FFFF_0000 kn=0xFF_FFFF_8000 vn=0xFF_FFFF_9000 out=0xFF_FFFF_C100 expect=MALFORMED_COMMAND
+TREE seq=511 nodes=16 grp=4 par=0xFF_FFFF_A000 q=0xFF_FFFF_C100 kn=0xFF_FFFF_8000 vn=0xFF_FFFF_9000 out=0xFF_FFFF_4000 expect=MALFORMED_COMMAND
+TREE seq=511 nodes=65 grp=1 par=0xFF_FFFF_A000 q=0xFF_FFFF_0000 kn=0xFF_FFFF_8000 vn=0xFF_FFFF_9000 out=0xFF_FFFF_4000 expect=MALFORMED_COMMAND
+
+# A tree whose outputs fill the space up to 2^40, over the rows read from there before
+TREE seq=511 nodes=16 grp=4 par=0xFF_FFFF_A000 q=0xFF_FFFF_0000 kn=0xFF_FFFF_8000 vn=0xFF_FFFF_9000 out=0xFF_FFFF_C000 expect=OK
+ACCEPT seq=511 path=0,5 expect=OK
+FORK seq=511 new=510 expect=OK
+FREE seq=511 expect=OK
+APPEND seq=510 tok=16 k=0xFF_F000_0000 v=0xFF_F100_0000 expect=OK
+wait
+reg read USED ten=15 expect=model
+reg read MSI_ADDR_LO ten=15 expect=0
+reg read MSI_ADDR_HI ten=15 expect=0
+
+# The slot of the freed sequence and its number are taken again
+SEQ_NEW ten=15 seq=511 bt=0x40_004F_F000
+APPEND seq=511 tok=3 k=0xFF_F000_0000 v=0xFF_F100_0000 expect=OK
+FREE seq=510 expect=OK
 wait
 check
