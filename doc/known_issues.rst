@@ -203,6 +203,10 @@ Weaknesses
 * The tenant of a live job is marked live from the dispatch of its TREE, earlier than the
   models' rule (from its reservation), so pages it frees during job setup are deferred. This is
   safe and only holds pages longer.
+* The manager port has no AxPROT or AxCACHE outputs, and the Interface specification gives no
+  values for them, so the interconnect must tie them to constants. Every access then carries the
+  same attributes, tenant operands and the engine's own block tables and save areas alike, and a
+  memory firewall cannot tell them apart. This follows from the port list and was not probed.
 
 Verification not done yet
 -------------------------
@@ -230,3 +234,11 @@ Verification not done yet
   level only ``review_start_latency`` reads it, for a job of one array-busy cycle.
 * The wrap of the event counters and of ``ARRAY_CYCLES`` from ``0xFFFF_FFFF`` to 0 is not
   simulated.
+* The register driver serves one access at a time, so no case has a read and a write in flight
+  together on the register port, although the Registers document allows it.
+* ``port counters`` accepts a counter reading that leaves out events issued in the last two
+  cycles before the read could have started, because the harness does not see the cycle of the
+  AR handshake. ``FAULT_COUNT`` is read only at the end of a case.
+* ``RREADY`` and ``BREADY`` are held high by the engine, so the memory can delay R beats and B
+  responses but cannot see them refused. A ``DBG_PAGE`` write while the previous read is not
+  done is not arranged by any case.
