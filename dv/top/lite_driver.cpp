@@ -21,9 +21,18 @@ void LiteDriver::read(uint32_t address, std::function<void(uint32_t, uint8_t)> d
   queue_.push_back(std::move(request));
 }
 
+void LiteDriver::push_pair(LiteRequest write, LiteRequest read) {
+  write.write = true;
+  write.paired = true;
+  read.write = false;
+  queue_.push_back(std::move(write));
+  queue_.push_back(std::move(read));
+}
+
 void LiteDriver::abandon() {
   queue_.clear();
   active_ = false;
+  partner_active_ = false;
   out_ = LiteOut{};
   last_valid_ = false;
 }
@@ -56,6 +65,18 @@ void LiteDriver::start() {
     out_.araddr = current_.address;
     out_.arprot = protection(current_);
   }
+
+  // Start the paired read beside the write
+  write_answered_ = false;
+  partner_active_ = current_.write && current_.paired && !queue_.empty();
+  if (partner_active_) {
+    partner_ = std::move(queue_.front());
+    queue_.pop_front();
+    partner_address_done_ = false;
+    out_.arvalid = true;
+    out_.araddr = partner_.address;
+    out_.arprot = protection(partner_);
+  }
 }
 
 void LiteDriver::step(const LiteIn& in, ResetPhase phase) {
@@ -74,6 +95,7 @@ void LiteDriver::step(const LiteIn& in, ResetPhase phase) {
   // Keep queued requests, so the first one starts in the first cycle after reset
   if (phase == ResetPhase::kAsserted) {
     active_ = false;
+    partner_active_ = false;
     out_ = LiteOut{};
     last_valid_ = false;
     return;
@@ -108,18 +130,34 @@ void LiteDriver::step(const LiteIn& in, ResetPhase phase) {
     }
     if (out_.arvalid && in.arready) {
       out_.arvalid = false;
-      address_done_ = true;
+      (partner_active_ ? partner_address_done_ : address_done_) = true;
     }
     if (current_.write && in.bvalid && out_.bready) {
       if (!address_done_ || !data_done_) violation("B response before the address and data were taken");
-      responded = true;
+      responded = !partner_active_;
       response = in.bresp;
+      if (partner_active_) {
+        write_answered_ = true;
+        auto done = std::move(current_.done);
+        if (done) done(0, in.bresp);
+      }
     }
     if (!current_.write && in.rvalid && out_.rready) {
       if (!address_done_) violation("R response before the address was taken");
       responded = true;
       data = in.rdata;
       response = in.rresp;
+    }
+    if (partner_active_ && in.rvalid && out_.rready) {
+      if (!partner_address_done_) violation("R response before the address was taken");
+      partner_active_ = false;
+      auto done = std::move(partner_.done);
+      if (done) done(in.rdata, in.rresp);
+    }
+    if (current_.write && current_.paired && write_answered_ && !partner_active_) {
+      // The pair ends with its later response, and the write's callback has run
+      responded = true;
+      current_.done = nullptr;
     }
   } else if ((in.bvalid && out_.bready) || (in.rvalid && out_.rready)) {
     violation("register response with no request outstanding");
@@ -139,8 +177,8 @@ void LiteDriver::step(const LiteIn& in, ResetPhase phase) {
     if (!data_done_ && !out_.wvalid && cycle_ - start_cycle_ >= data_delay_) out_.wvalid = true;
   }
   bool stall = stall_percent_ != 0 && random_() % 100 < stall_percent_;
-  out_.bready = active_ && current_.write && !stall;
-  out_.rready = active_ && !current_.write && !stall;
+  out_.bready = active_ && current_.write && !write_answered_ && !stall;
+  out_.rready = active_ && (!current_.write || partner_active_) && !stall;
 }
 
 }  // namespace yr

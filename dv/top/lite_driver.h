@@ -21,6 +21,8 @@ struct LiteRequest {
   // AxPROT, or -1 for privileged register accesses and plain doorbell writes
   int prot = -1;
   std::function<void(uint32_t data, uint8_t response)> done;
+  // A write whose next request, a read, starts in the same cycle
+  bool paired = false;
 };
 
 class LiteDriver {
@@ -30,6 +32,7 @@ class LiteDriver {
   void write(uint32_t address, uint32_t data, std::function<void(uint32_t, uint8_t)> done = nullptr);
   void read(uint32_t address, std::function<void(uint32_t, uint8_t)> done);
   void push(LiteRequest request) { queue_.push_back(std::move(request)); }
+  void push_pair(LiteRequest write, LiteRequest read);
   bool idle() const { return queue_.empty() && !active_; }
   void set_stall_percent(unsigned percent) { stall_percent_ = percent; }
   void set_doorbell_prot(int prot) { doorbell_prot_ = prot; }
@@ -55,7 +58,11 @@ class LiteDriver {
   std::mt19937_64 random_;
   std::deque<LiteRequest> queue_;
   LiteRequest current_;
+  LiteRequest partner_;
   bool active_ = false;
+  bool partner_active_ = false;
+  bool partner_address_done_ = false;
+  bool write_answered_ = false;
   bool address_done_ = false;
   bool data_done_ = false;
   unsigned stall_percent_ = 0;

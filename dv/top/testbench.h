@@ -221,6 +221,7 @@ class Testbench {
   void port_attach();
   bool port_directive(const Line& line);
   void port_ring(const Line& line);
+  void port_pair(const Line& line);
   bool port_holds_doorbell(unsigned tenant, const std::shared_ptr<Command>& command);
 
   void fail(const std::string& text);

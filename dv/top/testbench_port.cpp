@@ -35,8 +35,6 @@ struct PortState {
   std::vector<uint64_t> written;
   std::vector<uint64_t> failed;
   uint32_t last[3] = {};
-  uint32_t reads = 0;
-  uint32_t busy_reads = 0;
   // Commands written to a ring whose doorbell is held, per tenant
   std::map<unsigned, std::vector<std::weak_ptr<void>>> held;
 };
@@ -67,7 +65,9 @@ void Testbench::port_attach() {
 
 bool Testbench::port_directive(const Line& line) {
   if (line.keyword != "port") return false;
-  if (line.words.empty()) throw ParseError(line.where() + ": port read, write, counters, busy, doorbell, hold, release or ring");
+  if (line.words.empty()) {
+    throw ParseError(line.where() + ": port read, write, pair, counters, busy, doorbell, hold, release or ring");
+  }
   const std::string& action = line.words[0];
 
   if (action == "counters") {
@@ -109,7 +109,6 @@ bool Testbench::port_directive(const Line& line) {
         }
       });
     }
-    ++port_->reads;
     return true;
   }
 
@@ -143,7 +142,6 @@ bool Testbench::port_directive(const Line& line) {
         fail("STATUS.IDLE reads 1 while a fetched command has no completion");
       } else {
         note("STATUS reads " + hex(data) + " with commands running");
-        ++port_->busy_reads;
       }
     });
     return true;
@@ -201,8 +199,13 @@ bool Testbench::port_directive(const Line& line) {
     return true;
   }
 
+  if (action == "pair") {
+    port_pair(line);
+    return true;
+  }
+
   if (action != "read" && action != "write") {
-    throw ParseError(line.where() + ": port read, write, counters, busy, doorbell, hold, release or ring");
+    throw ParseError(line.where() + ": port read, write, pair, counters, busy, doorbell, hold, release or ring");
   }
 
   // Raw access by address or by name, with strobes and protection of the case's choice
@@ -259,6 +262,68 @@ bool Testbench::port_directive(const Line& line) {
   wait_reason_ = "register access";
   wait_until_ = [done]() { return *done; };
   return true;
+}
+
+// A write and a read presented in the same cycle. A read of the written register may return the
+// old or the new value, so the case lists every value it accepts.
+void Testbench::port_pair(const Line& line) {
+  unsigned tenant = static_cast<unsigned>(line.get("ten", 0));
+  auto address_of = [&](const std::string& name_key, const std::string& address_key) {
+    uint32_t address;
+    if (line.has(address_key)) {
+      address = static_cast<uint32_t>(line.get(address_key));
+    } else if (!line.has(name_key) || !register_address(line.text(name_key), tenant, address)) {
+      throw ParseError(line.where() + ": port pair needs " + name_key + "=NAME or " + address_key + "=A");
+    }
+    if (address > 0x1ffffu) throw ParseError(line.where() + ": the register port decodes 17 address bits");
+    return address;
+  };
+  auto response_of = [&](const std::string& key) {
+    if (!line.has(key)) return static_cast<uint8_t>(YR_RESP_OKAY);
+    if (line.text(key) != "slverr" && line.text(key) != "okay") throw ParseError(line.where() + ": " + key + "=okay|slverr");
+    return static_cast<uint8_t>(line.text(key) == "slverr" ? YR_RESP_SLVERR : YR_RESP_OKAY);
+  };
+  uint32_t write_address = address_of("write", "waddr");
+  uint32_t read_address = address_of("read", "raddr");
+  uint8_t write_response = response_of("wresp");
+  uint8_t read_response = response_of("rresp");
+  std::vector<uint32_t> accepted;
+  if (line.has("expect")) {
+    for (int64_t value : parse_list(line.text("expect"))) accepted.push_back(static_cast<uint32_t>(value));
+  }
+  uint32_t value = static_cast<uint32_t>(line.get("value"));
+  std::string what = hex(write_address) + " and a read of " + hex(read_address);
+  auto left = std::make_shared<unsigned>(2);
+
+  LiteRequest write;
+  write.address = write_address;
+  write.data = value;
+  write.prot = write_address < YR_DOORBELL_BASE ? 1 : 0;
+  write.done = [this, left, what, value, write_response](uint32_t, uint8_t response) {
+    --*left;
+    if (response != write_response) {
+      fail("paired write of " + hex(value) + " to " + what + ": write answered " + std::to_string(response) +
+           ", expected " + std::to_string(write_response));
+    }
+  };
+  LiteRequest read;
+  read.address = read_address;
+  read.prot = read_address < YR_DOORBELL_BASE ? 1 : 0;
+  read.done = [this, left, what, accepted, read_response](uint32_t data, uint8_t response) {
+    --*left;
+    bool known = accepted.empty() || std::find(accepted.begin(), accepted.end(), data) != accepted.end();
+    if (response != read_response) {
+      fail("paired write to " + what + ": read answered " + std::to_string(response) + ", expected " +
+           std::to_string(read_response));
+    } else if (!known) {
+      fail("paired write to " + what + ": read returns " + hex(data) + ", not one of the values allowed");
+    } else {
+      note("paired write to " + what + ": read returns " + hex(data));
+    }
+  };
+  lite_->push_pair(std::move(write), std::move(read));
+  wait_reason_ = "paired register access";
+  wait_until_ = [left]() { return *left == 0; };
 }
 
 bool Testbench::port_holds_doorbell(unsigned tenant, const std::shared_ptr<Command>& command) {
