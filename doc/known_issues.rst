@@ -234,8 +234,9 @@ Verification not done yet
   level only ``review_start_latency`` reads it, for a job of one array-busy cycle.
 * The wrap of the event counters and of ``ARRAY_CYCLES`` from ``0xFFFF_FFFF`` to 0 is not
   simulated.
-* The register driver serves one access at a time, so no case has a read and a write in flight
-  together on the register port, although the Registers document allows it.
+* The register driver overlaps a read with a write only when both are presented in the same
+  cycle (``port pair`` in ``lite_under_traffic``). A read that starts while an earlier write
+  waits for its response, or the other way round, is not arranged.
 * ``port counters`` accepts a counter reading that leaves out events issued in the last two
   cycles before the read could have started, because the harness does not see the cycle of the
   AR handshake. ``FAULT_COUNT`` is read only at the end of a case.

@@ -287,6 +287,10 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
    * - ``port doorbell ten=T``
      - Rings tenant T's submission doorbell again with the tail it holds, which must add no
        command
+   * - ``port pair write=NAME|waddr=A value=V read=NAME|raddr=A [ten=T] [wresp=] [rresp=]
+       [expect=V1,V2,...]``
+     - A register write and a register read presented in the same cycle. The read must return
+       one of the listed values (for a read of the written register, the old value or the new)
    * - ``port ring ten=T [sq=N] [cq=M]``
      - On a tenant with nothing in flight: clears ``RING_CTRL.ENABLE``, checks ``SQ_HEAD``,
        writes both sizes, checks that ``SQ_HEAD``, ``SQ_TAIL``, ``CQ_HEAD`` and ``CQ_TAIL`` are 0
@@ -671,8 +675,9 @@ Test plan
        times, byte addresses inside a word, every unmapped range of the map, writes to
        read-only registers, locked settings, values that break a rule, reserved bits, partial
        and empty strobes, a reserve sum one above the pool and exactly at it, weight and quantum
-       changed, repeated doorbells, and ``CTRL.ENABLE`` cleared with commands queued, which must
-       stay unfetched until it is set again
+       changed, writes and reads presented together (``port pair``), repeated doorbells, and
+       ``CTRL.ENABLE`` cleared with commands queued, which must stay unfetched until it is set
+       again
    * - ``lite_write_order``
      - Register and doorbell writes with the address ahead of the data by up to 8 cycles, the
        data ahead of the address, and both drawn at random with stalled responses, during
@@ -761,6 +766,57 @@ the drain mark. The case does not read ``SPILL_COUNT``, so the cause of the slow
 measured. ``sched_fairness``, ``sched_short_jobs`` and ``sched_few_rows`` have not been run on
 that design, and the other top-level cases have not been run again since the scheduler
 measurements were added to the harness.
+
+The cases of repeated speculative-decoding rounds, AXI behaviour, the register port and the
+format limits were run on 2 jobs with one build of the engine
+(``HARNESS=build/dv/top/obj/Vharness JOBS=2 bash dv/scripts/run_top.sh``, the runner of
+``make test-top``), each with the seed in its file, together with ``serving_step``,
+``lite_protection`` and ``cq_flow_control`` against the changed register driver. All pass. On a
+machine shared with other builds each took 25 to 160 seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycles
+     - Completions
+     - TREE outputs within 2 ulps
+   * - ``spec_cycle_tenants``
+     - 90,814
+     - 102
+     - 99.9992% of 23 TREEs (worst 5.5 ulps)
+   * - ``axi_ready_order``
+     - 109,526
+     - 76
+     - 100% of 17 TREEs
+   * - ``axi_write_handshakes``
+     - 72,172
+     - 68
+     - 100% of 16 TREEs
+   * - ``format_limits``
+     - 88,519
+     - 67
+     - 100% of 7 TREEs
+   * - ``lite_under_traffic``
+     - 63,446
+     - 19
+     - 99.9959% of 3 TREEs (worst 4.4 ulps)
+   * - ``lite_write_order``
+     - 24,301
+     - 12
+     - 100% of 2 TREEs
+   * - ``ring_resize``
+     - 49,871
+     - 33
+     - 100% of 5 TREEs
+   * - ``scale_edges``
+     - 37,568
+     - 16
+     - 100% of 7 TREEs
+
+No failure of the engine was found by these cases. Two further runs, not kept as cases, also
+passed: a serving step at 3,000 to 5,000 cycles of read latency with whole bursts as they fall
+due, and the same step with 90% stalls on R, AR, AW and W and on the register responses.
 
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -139,6 +139,20 @@ reg read WEIGHT ten=4 expect=3
 port write QUANTUM value=0x40
 reg read QUANTUM expect=0x40
 port write QUANTUM value=0x100
+
+# A write and a read presented in the same cycle, a read of the written register returning the
+# old value or the new
+port pair write=WEIGHT read=WEIGHT ten=4 value=2 expect=3,2
+reg read WEIGHT ten=4 expect=2
+port pair write=QUANTUM read=ID value=0x80 expect=0x59445341
+port pair write=QUANTUM read=QUANTUM value=0x100 expect=0x80,0x100
+port pair write=ID read=ID value=0 wresp=slverr expect=0x59445341
+port pair write=SOFTMAX_SCALE read=SOFTMAX_SCALE value=0x7F80_0000 wresp=slverr expect=0x3DB5_04F3
+port pair waddr=0x02000 raddr=0x02004 value=1 wresp=slverr rresp=slverr expect=0
+port pair write=DB_SQ_TAIL read=SQ_TAIL ten=5 value=64 wresp=slverr expect=2
+port pair write=LIMIT read=USED ten=5 value=65537 wresp=slverr
+reg read QUANTUM expect=0x100
+reg read LIMIT ten=5 expect=512
 port doorbell ten=3
 port doorbell ten=4
 port counters
