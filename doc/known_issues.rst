@@ -1,6 +1,5 @@
 Known issues
-============
-
+=====
 Every unit testbench in ``make test`` passes, and every planted fault of the table is killed,
 waived or proved equivalent. The top-level cases listed below fail. The list holds those cases,
 the missed targets and the weaknesses found by tests or by reading the design. Failing cases that
@@ -222,6 +221,11 @@ Weaknesses
   Because a failed FREE of a READING sequence now waits for the job to retire, this also happens
   when the FREE failed before the job aborted. The job could wait until the FREE has decided its
   walk and release its own draft pages when the walk fails, but that has not been built.
+=======
+* The manager port has no AxPROT or AxCACHE outputs, and the Interface specification gives no
+  values for them, so the interconnect must tie them to constants. Every access then carries the
+  same attributes, tenant operands and the engine's own block tables and save areas alike, and a
+  memory firewall cannot tell them apart. This follows from the port list and was not probed.
 
 Verification not done yet
 -------------------------
@@ -257,3 +261,12 @@ Verification not done yet
   level only ``review_start_latency`` reads it, for a job of one array-busy cycle.
 * The wrap of the event counters and of ``ARRAY_CYCLES`` from ``0xFFFF_FFFF`` to 0 is not
   simulated.
+* The register driver overlaps a read with a write only when both are presented in the same
+  cycle (``port pair`` in ``lite_under_traffic``). A read that starts while an earlier write
+  waits for its response, or the other way round, is not arranged.
+* ``port counters`` accepts a counter reading that leaves out events issued in the last two
+  cycles before the read could have started, because the harness does not see the cycle of the
+  AR handshake. ``FAULT_COUNT`` is read only at the end of a case.
+* ``RREADY`` and ``BREADY`` are held high by the engine, so the memory can delay R beats and B
+  responses but cannot see them refused. A ``DBG_PAGE`` write while the previous read is not
+  done is not arranged by any case.
