@@ -19,6 +19,7 @@
 #include "ref_model.h"
 #include "service.h"
 #include "setup.h"
+#include "tenant_counters.h"
 
 namespace yr {
 
@@ -215,6 +216,12 @@ class Testbench {
   void trigger_wait(const Line& line, bool read);
   void counters_directive(const Line& line);
 
+  // ARRAY_CYCLES, SPILL_COUNT and FILL_COUNT against completed TREEs (tenant_counters.cpp)
+  bool tally_directive(const Line& line);
+  void tally_after_score(const Command& command);
+  void tally_save_traffic(unsigned tenant, bool read, uint64_t address, uint64_t bytes);
+  void tally_reset();
+
   void fail(const std::string& text);
   void note(const std::string& text);
 
@@ -281,6 +288,7 @@ class Testbench {
   bool assertion_reported_ = false;
 
   SchedState sched_;
+  TallyState tally_;
   bool latency_poll_pending_ = false;
   bool latency_job_over_ = false;
 };

@@ -45,6 +45,7 @@ bool Testbench::sched_directive(const Line& line) {
   const std::string& keyword = line.keyword;
   std::string first = line.words.empty() ? std::string() : line.words[0];
 
+  if (tally_directive(line)) return true;
   if (line.is_command() && line.has("loop")) {
     loop_start(line);
     return true;
@@ -344,6 +345,7 @@ void Testbench::latency_step() {
 }
 
 void Testbench::sched_after_score(const Command& command) {
+  tally_after_score(command);
   if (command.descriptor.opcode() == kTree) sched_.saved[command.tenant].clear();
   if (sched_.latency_active && command.serial == sched_.latency_serial) latency_job_over_ = true;
   auto found = sched_.loop_accepts.find(command.serial);
@@ -448,12 +450,14 @@ void Testbench::sched_traffic(bool read, uint64_t address, uint64_t bytes) {
 // A fill reads back only beats that the same job's spill wrote and had answered
 void Testbench::sched_save_write(unsigned tenant, uint64_t address, uint64_t bytes, bool done) {
   ++sched_.save_writes;
+  tally_save_traffic(tenant, false, address, bytes);
   if (!done) return;
   for (uint64_t beat = address / kBeatBytes; beat * kBeatBytes < address + bytes; ++beat) sched_.saved[tenant].insert(beat);
 }
 
 void Testbench::sched_save_read(unsigned tenant, uint64_t address, uint64_t bytes) {
   ++sched_.save_reads;
+  tally_save_traffic(tenant, true, address, bytes);
   for (uint64_t beat = address / kBeatBytes; beat * kBeatBytes < address + bytes; ++beat) {
     if (!sched_.saved[tenant].count(beat)) {
       fail("fill read at " + std::to_string(beat * kBeatBytes - setup_.tenant[tenant].save_base) +
@@ -518,6 +522,7 @@ void Testbench::counters_directive(const Line& line) {
 }
 
 void Testbench::sched_reset() {
+  tally_reset();
   sched_.queued.clear();
   sched_.loop_accepts.clear();
   sched_.looping = false;

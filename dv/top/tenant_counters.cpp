@@ -1,0 +1,172 @@
+// Per-tenant counter checks
+#include <cstdint>
+#include <memory>
+#include <string>
+
+#include "testbench.h"
+#include "yr_regs.h"
+
+namespace yr {
+
+namespace {
+
+constexpr uint64_t kStatisticsOffset = 32768;
+
+uint64_t groups(uint32_t tokens) { return (uint64_t{tokens} + 3) / 4; }
+
+}  // namespace
+
+// Every page of 16 tokens holds four groups, so the groups of a stream are those of its token counts
+uint64_t tree_array_cycles(uint32_t length, uint32_t nodes, uint32_t grp) {
+  return uint64_t{nodes} * grp * (groups(length) + groups(nodes));
+}
+
+bool Testbench::tally_directive(const Line& line) {
+  if (line.keyword != "tally") return false;
+  std::string first = line.words.empty() ? std::string() : line.words[0];
+  if (first != "mark" && first != "expect" && first != "zero") {
+    throw ParseError(line.where() + ": tally mark, tally expect or tally zero");
+  }
+
+  // Read every tenant's ARRAY_CYCLES, then SPILL_COUNT and FILL_COUNT
+  auto values = std::make_shared<std::array<uint32_t, kTenants + 2>>();
+  auto pending = std::make_shared<unsigned>(kTenants + 2);
+  for (unsigned index = 0; index < kTenants + 2; ++index) {
+    uint32_t address = index < kTenants ? tenant_register(index, YR_ARRAY_CYCLES)
+                       : index == kTenants ? YR_SPILL_COUNT
+                                           : YR_FILL_COUNT;
+    lite_->read(address, [this, values, pending, index](uint32_t data, uint8_t response) {
+      if (response != YR_RESP_OKAY) fail("tally: counter read " + std::to_string(index) + " refused");
+      (*values)[index] = data;
+      --*pending;
+    });
+  }
+
+  wait_reason_ = "tally counter reads";
+  if (first == "mark") {
+    wait_until_ = [this, values, pending]() {
+      if (*pending != 0) return false;
+      tally_ = TallyState{};
+      tally_.marked = true;
+      for (unsigned tenant = 0; tenant < kTenants; ++tenant) tally_.cycles_mark[tenant] = (*values)[tenant];
+      tally_.spill_mark = (*values)[kTenants];
+      tally_.fill_mark = (*values)[kTenants + 1];
+      tally_.idle_at_mark = true;
+      for (const Ring& ring : rings_) tally_.idle_at_mark &= ring.trees == 0;
+      note("tally mark: SPILL_COUNT " + std::to_string(tally_.spill_mark) + ", FILL_COUNT " +
+           std::to_string(tally_.fill_mark) + (tally_.idle_at_mark ? ", no TREE in flight" : ", TREEs in flight"));
+      return true;
+    };
+    return true;
+  }
+
+  if (first == "zero") {
+    wait_until_ = [this, values, pending]() {
+      if (*pending != 0) return false;
+      for (unsigned index = 0; index < kTenants + 2; ++index) {
+        std::string name = index < kTenants ? "ARRAY_CYCLES of tenant " + std::to_string(index)
+                           : index == kTenants ? std::string("SPILL_COUNT")
+                                               : std::string("FILL_COUNT");
+        if ((*values)[index] != 0) fail("tally: " + name + " reads " + std::to_string((*values)[index]) + ", expected 0");
+      }
+      note("tally: every ARRAY_CYCLES, SPILL_COUNT and FILL_COUNT reads 0");
+      return true;
+    };
+    return true;
+  }
+
+  if (!tally_.marked) {
+    fail(line.where() + ": tally expect without a mark since the last reset");
+    wait_until_ = [pending]() { return *pending == 0; };
+    return true;
+  }
+
+  // Leave a tenant with a TREE in flight unbounded above, because its stream may be anywhere
+  auto in_flight_high = std::make_shared<std::array<uint64_t, kTenants>>();
+  bool idle_now = true;
+  for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
+    if (rings_[tenant].trees == 0) continue;
+    idle_now = false;
+    (*in_flight_high)[tenant] = UINT32_MAX;
+  }
+  int line_number = line.number;
+  wait_until_ = [this, values, pending, in_flight_high, idle_now, line_number]() {
+    if (*pending != 0) return false;
+    std::string where = "tally (line " + std::to_string(line_number) + ")";
+
+    // ARRAY_CYCLES against the TREEs completed since the mark
+    for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
+      uint64_t moved = static_cast<uint32_t>((*values)[tenant] - tally_.cycles_mark[tenant]);
+      uint64_t low = tally_.cycles_low[tenant];
+      uint64_t high = tally_.cycles_high[tenant] + (*in_flight_high)[tenant];
+      std::string text = "ARRAY_CYCLES of tenant " + std::to_string(tenant) + " moved by " + std::to_string(moved) +
+                         " over " + std::to_string(tally_.trees_ok[tenant]) + " good and " +
+                         std::to_string(tally_.trees_failed[tenant]) + " failed TREEs";
+      if (moved < low || moved > high) {
+        fail(where + ": " + text + ", expected " + std::to_string(low) +
+             (high != low ? " to " + std::to_string(high) : std::string()));
+      } else if (moved != 0 || high != 0) {
+        note(where + ": " + text + " as expected");
+      }
+    }
+
+    // SPILL_COUNT and FILL_COUNT against what the port saw
+    uint32_t spills = (*values)[kTenants] - tally_.spill_mark;
+    uint32_t fills = (*values)[kTenants + 1] - tally_.fill_mark;
+    uint32_t spill_writes = 0;
+    uint32_t fill_reads = 0;
+    uint32_t failed = 0;
+    for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
+      spill_writes += tally_.spill_writes[tenant];
+      fill_reads += tally_.fill_reads[tenant];
+      failed += tally_.trees_failed[tenant];
+    }
+    note(where + ": " + std::to_string(spills) + " spills and " + std::to_string(fills) + " fills counted, " +
+         std::to_string(spill_writes) + " statistics writes and " + std::to_string(fill_reads) +
+         " statistics reads seen");
+    if (spills < spill_writes) {
+      fail(where + ": SPILL_COUNT moved by " + std::to_string(spills) + ", but " + std::to_string(spill_writes) +
+           " spills wrote their statistics");
+    }
+    if (fills < fill_reads) {
+      fail(where + ": FILL_COUNT moved by " + std::to_string(fills) + ", but " + std::to_string(fill_reads) +
+           " fills read statistics");
+    }
+    if (tally_.idle_at_mark && fills > spills) {
+      fail(where + ": " + std::to_string(fills) + " fills after " + std::to_string(spills) + " spills");
+    }
+    if (tally_.idle_at_mark && idle_now && spills - fills > failed) {
+      fail(where + ": " + std::to_string(spills - fills) + " jobs ended while spilled, but only " +
+           std::to_string(failed) + " TREEs failed");
+    }
+    return true;
+  };
+  return true;
+}
+
+void Testbench::tally_after_score(const Command& command) {
+  const Descriptor& descriptor = command.descriptor;
+  if (!tally_.marked || descriptor.opcode() != kTree || descriptor.seq() >= kSequences) return;
+  uint64_t cost = tree_array_cycles(model_.sequence(descriptor.seq()).length, descriptor.count(), descriptor.grp());
+  if (command.status == kOk) {
+    tally_.cycles_low[command.tenant] += cost;
+    ++tally_.trees_ok[command.tenant];
+  } else {
+    ++tally_.trees_failed[command.tenant];
+  }
+  tally_.cycles_high[command.tenant] += cost;
+}
+
+void Testbench::tally_save_traffic(unsigned tenant, bool read, uint64_t address, uint64_t bytes) {
+  uint64_t statistics = setup_.tenant[tenant].save_base + kStatisticsOffset;
+  if (address > statistics || address + bytes <= statistics) return;
+  if (read) {
+    ++tally_.fill_reads[tenant];
+  } else {
+    ++tally_.spill_writes[tenant];
+  }
+}
+
+void Testbench::tally_reset() { tally_.marked = false; }
+
+}  // namespace yr
