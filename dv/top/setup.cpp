@@ -236,6 +236,11 @@ std::vector<RegisterWrite> Setup::apply(const Line& line) {
     writes.push_back({at(YR_WIN_SIZE_LO), low(config.window_size)});
     writes.push_back({at(YR_WIN_SIZE_HI), high(config.window_size)});
   }
+  if (line.has("save")) {
+    ring.save_base = line.get("save");
+    writes.push_back({at(YR_SAVE_BASE_LO), low(ring.save_base)});
+    writes.push_back({at(YR_SAVE_BASE_HI), high(ring.save_base)});
+  }
   if (line.has("sq")) {
     ring.sq_size = static_cast<uint32_t>(line.get("sq"));
     rings_changed = true;

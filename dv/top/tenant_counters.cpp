@@ -1,5 +1,7 @@
 // Per-tenant counter checks
 #include <cstdint>
+#include <cstdio>
+#include <cstring>
 #include <memory>
 #include <string>
 
@@ -11,6 +13,12 @@ namespace yr {
 namespace {
 
 constexpr uint64_t kStatisticsOffset = 32768;
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
 
 uint64_t groups(uint32_t tokens) { return (uint64_t{tokens} + 3) / 4; }
 
@@ -167,6 +175,100 @@ void Testbench::tally_save_traffic(unsigned tenant, bool read, uint64_t address,
   }
 }
 
-void Testbench::tally_reset() { tally_.marked = false; }
+void Testbench::tally_reset() {
+  tally_.marked = false;
+  spill_track_.fill(SpillTrack{});
+}
+
+void Testbench::tally_save_data(const WriteEvent& event) {
+  uint64_t bytes = uint64_t{kBeatBytes} * event.beats - event.address % kBeatBytes;
+  for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
+    uint64_t base = setup_.tenant[tenant].save_base;
+    if (event.address < base + YR_SAVE_AREA_BYTES && base < event.address + bytes) {
+      check_spill_burst(tenant, event);
+      return;
+    }
+  }
+}
+
+// A spill writes the statistics, then the accumulator rows in ascending order, in the layout
+// of the save area, and every row it writes has seen an unmasked token on the job's first page
+void Testbench::check_spill_burst(unsigned tenant, const WriteEvent& event) {
+  SpillTrack& track = spill_track_[tenant];
+  uint64_t offset = event.address - setup_.tenant[tenant].save_base;
+  std::string where = "spill of tenant " + std::to_string(tenant) + ", burst at offset " + std::to_string(offset);
+
+  // Find the tenant's job
+  const Command* job = nullptr;
+  for (const auto& entry : rings_[tenant].in_flight) {
+    if (entry.second->descriptor.opcode() == kTree) job = entry.second.get();
+  }
+  if (job == nullptr) return;
+  uint32_t rows = uint32_t{job->descriptor.count()} * job->descriptor.grp();
+  if (track.serial != job->serial) track = SpillTrack{false, rows, 0, job->serial};
+
+  for (unsigned beat = 0; beat < event.beats; ++beat) {
+    if (event.strobe[beat] != 0xffffffffu) {
+      fail(where + ": beat " + std::to_string(beat) + " has strobes " + hex(event.strobe[beat]));
+      return;
+    }
+  }
+
+  // Statistics: one record of 16 bytes per row, and a zero record after an odd last row
+  if (offset >= kStatisticsOffset) {
+    if (track.open) {
+      fail(where + ": a new spill starts after " + std::to_string(track.next_accumulator) + " of " +
+           std::to_string(512 * rows) + " accumulator bytes of the last one");
+    }
+    uint64_t length = uint64_t{kBeatBytes} * event.beats;
+    uint64_t expected = (uint64_t{16} * rows + kBeatBytes - 1) / kBeatBytes * kBeatBytes;
+    if (offset != kStatisticsOffset || length != expected) {
+      fail(where + ": statistics burst of " + std::to_string(length) + " bytes, expected " +
+           std::to_string(expected) + " at offset " + std::to_string(kStatisticsOffset));
+      return;
+    }
+    for (uint32_t row = 0; row * 16 < length; ++row) {
+      const uint8_t* record = event.data[row / 2].data() + 16 * (row % 2);
+      bool zero_tail = true;
+      for (unsigned index = 9; index < 16; ++index) zero_tail &= record[index] == 0;
+      if (row >= rows) {
+        for (unsigned index = 0; index < 9; ++index) zero_tail &= record[index] == 0;
+        if (!zero_tail) fail(where + ": the record after the last row is not zero");
+        continue;
+      }
+      uint32_t maximum;
+      uint32_t sum;
+      std::memcpy(&maximum, record, 4);
+      std::memcpy(&sum, record + 4, 4);
+      bool finite_max = (maximum >> 23 & 0xff) != 0xff;
+      bool positive_sum = (sum >> 31) == 0 && sum != 0 && (sum >> 23 & 0xff) != 0xff;
+      if (!zero_tail || record[8] != 1 || !finite_max || !positive_sum) {
+        fail(where + ": statistics of row " + std::to_string(row) + " read m " + hex(maximum) + " l " + hex(sum) +
+             " flag byte " + std::to_string(record[8]) + (zero_tail ? "" : " with nonzero bytes 9 to 15"));
+        return;
+      }
+    }
+    track.open = true;
+    track.next_accumulator = 0;
+    return;
+  }
+
+  // Accumulator rows, in ascending order from offset 0
+  if (!track.open) {
+    fail(where + ": accumulator bytes without the statistics first");
+    return;
+  }
+  if (offset != track.next_accumulator) {
+    fail(where + ": accumulator burst out of order, the spill had written " + std::to_string(track.next_accumulator) +
+         " bytes");
+    return;
+  }
+  track.next_accumulator += uint64_t{kBeatBytes} * event.beats;
+  if (track.next_accumulator > uint64_t{512} * rows) {
+    fail(where + ": accumulator bytes past row " + std::to_string(rows - 1));
+  } else if (track.next_accumulator == uint64_t{512} * rows) {
+    track.open = false;
+  }
+}
 
 }  // namespace yr

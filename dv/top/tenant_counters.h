@@ -28,4 +28,12 @@ struct TallyState {
   std::array<uint32_t, kTenants> fill_reads{};
 };
 
+// Progress of the spill that a tenant's job is writing, in the order of its bursts
+struct SpillTrack {
+  bool open = false;
+  uint32_t rows = 0;
+  uint64_t next_accumulator = 0;
+  uint64_t serial = 0;
+};
+
 }  // namespace yr

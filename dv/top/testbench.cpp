@@ -1865,6 +1865,7 @@ void Testbench::completion_write(uint8_t tenant, const WriteEvent& event) {
 void Testbench::on_write_data(const WriteEvent& event) {
   uint64_t bytes = uint64_t{kBeatBytes} * event.beats - event.address % kBeatBytes;
   sched_traffic(false, event.address, bytes);
+  tally_save_data(event);
   for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
     const TenantSetup& ring = setup_.tenant[tenant];
     if (covers(ring.cq_base, uint64_t{kCompletionBytes} * ring.cq_size, event.address, bytes)) {

@@ -221,6 +221,8 @@ class Testbench {
   void tally_after_score(const Command& command);
   void tally_save_traffic(unsigned tenant, bool read, uint64_t address, uint64_t bytes);
   void tally_reset();
+  void tally_save_data(const WriteEvent& event);
+  void check_spill_burst(unsigned tenant, const WriteEvent& event);
 
   void fail(const std::string& text);
   void note(const std::string& text);
@@ -289,6 +291,7 @@ class Testbench {
 
   SchedState sched_;
   TallyState tally_;
+  std::array<SpillTrack, kTenants> spill_track_{};
   bool latency_poll_pending_ = false;
   bool latency_job_over_ = false;
 };
