@@ -198,10 +198,11 @@ void Testbench::check_spill_burst(unsigned tenant, const WriteEvent& event) {
   uint64_t offset = event.address - setup_.tenant[tenant].save_base;
   std::string where = "spill of tenant " + std::to_string(tenant) + ", burst at offset " + std::to_string(offset);
 
-  // Find the tenant's job
+  // Find the tenant's job, the oldest TREE in flight, because later ones wait for it
   const Command* job = nullptr;
   for (const auto& entry : rings_[tenant].in_flight) {
-    if (entry.second->descriptor.opcode() == kTree) job = entry.second.get();
+    const Command& command = *entry.second;
+    if (command.descriptor.opcode() == kTree && (job == nullptr || command.serial < job->serial)) job = &command;
   }
   if (job == nullptr) return;
   uint32_t rows = uint32_t{job->descriptor.count()} * job->descriptor.grp();
