@@ -256,7 +256,7 @@ def halted_jobs(args):
               "tenant 0 weight=4", "tenant 3 weight=1", "tenant 5 weight=3",
               "wait ten=0", "wait ten=3", "wait ten=4", "wait ten=5",
               "# Both jobs end although their rings are stopped",
-              "wait cycles=40000", "expect pending=1 ten=2", "expect pending=1 ten=1",
+              "wait cycles=10000", "expect pending=1 ten=2", "expect pending=1 ten=1",
               "reg read RING_STATUS ten=2 mask=3 expect=3",
               "tally expect", "reg write RING_CTRL ten=2 value=3", "cq release ten=1"]
     accounting(lines)
@@ -277,6 +277,60 @@ def small_quantum(args):
     return lines
 
 
+def save_moved(args):
+    """SAVE_BASE moved between jobs, high byte included: the next spills use the new areas."""
+    jobs = [Job(t, 500 + t, 112, nodes=16, grp=2) for t in range(6)]
+    lines = ["# Spills before and after SAVE_BASE of every tenant moves to 0x43_0000_0000 and up",
+             "seed 88", "watchdog hang=1000000"]
+    lines += jobs_setup(jobs)
+    lines += ["wait", "", "tally mark", "counters mark", "mem read=30..60 write=30..60 rstall=5"]
+    lines += [job.tree("expect=OK") for job in jobs]
+    lines += [job.accept("expect=OK") for job in jobs]
+    lines += ["wait", "counters expect spills=moved fills=moved unfilled=0", "",
+              "# Move every save area while no job is live"]
+    lines += [f"tenant {job.tenant} save={hex40(0x43_0000_0000 + 0x1_0000 * job.tenant)}" for job in jobs]
+    lines += [f"reg read SAVE_BASE_HI ten={job.tenant} expect=0x43" for job in jobs[:2]]
+    lines += ["counters mark"]
+    lines += [job.tree("expect=OK") for job in jobs]
+    lines += ["wait write range=0x43_0000_0000..0x43_0006_0000 timeout=400000"]
+    lines += [job.accept("expect=OK") for job in jobs]
+    lines += ["wait", "counters expect spills=moved fills=moved unfilled=0", "tally expect", "check"]
+    return lines
+
+
+def draft_failure(args):
+    """A draft-row write that fails late, while its job may be spilled."""
+    jobs = [Job(t, 506 + t, 96, nodes=16, grp=2) for t in range(5)]
+    lines = ["# A failed draft-row write whose response comes 2,500 cycles late, so that the job is"
+             " spilled or being spilled when it fails", "seed 89", "watchdog hang=1000000"]
+    lines += jobs_setup(jobs)
+    lines += ["wait", "", "tally mark", "counters mark", "mem read=30..60 write=30..60 rstall=5"]
+    lines += ["mem write=2500..3000",
+              "# Tenant 0's job is alone, so the next pool write is its first draft row",
+              "error write range=0x44_0000_0000..0x44_0200_0000 count=1",
+              jobs[0].tree("expect=AXI_ERROR"), "wait write range=0x44_0000_0000..0x44_0200_0000 timeout=100000"]
+    lines += [job.tree("expect=OK") for job in jobs[1:]]
+    lines += ["wait ten=0", "mem write=30..60"]
+    lines += [job.accept("expect=OK") for job in jobs]
+    lines += ["wait", "expect errors=1", "tally expect", "counters expect spills=moved unfilled=0..1", "check"]
+    return lines
+
+
+def shapes(args):
+    """Extreme shapes that spill: empty prefixes, one node of 64 heads, 63 rows."""
+    shapes_list = [(0, 64, 1), (0, 1, 64), (17, 33, 1), (5, 3, 21), (64, 21, 3), (100, 64, 1)]
+    jobs = [Job(t, 440 + t, prefix, nodes=nodes, grp=grp) for t, (prefix, nodes, grp) in enumerate(shapes_list)]
+    fillers = [Job(t, 440 + t, 240, nodes=16, grp=4) for t in (6, 7)]
+    lines = ["# Six jobs of unusual shapes beside two long ones on four contexts: empty prefixes, one node"
+             " of 64 heads and 63 query rows", "seed 90", "watchdog hang=1000000"]
+    lines += jobs_setup(fillers + jobs)
+    lines += ["wait", "", "tally mark", "counters mark", "mem read=30..60 write=30..60 rstall=5"]
+    lines += [job.tree("expect=OK") for job in fillers + jobs]
+    lines += [f"ACCEPT seq={job.seq} path=0 expect=OK" for job in fillers + jobs]
+    lines += ["wait", "tally expect", "counters expect spills=moved fills=moved unfilled=0", "check"]
+    return lines
+
+
 CASES = {
     "spill_mix_sequences": sequence_commands,
     "spill_mix_arrivals": random_arrivals,
@@ -285,6 +339,9 @@ CASES = {
     "spill_mix_reset": reset_counters,
     "spill_mix_halted": halted_jobs,
     "spill_mix_quantum": small_quantum,
+    "spill_mix_save_moved": save_moved,
+    "spill_mix_draft_failure": draft_failure,
+    "spill_mix_shapes": shapes,
 }
 
 
