@@ -227,13 +227,20 @@ Verification not done yet
   synthesized netlist has not been proved equal to the RTL, has not been simulated, and its hold
   times have not been checked, because synthesis does not time hold.
 * A job that fails while it is spilled (a draft-row write that fails before its fill) is not
-  arranged by any top-level case, because the engine chooses the scratch pages.
+  arranged for certain by any top-level case, because the engine chooses the scratch pages and
+  the moment of the spill. ``spill_mix_draft_failure`` fails a lone job's first draft-row write
+  with a late response while four more jobs arrive, but with seed 89 that job was not left
+  unfilled (two spills and two fills were counted), so the rule that such a job is not filled
+  again was not exercised.
 * The Murphi models were cut to 3 pages and a count limit of 2 to stay within five minutes, as
   the Protocol models document describes.
 * Several faults in one cycle are checked in the register testbench with driven event counts.
   The count that the ring front end forms has no test of its own, and no top-level case makes two
   faults meet in one cycle.
-* ``ARRAY_CYCLES`` is checked at the ports of the register block and the QK array. At the top
-  level only ``review_start_latency`` reads it, for a job of one array-busy cycle.
+* ``ARRAY_CYCLES`` is checked exactly at the top level only by the ``spill_mix_*`` cases, with
+  ``tally expect``. For a failed TREE the check is only a range from 0 to the full job, because
+  the specification does not say how many pages an aborted job has issued.
+* ``SPILL_COUNT`` is checked from below only. A spill of a job that has issued no page writes
+  nothing, so the port cannot show it, and the count may be higher than the spills seen.
 * The wrap of the event counters and of ``ARRAY_CYCLES`` from ``0xFFFF_FFFF`` to 0 is not
   simulated.

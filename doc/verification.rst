@@ -34,6 +34,9 @@ document, and every TREE output is scored against float64 golden values computed
    * - ``dv/top/testbench_sched.cpp``, ``dv/top/service.{h,cpp}``
      - Fairness and start-latency measurements, traffic triggers, repeated jobs and the spill
        checks
+   * - ``dv/top/tenant_counters.{h,cpp}``
+     - ``ARRAY_CYCLES``, ``SPILL_COUNT`` and ``FILL_COUNT`` against the completed TREEs and the
+       save-area traffic
    * - ``dv/top/yr_engine_checks.sv``
      - Concurrent handshake assertions, bound into ``yr_engine``
    * - ``dv/top/main.cpp``
@@ -44,6 +47,8 @@ document, and every TREE output is scored against float64 golden values computed
      - Golden values and scoring, and the runner
    * - ``dv/scripts/sched_cases.py``
      - Writes the scheduler and spill command files (``sched_*.cmd``, ``spill_*.cmd``)
+   * - ``dv/scripts/spill_mix_cases.py``
+     - Writes the command files of spill and fill meeting other traffic (``spill_mix_*.cmd``)
    * - ``dv/tests/cases/*.cmd``, ``dv/tests/known_issues.txt``
      - Command files and the known-issues list
 
@@ -164,9 +169,11 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
      - Seed of the run: operand data, memory randomness and the random initial state
    * - ``pool base= pages=``, ``table base= slots=``
      - Pool and table window, only before the first command
-   * - ``tenant T reserve= limit= weight= win=BASE:SIZE sq= cq= msi=on|off enable=on|off``
+   * - ``tenant T reserve= limit= weight= win=BASE:SIZE save= sq= cq= msi=on|off enable=on|off``
      - Tenant settings. Ring sizes, MSI and enable only before the first command, the rest at
-       any time (``LIMIT`` and ``RESERVE`` are written in the order the Registers document asks)
+       any time (``LIMIT`` and ``RESERVE`` are written in the order the Registers document asks).
+       The harness checks save-area traffic against the new ``save`` base at once, so move it
+       only while the tenant has no TREE
    * - ``scale bits=``, ``quantum value=``
      - ``SOFTMAX_SCALE`` as FP32 bits, and ``QUANTUM``
    * - ``mem read=MIN..MAX write=MIN..MAX rstall= arstall= awstall= wstall= interleave=on|off
@@ -250,6 +257,10 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
        that may or may not have been spilled when it failed
    * - ``expect errors=N``
      - Exactly N bursts have had an injected error response since the start of the run
+   * - ``tally mark``, ``tally expect``, ``tally zero``
+     - Reads ``ARRAY_CYCLES`` of every tenant, ``SPILL_COUNT`` and ``FILL_COUNT``. ``expect``
+       checks their change since the mark (see Per-tenant counters below), and ``zero`` checks
+       that all 18 read 0, as they must after a reset
 
 At the end of every case the harness waits for the last completions and their MSI writes, then
 runs the final check.
@@ -401,6 +412,32 @@ it moves. The figure runs from the response of the first read to the response of
 saw the change. It is an upper bound on the time from the doorbell to the first array cycle, by
 at most the poll interval, which the run prints beside it (about 5 to 10 cycles on an otherwise
 quiet register port). The tenant must have had no job before, so that it is newly backlogged.
+
+Per-tenant counters
+~~~~~~~~~~~~~~~~~~~
+
+The Registers document defines an array-busy cycle per query row and group of four tokens, so a
+TREE of R query rows over a prefix of L tokens with ``nodes`` draft nodes adds exactly
+``R (ceil(L / 4) + ceil(nodes / 4))`` to its tenant's ``ARRAY_CYCLES``, whether or not it was
+spilled on the way. ``tally expect`` takes L from the model when the TREE completes. A TREE that
+completes with OK must have added exactly that much, and one that fails may have added anything
+from 0 to that much. A tenant with a TREE still in flight is checked only from below, and a
+tenant with no TREE since the mark must not have moved.
+
+The same directive checks the spill and fill counters against the port. Every spill that writes
+anything writes the statistics beat at offset 32,768 of the save area, and every fill that reads
+the save area reads it, so ``SPILL_COUNT`` and ``FILL_COUNT`` must have moved at least as often.
+When no TREE was in flight at the mark, no more fills than spills may have been counted, and when
+none is in flight at either end, the spills without a fill may be no more than the TREEs that
+failed.
+
+Every write burst to a save area is also checked against the layout of the Spill and fill
+section as it arrives: whole beats, the statistics first as one burst of ``ceil(R / 2)`` beats at
+offset 32,768, then the accumulator rows in ascending order up to ``512 R`` bytes, before the
+next spill of the same job. A spill comes only after pages have been issued, and node 0, the
+root, is visible to every row on the job's first page, so every statistics record written must
+have its flag byte at 1, a finite m, a positive finite l and zero bytes 9 to 15, and the record
+after an odd last row must be zero.
 
 Test plan
 ---------
@@ -597,6 +634,45 @@ Test plan
      - A fifth tenant's doorbell 0, 150 and 400 cycles after the victim's read of its last
        prefix page, so that the victim has its last pages in flight when the tenant becomes
        owed service. Outputs, counts and counters checked
+   * - ``spill_mix_sequences``
+     - Six tenants on four contexts, each job over a partial last page shared with a sibling.
+       While the jobs spill and fill, their tenants APPEND to the sibling, start, APPEND and
+       FORK other sequences, FREE the sibling, ACCEPT behind the job and FORK the accepted
+       sequence. A second round runs jobs on the forked sequences while their parents are
+       freed. Counters, outputs, counts and charges checked after each round
+   * - ``spill_mix_arrivals``
+     - Ten tenants at random weights of 1 to 4 with one to three jobs each, short (1 to 6
+       nodes) and long (12 to 32 nodes), over prefixes of up to 250 tokens, arriving at random
+       over 15,000 cycles, each followed by an ACCEPT of two nodes
+   * - ``spill_mix_blocked``
+     - A halted ring (failed TREE descriptor read) and a full completion ring with a TREE
+       queued beside four streaming jobs, which must cause no spill or fill. Both rings then
+       resume beside the four tenants' next jobs, and all six jobs complete
+   * - ``spill_mix_errors``
+     - A failed accumulator write of one tenant's spill, a failed accumulator read (middle
+       beat) of another's fill and a failed MSI write, beside FORK, APPEND and FREE of two other
+       tenants. ``FAULT_COUNT`` must count only the MSI write
+   * - ``spill_mix_reset``
+     - Reset while a fill reads the save area and a FORK walk runs, every per-tenant and spill
+       counter read as 0 after it, then the same jobs and FORK again with the counters checked
+   * - ``spill_mix_halted``
+     - Six jobs of 39 query rows (an odd count) at weights 1 to 4. While they spill, one tenant's
+       next descriptor read fails and another stops reading its two-entry completion ring, and
+       three weights change. Both jobs must still complete, with their rings stopped
+   * - ``spill_mix_quantum``
+     - Six short jobs at a ``QUANTUM`` of 16, so that a weight-1 tenant needs 16 visits for one
+       page
+   * - ``spill_mix_save_moved``
+     - Six jobs spill, then every tenant's ``SAVE_BASE`` moves to a new area with a new high
+       byte while no job is live, and the same jobs spill again into the new areas only
+   * - ``spill_mix_shapes``
+     - Two long jobs, then six of unusual shapes on the same four contexts: 64 nodes and one node
+       of 64 heads over empty prefixes, 63 query rows (an odd count) in two shapes, 33 nodes over
+       17 tokens and 64 nodes over 100 tokens
+   * - ``spill_mix_draft_failure``
+     - A lone job's first draft-row write fails with its response 2,500 cycles late, and four
+       more jobs arrive meanwhile, so that the failing job can be spilled when it fails. The
+       others must complete
 
 The runner also runs the memory model's self-test (legal random traffic with latency, stalls,
 interleaving and reordering, error injection, and one hand-made breach of each rule), the
@@ -670,6 +746,48 @@ the drain mark. The case does not read ``SPILL_COUNT``, so the cause of the slow
 measured. ``sched_fairness``, ``sched_short_jobs`` and ``sched_few_rows`` have not been run on
 that design, and the other top-level cases have not been run again since the scheduler
 measurements were added to the harness.
+
+The ``spill_mix_*`` cases were added later and run on the design as it stands, one or two at a
+time from one build, and all ten pass with every output within 2 BF16 ulps. The table gives their
+lengths and the spills and fills counted. On the shared machine each took 70 to 280 seconds,
+more than the minute they were written for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycles
+     - Spills and fills
+   * - ``spill_mix_sequences``
+     - 122,440
+     - 5 and 5, then 17 and 17
+   * - ``spill_mix_arrivals``
+     - 120,675
+     - 16 and 16
+   * - ``spill_mix_blocked``
+     - 134,871
+     - 0 and 0 while the rings were blocked, then 17 and 17
+   * - ``spill_mix_errors``
+     - 93,930
+     - 6 and 5
+   * - ``spill_mix_reset``
+     - 117,330
+     - 10 and 10 after the reset
+   * - ``spill_mix_halted``
+     - 91,578
+     - 8 and 8
+   * - ``spill_mix_quantum``
+     - 61,767
+     - 4 and 4
+   * - ``spill_mix_save_moved``
+     - 151,776
+     - 28 and 28, then 25 and 25 into the moved areas
+   * - ``spill_mix_draft_failure``
+     - 75,704
+     - 2 and 2
+   * - ``spill_mix_shapes``
+     - 113,230
+     - 17 and 17
 
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
