@@ -19,6 +19,7 @@
 #include "ref_model.h"
 #include "service.h"
 #include "setup.h"
+#include "tenant_counters.h"
 
 namespace yr {
 
@@ -223,6 +224,13 @@ class Testbench {
   void port_ring(const Line& line);
   void port_pair(const Line& line);
   bool port_holds_doorbell(unsigned tenant, const std::shared_ptr<Command>& command);
+  // ARRAY_CYCLES, SPILL_COUNT and FILL_COUNT against completed TREEs (tenant_counters.cpp)
+  bool tally_directive(const Line& line);
+  void tally_after_score(const Command& command);
+  void tally_save_traffic(unsigned tenant, bool read, uint64_t address, uint64_t bytes);
+  void tally_reset();
+  void tally_save_data(const WriteEvent& event);
+  void check_spill_burst(unsigned tenant, const WriteEvent& event);
 
   void fail(const std::string& text);
   void note(const std::string& text);
@@ -291,6 +299,8 @@ class Testbench {
 
   std::shared_ptr<PortState> port_;
   SchedState sched_;
+  TallyState tally_;
+  std::array<SpillTrack, kTenants> spill_track_{};
   bool latency_poll_pending_ = false;
   bool latency_job_over_ = false;
 };
