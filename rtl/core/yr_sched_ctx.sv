@@ -150,8 +150,11 @@ module yr_sched_ctx
     end
   end
 
-  // Look-ahead fills stop while a new job is on its way
-  assign fill_allowed = fill_found && (new_job_i == '0) && !new_pending_i;
+  // Look-ahead fills stop while a new job is on its way. The fill of the tenant that the round
+  // waits for goes ahead all the same, because nothing streams until it does and the hint of a
+  // pending TREE can stay up for as long as that TREE cannot dispatch.
+  assign fill_allowed = fill_found && (new_job_i == '0) &&
+                        (!new_pending_i || (visit_waiting_i && fill_tenant_o == visit_tenant_i));
   assign claim_o = !load_busy && claim_ctx_found && ((new_job_i != '0) || fill_allowed);
   assign claim_fill_o = (new_job_i == '0);
   assign claim_tenant_o = claim_fill_o ? fill_tenant_o : new_tenant;
@@ -233,18 +236,36 @@ module yr_sched_ctx
   logic [NUM_CONTEXTS-1:0] victim_ok;
   tenant_t spill_owner_q;
 
+  // Take the context whose tenant comes last in round order from the current visit, because its
+  // next visit is the furthest away. Taking the lowest context kept the same tenant resident in
+  // the highest context for a whole run while the others took turns in the rest.
+  function automatic ctx_t furthest(logic [NUM_CONTEXTS-1:0] set);
+    ctx_t pick;
+    tenant_t pick_ahead;
+    pick = '0;
+    pick_ahead = '0;
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      tenant_t ahead;
+      ahead = ctx_owner_i[c] - visit_tenant_i;
+      if (set[c] && (!set[pick] || ahead > pick_ahead)) begin
+        pick = ctx_t'(c);
+        pick_ahead = ahead;
+      end
+    end
+    return pick;
+  endfunction
+
   always_comb begin
-    victim_ok = '0;
-    victim_ctx_o = '0;
-    for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
       tenant_t owner;
       owner = ctx_owner_i[c];
       victim_ok[c] = ctx_busy_i[c] && streaming_i[owner] && tickets_i[c] == '0 &&
                      !issued_all_i[c] && !(visit_ctx_valid_i && visit_ctx_i == ctx_t'(c)) &&
                      (served_i[owner] || visit_waiting_i);
-      if (victim_ok[c]) victim_ctx_o = ctx_t'(c);
     end
   end
+
+  always_comb victim_ctx_o = furthest(victim_ok);
 
   assign victim_tenant_o = ctx_owner_i[victim_ctx_o];
   assign victim_data_o = !ctx_first_i[victim_ctx_o];
@@ -263,16 +284,15 @@ module yr_sched_ctx
   logic drain_keep;
 
   always_comb begin
-    drain_ok   = '0;
-    drain_pick = '0;
-    for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
       tenant_t owner;
       owner = ctx_owner_i[c];
       drain_ok[c] = ctx_busy_i[c] && streaming_i[owner] && !issued_all_i[c] &&
                     !(visit_ctx_valid_i && visit_ctx_i == ctx_t'(c)) && served_i[owner];
-      if (drain_ok[c]) drain_pick = ctx_t'(c);
     end
   end
+
+  always_comb drain_pick = furthest(drain_ok);
 
   assign drain_found = drain_ok != '0;
   assign drain_keep = drain_valid_q && spill_need && !spill_start_o && ctx_busy_i[drain_ctx_q] &&
