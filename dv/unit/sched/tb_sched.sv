@@ -6,6 +6,7 @@ module tb_sched;
   localparam int unsigned MaxPages = 4;
   localparam int unsigned HoldPages = 3;
   localparam longint unsigned StallLimit = 20_000;
+  localparam longint unsigned MoveLimit = 12_000;
   localparam longint unsigned CycleLimit = 10_000_000;
   localparam addr_t JobBase = 40'h10_0000_0000;
   localparam addr_t SaveBase = 40'h20_0000_0000;
@@ -160,6 +161,7 @@ module tb_sched;
     addr_t addr;
     int beats;
     int sent;
+    longint due;
   } read_t;
 
   typedef struct {
@@ -443,6 +445,7 @@ module tb_sched;
   int unsigned errors;
   longint cycle;
   longint last_progress;
+  longint last_move;
   int job_count;
   int finished;
   int seq_next;
@@ -461,6 +464,10 @@ module tb_sched;
   int written_hi;
   int pending_pct;
   int array_div;
+  int read_lo;
+  int read_hi;
+  int bresp_lo;
+  int bresp_hi;
 
   // Stub models
   logic [7:0] par_mem[addr_t];
@@ -496,6 +503,7 @@ module tb_sched;
   int seen_spill_err;
   int seen_fill_err;
   bit fill_err_owed;
+  bit drain_away_owed;
   int checked_rows;
   int spill_events;
   int fill_events;
@@ -955,14 +963,14 @@ module tb_sched;
         if (beats % ROW_BEATS != 0) fail("query read not whole rows");
         setup_job.q_next += addr_t'(BEAT_BYTES * beats);
       end
-      reads.push_back('{addr: addr, beats: beats, sent: 0});
+      reads.push_back('{addr: addr, beats: beats, sent: 0, due: cycle + pick(read_lo, read_hi)});
     end
 
     if (rd_word_valid && rd_word_ready) begin
       n_rd_word_valid = 1'b0;
       last_progress   = cycle;
     end
-    if (!n_rd_word_valid && reads.size() != 0 && chance(word_pct)) begin
+    if (!n_rd_word_valid && reads.size() != 0 && reads[0].due <= cycle && chance(word_pct)) begin
       read_t head = reads[0];
       int count = head.beats - head.sent;
       if (count > ROB_BEATS_PER_WORD) count = ROB_BEATS_PER_WORD;
@@ -1330,7 +1338,7 @@ module tb_sched;
             mark_abort_at(b.job, cycle);
             seen_spill_err++;
           end
-          spill_bresps.push_back('{due: cycle + pick(2, 80), err: err, job: b.job});
+          spill_bresps.push_back('{due: cycle + pick(bresp_lo, bresp_hi), err: err, job: b.job});
         end else begin
           spill_bursts[0] = b;
         end
@@ -1370,7 +1378,8 @@ module tb_sched;
     // A FREE takes over a READING sequence of a job planned to drain
     for (int t = 0; t < NUM_TENANTS; t++) begin
       job_c job = by_tenant[t];
-      if (job != null && job.drain && !job.drained && locks[job.seq] == LOCK_READING) begin
+      if (job != null && job.drain && !job.drained && locks[job.seq] == LOCK_READING &&
+          (!drain_away_owed || seen_away_drain != 0 || job.away)) begin
         locks[job.seq] = LOCK_DRAINING;
         job.drained = 1;
         if (job.away) seen_away_drain++;
@@ -1505,6 +1514,21 @@ module tb_sched;
 
   endtask
 
+  // While a job is live, some job must change state or issue a page within the bound. The
+  // handshake watchdog alone misses a livelock in which setup, spill or fill traffic goes on.
+  logic [NUM_TENANTS-1:0][4:0] states_prev;
+
+  task automatic check_moves();
+    logic [NUM_TENANTS-1:0][4:0] states;
+    for (int t = 0; t < NUM_TENANTS; t++) states[t] = 5'(u_dut.state_q[t]);
+    if (states != states_prev || (page_valid && page_ready) || busy_jobs() == 0) last_move = cycle;
+    states_prev = states;
+    if (cycle - last_move > MoveLimit) begin
+      fail($sformatf("no job changed state or issued a page for %0d cycles", MoveLimit));
+      last_move = cycle;
+    end
+  endtask
+
   task automatic randomize_inputs();
     n_upd_ready = chance(ready_pct);
     n_rd_req_ready = chance(ready_pct);
@@ -1585,6 +1609,7 @@ module tb_sched;
     randomize_inputs();
     if (cycle - last_progress > StallLimit)
       $fatal(1, "FAIL: no progress for %0d cycles", StallLimit);
+    check_moves();
     if (cycle > CycleLimit) $fatal(1, "FAIL: cycle limit reached");
   endtask
 
@@ -1652,6 +1677,10 @@ module tb_sched;
     written_lo = w_lo;
     written_hi = w_hi;
     pending_pct = pending;
+    read_lo = 0;
+    read_hi = 0;
+    bresp_lo = 2;
+    bresp_hi = 80;
   endtask
 
   task automatic run_until_done(string phase);
@@ -1888,8 +1917,10 @@ module tb_sched;
     longint checked_before = checked_rows;
     phase_spill(40, 10, "40 jobs arriving at random on 10 tenants");
     fill_err_owed = 1;
+    drain_away_owed = 1;
     phase_spill(30, 16, "30 jobs arriving at random on 16 tenants");
     fill_err_owed = 0;
+    drain_away_owed = 0;
     $display("spill: %0d spills (%0d with data), %0d fills, events %0d and %0d, %0d rows checked",
              seen_spills, seen_data_spills, seen_refills, spill_events, fill_events,
              checked_rows - checked_before);
@@ -1901,6 +1932,32 @@ module tb_sched;
     if (seen_spill_err == 0 || seen_fill_err == 0) fail("no spill or fill error was injected");
     if (seen_away_abort == 0) fail("no job failed while spilled");
     if (seen_away_drain == 0) fail("no FREE met a spilled job");
+  endtask
+
+  // Six 64-row jobs over 512-token prefixes arrive together on four contexts, as in the top-level
+  // case review_spill_six, then the same with random arrival times
+  task automatic phase_spill_six();
+    set_knobs(90, 90, 200, 300, 200, 300, 0);
+    array_div = 1;
+    read_lo  = 200;
+    read_hi  = 300;
+    bresp_lo = 200;
+    bresp_hi = 300;
+    for (int t = 3; t < 9; t++) queue_job(new_job(t, 512, 16, 4, ERR_NONE, 0));
+    run_until_done("six 64-row jobs over 512 tokens at once");
+    for (int round = 0; round < 4; round++) begin
+      int queued = 0;
+      while (queued < 6 || to_dispatch.size() != 0 || busy_jobs() != 0) begin
+        if (queued < 6 && chance(1)) begin
+          queue_job(new_job(3 + queued, pick(256, 640), 16, 4, ERR_NONE, 0));
+          queued++;
+        end
+        next_cycle();
+      end
+    end
+    repeat (4) next_cycle();
+    $display("%s: six 64-row jobs arriving at random, four rounds, %0d jobs finished, cycle %0d",
+             (errors == 0) ? "PASS" : "FAIL", finished, cycle);
   endtask
 
   // Reset while a spill is being written or a fill is being read
@@ -1958,6 +2015,7 @@ module tb_sched;
     errors = 0;
     cycle = 0;
     last_progress = 0;
+    last_move = 0;
     job_count = 0;
     finished = 0;
     seq_next = 1;
@@ -1973,6 +2031,7 @@ module tb_sched;
     seen_spill_err = 0;
     seen_fill_err = 0;
     fill_err_owed = 0;
+    drain_away_owed = 0;
     checked_rows = 0;
     spill_events = 0;
     fill_events = 0;
@@ -2004,6 +2063,7 @@ module tb_sched;
     phase_jump();
     phase_reset();
     phase_spills();
+    phase_spill_six();
     phase_reset_spill(0);
     phase_reset_spill(1);
 
