@@ -246,11 +246,21 @@ them as XFAIL until then. The unit testbenches named here pass.
        with 160 to 420 tokens (case ``review_spill_sixteen``) complete, so the hang is not simply
        a matter of more jobs than contexts.
      - high
-     - None from the documents, which show no state in which every job waits. The job table,
-       the visit logic and the ticket counts at the hang must be traced in the RTL. With the fix,
-       the scheduler testbench should assert that some job changes state within a bound while
-       jobs are live.
-     - Case ``review_spill_six``, which still fails (see the known issues)
+     - A trace of the job table, the visit logic, the tickets and the context states with seed 74
+       showed no deadlock. Every context is spilled as soon as its visit ends, so nearly every
+       one-page visit waits for a fill of about 1,570 read beats (about 2,400 cycles here), and
+       the six jobs advance together. The victim was the lowest drained context, so one tenant
+       kept a context for the whole run while five took turns in three. With the watchdog raised
+       the six TREEs complete correctly, the first 319,190 cycles after the submissions. The victim
+       is now the context whose tenant comes last in round order. The scheduler testbench now
+       fails a run in which jobs are live and none changes state or loads a page for 12,000
+       cycles, and that check found a second fault: no fill was claimed while a tenant without a
+       job had a TREE on its way, even the fill that the round waited for, so the round stood
+       still as long as the hint lasted. That fill is now claimed. Both changes shorten the run
+       only a little, and the case still fails with seeds 74, 77 and 80. Fewer fills per page
+       need a change of the spill policy or the visit logic.
+     - Case ``review_spill_six``, which still fails (see the known issues). Phase "six jobs on
+       four contexts" and the progress check of the scheduler testbench
    * - R3-3
      - A TREE runs on a fork whose last page is partial and shared, so its draft rows first copy
        that page and switch the table entry. While the job is spilled, software writes a second

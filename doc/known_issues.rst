@@ -58,10 +58,18 @@ arrives (a second attempt at R3-1) did not make ``review_start_latency`` pass.
   cycle comes tens of thousands of cycles after the doorbell, against 2,500. The same one-node TREE
   with a context free starts in time.
 * ``review_spill_six``: six 64-row jobs over 512-token prefixes at 200 to 300 cycles of latency
-  hang, and no TREE completes within the 300,000-cycle progress watchdog. This is a hang of the
-  scheduler with more jobs than contexts, and it is still there after the scheduler's last
-  change. Its cause has not been traced. Six jobs over 256-token prefixes and sixteen jobs over
-  160 to 420 tokens complete (``review_free_spilled``, ``review_spill_sixteen``).
+  make slow progress, and no TREE completes within the 300,000-cycle progress watchdog. It is not
+  a deadlock. Run from a copy of the case with only the hang watchdog raised to 3,000,000 cycles,
+  the design before the changes below completed all six TREEs with every output within 2 ulps,
+  the first 319,190 cycles after the submissions and the last 362,007 cycles after them. With
+  tenants outnumbering contexts, every context is spilled as soon as its visit ends, so nearly
+  every one-page visit (256 read beats) waits for a fill of about 1,570 read beats, about 2,400
+  cycles at this latency, and the six jobs advance together. Taking the victim that comes last in
+  round order and letting the fill that the round waits for past a pending TREE shorten this only
+  a little (the first part of the six-job phase of the scheduler testbench, run alone with
+  seed 1, from 207,346 to 194,231 cycles), and the case still fails with seeds 74, 77 and 80.
+  Fewer fills per page need a change of the spill policy or of the visit logic, which is not
+  made. See design review R3-2.
 * ``review_par_changed_spilled``: a parent array made malformed while its job is spilled fails the
   job with MALFORMED_TREE at the next fill, after its copy of a shared partial page is committed,
   which the TREE attention section rules out.
@@ -77,7 +85,9 @@ Spill and fill
   tenant, and because all ten jobs advance together the first one ends only near the end of the
   run. The case as written is therefore too long for the default watchdog. It needs either a
   longer hang watchdog, as ``sched_start_latency`` has, or shorter jobs, and that choice belongs
-  to the case, which is unchanged. The run did not read ``SPILL_COUNT``.
+  to the case, which is unchanged. The run did not read ``SPILL_COUNT``. The trace of
+  ``review_spill_six`` shows where such cycles go, one fill of about 1,570 read beats for each
+  one-page visit, with the loader busy all the time. ``spill_ten_tenants`` itself was not traced.
 
 * A fill that is running when a new tenant's TREE arrives is not stopped. The new job's setup
   waits for it, up to about 2,000 cycles at 500 cycles of latency, which alone can exceed the

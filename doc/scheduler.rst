@@ -376,8 +376,9 @@ layout and the rules seen at the ports are given in the Interface document (Sche
 fill). This section covers how the scheduler follows them.
 
 A spill is wanted when a new job waits in ``J_CTX`` or a spilled job waits in ``J_SPILLED``, no
-context is free, and no spill is running. The victim is the lowest context that satisfies all of
-these:
+context is free, and no spill is running. Among the contexts that satisfy all of the rules below,
+the victim is the one whose tenant comes last in round order counted from the tenant of the
+current visit, so that the tenants visited next stay resident:
 
 * its job is in ``J_STREAM`` and not aborting,
 * it has no ticket in flight, and its job's last page has not been issued,
@@ -389,17 +390,16 @@ The last rule spills a context as soon as its visit ends, and the escape keeps t
 from waiting forever for a fill while every context holds a job that has not been visited.
 
 A served context seldom drains by itself, because the four tickets in flight are spread over the
-contexts and a context's last ticket tends to come back when its next visit has already started.
-So when a spill is wanted and no context qualifies, the lowest context that meets every rule but
-the ticket count is marked to drain (``drain_o`` of ``yr_sched_ctx``). The issue unit loads no page
-of a marked context, so its tickets come back within one page latency and it is spilled. Its
-tenant sits out the round while it drains, keeps its deficit, and is owed a visit again once the
-spill starts. The mark is dropped when a spill starts, when a context becomes free, or when no
-job waits for one. In
-the cycle the spill starts, the context is parked in ``yr_sched_issue`` (no more pages) and its
-stream cursor (next block, pages left, next tree page, first flag) is copied into the job table.
-A job that has not issued a page is released at once without writing anything, and its fill
-sets up the job again from the start.
+contexts and a context's last ticket tends to come back when its next visit has already started. So
+when a spill is wanted and no context qualifies, the context that meets every rule but the ticket
+count and comes last in round order is marked to drain (``drain_o`` of ``yr_sched_ctx``). The issue
+unit loads no page of a marked context, so its tickets come back within one page latency and it is
+spilled. Its tenant sits out the round while it drains, keeps its deficit, and is owed a visit
+again once the spill starts. The mark is dropped when a spill starts, when a context becomes free,
+or when no job waits for one. In the cycle the spill starts, the context is parked in
+``yr_sched_issue`` (no more pages) and its stream cursor (next block, pages left, next tree page,
+first flag) is copied into the job table. A job that has not issued a page is released at once
+without writing anything, and its fill sets up the job again from the start.
 
 ``yr_sched_spill`` reads the R row statistics into flops (one row every three cycles), writes
 them as ``ceil(R / 2)`` beats at ``SAVE_BASE + 32768``, and then writes the accumulator rows as
@@ -412,7 +412,10 @@ ends when every write response has arrived. The context is then free, and the jo
 
 A fill is given to the first spilled job after the current visit's tenant in round order, so the
 tenant of the next visit is filled while the current one streams. No fill is claimed while a new
-job waits for a context or a tenant without a job has a TREE on its way. ``yr_sched_load`` then
+job waits for a context. While a tenant without a job has a TREE on its way, the only fill claimed
+is that of the spilled tenant that the visit logic waits for in ``V_WAIT``. Nothing streams while
+the round waits, and the hint stays up for as long as that TREE cannot dispatch, so stopping this
+fill as well let the round stand still for as long as the hint lasted. ``yr_sched_load`` then
 runs the setup (parent array, query rows, masks) and ``yr_sched_fill`` on the one read client.
 The fill's reads of the statistics and accumulator regions are issued after the setup's last
 request, and words go to the setup until it has all of its own. The fill writes eight statistics
@@ -504,7 +507,9 @@ plan of each job. It checks every page field, every query and mask row, ticket c
 limits (under hold too), finalize only of drained contexts, one owner per context, release only
 when expected, the lock update sequence at retire, retire before completion, and ``has_job_o``,
 ``job_live_o``, ``job_seq_o`` and ``hold_o`` every cycle. A watchdog stops a run after 20,000
-cycles without a handshake.
+cycles without a handshake. A second check fails the run when jobs are live and for 12,000
+cycles no job has changed state and no page has been loaded. It catches a round that stands still
+while setup, spill and fill traffic keeps the handshake watchdog content.
 
 .. list-table::
    :header-rows: 1
@@ -536,6 +541,10 @@ cycles without a handshake.
        with the model. Each spill is checked to start with no ticket in flight and before the
        job's last page, to stay inside the tenant's save area and 4 KiB bursts, and to be written
        completely before its context is reused. Each fill may read only what a spill wrote.
+   * - Six jobs on four contexts
+     - Six tenants each send one 64-row job (16 nodes, 4 heads) over 512 tokens at once, then four
+       rounds of six jobs over 256 to 640 tokens arriving at random. Page, setup read and spill
+       write response latencies are 200 to 300 cycles, and a page takes 256 array cycles
    * - Reset in a spill or fill
      - Reset while a spill burst is open, and again while a fill's reads are outstanding, then six
        jobs
@@ -543,8 +552,9 @@ cycles without a handshake.
 ``make test-sched`` runs seed 1 in the simulator with four states, seeds 1 to 3 in the simulator
 from a random two-state start, and seeds 1 to 3 in Verilator, and all seven runs pass. The
 16-tenant spill phase fails the first fill of a job planned without an error when no planned
-fill-read error has been injected by then, so every run exercises one. The figures below are
-over the seven runs.
+fill-read error has been injected by then, and it holds back the FREE of a job planned to drain
+until the job is spilled when no FREE has met a spilled job by then, so every run exercises both.
+The figures below are over the seven runs.
 
 .. list-table::
    :header-rows: 1
