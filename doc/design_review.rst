@@ -257,7 +257,8 @@ them as XFAIL until then. The unit testbenches named here pass.
        cycles, and that check found a second fault: no fill was claimed while a tenant without a
        job had a TREE on its way, even the fill that the round waited for, so the round stood
        still as long as the hint lasted. That fill is now claimed. Both changes shorten the run
-       only a little, and the case still fails with seeds 74, 77 and 80. Fewer fills per page
+       only a little (the first TREE ends 314,479 cycles after the submissions), and the case
+       still fails with seeds 74, 77 and 80. Fewer fills per page
        need a change of the spill policy or the visit logic.
      - Case ``review_spill_six``, which still fails (see the known issues). Phase "six jobs on
        four contexts" and the progress check of the scheduler testbench
@@ -273,5 +274,10 @@ them as XFAIL until then. The unit testbenches named here pass.
        them back at the fill, so that ``par`` is read and checked once, at setup, and a fill can
        fail only with AXI_ERROR. Otherwise state in the TREE attention section and under Failed
        commands that a tree found malformed at a fill fails after its draft rows and keeps a
-       committed copy-on-write.
+       committed copy-on-write. The save area is already full at R = 64 (32,768 bytes of
+       accumulator rows and 1,024 bytes of 16-byte statistics slots in 33 KiB). The 512 bytes of
+       mask rows fit only if m and l are packed into 8 bytes a row and the seen flags are not
+       saved. They need not be, because every row has seen a token once the job's first page has
+       retired (prefix tokens are never masked, and node 0 is an ancestor of every node of a valid
+       tree). The context mask RAM in the QK array also has no read port for a spill yet.
      - Case ``review_par_changed_spilled``, which fails, because neither fix is made yet

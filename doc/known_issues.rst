@@ -66,10 +66,11 @@ arrives (a second attempt at R3-1) did not make ``review_start_latency`` pass.
   every one-page visit (256 read beats) waits for a fill of about 1,570 read beats, about 2,400
   cycles at this latency, and the six jobs advance together. Taking the victim that comes last in
   round order and letting the fill that the round waits for past a pending TREE shorten this only
-  a little (the first part of the six-job phase of the scheduler testbench, run alone with
-  seed 1, from 207,346 to 194,231 cycles), and the case still fails with seeds 74, 77 and 80.
-  Fewer fills per page need a change of the spill policy or of the visit logic, which is not
-  made. See design review R3-2.
+  a little. In the same run the first TREE now ends 314,479 cycles after the submissions and the
+  last 355,371 cycles after them, and the first part of the six-job phase of the scheduler
+  testbench, run alone with seed 1, takes 194,231 cycles instead of 207,346. The case still fails
+  with seeds 74, 77 and 80. Fewer fills per page need a change of the spill policy or of the
+  visit logic, which is not made. See design review R3-2.
 * ``review_par_changed_spilled``: a parent array made malformed while its job is spilled fails the
   job with MALFORMED_TREE at the next fill, after its copy of a shared partial page is committed,
   which the TREE attention section rules out.

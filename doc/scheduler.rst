@@ -563,16 +563,16 @@ The figures below are over the seven runs.
      - Seeds 1 to 3
      - Checked
    * - Share of weight 1, 2, 3 tenants (weight share 0.167, 0.333, 0.500)
-     - 0.163, 0.330, 0.508 in every run
+     - 0.163 to 0.165, 0.330 to 0.331, 0.504 to 0.508
      - within 5% of the weight share
    * - Short-job tenant against the long job, cost units in the same window
      - 9,216 against 17,408 in every run
      - at most 1.1 times the long job
    * - Newly backlogged tenant, reservation to first page
-     - 97 to 113 cycles
+     - 89 to 111 cycles
      - at most 400 cycles (a page takes 256)
    * - Spills and fills in the two spill phases
-     - 1,786 to 2,502 spills, 1,927 to 2,472 finalized rows compared per run
+     - 1,653 to 2,222 spills, 1,843 to 2,617 finalized rows compared per run
      - at least one spill and fill, one spill-write and one fill-read error, one draft-row
        failure and one FREE of a spilled job, events equal to the fills seen
 
