@@ -534,7 +534,10 @@ as their test. The front end, walk engine and completion unit testbenches now ki
 but M25, so their test column names those testbenches. The sequence table testbench kills M35
 and M36 from the second draw. M25 and M34 survive every unit testbench and now name the front end
 and sequence table testbenches too, because the waiver of M25 and the proof of M34 do not rest on
-the test, and the top-level suite would build the engine again for each. Rows M55 to M57 also had the top-level suite as their test until the KV fetch
+the test, and the top-level suite would build the engine again for each. M36 inverted the drop decision
+on a line that no longer exists since the sequence table decides the drop of each updater's
+request before the update arbiter. Its row now inverts the same decision on the new line, where
+the sequence table testbench still kills it. Rows M55 to M57 also had the top-level suite as their test until the KV fetch
 testbench was written, and now name that testbench.
 
 Survivors

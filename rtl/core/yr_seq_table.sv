@@ -110,8 +110,17 @@ module yr_seq_table
   assign upd_ready_o = grant;
   assign upd = upd_i[grant_index];
 
-  // Drop a job's update when FREE has taken the sequence over
-  assign upd_apply = grant_any && !(upd.unless_draining && lock_q[upd.seq] == LOCK_DRAINING);
+  // Drop a job's update when FREE has taken the sequence over. Each request is judged from its
+  // own lock before the arbiter, so that the lock mux runs beside the arbiter and not after it.
+  logic [NUM_UPDATERS-1:0] upd_keep;
+  logic [NUM_UPDATERS-1:0] upd_fields;
+
+  for (genvar u = 0; u < NUM_UPDATERS; u++) begin : g_keep
+    assign upd_keep[u] = !(upd_i[u].unless_draining && lock_q[upd_i[u].seq] == LOCK_DRAINING);
+    assign upd_fields[u] = upd_keep[u] && upd_i[u].write_fields;
+  end
+
+  assign upd_apply = |(grant & upd_keep);
 
   // Decide the drop again at each entry from its own lock, so that the wide lock mux stays off
   // the path into the flops
@@ -172,7 +181,7 @@ module yr_seq_table
   ) u_fields (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .write_i(upd_apply && upd.write_fields),
+      .write_i(|(grant & upd_fields)),
       .waddr_i(upd.seq),
       .wdata_i(write_fields),
       .read_i (lookup_valid_i),
@@ -251,6 +260,7 @@ module yr_seq_table
   `YR_ASSERT(
       a_create_free_only,
       (upd_apply && upd.write_live && upd.entry.live && upd.write_fields && upd.entry.lock == LOCK_IDLE && upd.write_fault) |-> (!live_q[upd.seq] || lock_q[upd.seq] == LOCK_BUSY))
+  `YR_ASSERT(a_fields_write, (|(grant & upd_fields)) == (upd_apply && upd.write_fields))
   `YR_ASSERT(a_apply_one, apply_at == (upd_apply ? (NUM_SEQS'(1) << upd.seq) : '0))
   `YR_ASSERT(a_fault_live, wb_fault |-> live_q[wb_fault_seq])
 
