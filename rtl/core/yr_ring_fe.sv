@@ -109,6 +109,8 @@ module yr_ring_fe
   lock_e entry_lock_q;
   logic [NUM_TENANTS-1:0][3:0] status_q;
   logic [NUM_TENANTS-1:0][PENDING_W-1:0] pending_q;
+  logic consume_q;
+  tenant_t consume_tenant_q;
   logic [MAX_TABLE_SLOTS-1:0] slot_used_q;
 
   logic [NUM_TENANTS-1:0] halted;
@@ -159,6 +161,15 @@ module yr_ring_fe
 
   assign sq_head_o = head;
 
+  // Add back the command consumed last cycle, whose count has not yet reached pending_q
+  logic [NUM_TENANTS-1:0][PENDING_W:0] pending;
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      pending[t] = (PENDING_W + 1)'(pending_q[t]) +
+                   (PENDING_W + 1)'(consume_q && (consume_tenant_q == tenant_t'(t)));
+    end
+  end
+
   // Room in each completion ring beyond the commands in flight
   logic [NUM_TENANTS-1:0] cq_room;
   always_comb begin
@@ -167,7 +178,7 @@ module yr_ring_fe
       ring_idx_t free_entries;
       used = (cq_tail_i[t] - cq_head_i[t]) & cq_mask_i[t];
       free_entries = cq_mask_i[t] - used;
-      cq_room[t] = (cq_mask_i[t] != '0) && (PENDING_W'(free_entries) > pending_q[t]);
+      cq_room[t] = (cq_mask_i[t] != '0) && ((PENDING_W + 1)'(free_entries) > pending[t]);
     end
   end
 
@@ -577,7 +588,19 @@ module yr_ring_fe
     end
   end
 
-  // Count commands in flight per ring and track table slots
+  // Count commands in flight per ring and track table slots. A consumed command is counted one
+  // cycle late, so that the verdict does not run on into the 16 counters. The ring picker and the
+  // hint add it back in the cycle between.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      consume_q        <= 1'b0;
+      consume_tenant_q <= '0;
+    end else begin
+      consume_q <= consume;
+      if (consume) consume_tenant_q <= tenant_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q   <= '0;
@@ -586,7 +609,7 @@ module yr_ring_fe
       for (int t = 0; t < NUM_TENANTS; t++) begin
         logic up;
         logic down;
-        up   = consume && (tenant_q == tenant_t'(t));
+        up   = consume_q && (consume_tenant_q == tenant_t'(t));
         down = cpl_retire_valid_i && (cpl_retire_tenant_i == tenant_t'(t));
         if (up && !down) begin
           pending_q[t] <= pending_q[t] + PENDING_W'(1);
@@ -660,7 +683,7 @@ module yr_ring_fe
   `YR_ASSERT(a_lock_with_dispatch,
              (kvw_valid_o || fork_valid_o || tree_valid_o) |-> (upd_valid_o && upd_ready_i))
   `YR_ASSERT(a_dispatch_idle, (kvw_valid_o || tree_valid_o) |-> (lock == LOCK_IDLE))
-  `YR_ASSERT(a_pending_no_underflow, cpl_retire_valid_i |-> (pending_q[cpl_retire_tenant_i] != '0))
+  `YR_ASSERT(a_pending_no_underflow, cpl_retire_valid_i |-> (pending[cpl_retire_tenant_i] != '0))
   `YR_ASSERT(a_slot_release_used, slot_release_valid_i |-> slot_used_q[slot_release_i])
   `YR_ASSERT_KNOWN(a_state_known, state_q)
 
