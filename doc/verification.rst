@@ -732,7 +732,9 @@ of the unit's two queues, only to count that its phases filled them.
        to the right unit, or a completion with its status and length) must match the decode
        checks of the Interface specification applied in their order to the table as it stood in
        the cycle of the decision. Dispatched fields, the lock update and the FORK child update
-       are compared with the descriptor.
+       are compared with the descriptor. The completion rings of tenants 0 and 1 have room for
+       one and three commands. The commands that have left the front end and not yet retired
+       must never exceed that room, and ring 0 must be filled at least once.
    * - ``fork_cow``
      - ``yr_fork_cow`` with ``yr_count_share``. FORK and FREE walks over tables of 1 to 32,768
        tokens, with about 30% of the lines held only in the cache (and stale in memory), random
@@ -776,7 +778,7 @@ The front end testbench therefore also accepts the length from before a change m
 last 12 cycles, and counts how often it did.
 
 These testbenches leave out the following, which only the top-level suite covers: descriptor
-fetch errors, halts and ``CLEAR_HALT``, the completion-ring room check, ring resizing, sequences
+fetch errors, halts and ``CLEAR_HALT``, completion rings whose head and tail differ, ring resizing, sequences
 with the table-fault flag and ``tree_pending_o`` in the front end; completion rings that fill up
 and ring-size changes with entries in flight in the completion unit; and every port of the
 sequence table's cache, which has its own testbench.

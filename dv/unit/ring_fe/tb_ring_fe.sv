@@ -128,6 +128,9 @@ module tb_ring_fe;
   rd_req_t reads[$];
   int unsigned read_due[$];
   bit done_valid_last = 1'b0;
+  int in_flight[NUM_TENANTS];
+  int max_in_flight[NUM_TENANTS];
+  bit done_valid_last_seen = 1'b0;
   int unsigned child_due = 0;
   seq_t child_seq;
   slot_t child_slot;
@@ -627,6 +630,24 @@ module tb_ring_fe;
       world_last = world;
       done_valid_last = done_valid && !done_ready;
 
+      // Count commands that left the front end and have not retired, against the room that
+      // each completion ring had. Rings 0 and 1 have room for one and three commands, so that
+      // the front end must hold them back.
+      if (kvw_valid && kvw_ready) in_flight[kvw.cmd.tenant]++;
+      if (fork_valid && fork_ready) in_flight[fork_cmd.cmd.tenant]++;
+      if (tree_valid && tree_ready) in_flight[tree_cmd.cmd.tenant]++;
+      if (done_valid && !done_valid_last_seen) in_flight[done.tenant]++;
+      done_valid_last_seen = done_valid && !done_ready;
+      if (retire_valid) in_flight[retire_tenant]--;
+      for (int t = 0; t < Tenants; t++) begin
+        if (in_flight[t] > int'(cq_mask[t])) begin
+          $error("ring_fe: tenant %0d has %0d commands in flight, its completion ring room is %0d",
+                 t, in_flight[t], cq_mask[t]);
+          errors++;
+        end
+        if (in_flight[t] > max_in_flight[t]) max_in_flight[t] = in_flight[t];
+      end
+
       // Table updates of the front end
       if ((child_due == 1) && !upd_valid) begin
         $error("ring_fe: no child update after FORK");
@@ -747,7 +768,9 @@ module tb_ring_fe;
       world.has_job[t] = 1'b0;
       sq_base[t] = SqRegion + addr_t'(t) * 40'h1_0000;
       sq_mask[t] = (t < Tenants) ? ring_idx_t'(SqEntries - 1) : '0;
-      cq_mask[t] = ring_idx_t'(63);
+      cq_mask[t] = (t == 0) ? ring_idx_t'(1) : (t == 1) ? ring_idx_t'(3) : ring_idx_t'(63);
+      in_flight[t] = 0;
+      max_in_flight[t] = 0;
       win_base[t] = WinRegion + addr_t'(t) * 40'h1000_0000;
       win_size[t] = (AXI_ADDR_W + 1)'(WinBytes);
       ring_enable[t] = (t < Tenants);
@@ -774,6 +797,12 @@ module tb_ring_fe;
         $display("FAIL tb_ring_fe: tenant %0d head %0d, tail %0d", t, sq_head[t], sq_tail[t]);
         errors++;
       end
+    end
+    $display("tb_ring_fe: most commands in flight on rings 0 and 1: %0d of %0d, %0d of %0d",
+             max_in_flight[0], cq_mask[0], max_in_flight[1], cq_mask[1]);
+    if (max_in_flight[0] != int'(cq_mask[0])) begin
+      $display("FAIL tb_ring_fe: completion ring 0 was never filled");
+      errors++;
     end
     $display("tb_ring_fe: statuses: %0d foreign, %0d malformed, %0d AXI, %0d lengths from before a change",
              status_seen[ST_FOREIGN_SEQUENCE], status_seen[ST_MALFORMED_COMMAND],
