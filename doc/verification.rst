@@ -778,10 +778,10 @@ The front end testbench therefore also accepts the length from before a change m
 last 12 cycles, and counts how often it did.
 
 These testbenches leave out the following, which only the top-level suite covers: descriptor
-fetch errors, halts and ``CLEAR_HALT``, completion rings whose head and tail differ, ring resizing, sequences
-with the table-fault flag and ``tree_pending_o`` in the front end; completion rings that fill up
-and ring-size changes with entries in flight in the completion unit; and every port of the
-sequence table's cache, which has its own testbench.
+fetch errors, halts and ``CLEAR_HALT``, completion rings whose head and tail differ, ring
+resizing, sequences with the table-fault flag and ``tree_pending_o`` in the front end; completion
+rings that fill up and ring-size changes with entries in flight in the completion unit; and every
+port of the sequence table's cache, which has its own testbench.
 
 The walk engine testbench keeps the allocator lanes ready while a FORK that will overflow is
 running, because the walk engine withdraws lane requests that have not been taken when the
