@@ -130,7 +130,10 @@ remain.
   paths and one while mapping. Run it where 10 GB are free.
 * The clock is met by an estimate of the layout that counts buffer trees on nets of high fan-out.
   Timed with ideal clocks and no such buffers, the netlist misses the clock in eight instances, by
-  up to 212 ps (``make synth``). Layout has to confirm each of them:
+  up to 212 ps (``make synth``). Layout has to confirm each of them. The figures below predate the
+  changes to the sequence table and the ring front end that the table names. ``make synth`` has
+  not been run since, so those two units are measured alone only (``make synth-units``, figures
+  in the Synthesis section of the Results document):
 
   .. list-table::
      :header-rows: 1
@@ -149,16 +152,20 @@ remain.
        - ``diff_s1_q[1]`` to ``sum_s2_q[27]`` of an adder in a ``g_token[0]`` tree
        - move the alignment shift of ``yr_fp32_add`` into its first stage, so that the second
          holds only the add (the shift amount is known only late in the first stage, so that
-         stage has to be rebalanced too)
+         stage has to be rebalanced too). Not tried
      * - ``u_ring_fe``
        - -159.3
        - ``cmd_q[320]`` to ``pending_q[206]``, through the dispatch decision, 42 cells
-       - not examined (the unit alone misses by 2.6 ps only, in ``u_fetch``)
+       - done since: the count of a consumed command reaches ``pending_q`` one cycle later, from
+         a flop, and the ring picker adds it back meanwhile. Alone the unit's ``pending_q``
+         endpoints went from +53.1 to +619.7 ps, but its worst path by ideal clocks is -6.4 ps,
+         into ``format_bad_q`` from ``table_base_i``, which was not changed
      * - ``u_seq_table``
        - -136.8
        - ``u_ring_fe.cmd_q[330]`` to the write enable of the ``u_fields`` RAM, through the update
          arbiter and the drop decision, 46 cells
-       - decide the drop of each updater's request before the arbiter
+       - done since: each updater's request is dropped or kept before the arbiter. Alone the unit's
+         path into that write enable went from +107.4 to +616.2 ps
      * - ``u_page_alloc``
        - -124.8
        - ``g_list[5].u_list.queue_read_q[0]`` to the address pins of that list's link RAM, which
@@ -184,8 +191,10 @@ remain.
   stage of ``yr_fp32_mul``. Before the output writer was changed the same run met the clock by
   3 ps. The lanes were not changed, but synthesis builds them differently once any part of the
   unit changes. The full-size run meets the clock. A copy of ``alpha`` for each group of lanes
-  would shorten the path. By ideal clocks the unit's worst path (-342.9 ps) is the alignment and
-  add stage of a ``yr_fp32_add`` in a lane's sum of products.
+  would shorten the path, but it has not been tried. Synthesis may join registers that always
+  hold equal values, so the copies would have to be kept in the synthesis script as well. By
+  ideal clocks the unit's worst path (-342.9 ps) is the alignment and add stage of a
+  ``yr_fp32_add`` in a lane's sum of products.
 * ``yr_page_alloc`` alone still misses by ideal clocks in the address and enable pins of the free
   lists' link RAMs (-190.5 ps, from the take path) and of the count banks (-159.0 ps, from
   ``u_count.port_done_q``) (``make synth-units``). Both end in one cell that drives 16 tiles.

@@ -363,6 +363,58 @@ ideal clocks, from ``make synth-units`` before and after the changes.
      - -2.6
      - ``u_fetch.head_q`` to ``u_fetch.req_q``
 
+A second pass changed two of the units after the full-size run, so the full-size figures above
+predate it:
+
+* The sequence table decides the drop of each updater's request from that sequence's own lock
+  beside the update arbiter, and enables the write of ``u_fields`` by an AND-OR of the grant with
+  those decisions. The lock mux no longer follows the arbiter and the grant mux.
+* The ring front end counts a consumed command in ``pending_q`` one cycle late, from a flop, so
+  that the dispatch decision no longer runs on into the 16 counters. The ring picker and the tree
+  hint add the late command back, so the room in each completion ring is judged as before.
+
+Neither changes a unit's cycle behaviour at its ports. Both units were synthesized alone with
+``make synth-units`` (``SYNTH_THREADS=2``) before and after, and the table below gives both runs.
+The figures in the table that follows it are from the runs after the change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``yr_seq_table`` before
+     - ``yr_seq_table`` after
+     - ``yr_ring_fe`` before
+     - ``yr_ring_fe`` after
+   * - Path that was changed, ideal clocks (ps)
+     - +107.4
+     - +616.2
+     - +53.1
+     - +619.7
+   * - Worst slack, ideal clocks (ps)
+     - +107.4
+     - +47.5
+     - -2.6
+     - -6.4
+   * - Slack by the estimate (ps)
+     - +3
+     - +47
+     - +41
+     - +73
+   * - Cells
+     - 54,479
+     - 57,880
+     - 22,120
+     - 22,329
+
+The row of the changed path gives the worst endpoint at the write enable of ``u_fields`` in the
+sequence table and at ``pending_q`` in the front end. A unit alone does not reproduce the
+full-size path exactly. The sequence table's path starts at its update ports there, not at the
+front end's ``cmd_q``, and before the change the front end's worst path into ``pending_q`` started
+at ``tenant_q``. After the change the sequence table's worst path is ``table_base_i``
+to ``u_cache.fill_addr_q``, and the front end's is ``table_base_i`` to ``format_bad_q``. Neither
+was changed, and both moved only because synthesis builds a unit anew once any part of it
+changes.
+
 .. list-table::
    :header-rows: 1
 
@@ -377,20 +429,20 @@ ideal clocks, from ``make synth-units`` before and after the changes.
      - 4,044
      - +75 ps
    * - ``yr_ring_fe``
-     - 22,120
-     - 2,687
-     - 4,924
-     - +41 ps
+     - 22,329
+     - 2,692
+     - 4,969
+     - +73 ps
    * - ``yr_cpl``
      - 4,746
      - 881
      - 728
      - +32 ps
    * - ``yr_seq_table``
-     - 54,479
+     - 57,880
      - 12,944
-     - 11,969
-     - +3 ps
+     - 12,264
+     - +47 ps
    * - ``yr_page_alloc``
      - 77,250
      - 16,304
