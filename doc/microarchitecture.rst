@@ -177,14 +177,16 @@ A sequence that has pages of several origins can still send two updates to one s
 together, so the allocator arbitrates lanes per sub-bank and forwards back-to-back updates of one
 page.
 
-A FORK walk increments counts as its lines arrive, and undoes them if the walk fails. A FREE walk
-decrements nothing until the last line of the table has been merged without a failed beat, so a
-failed table read leaves every count as it was. A FREE of a READING sequence is parked in the
-walk engine until the sequence's job retires, whether its walk succeeded or failed, because the
-job's own unlock is dropped while the sequence is DRAINING. A failed FREE then sets the lock to
-IDLE and completes with AXI_ERROR. A TREE job that aborts while a FREE of its sequence runs leaves
-its draft pages to the FREE, so if that FREE fails, the draft pages stay in the table until the
-next FREE.
+A FORK walk increments counts as its lines arrive, and undoes them if the walk fails. An overflow
+or a failed read stops the walk from offering further groups of four, but the group already offered
+stays on the lanes, unchanged, until the allocator has taken every request of it, as the handshake
+requires. The undo then also covers the increments taken after the failure. A FREE walk decrements
+nothing until the last line of the table has been merged without a failed beat, so a failed table
+read leaves every count as it was. A FREE of a READING sequence is parked in the walk engine until
+the sequence's job retires, whether its walk succeeded or failed, because the job's own unlock is
+dropped while the sequence is DRAINING. A failed FREE then sets the lock to IDLE and completes with
+AXI_ERROR. A TREE job that aborts while a FREE of its sequence runs leaves its draft pages to the
+FREE, so if that FREE fails, the draft pages stay in the table until the next FREE.
 
 Stream
 ------

@@ -402,6 +402,7 @@ module yr_fork_cow
   // Count updates, four entries a cycle
   logic [BLOCK_CNT_W-1:0] issue_block_q;
   logic [LANES-1:0] lane_sent_q;
+  logic lanes_held_q;
   logic count_go;
   logic count_line_ready_q;
   logic start_undo;
@@ -417,9 +418,11 @@ module yr_fork_cow
 
   // Count only merged lines, and for FREE only once the whole table has arrived. Stop at a failed
   // read, since the lines of its word carry no page IDs and the undo covers only what was raised.
+  // An overflow or a failed read takes effect only between groups, because lanes already offered
+  // must stay offered until the allocator takes them. The undo covers those increments too.
   assign count_limit = undo_q ? undo_limit_q : blocks_q;
   assign count_go = (state_q == WALK || state_q == UNDO) &&
-                    (undo_q || (!overflow_q && !walk_err_q)) &&
+                    (undo_q || lanes_held_q || (!overflow_q && !walk_err_q)) &&
                     (undo_q || is_fork_q || merged_q == lines_q) &&
                     (issue_block_q < count_limit);
   assign count_read = count_go && !count_line_ready_q &&
@@ -454,6 +457,7 @@ module yr_fork_cow
     if (!rst_ni) begin
       issue_block_q <= '0;
       lane_sent_q <= '0;
+      lanes_held_q <= 1'b0;
       count_line_ready_q <= 1'b0;
       counts_out_q <= '0;
       overflow_q <= 1'b0;
@@ -463,6 +467,7 @@ module yr_fork_cow
       if (state_q == IDLE) begin
         issue_block_q <= '0;
         lane_sent_q <= '0;
+        lanes_held_q <= 1'b0;
         count_line_ready_q <= 1'b0;
         overflow_q <= 1'b0;
         raised_q <= '0;
@@ -476,6 +481,7 @@ module yr_fork_cow
         if (count_read) begin
           count_line_ready_q <= 1'b1;
         end
+        lanes_held_q <= count_go && count_line_ready_q && !group_done;
         if (group_done) begin
           lane_sent_q   <= '0;
           issue_block_q <= issue_block_q + BLOCK_CNT_W'(LANES);
@@ -514,7 +520,7 @@ module yr_fork_cow
   logic [LINE_CNT_W-1:0] invalidate_q;
 
   assign walk_finished = (merged_q == lines_q);
-  assign counts_finished = (counts_out_q == '0) &&
+  assign counts_finished = (counts_out_q == '0) && !lanes_held_q &&
                            (overflow_q || issue_block_q >= blocks_q || walk_err_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -691,6 +697,9 @@ module yr_fork_cow
   `YR_ASSERT(a_memory_line_held, (probe_rsp_valid_i && state_q == WALK) |-> memory_line_valid)
   `YR_ASSERT_NEVER(a_walk_probe_late, memory_line_valid && (state_q == INVALIDATE))
   `YR_ASSERT(a_rsp_expected, (|lane_rsp) |-> (counts_out_q != '0))
+  for (genvar l = 0; l < LANES; l++) begin : g_cnt_check
+    `YR_ASSERT_STABLE(a_cnt_stable, cnt_valid_o[l], cnt_ready_i[l], cnt_req_o[l])
+  end
   `YR_ASSERT(a_beats_continuous, (burst_active_q && burst_left_q != '0) |-> child_pop_valid)
   `YR_ASSERT(
       a_cmd_kind,
