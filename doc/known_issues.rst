@@ -204,12 +204,6 @@ Weaknesses
   failed lines.
 * APPEND copies rows at about 43 cycles per token at 500 cycles of latency, because its copy
   buffer holds 256 beats.
-* A FORK whose count update overflows withdraws the lane requests that the page allocator has
-  not taken yet, and the count-lane sharing then issues the stale request of the walk on a
-  shared lane, so a page count can change that no table names. The page allocator's handshake
-  forbids a withdrawn request. The walk engine testbench shows it with ``+overflow_stall`` (for
-  example seed 2) and otherwise keeps the lanes ready while such a FORK runs. The top-level suite
-  has not hit it.
 * A command that fails at decode while another command on its sequence is finishing can report
   the sequence length from a few cycles before that command finished.
 * The tenant of a live job is marked live from the dispatch of its TREE, earlier than the

@@ -743,7 +743,10 @@ of the unit's two queues, only to count that its phases filled them.
        in flight, the table updates, completions and slot releases, that all 128 lines are
        invalidated and write-backs are done before a FREE releases its sequence, and that a FREE
        of a READING sequence completes only after its job, also when its walk read fails (a third
-       of those walks fail, and a run with none fails).
+       of those walks fail, and a run with none fails). Every lane request must stay offered,
+       unchanged, until it is taken. While a FORK that will overflow runs, the lanes refuse three
+       cycles in four, so that increments are still offered when the overflow returns, and a run
+       in which no increment is taken after an overflow fails.
    * - ``cpl``
      - ``yr_cpl``. Four sources deliver 4,500 outcomes over three phases with new ring sizes (2
        to 32 entries), bases and MSI settings. Write responses return out of order after random
@@ -780,11 +783,6 @@ fetch errors, halts and ``CLEAR_HALT``, the completion-ring room check, ring res
 with the table-fault flag and ``tree_pending_o`` in the front end; completion rings that fill up
 and ring-size changes with entries in flight in the completion unit; and every port of the
 sequence table's cache, which has its own testbench.
-
-The walk engine testbench keeps the allocator lanes ready while a FORK that will overflow is
-running, because the walk engine withdraws lane requests that have not been taken when the
-overflow returns, which the page allocator's handshake forbids. ``+overflow_stall`` lets the
-lanes stall then, and shows the fault (for example with seed 2). It is listed as a known issue.
 
 Planted faults
 --------------

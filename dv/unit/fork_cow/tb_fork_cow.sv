@@ -66,7 +66,8 @@ module tb_fork_cow;
   int unsigned errors = 0;
   int unsigned last_progress = 0;
   int unsigned lane_withdrawn = 0;
-  bit overflow_stall = 1'b0;
+  bit overflow_returned = 1'b0;
+  int unsigned taken_after_overflow = 0;
 
   logic cmd_valid = 1'b0;
   dispatch_t cmd = '0;
@@ -486,9 +487,6 @@ module tb_fork_cow;
     return 1'b1;
   endfunction
 
-  // Keep the lanes ready during a FORK that will overflow, because the walk engine withdraws
-  // lane requests not yet taken when an overflow returns (a listed known issue, shown with
-  // +overflow_stall)
   function automatic bit overflow_walk();
     foreach (active[i]) if (active[i].fail == FAIL_OVERFLOW) return 1'b1;
     return 1'b0;
@@ -588,6 +586,7 @@ module tb_fork_cow;
     end
     item = active[i];
     active.delete(i);
+    overflow_returned = 1'b0;
     ps = item.cmd.cmd.seq;
     want_length = ((item.cmd.cmd.opcode == OP_FREE) && (item.status == ST_OK)) ? '0 : item.cmd.entry.length;
     if ((value.tenant != item.cmd.cmd.tenant) || (value.opcode != item.cmd.cmd.opcode) ||
@@ -857,7 +856,18 @@ module tb_fork_cow;
         end
         lane_rsp_valid[l] <= (lane_queue[l].size() != 0) && (lane_queue[l][0].due <= cycle);
         if (lane_queue[l].size() != 0) lane_rsp[l] <= lane_queue[l][0].rsp;
-        lane_ready[l] <= ($urandom_range(4) != 0) || (!overflow_stall && overflow_walk());
+        // Refuse more often during a FORK that will overflow, so that lane requests are still
+        // waiting when the overflow returns
+        lane_ready[l] <= overflow_walk() ? ($urandom_range(3) == 0) : ($urandom_range(4) != 0);
+      end
+
+      // Count increments taken after an overflow has returned to the walk engine
+      for (int l = 0; l < NUM_COUNT_LANES; l++) begin
+        if (overflow_returned && walk_cnt_valid[l] && walk_cnt_ready[l] &&
+            (walk_cnt_req[l].op == CNT_INC)) taken_after_overflow++;
+      end
+      for (int l = 0; l < NUM_COUNT_LANES; l++) begin
+        if (walk_rsp_valid[l] && walk_rsp_ready[l] && walk_rsp[l].overflow) overflow_returned = 1'b1;
       end
 
       // Single-lane clients count their own pages
@@ -925,8 +935,6 @@ module tb_fork_cow;
   // Start with a few live sequences, run, drain and judge
   initial begin
     $display("tb_fork_cow: seed %0d", plusarg_seed());
-    overflow_stall = $test$plusargs("overflow_stall");
-    if (overflow_stall) $display("tb_fork_cow: lanes may stall while a FORK overflows");
     for (int s = 0; s < NUM_SEQS; s++) begin
       seqs[s].live = 1'b0;
       seqs[s].busy = 1'b0;
@@ -965,10 +973,11 @@ module tb_fork_cow;
     end
     $display("tb_fork_cow: %0d walks over 64 lines, %0d FREEs of READING sequences (%0d with a failed read), %0d cache hits, %0d probes behind another",
              long_walks, parked_frees, failed_parked_frees, probe_hits, probes_overlapped);
+    $display("tb_fork_cow: %0d increments taken after an overflow returned", taken_after_overflow);
     if ((status_seen[ST_OK] < Commands / 2) || (status_seen[ST_AXI_ERROR] == 0) ||
         (status_seen[ST_COUNT_OVERFLOW] == 0) || (long_walks == 0) || (single_done < 100) ||
-        (probes_overlapped == 0) || (failed_parked_frees == 0)) begin
-      $display("FAIL tb_fork_cow: too few completions, failures, long walks, overlapped probes, failed FREEs of READING sequences or client counts");
+        (probes_overlapped == 0) || (failed_parked_frees == 0) || (taken_after_overflow == 0)) begin
+      $display("FAIL tb_fork_cow: too few completions, failures, long walks, overlapped probes, failed FREEs of READING sequences, client counts or requests taken after an overflow");
       errors++;
     end
     if (errors == 0) begin
