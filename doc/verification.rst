@@ -736,17 +736,19 @@ of the unit's two queues, only to count that its phases filled them.
    * - ``fork_cow``
      - ``yr_fork_cow`` with ``yr_count_share``. FORK and FREE walks over tables of 1 to 32,768
        tokens, with about 30% of the lines held only in the cache (and stale in memory), random
-       stalls on every port, planted read errors, write errors and counts at 255, FREE of
-       READING sequences whose job retires later, and two single-lane clients counting their own
-       pages on lanes 0 and 1. The testbench plays memory, the cache probes and the page
-       allocator lanes. It checks child tables line by line, every page count whenever nothing is
-       in flight, the table updates, completions and slot releases, that all 128 lines are
-       invalidated and write-backs are done before a FREE releases its sequence, and that a FREE
-       of a READING sequence completes only after its job, also when its walk read fails (a third
-       of those walks fail, and a run with none fails). Every lane request must stay offered,
-       unchanged, until it is taken. While a FORK that will overflow runs, the lanes refuse three
-       cycles in four, so that increments are still offered when the overflow returns, and a run
-       in which no increment is taken after an overflow fails.
+       stalls on every port, planted read errors (from a random line of the table on, so that a
+       FORK has counted the lines before it), write errors and counts at 255, FREE of READING
+       sequences whose job retires later, and two single-lane clients counting their own pages on
+       lanes 0 and 1. The testbench plays memory, the cache probes and the page allocator lanes. It
+       checks child tables line by line, every page count whenever nothing is in flight, the table
+       updates, completions and slot releases, that all 128 lines are invalidated and write-backs
+       are done before a FREE releases its sequence, and that a FREE of a READING sequence
+       completes only after its job, also when its walk read fails (a third of those walks fail,
+       and a run with none fails). Every lane request must stay offered, unchanged, until it is
+       taken. While a FORK that will overflow runs, the lanes refuse three cycles in four, so that
+       increments are still offered when the overflow returns. Until that has happened, a count at
+       255 is planted only in tables of more than two groups of four pages, and one is made when
+       none is live. A run in which no increment is taken after an overflow fails.
    * - ``cpl``
      - ``yr_cpl``. Four sources deliver 4,500 outcomes over three phases with new ring sizes (2
        to 32 entries), bases and MSI settings. Write responses return out of order after random

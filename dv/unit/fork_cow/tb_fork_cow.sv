@@ -38,6 +38,7 @@ module tb_fork_cow;
     int unsigned blocks;
     int unsigned lines;
     fail_e fail;
+    int unsigned err_line;
     status_e status;
     bit reading;
     int unsigned job_end;
@@ -53,6 +54,7 @@ module tb_fork_cow;
     addr_t addr;
     int unsigned beats;
     bit err;
+    int unsigned err_from;
   } burst_t;
 
   typedef struct {
@@ -377,6 +379,7 @@ module tb_fork_cow;
     item.blocks = 0;
     item.lines = 0;
     item.fail = FAIL_NONE;
+    item.err_line = 0;
     item.status = ST_OK;
     item.reading = 1'b0;
     item.job_end = 0;
@@ -393,8 +396,23 @@ module tb_fork_cow;
     if ((live == 0) && (active.size() == 0)) begin
       create_seq(seq_t'(pick_seq(1'b0, 1'b0)), random_length(), 0);
     end
+
+    // Give an owed overflow a table of more than two groups to land in
+    if (overflow_owed && (taken_after_overflow == 0) && !long_parent_live()) begin
+      int fresh;
+      fresh = pick_seq(1'b0, 1'b0);
+      if ((fresh >= 0) && (free_slot() != MAX_TABLE_SLOTS)) begin
+        create_seq(seq_t'(fresh), $urandom_range(2000, 200), 0);
+      end
+    end
     make_fork = (live < 4) || ($urandom_range(99) < 55);
     ps = pick_seq(1'b1, make_fork);
+
+    // Free a sequence instead where every live one holds draft rows and none can be forked
+    if ((ps < 0) && make_fork) begin
+      make_fork = 1'b0;
+      ps = pick_seq(1'b1, 1'b0);
+    end
     if (ps < 0) return 1'b0;
 
     // Mostly free a sequence that holds a page at 255, so that overflows stay occasional
@@ -419,10 +437,12 @@ module tb_fork_cow;
     item.lines = (item.blocks + BT_LINE_ENTRIES - 1) / BT_LINE_ENTRIES;
     item.start = cycle;
     item.fail = FAIL_NONE;
+    // Fail the read from a random line on, so that a FORK has counted the lines before it
     if ((item.blocks != 0) && ($urandom_range(9) == 0)) begin
       item.fail = FAIL_READ;
-      seqs[ps].cached[0] = 1'b0;
-      mem[line_addr(seqs[ps].slot, 0)] = true_line(ps, 0);
+      item.err_line = $urandom_range(item.lines - 1);
+      seqs[ps].cached[item.err_line] = 1'b0;
+      mem[line_addr(seqs[ps].slot, item.err_line)] = true_line(ps, item.err_line);
     end
     if (make_fork) begin
       cs = pick_seq(1'b0, 1'b0);
@@ -440,11 +460,15 @@ module tb_fork_cow;
           default: ;
         endcase
         // Set a count to 255 only while no FREE holds back its decrements from the model, and
-        // keep an overflow that could not be planted for a later FORK
-        if ((item.fail == FAIL_NONE) && overflow_owed && no_decrements_held()) begin
+        // keep an overflow that could not be planted for a later FORK. Until an increment has
+        // been taken after an overflow, plant only in tables of more than two groups and leave
+        // two groups behind the full page, so that lanes are still offered when it returns.
+        if ((item.fail == FAIL_NONE) && overflow_owed && no_decrements_held() &&
+            ((item.blocks > 2 * NUM_COUNT_LANES) || (taken_after_overflow != 0))) begin
           page_t full;
           item.fail = FAIL_OVERFLOW;
-          full = seqs[ps].pages[$urandom_range(item.blocks - 1)];
+          full = seqs[ps].pages[$urandom_range((item.blocks > 2 * NUM_COUNT_LANES) ?
+                                               item.blocks - 2 * NUM_COUNT_LANES : item.blocks - 1)];
           counts[full] = 255;
           expected[full] = 255;
           overflow_owed = 1'b0;
@@ -463,8 +487,9 @@ module tb_fork_cow;
         // Fail the walk of about a third of the FREEs of READING sequences
         if ((item.fail == FAIL_NONE) && (item.blocks != 0) && ($urandom_range(2) == 0)) begin
           item.fail = FAIL_READ;
-          seqs[ps].cached[0] = 1'b0;
-          mem[line_addr(seqs[ps].slot, 0)] = true_line(ps, 0);
+          item.err_line = $urandom_range(item.lines - 1);
+          seqs[ps].cached[item.err_line] = 1'b0;
+          mem[line_addr(seqs[ps].slot, item.err_line)] = true_line(ps, item.err_line);
         end
         if (item.fail == FAIL_READ) failed_parked_frees++;
       end
@@ -485,6 +510,14 @@ module tb_fork_cow;
     seqs[ps].busy = 1'b1;
     if (item.lines > 64) long_walks++;
     return 1'b1;
+  endfunction
+
+  function automatic bit long_parent_live();
+    foreach (seqs[s]) begin
+      if (seqs[s].live && !seqs[s].busy && (seqs[s].draft == 0) &&
+          (seqs[s].pages.size() > 2 * NUM_COUNT_LANES)) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit overflow_walk();
@@ -718,9 +751,15 @@ module tb_fork_cow;
         burst.addr = rd_req.addr;
         burst.beats = rd_req.beats_m1 + 1;
         burst.err = 1'b0;
+        burst.err_from = burst.beats;
         foreach (active[k]) begin
-          if ((active[k].fail == FAIL_READ) &&
-              (line_addr(active[k].cmd.entry.slot, 0) == rd_req.addr)) burst.err = 1'b1;
+          addr_t failed;
+          failed = line_addr(active[k].cmd.entry.slot, active[k].err_line);
+          if ((active[k].fail == FAIL_READ) && (failed >= rd_req.addr) &&
+              (failed < rd_req.addr + addr_t'(burst.beats * BEAT_BYTES))) begin
+            burst.err = 1'b1;
+            burst.err_from = (failed - rd_req.addr) / BEAT_BYTES;
+          end
         end
         reads.push_back(burst);
       end
@@ -746,7 +785,7 @@ module tb_fork_cow;
           end
           word.beats_m1 = 2'(count - 1);
           word.last = (read_sent + count == reads[0].beats);
-          word.err = reads[0].err;
+          word.err = reads[0].err && (read_sent + count > reads[0].err_from);
           rd_word_valid <= 1'b1;
           rd_word <= word;
         end
