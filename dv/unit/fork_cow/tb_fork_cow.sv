@@ -38,6 +38,7 @@ module tb_fork_cow;
     int unsigned blocks;
     int unsigned lines;
     fail_e fail;
+    int unsigned err_line;
     status_e status;
     bit reading;
     int unsigned job_end;
@@ -53,6 +54,7 @@ module tb_fork_cow;
     addr_t addr;
     int unsigned beats;
     bit err;
+    int unsigned err_from;
   } burst_t;
 
   typedef struct {
@@ -66,7 +68,8 @@ module tb_fork_cow;
   int unsigned errors = 0;
   int unsigned last_progress = 0;
   int unsigned lane_withdrawn = 0;
-  bit overflow_stall = 1'b0;
+  bit overflow_returned = 1'b0;
+  int unsigned taken_after_overflow = 0;
 
   logic cmd_valid = 1'b0;
   dispatch_t cmd = '0;
@@ -376,6 +379,7 @@ module tb_fork_cow;
     item.blocks = 0;
     item.lines = 0;
     item.fail = FAIL_NONE;
+    item.err_line = 0;
     item.status = ST_OK;
     item.reading = 1'b0;
     item.job_end = 0;
@@ -392,8 +396,23 @@ module tb_fork_cow;
     if ((live == 0) && (active.size() == 0)) begin
       create_seq(seq_t'(pick_seq(1'b0, 1'b0)), random_length(), 0);
     end
+
+    // Give an owed overflow a table of more than two groups to land in
+    if (overflow_owed && (taken_after_overflow == 0) && !long_parent_live()) begin
+      int fresh;
+      fresh = pick_seq(1'b0, 1'b0);
+      if ((fresh >= 0) && (free_slot() != MAX_TABLE_SLOTS)) begin
+        create_seq(seq_t'(fresh), $urandom_range(2000, 200), 0);
+      end
+    end
     make_fork = (live < 4) || ($urandom_range(99) < 55);
     ps = pick_seq(1'b1, make_fork);
+
+    // Free a sequence instead where every live one holds draft rows and none can be forked
+    if ((ps < 0) && make_fork) begin
+      make_fork = 1'b0;
+      ps = pick_seq(1'b1, 1'b0);
+    end
     if (ps < 0) return 1'b0;
 
     // Mostly free a sequence that holds a page at 255, so that overflows stay occasional
@@ -418,10 +437,12 @@ module tb_fork_cow;
     item.lines = (item.blocks + BT_LINE_ENTRIES - 1) / BT_LINE_ENTRIES;
     item.start = cycle;
     item.fail = FAIL_NONE;
+    // Fail the read from a random line on, so that a FORK has counted the lines before it
     if ((item.blocks != 0) && ($urandom_range(9) == 0)) begin
       item.fail = FAIL_READ;
-      seqs[ps].cached[0] = 1'b0;
-      mem[line_addr(seqs[ps].slot, 0)] = true_line(ps, 0);
+      item.err_line = $urandom_range(item.lines - 1);
+      seqs[ps].cached[item.err_line] = 1'b0;
+      mem[line_addr(seqs[ps].slot, item.err_line)] = true_line(ps, item.err_line);
     end
     if (make_fork) begin
       cs = pick_seq(1'b0, 1'b0);
@@ -439,11 +460,15 @@ module tb_fork_cow;
           default: ;
         endcase
         // Set a count to 255 only while no FREE holds back its decrements from the model, and
-        // keep an overflow that could not be planted for a later FORK
-        if ((item.fail == FAIL_NONE) && overflow_owed && no_decrements_held()) begin
+        // keep an overflow that could not be planted for a later FORK. Until an increment has
+        // been taken after an overflow, plant only in tables of more than two groups and leave
+        // two groups behind the full page, so that lanes are still offered when it returns.
+        if ((item.fail == FAIL_NONE) && overflow_owed && no_decrements_held() &&
+            ((item.blocks > 2 * NUM_COUNT_LANES) || (taken_after_overflow != 0))) begin
           page_t full;
           item.fail = FAIL_OVERFLOW;
-          full = seqs[ps].pages[$urandom_range(item.blocks - 1)];
+          full = seqs[ps].pages[$urandom_range((item.blocks > 2 * NUM_COUNT_LANES) ?
+                                               item.blocks - 2 * NUM_COUNT_LANES : item.blocks - 1)];
           counts[full] = 255;
           expected[full] = 255;
           overflow_owed = 1'b0;
@@ -462,8 +487,9 @@ module tb_fork_cow;
         // Fail the walk of about a third of the FREEs of READING sequences
         if ((item.fail == FAIL_NONE) && (item.blocks != 0) && ($urandom_range(2) == 0)) begin
           item.fail = FAIL_READ;
-          seqs[ps].cached[0] = 1'b0;
-          mem[line_addr(seqs[ps].slot, 0)] = true_line(ps, 0);
+          item.err_line = $urandom_range(item.lines - 1);
+          seqs[ps].cached[item.err_line] = 1'b0;
+          mem[line_addr(seqs[ps].slot, item.err_line)] = true_line(ps, item.err_line);
         end
         if (item.fail == FAIL_READ) failed_parked_frees++;
       end
@@ -486,9 +512,14 @@ module tb_fork_cow;
     return 1'b1;
   endfunction
 
-  // Keep the lanes ready during a FORK that will overflow, because the walk engine withdraws
-  // lane requests not yet taken when an overflow returns (a listed known issue, shown with
-  // +overflow_stall)
+  function automatic bit long_parent_live();
+    foreach (seqs[s]) begin
+      if (seqs[s].live && !seqs[s].busy && (seqs[s].draft == 0) &&
+          (seqs[s].pages.size() > 2 * NUM_COUNT_LANES)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit overflow_walk();
     foreach (active[i]) if (active[i].fail == FAIL_OVERFLOW) return 1'b1;
     return 1'b0;
@@ -588,6 +619,7 @@ module tb_fork_cow;
     end
     item = active[i];
     active.delete(i);
+    overflow_returned = 1'b0;
     ps = item.cmd.cmd.seq;
     want_length = ((item.cmd.cmd.opcode == OP_FREE) && (item.status == ST_OK)) ? '0 : item.cmd.entry.length;
     if ((value.tenant != item.cmd.cmd.tenant) || (value.opcode != item.cmd.cmd.opcode) ||
@@ -719,9 +751,15 @@ module tb_fork_cow;
         burst.addr = rd_req.addr;
         burst.beats = rd_req.beats_m1 + 1;
         burst.err = 1'b0;
+        burst.err_from = burst.beats;
         foreach (active[k]) begin
-          if ((active[k].fail == FAIL_READ) &&
-              (line_addr(active[k].cmd.entry.slot, 0) == rd_req.addr)) burst.err = 1'b1;
+          addr_t failed;
+          failed = line_addr(active[k].cmd.entry.slot, active[k].err_line);
+          if ((active[k].fail == FAIL_READ) && (failed >= rd_req.addr) &&
+              (failed < rd_req.addr + addr_t'(burst.beats * BEAT_BYTES))) begin
+            burst.err = 1'b1;
+            burst.err_from = (failed - rd_req.addr) / BEAT_BYTES;
+          end
         end
         reads.push_back(burst);
       end
@@ -747,7 +785,7 @@ module tb_fork_cow;
           end
           word.beats_m1 = 2'(count - 1);
           word.last = (read_sent + count == reads[0].beats);
-          word.err = reads[0].err;
+          word.err = reads[0].err && (read_sent + count > reads[0].err_from);
           rd_word_valid <= 1'b1;
           rd_word <= word;
         end
@@ -857,7 +895,18 @@ module tb_fork_cow;
         end
         lane_rsp_valid[l] <= (lane_queue[l].size() != 0) && (lane_queue[l][0].due <= cycle);
         if (lane_queue[l].size() != 0) lane_rsp[l] <= lane_queue[l][0].rsp;
-        lane_ready[l] <= ($urandom_range(4) != 0) || (!overflow_stall && overflow_walk());
+        // Refuse more often during a FORK that will overflow, so that lane requests are still
+        // waiting when the overflow returns
+        lane_ready[l] <= overflow_walk() ? ($urandom_range(3) == 0) : ($urandom_range(4) != 0);
+      end
+
+      // Count increments taken after an overflow has returned to the walk engine
+      for (int l = 0; l < NUM_COUNT_LANES; l++) begin
+        if (overflow_returned && walk_cnt_valid[l] && walk_cnt_ready[l] &&
+            (walk_cnt_req[l].op == CNT_INC)) taken_after_overflow++;
+      end
+      for (int l = 0; l < NUM_COUNT_LANES; l++) begin
+        if (walk_rsp_valid[l] && walk_rsp_ready[l] && walk_rsp[l].overflow) overflow_returned = 1'b1;
       end
 
       // Single-lane clients count their own pages
@@ -925,8 +974,6 @@ module tb_fork_cow;
   // Start with a few live sequences, run, drain and judge
   initial begin
     $display("tb_fork_cow: seed %0d", plusarg_seed());
-    overflow_stall = $test$plusargs("overflow_stall");
-    if (overflow_stall) $display("tb_fork_cow: lanes may stall while a FORK overflows");
     for (int s = 0; s < NUM_SEQS; s++) begin
       seqs[s].live = 1'b0;
       seqs[s].busy = 1'b0;
@@ -965,10 +1012,11 @@ module tb_fork_cow;
     end
     $display("tb_fork_cow: %0d walks over 64 lines, %0d FREEs of READING sequences (%0d with a failed read), %0d cache hits, %0d probes behind another",
              long_walks, parked_frees, failed_parked_frees, probe_hits, probes_overlapped);
+    $display("tb_fork_cow: %0d increments taken after an overflow returned", taken_after_overflow);
     if ((status_seen[ST_OK] < Commands / 2) || (status_seen[ST_AXI_ERROR] == 0) ||
         (status_seen[ST_COUNT_OVERFLOW] == 0) || (long_walks == 0) || (single_done < 100) ||
-        (probes_overlapped == 0) || (failed_parked_frees == 0)) begin
-      $display("FAIL tb_fork_cow: too few completions, failures, long walks, overlapped probes, failed FREEs of READING sequences or client counts");
+        (probes_overlapped == 0) || (failed_parked_frees == 0) || (taken_after_overflow == 0)) begin
+      $display("FAIL tb_fork_cow: too few completions, failures, long walks, overlapped probes, failed FREEs of READING sequences, client counts or requests taken after an overflow");
       errors++;
     end
     if (errors == 0) begin
