@@ -677,7 +677,7 @@ deficit round robin in array cycles at page granularity. Each visit adds ``WEIGH
 the tenant's deficit. A page costs the larger of its array cycles (4 R for R query rows, counted
 per group of four tokens) and its read beats (16 per token of K and V). A tenant that becomes
 backlogged after a whole round without a job is served at the next page boundary, once per round,
-and charged for it. When more tenants are backlogged than there are contexts, contexts are
+and charged for it, also when the round is waiting for a spilled tenant to be filled. When more tenants are backlogged than there are contexts, contexts are
 spilled to the tenants' save areas and filled again.
 
 While a tenant without a job has a dispatchable TREE descriptor in fetch, or a new job is in setup
@@ -694,10 +694,21 @@ visit streams. A job of a newly backlogged tenant is given a context before any 
 
 A context is spilled only when a job waits for a context, or a tenant without a job has a
 dispatchable TREE descriptor in fetch, and no context is free or being freed. The victim is a
-resident job with no page in flight whose last page is not yet issued, one whose visit has issued
-a page and ended unless the round waits for a spilled tenant. A job whose last page has been issued is never
-spilled: it is finalized and retires, and a tenant owed service waits for that context. Only a
-context with no page in flight is spilled, filled or finalized.
+resident job with no page in flight whose last page is not yet issued, and normally one whose
+visit has issued a page and ended. When a tenant without a job has a TREE in fetch, or the round
+waits for a spilled tenant, the victim may also be a job whose visit has not ended. For a new
+tenant the victim is chosen from the TREE's arrival in fetch, and it issues no further page, so
+it is spilled as soon as its pages in flight have retired. A job whose last page has been issued is
+never spilled: it is finalized and retires, and a tenant owed service waits for that context. Only
+a context with no page in flight is spilled, filled or finalized.
+
+A job of a newly backlogged tenant may take over a context while its spill runs, from the cycle
+the spill starts. Its setup then runs beside the spill. The query rows may be written at once,
+but the mask rows and the job's first page wait until the spill has read the victim's row
+statistics and its accumulator rows below the new job's R. A fill takes only a context whose
+spill has ended. The start of a new tenant that finds every context busy is therefore bounded by
+the later of the victim's drain followed by the spill's reads of those rows, and the new job's own
+descriptor fetch and setup, followed by its first page.
 
 A spill writes the job's state to its tenant's save area with ``SAVE_BASE`` as it reads at the
 time of the spill. A fill reads it back, reads ``par`` and the R query rows at ``q`` again and

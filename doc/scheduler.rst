@@ -382,32 +382,64 @@ these:
 * its job is in ``J_STREAM`` and not aborting,
 * it has no ticket in flight, and its job's last page has not been issued,
 * it is not the context of the visit in progress, nor of the tenant being picked,
-* its tenant's visit has ended since the job last started, or the visit logic waits for a spilled
-  tenant.
+* its tenant's visit has ended since the job last started, the visit logic waits for a spilled
+  tenant, a tenant without a job has a TREE on its way or waits for a context, or the context is
+  marked to drain.
 
 The last rule spills a context as soon as its visit ends, and the escape keeps the visit logic
 from waiting forever for a fill while every context holds a job that has not been visited.
 
 A served context seldom drains by itself, because the four tickets in flight are spread over the
 contexts and a context's last ticket tends to come back when its next visit has already started.
-So when a spill is wanted and no context qualifies, the lowest context that meets every rule but
-the ticket count is marked to drain (``drain_o`` of ``yr_sched_ctx``). The issue unit loads no page
+So when a spill is wanted and no context qualifies, one context that meets every rule but the
+ticket count is marked to drain (``drain_o`` of ``yr_sched_ctx``). The issue unit loads no page
 of a marked context, so its tickets come back within one page latency and it is spilled. Its
 tenant sits out the round while it drains, keeps its deficit, and is owed a visit again once the
 spill starts. The mark is dropped when a spill starts, when a context becomes free, or when no
-job waits for one. In
-the cycle the spill starts, the context is parked in ``yr_sched_issue`` (no more pages) and its
+job waits for one.
+
+A new tenant does not wait for a visit to end. From the cycle its TREE is seen in fetch
+(``tree_pending_i`` of a tenant without a job), a context is marked to drain even if its visit has
+not ended and even while another spill runs. The issue unit counts for each context the pages
+loaded since its last one (``age_o``), and the mark goes to the context whose last page is
+oldest, because pages retire in load order and its tickets come back first. The marked context
+is spilled as soon as its tickets are back and the spill engine is free.
+
+In the cycle the spill starts, the context is parked in ``yr_sched_issue`` (no more pages) and its
 stream cursor (next block, pages left, next tree page, first flag) is copied into the job table.
 A job that has not issued a page is released at once without writing anything, and its fill
 sets up the job again from the start.
+
+A new job waiting in ``J_CTX`` takes over the context being spilled, in the cycle the spill
+starts or at any later cycle of the spill, provided the loader is idle and no context is free.
+The victim then no longer holds the context, and the end of its spill does not free it. The new
+job's setup runs beside the spill, and is held at two points so that the spill reads only the
+victim's rows:
+
+* The setup's mask writes wait until the spill has read the new job's R accumulator rows
+  (``spill_hold_o`` of ``yr_sched_ctx``). The spill reads every row statistic first and then the
+  accumulator rows in ascending order, and the accumulator store returns a row as it was at the
+  request, so the hold counts the accumulator reads taken and ends at R of them. The new job uses
+  only rows below its own R. A 64-row job therefore waits for the whole spill read, and a
+  one-row job only for the statistics and row 0.
+* The new job's pages wait for the same point. The issue unit treats a held context as marked to
+  drain, so the tenant is not ready and its jump waits.
+
+The spill does not read the mask rows today. A spill that saves them with the row statistics
+reads them in its first phase, before any accumulator row, so the hold covers them without
+change. Query rows go in at once, because a spill never reads them. A context whose spill has not
+read every row is not free for any other claim, even if the new job fails its setup and retires
+in the meantime, and a fill never takes over a context, because it writes the statistics and
+accumulator rows that the spill reads.
 
 ``yr_sched_spill`` reads the R row statistics into flops (one row every three cycles), writes
 them as ``ceil(R / 2)`` beats at ``SAVE_BASE + 32768``, and then writes the accumulator rows as
 ``16 R`` beats at ``SAVE_BASE``. Bursts are up to 64 beats and cut at 4 KiB boundaries. A burst
 is requested only when all its beats can follow without a gap, as the write port requires: the
 statistics are in flops, and the accumulator rows are read one ahead into a row register. This
-holds because the victim's accumulator banks have no other user while it is drained. The spill
-ends when every write response has arrived. The context is then free, and the job is
+holds because the victim's accumulator banks have no other user while it is drained, and a new
+job that has taken the context over issues no page yet. The spill ends when every write response
+has arrived. The context is then free, unless a new job has taken it over, and the job is
 ``J_SPILLED``, or aborts with AXI_ERROR if a response carried an error.
 
 A fill is given to the first spilled job after the current visit's tenant in round order, so the
@@ -422,8 +454,11 @@ through ``J_DRAIN`` with its new context. Otherwise the job waits in ``J_START``
 unit resumes its cursor.
 
 The visit logic takes spilled jobs into the round (``owed_i`` of ``yr_sched_issue``). When it
-picks a tenant whose job is away, it waits in ``V_WAIT`` until that job is resident again, then
-credits the visit as usual, so a spilled tenant keeps its deficit and its turn.
+picks a tenant whose job is away, it waits in ``V_WAIT`` until that job is resident again. A newly
+backlogged tenant that becomes ready meanwhile interrupts the wait, as it interrupts a visit in
+progress, and the waiting visit resumes after the jump without new credit, in ``V_WAIT`` again if
+the job is still away. The visit is credited when it is picked, so a spilled tenant keeps its
+deficit and its turn.
 
 ``spill_event_o`` pulses in the cycle after a spill starts and ``fill_event_o`` in the cycle
 after a fill claims its context.
@@ -442,9 +477,14 @@ needs a fill several times longer than the visit, and the array is busy for roug
 tenant is about 18% of its share in that window. The fairness target relative to the weight
 share cannot be met per window in that configuration, which the Known issues list records.
 
-For the start latency, a spill is started as soon as a tenant without a job has a TREE on its
-way and no context is free, and the new job's setup goes ahead of any fill. A fill that is
-already running is not stopped, so the new job can wait up to one fill for the loader.
+For the start latency, a context is marked to drain as soon as a tenant without a job has a TREE
+on its way and no context is free, and it is spilled once its pages are back, about one page
+latency later. The new job takes the context over as the spill starts and sets up beside it, so
+the first array cycle comes at the later of the spill's last accumulator read and the new job's
+own descriptor fetch, setup reads and first page. For 64 rows the last read comes about 1,250
+cycles after the spill starts (192 cycles of statistics reads, then 1,008 beats written before
+the row register takes the last row). The new job's setup goes ahead of any fill. A fill that is already running is not stopped,
+so the new job can wait up to one fill for the loader.
 
 Reset
 -----
@@ -535,7 +575,10 @@ cycles without a handshake.
        errors, draft-row errors and FREEs that meet spilled jobs, every finalized context compared
        with the model. Each spill is checked to start with no ticket in flight and before the
        job's last page, to stay inside the tenant's save area and 4 KiB bursts, and to be written
-       completely before its context is reused. Each fill may read only what a spill wrote.
+       completely before its context is reused. A new job may take over a context while its
+       spill runs, and is checked to write only query rows until the spill has read its R
+       accumulator rows, and the spill is checked to read no row that a page in flight uses.
+       Each fill may read only what a spill wrote, after every write response.
    * - Reset in a spill or fill
      - Reset while a spill burst is open, and again while a fill's reads are outstanding, then six
        jobs

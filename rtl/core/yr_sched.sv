@@ -219,10 +219,12 @@ module yr_sched
   logic [NUM_CONTEXTS-1:0] ctx_busy_q;
   tenant_t [NUM_CONTEXTS-1:0] ctx_owner_q;
   logic [NUM_CONTEXTS-1:0][TicketW-1:0] tickets;
+  logic [NUM_CONTEXTS-1:0][TicketW:0] page_age;
   logic [NUM_CONTEXTS-1:0] issued_all;
   logic [NUM_CONTEXTS-1:0] stop;
   logic [NUM_CONTEXTS-1:0] park;
   logic [NUM_CONTEXTS-1:0] drain;
+  logic [NUM_CONTEXTS-1:0] spill_hold;
   logic [NUM_CONTEXTS-1:0] ctx_first;
   logic [NUM_CONTEXTS-1:0][BLOCK_W:0] ctx_block;
   logic [NUM_CONTEXTS-1:0][BLOCK_W:0] ctx_prefix_left;
@@ -351,6 +353,7 @@ module yr_sched
       .ctx_busy_i        (ctx_busy_q),
       .ctx_owner_i       (ctx_owner_q),
       .tickets_i         (tickets),
+      .age_i             (page_age),
       .issued_all_i      (issued_all),
       .ctx_first_i       (ctx_first),
       .visit_tenant_i    (visit_tenant),
@@ -368,6 +371,7 @@ module yr_sched
       .load_owner_o      (load_owner_q),
       .spill_start_o     (spill_start),
       .drain_o           (drain),
+      .spill_hold_o      (spill_hold),
       .victim_ctx_o      (victim_ctx),
       .victim_tenant_o   (victim_tenant),
       .victim_data_o     (victim_data),
@@ -510,9 +514,10 @@ module yr_sched
       .start_first_i      (cur_first_q[start_tenant]),
       .stop_i             (stop),
       .park_i             (park),
-      .drain_i            (drain),
+      .drain_i            (drain | spill_hold),
       .issued_all_o       (issued_all),
       .tickets_o          (tickets),
+      .age_o              (page_age),
       .first_o            (ctx_first),
       .block_o            (ctx_block),
       .prefix_left_o      (ctx_prefix_left),
@@ -741,9 +746,9 @@ module yr_sched
           has_ctx_q[t] <= 1'b0;
         end
 
-        // Free the context at the end of a spill and keep the cursor for the fill
+        // Free the context at the end of a spill, unless a new job has taken it over
         if (state_q[t] == J_SPILL && state_d[t] != J_SPILL) begin
-          ctx_busy_q[ctx_q[t]] <= 1'b0;
+          if (has_ctx_q[t]) ctx_busy_q[ctx_q[t]] <= 1'b0;
           has_ctx_q[t] <= 1'b0;
         end
         if (visit_end && visit_tenant == tenant_t'(t)) served_q[t] <= 1'b1;
@@ -758,6 +763,7 @@ module yr_sched
         cur_first_q[victim_tenant] <= ctx_first[victim_ctx];
       end
       if (claim) begin
+        if (ctx_busy_q[claim_ctx]) has_ctx_q[ctx_owner_q[claim_ctx]] <= 1'b0;
         ctx_q[claim_tenant] <= claim_ctx;
         ctx_busy_q[claim_ctx] <= 1'b1;
         ctx_owner_q[claim_ctx] <= claim_tenant;
@@ -936,7 +942,10 @@ module yr_sched
   `YR_ASSERT_STABLE(a_cmd_stable, cmd_valid_i, cmd_ready_o, cmd_i)
   `YR_ASSERT(a_fin_drained, fin_valid_o |-> (tickets[fin_o.ctx] == '0))
   `YR_ASSERT(a_fin_issued, fin_valid_o |-> issued_all[fin_o.ctx])
-  `YR_ASSERT(a_claim_free, claim |-> !ctx_busy_q[claim_ctx])
+  `YR_ASSERT(a_claim_free,
+             claim |-> (!ctx_busy_q[claim_ctx] || state_q[ctx_owner_q[claim_ctx]] == J_SPILL ||
+                        (spill_start && victim_ctx == claim_ctx)))
+  `YR_ASSERT_NEVER(a_page_in_spill, page_valid_o && spill_hold[page_o.ctx])
   `YR_ASSERT(a_rsp_one_job, rsp_valid_q |-> $onehot(rsp_hit))
   `YR_ASSERT_NEVER(a_fail_unowned, page_fail_valid_i && !ctx_busy_q[page_fail_i.ctx])
   `YR_ASSERT_NEVER(a_ticket_unowned, ticket_done_valid_i && !ctx_busy_q[ticket_done_i.ctx])

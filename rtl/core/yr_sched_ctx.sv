@@ -29,6 +29,7 @@ module yr_sched_ctx
     input logic    [NUM_CONTEXTS-1:0]               ctx_busy_i,
     input tenant_t [NUM_CONTEXTS-1:0]               ctx_owner_i,
     input logic    [NUM_CONTEXTS-1:0][TICKET_W-1:0] tickets_i,
+    input logic    [NUM_CONTEXTS-1:0][  TICKET_W:0] age_i,
     input logic    [NUM_CONTEXTS-1:0]               issued_all_i,
     input logic    [NUM_CONTEXTS-1:0]               ctx_first_i,
     input tenant_t                                  visit_tenant_i,
@@ -50,6 +51,7 @@ module yr_sched_ctx
     // Spills
     output logic    spill_start_o,
     output logic    [NUM_CONTEXTS-1:0] drain_o,
+    output logic    [NUM_CONTEXTS-1:0] spill_hold_o,
     output ctx_t    victim_ctx_o,
     output tenant_t victim_tenant_o,
     output logic    victim_data_o,
@@ -120,7 +122,15 @@ module yr_sched_ctx
 
   // Give a free context and the loader to a new job first, else to the spilled job of the next visit
   tenant_t new_tenant;
+  ctx_t free_ctx;
+  logic free_found;
   logic claim_ctx_found;
+  logic handover;
+  ctx_t handover_ctx;
+  logic spill_reading;
+  logic [NUM_CONTEXTS-1:0] spill_rows_left;
+  logic drain_valid_q;
+  ctx_t drain_ctx_q;
   logic fill_found;
   logic fill_allowed;
   logic load_busy;
@@ -128,12 +138,12 @@ module yr_sched_ctx
   tenant_t load_owner_q;
 
   always_comb begin
-    claim_ctx_o = '0;
-    claim_ctx_found = 1'b0;
+    free_ctx = '0;
+    free_found = 1'b0;
     for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
-      if (!ctx_busy_i[c]) begin
-        claim_ctx_o = ctx_t'(c);
-        claim_ctx_found = 1'b1;
+      if (!ctx_busy_i[c] && !spill_rows_left[c]) begin
+        free_ctx = ctx_t'(c);
+        free_found = 1'b1;
       end
     end
 
@@ -152,7 +162,9 @@ module yr_sched_ctx
 
   // Look-ahead fills stop while a new job is on its way
   assign fill_allowed = fill_found && (new_job_i == '0) && !new_pending_i;
+  assign claim_ctx_found = free_found || handover;
   assign claim_o = !load_busy && claim_ctx_found && ((new_job_i != '0) || fill_allowed);
+  assign claim_ctx_o = free_found ? free_ctx : handover_ctx;
   assign claim_fill_o = (new_job_i == '0);
   assign claim_tenant_o = claim_fill_o ? fill_tenant_o : new_tenant;
 
@@ -178,6 +190,9 @@ module yr_sched_ctx
       loading_q <= 1'b0;
     end
   end
+
+  logic load_mask_valid;
+  logic mask_hold;
 
   yr_sched_load u_load (
       .clk_i           (clk_i),
@@ -212,9 +227,9 @@ module yr_sched_ctx
       .q_wr_valid_o    (q_wr_valid_o),
       .q_wr_o          (q_wr_o),
       .q_wr_ready_i    (q_wr_ready_i),
-      .mask_wr_valid_o (mask_wr_valid_o),
+      .mask_wr_valid_o (load_mask_valid),
       .mask_wr_o       (mask_wr_o),
-      .mask_wr_ready_i (mask_wr_ready_i),
+      .mask_wr_ready_i (mask_wr_ready_i && !mask_hold),
       .stat_wr_valid_o (stat_wr_valid_o),
       .stat_wr_o       (stat_wr_o),
       .stat_wr_ready_i (stat_wr_ready_i),
@@ -223,25 +238,36 @@ module yr_sched_ctx
       .acc_wr_ready_i  (acc_wr_ready_i)
   );
 
+  // Keep a new job's mask rows out of a context until its spill has read every row, so that a
+  // spill that saves the mask rows never reads the new job's
+  assign mask_hold = spill_hold_o[mask_wr_o.ctx];
+  assign mask_wr_valid_o = load_mask_valid && !mask_hold;
+
   assign load_done_o  = loading_q && !load_busy;
   assign load_owner_o = load_owner_q;
 
-  // Spill a drained context whose visit has ended when a job waits and no context is free
+  // Spill a drained context whose visit has ended when a job waits and no context is free. For a
+  // new tenant any drained context qualifies, and so does the context marked to drain.
   logic spill_need;
   logic spill_want;
   logic spill_busy;
+  logic newcomer;
   logic [NUM_CONTEXTS-1:0] victim_ok;
   tenant_t spill_owner_q;
+
+  assign newcomer = (new_job_i != '0) || new_pending_i;
 
   always_comb begin
     victim_ok = '0;
     victim_ctx_o = '0;
     for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
       tenant_t owner;
+      logic marked;
       owner = ctx_owner_i[c];
+      marked = drain_valid_q && drain_ctx_q == ctx_t'(c);
       victim_ok[c] = ctx_busy_i[c] && streaming_i[owner] && tickets_i[c] == '0 &&
                      !issued_all_i[c] && !(visit_ctx_valid_i && visit_ctx_i == ctx_t'(c)) &&
-                     (served_i[owner] || visit_waiting_i);
+                     (served_i[owner] || visit_waiting_i || marked || newcomer);
       if (victim_ok[c]) victim_ctx_o = ctx_t'(c);
     end
   end
@@ -249,32 +275,118 @@ module yr_sched_ctx
   assign victim_tenant_o = ctx_owner_i[victim_ctx_o];
   assign victim_data_o = !ctx_first_i[victim_ctx_o];
   // Start freeing a context already at the doorbell of a new tenant, to save its dispatch time
-  assign spill_need = ((new_job_i != '0) || fill_found || new_pending_i) && !claim_ctx_found;
+  assign spill_need = ((new_job_i != '0) || fill_found || new_pending_i) && !free_found;
   assign spill_want = spill_need && !spill_busy && (in_spill_i == '0);
   assign spill_start_o = spill_want && (victim_ok != '0);
 
-  // Mark a served context to drain when no context is drained. Without the mark a context's last
-  // ticket tends to come back only when its next visit starts, so no victim would ever be found.
-  logic [NUM_CONTEXTS-1:0] drain_ok;
-  logic drain_found;
-  ctx_t drain_pick;
-  logic drain_valid_q;
-  ctx_t drain_ctx_q;
-  logic drain_keep;
+  // Hand the context being freed to a new job: at the spill start, or later while the spill runs.
+  // Setup writes only query and mask rows, so it may overlap the spill's reads, but its mask
+  // writes and the first page wait until the spill has read its last row (spill_hold_o).
+  logic freeing_q;
+  ctx_t freeing_ctx_q;
+  ctx_t spill_ctx_q;
 
-  always_comb begin
-    drain_ok   = '0;
-    drain_pick = '0;
-    for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
-      tenant_t owner;
-      owner = ctx_owner_i[c];
-      drain_ok[c] = ctx_busy_i[c] && streaming_i[owner] && !issued_all_i[c] &&
-                    !(visit_ctx_valid_i && visit_ctx_i == ctx_t'(c)) && served_i[owner];
-      if (drain_ok[c]) drain_pick = ctx_t'(c);
+  // A victim whose spill fails keeps the context to drain, so only a running spill hands over
+  logic freeing_ok;
+
+  assign freeing_ok = freeing_q && ctx_busy_i[freeing_ctx_q] &&
+                      in_spill_i[ctx_owner_i[freeing_ctx_q]];
+  assign handover_ctx = freeing_ok ? freeing_ctx_q : victim_ctx_o;
+  assign handover = (new_job_i != '0) && !free_found && (freeing_ok || spill_start_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freeing_q <= 1'b0;
+      freeing_ctx_q <= '0;
+    end else if (spill_start_o && !(claim_o && handover)) begin
+      freeing_q <= 1'b1;
+      freeing_ctx_q <= victim_ctx_o;
+    end else if ((claim_o && handover) || !freeing_ok) begin
+      freeing_q <= 1'b0;
     end
   end
 
-  assign drain_found = drain_ok != '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_ctx_q <= '0;
+    end else if (spill_start_o) begin
+      spill_ctx_q <= victim_ctx_o;
+    end
+  end
+
+  // Count the spill's accumulator row reads, which go in ascending order after the statistics and
+  // any other rows saved with them. A new job that took the context over uses only its own R rows,
+  // so its hold ends once the spill has read that many accumulator rows. Other claims wait for all.
+  logic [ROW_W:0] spill_rows_q;
+  logic [ROW_W:0] spill_reads_q;
+  logic [ROW_W:0] owner_rows_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_rows_q  <= '0;
+      spill_reads_q <= '0;
+    end else if (spill_start_o) begin
+      spill_rows_q  <= (ROW_W + 1)'(job_rows_m1_i[victim_tenant_o]) + (ROW_W + 1)'(1);
+      spill_reads_q <= '0;
+    end else if (acc_rd_valid_o && acc_rd_ready_i) begin
+      spill_reads_q <= spill_reads_q + (ROW_W + 1)'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_rows_q <= '0;
+    end else if (claim_o && handover) begin
+      owner_rows_q <= (ROW_W + 1)'(job_rows_m1_i[claim_tenant_o]) + (ROW_W + 1)'(1);
+    end else if (spill_start_o) begin
+      owner_rows_q <= (ROW_W + 1)'(job_rows_m1_i[victim_tenant_o]) + (ROW_W + 1)'(1);
+    end
+  end
+
+  assign spill_reading = spill_busy && (spill_reads_q != spill_rows_q);
+
+  always_comb begin
+    spill_rows_left = '0;
+    spill_hold_o = '0;
+    if (spill_reading) begin
+      spill_rows_left[spill_ctx_q] = 1'b1;
+      spill_hold_o[spill_ctx_q] = spill_reads_q < owner_rows_q;
+    end
+  end
+
+  // Mark a served context to drain when no context is drained. Without the mark a context's last
+  // ticket tends to come back only when its next visit starts, so no victim would ever be found.
+  // For a new tenant the mark goes on at its doorbell, also to a context whose visit has not ended
+  // and while another spill runs. The context whose last page is oldest is taken, because pages
+  // retire in order and its tickets come back first.
+  logic [NUM_CONTEXTS-1:0] drain_ok;
+  logic drain_found;
+  ctx_t drain_pick;
+  logic drain_keep;
+  logic drain_start;
+
+  always_comb begin
+    logic [TICKET_W:0] oldest;
+    drain_ok    = '0;
+    drain_pick  = '0;
+    drain_found = 1'b0;
+    oldest      = '0;
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      tenant_t owner;
+      owner = ctx_owner_i[c];
+      drain_ok[c] = ctx_busy_i[c] && streaming_i[owner] && !issued_all_i[c] &&
+                    !(visit_ctx_valid_i && visit_ctx_i == ctx_t'(c)) &&
+                    (served_i[owner] || newcomer);
+      if (drain_ok[c] && (!drain_found || age_i[c] > oldest)) begin
+        drain_pick  = ctx_t'(c);
+        drain_found = 1'b1;
+        oldest      = age_i[c];
+      end
+    end
+  end
+
+  assign drain_start = drain_found && !spill_start_o &&
+                       (spill_want || (newcomer && spill_need && !freeing_q));
   assign drain_keep = drain_valid_q && spill_need && !spill_start_o && ctx_busy_i[drain_ctx_q] &&
                       streaming_i[ctx_owner_i[drain_ctx_q]] && !issued_all_i[drain_ctx_q];
 
@@ -284,7 +396,7 @@ module yr_sched_ctx
       drain_ctx_q   <= '0;
     end else if (drain_valid_q) begin
       drain_valid_q <= drain_keep;
-    end else if (spill_want && !spill_start_o && drain_found) begin
+    end else if (drain_start) begin
       drain_valid_q <= 1'b1;
       drain_ctx_q   <= drain_pick;
     end
@@ -351,10 +463,14 @@ module yr_sched_ctx
   // Checks
   `YR_ASSERT(a_spill_drained,
              spill_start_o |-> (tickets_i[victim_ctx_o] == '0 && !issued_all_i[victim_ctx_o]))
-  `YR_ASSERT(a_claim_free, claim_o |-> !ctx_busy_i[claim_ctx_o])
+  `YR_ASSERT(a_claim_free, claim_o |-> (!ctx_busy_i[claim_ctx_o] || handover))
   `YR_ASSERT(a_claim_drained, claim_o |-> (tickets_i[claim_ctx_o] == '0))
   `YR_ASSERT(a_victim_streams, spill_start_o |-> streaming_i[victim_tenant_o])
   `YR_ASSERT(a_drain_needed, drain_valid_q |-> ctx_busy_i[drain_ctx_q])
-  `YR_ASSERT_NEVER(a_spill_and_claim, spill_start_o && claim_o && claim_ctx_o == victim_ctx_o)
+  `YR_ASSERT_NEVER(a_spill_and_claim, spill_start_o && claim_o && claim_fill_o &&
+                                      claim_ctx_o == victim_ctx_o)
+  `YR_ASSERT(a_handover_new_job,
+             (claim_o && ctx_busy_i[claim_ctx_o]) |-> (handover && !claim_fill_o))
+  `YR_ASSERT_NEVER(a_fill_in_spill, claim_o && claim_fill_o && spill_rows_left[claim_ctx_o])
 
 endmodule

@@ -9,7 +9,8 @@ module yr_sched_issue
     parameter int unsigned HOLD_PAGES = 3,
     localparam int unsigned TicketW = $clog2(MAX_PAGES + 1),
     localparam int unsigned TreePageW = $clog2(MAX_NODES / PAGE_TOKENS),
-    localparam int unsigned TreeCntW = TreePageW + 1
+    localparam int unsigned TreeCntW = TreePageW + 1,
+    localparam int unsigned AgeW = TicketW + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -44,6 +45,7 @@ module yr_sched_issue
     input  logic [NUM_CONTEXTS-1:0]                drain_i,
     output logic [NUM_CONTEXTS-1:0]                issued_all_o,
     output logic [NUM_CONTEXTS-1:0][  TicketW-1:0] tickets_o,
+    output logic [NUM_CONTEXTS-1:0][   AgeW-1:0] age_o,
     output logic [NUM_CONTEXTS-1:0]                first_o,
     output logic [NUM_CONTEXTS-1:0][    BLOCK_W:0] block_o,
     output logic [NUM_CONTEXTS-1:0][    BLOCK_W:0] prefix_left_o,
@@ -224,7 +226,7 @@ module yr_sched_issue
     if (jumpers != '0) begin
       pick = lowest(jumpers);
       pick_jump = 1'b1;
-    end else if (resume_valid_q && tenant_ready[resume_q]) begin
+    end else if (resume_valid_q && in_round[resume_q]) begin
       pick = resume_q;
       pick_resume = 1'b1;
     end else if (later != '0) begin
@@ -250,16 +252,25 @@ module yr_sched_issue
             cur_ctx_q <= ctx_of[pick];
             jump_q <= pick_jump;
             if (!pick_jump) resume_valid_q <= 1'b0;
-            visit_q <= pick_resume ? V_SERVE : V_CREDIT;
+            if (!pick_resume) begin
+              visit_q <= V_CREDIT;
+            end else begin
+              visit_q <= tenant_ready[pick] ? V_SERVE : V_WAIT;
+            end
           end
         end
         V_CREDIT: visit_q <= V_ADD;
         V_ADD: visit_q <= V_WAIT;
 
         // Serve once the tenant is resident. A visit that earns no positive deficit ends here,
-        // so that a spilled tenant is credited without a fill.
+        // so that a spilled tenant is credited without a fill. A newly backlogged tenant does not
+        // wait for the fill: the visit is put aside, already credited, and resumed after the jump.
         V_WAIT: begin
           if (!deficit_positive || !in_round[cur_q]) begin
+            visit_q <= V_PICK;
+          end else if (interrupt) begin
+            resume_valid_q <= 1'b1;
+            resume_q <= cur_q;
             visit_q <= V_PICK;
           end else if (tenant_ready[cur_q]) begin
             cur_ctx_q <= ctx_of[cur_q];
@@ -436,6 +447,27 @@ module yr_sched_issue
   end
 
   assign tickets_o = tickets_q;
+
+  // Count the pages loaded since each context's last page. Pages retire in load order, so the
+  // context with the largest count has its tickets back first. The count saturates past the
+  // page limit, where it no longer orders anything.
+  logic [NUM_CONTEXTS-1:0][AgeW-1:0] age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '1;
+    end else if (load) begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (cur_ctx_q == ctx_t'(c)) begin
+          age_q[c] <= '0;
+        end else if (age_q[c] != '1) begin
+          age_q[c] <= age_q[c] + AgeW'(1);
+        end
+      end
+    end
+  end
+
+  assign age_o = age_q;
   assign issued_all_o = issued_all_q;
   assign first_o = first_q;
   assign block_o = block_q;

@@ -96,6 +96,7 @@ module tb_sched;
     int fills;
     int spill_beats;
     int spill_bursts_open;
+    bit handed;
     bit err_injected;
     logic [ACC_ROW_BITS-1:0] exp_acc[MAX_ROWS];
     row_stat_t exp_stat[MAX_ROWS];
@@ -133,6 +134,7 @@ module tb_sched;
       fills = 0;
       spill_beats = 0;
       spill_bursts_open = 0;
+      handed = 0;
       err_injected = 0;
       foreach (q_done[r]) q_done[r] = 0;
       foreach (mask_done[r]) mask_done[r] = 0;
@@ -449,6 +451,8 @@ module tb_sched;
   job_c to_dispatch[$];
   job_c by_tenant[NUM_TENANTS];
   job_c ctx_owner[NUM_CONTEXTS];
+  job_c spilling[NUM_CONTEXTS];
+  int spill_acc_reads[NUM_CONTEXTS];
   job_c setup_job;
   job_c all_jobs[$];
 
@@ -492,6 +496,7 @@ module tb_sched;
   int seen_data_spills;
   int seen_refills;
   int seen_away_abort;
+  int seen_handovers;
   int seen_away_drain;
   int seen_spill_err;
   int seen_fill_err;
@@ -686,12 +691,12 @@ module tb_sched;
   endfunction
 
   // A job whose context was taken back: no ticket in flight, last page not issued, spill done
-  function automatic void check_spilled(job_c job, string how);
+  function automatic void check_spilled(job_c job, string how, bit running = 1'b0);
     if (inflight[job.ctx] != 0) fail($sformatf("job %0d spilled with tickets in flight (%s)", job.id, how));
     if (job.pages_issued >= job.pages.size()) fail($sformatf("job %0d spilled after its last page", job.id));
     if (job.fin_seen) fail($sformatf("job %0d spilled after finalize", job.id));
     if (!job.reserved) fail($sformatf("job %0d spilled before its reservation", job.id));
-    if (job.pages_issued > 0 && !job.err_injected) begin
+    if (job.pages_issued > 0 && !job.err_injected && !running) begin
       if (job.spill_beats != spill_beats_of(job) || job.spill_bursts_open != 0) begin
         fail($sformatf("job %0d context reused before its spill was written (%0d of %0d beats, %0d open)",
                        job.id, job.spill_beats, spill_beats_of(job), job.spill_bursts_open));
@@ -703,6 +708,31 @@ module tb_sched;
     job.away = 1;
     job.spill_beats = 0;
     seen_spills++;
+  endfunction
+
+  // A context taken over while its spill runs: the victim's checks, with the beats counted on
+  function automatic void hand_over(job_c owner, int ctx);
+    int beats = owner.spill_beats;
+    check_spilled(owner, "context taken over", 1'b1);
+    owner.spill_beats = beats;
+    owner.handed = 1;
+    spilling[ctx] = owner;
+    seen_handovers++;
+  endfunction
+
+  // The spill of a taken-over context must have read the rows a job uses before it uses them: a
+  // new job's own rows, and every row for a fill
+  function automatic void spill_read(int ctx, string what, job_c user);
+    job_c owner = spilling[ctx];
+    int need;
+    if (owner == null) return;
+    need = owner.rows;
+    if (user != null && user.fills == 0 && user.rows < need) need = user.rows;
+    if (owner.pages_issued > 0 && spill_acc_reads[ctx] < need) begin
+      fail($sformatf("%s in context %0d before the spill of job %0d read its rows (%0d of %0d)",
+                     what, ctx, owner.id, spill_acc_reads[ctx], need));
+    end
+    if (owner.pages_issued == 0 || spill_acc_reads[ctx] == owner.rows) spilling[ctx] = null;
   endfunction
 
   // Build a job with its tree, operands, expected pages and error plan
@@ -927,6 +957,17 @@ module tb_sched;
             fail("a fill began before the previous setup finished");
           end
           if (found.has_ctx) check_spilled(found, "fill");
+          if (found.handed) begin
+            if (spilling[found.ctx] == found) spill_read(found.ctx, "fill", null);
+            if (found.pages_issued > 0 && !found.err_injected &&
+                found.spill_beats != spill_beats_of(found)) begin
+              fail($sformatf("job %0d filled after %0d of %0d spill beats", found.id,
+                             found.spill_beats, spill_beats_of(found)));
+            end
+            found.handed = 0;
+            found.spill_beats = 0;
+          end
+          if (found.spill_bursts_open != 0) fail($sformatf("job %0d filled before its spill ended", found.id));
           if (!found.away) fail($sformatf("job %0d filled without a spill", found.id));
           setup_job = found;
           found.fills++;
@@ -993,7 +1034,7 @@ module tb_sched;
       if (job == null) begin
         fail("query row written with no setup");
       end else begin
-        take_ctx(job, int'(q_wr.ctx));
+        take_ctx(job, int'(q_wr.ctx), 1'b1);
         if (r >= job.rows || job.q_done[r]) fail($sformatf("query row %0d unexpected", r));
         else if (q_wr.data != row_data(job.q + addr_t'(ROW_BYTES * r)))
           fail($sformatf("query row %0d data", r));
@@ -1009,7 +1050,8 @@ module tb_sched;
       if (job == null) begin
         fail("mask row written with no setup");
       end else begin
-        take_ctx(job, int'(mask_wr.ctx));
+        take_ctx(job, int'(mask_wr.ctx), 1'b0);
+        spill_read(int'(mask_wr.ctx), "mask row", job);
         if (r >= job.rows || job.mask_done[r]) begin
           fail($sformatf("mask row %0d unexpected", r));
         end else if (!malformed(job) && mask_wr.mask != job.ancestors[r/job.grp]) begin
@@ -1023,11 +1065,18 @@ module tb_sched;
     end
   endtask
 
-  function automatic void take_ctx(job_c job, int ctx);
+  // A new job may write its query rows into a context whose spill still runs. Its mask rows and
+  // pages must wait until the spill has read the accumulator rows that the job uses.
+  function automatic void take_ctx(job_c job, int ctx, bit query_row);
     if (!job.has_ctx) begin
+      if (spilling[ctx] != null && spill_acc_reads[ctx] == spilling[ctx].rows) spilling[ctx] = null;
       if (ctx_owner[ctx] != null && ctx_owner[ctx] != job && ctx_owner[ctx].reserved &&
           !ctx_owner[ctx].retired) begin
-        check_spilled(ctx_owner[ctx], "context taken");
+        if (query_row && job.fills == 0 && spilling[ctx] == null) begin
+          hand_over(ctx_owner[ctx], ctx);
+        end else begin
+          check_spilled(ctx_owner[ctx], "context taken");
+        end
       end
       if (ctx_owner[ctx] != null) fail($sformatf("context %0d given to a second job", ctx));
       ctx_owner[ctx] = job;
@@ -1149,6 +1198,7 @@ module tb_sched;
           fail($sformatf("job %0d page %0d: %p, expected %p", job.id, job.pages_issued, page, want
                ));
         end
+        spill_read(job.ctx, "page", job);
         if (job.first_page_at < 0) job.first_page_at = cycle;
         job.last_page_at = cycle;
         if (job.away && job.has_ctx) job.away = 0;
@@ -1298,7 +1348,7 @@ module tb_sched;
           fail("spill write past the save area");
         if (int'(spill_req.addr[11:0]) + BEAT_BYTES * beats > 4096) fail("spill write crosses 4 KiB");
         if (spill_req.addr == save_base_of(t) + addr_t'(StatOffset)) begin
-          if (!job.has_ctx) fail("spill of a job without a context");
+          if (!job.has_ctx && !job.handed) fail("spill of a job without a context");
           if (inflight[job.ctx] != 0) fail("spill started with tickets in flight");
           if (job.pages_issued >= job.pages.size()) fail("spill started after the last page");
           job.spill_beats = 0;
@@ -1495,9 +1545,21 @@ module tb_sched;
     hold_prev = hold;
     page_valid_prev = page_valid;
 
+    // Count each spill's accumulator reads from its first statistics read, and forget a spill of
+    // the same context that has read all its rows
+    if (stat_rd_valid && stat_rd_ready && stat_rd.row == '0) begin
+      spill_read(int'(stat_rd.ctx), "next spill", null);
+      spill_acc_reads[stat_rd.ctx] = 0;
+    end
+    if (acc_rd_valid && acc_rd_ready) spill_acc_reads[acc_rd.ctx]++;
+
     // No spill read or fill write meets a context with tickets in flight
     if (stat_rd_valid && inflight[stat_rd.ctx] != 0) fail("spill reads a context in use");
-    if (acc_rd_valid && inflight[acc_rd.ctx] != 0) fail("spill reads a context in use");
+    if (acc_rd_valid && inflight[acc_rd.ctx] != 0 &&
+        !(spilling[acc_rd.ctx] != null && ctx_owner[acc_rd.ctx] != null &&
+          int'(acc_rd.row) >= ctx_owner[acc_rd.ctx].rows)) begin
+      fail("spill reads a row in use");
+    end
     if (stat_wr_valid && inflight[stat_wr.ctx] != 0) fail("fill writes a context in use");
     if (acc_wr_valid && inflight[acc_wr.ctx] != 0) fail("fill writes a context in use");
     if (q_wr_valid && inflight[q_wr.ctx] != 0) fail("query load into a context in use");
@@ -1619,6 +1681,8 @@ module tb_sched;
     setup_job  = null;
     foreach (by_tenant[t]) by_tenant[t] = null;
     foreach (ctx_owner[c]) ctx_owner[c] = null;
+    foreach (spilling[c]) spilling[c] = null;
+    foreach (spill_acc_reads[c]) spill_acc_reads[c] = 0;
     foreach (inflight[c]) begin
       inflight[c] = 0;
       inflight_start[c] = 0;
@@ -1895,12 +1959,14 @@ module tb_sched;
              checked_rows - checked_before);
     $display("spill: %0d spill-write errors, %0d fill-read errors, %0d aborts and %0d FREEs of a spilled job",
              seen_spill_err, seen_fill_err, seen_away_abort, seen_away_drain);
+    $display("spill: %0d contexts taken over by a new job while their spill ran", seen_handovers);
     if (seen_data_spills == 0 || seen_refills == 0) fail("no context was spilled and filled");
     if (spill_events < seen_spills || fill_events != seen_refills)
       fail("spill or fill events do not match the spills and fills");
     if (seen_spill_err == 0 || seen_fill_err == 0) fail("no spill or fill error was injected");
     if (seen_away_abort == 0) fail("no job failed while spilled");
     if (seen_away_drain == 0) fail("no FREE met a spilled job");
+    if (seen_handovers == 0) fail("no context was taken over while its spill ran");
   endtask
 
   // Reset while a spill is being written or a fill is being read
@@ -1969,6 +2035,7 @@ module tb_sched;
     seen_data_spills = 0;
     seen_refills = 0;
     seen_away_abort = 0;
+    seen_handovers = 0;
     seen_away_drain = 0;
     seen_spill_err = 0;
     seen_fill_err = 0;
