@@ -140,8 +140,9 @@ them as XFAIL until then. The unit testbenches named here pass.
        context is free. A fill already running is not stopped (see the known issues).
      - Cases ``sched_start_latency`` (three newly backlogged tenants, one after the other, with
        all four contexts busy at 500-cycle latency and 10% R stalls, each timed from its doorbell
-       to its first array cycle against 2,500 cycles, run by ``make perf``) and
-       ``review_start_latency`` (see R3-1), both failing
+       to its first array cycle against 2,500 cycles, run by ``make perf``), which still fails
+       at 3,344 cycles (see the known issues), and ``review_start_latency`` (see R3-1), which
+       passes
    * - DR-13
      - The plan read "within 5% of its weight share" as 5 percentage points, which passes a
        weight-1 tenant that gets nothing in a window. Read as written, the target cannot be met
@@ -233,10 +234,14 @@ them as XFAIL until then. The unit testbenches named here pass.
        query and mask rows, which a spill does not read, and hold its first page until the spill
        has read the last accumulator row. The start then comes at the later of the victim's drain
        and spill reads, counted from the doorbell (about 770 and 1,248), and the fetch, setup
-       and first page (about 1,550), near 2,020 cycles. A context kept free for newcomers while tenants outnumber contexts also meets the
-       target, at the cost of one streaming context.
-     - Case ``review_start_latency`` (the same one-node TREE alone passes the same check). It
-       still fails after a context is marked to drain for a new tenant, see the known issues
+       and first page (about 1,550), near 2,020 cycles. A context kept free for newcomers while
+       tenants outnumber contexts also meets the target, at the cost of one streaming context.
+       Built as proposed, with the victim chosen as the context whose last page is oldest, the
+       new job's mask writes held as well as its first page, and the hold ended once the spill
+       has read the new job's own R accumulator rows. The estimate leaves out the first page's
+       500 cycles of read latency after the hold, so a 64-row newcomer still misses.
+     - Case ``review_start_latency`` (the same one-node TREE alone passes the same check), which
+       passes. Unit ``sched`` checks the hold and the claims of a context being spilled
    * - R3-2
      - Six tenants each send one 64-row TREE (16 nodes, 4 heads) over a 512-token prefix at 200
        to 300 cycles of read and write latency, nothing else running. No TREE completes and the

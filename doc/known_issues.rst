@@ -30,13 +30,41 @@ Failing cases
   here needs the arrays to take groups of different pages in any order, which changes the page
   tickets of the scheduler.
 * ``sched_start_latency``: with four tenants' 64-row jobs in the four contexts, a fifth tenant's
-  first array cycle comes 16,496 cycles after its doorbell against 2,500 (16,980 in the last run
-  of ``make test``). A context is now
-  spilled for it (before, none was, and it waited 104,535 cycles for a job to retire), but where
-  the remaining time goes has not been traced. Reading ``yr_sched_issue`` shows one candidate: a
-  visit that waits in ``V_WAIT`` for a spilled tenant's fill does not give way to a newly
-  backlogged tenant, so the new job's first page can wait for a spill and a fill of another job.
-  Whether this is where the time goes has not been checked by a run.
+  64-row job has its first array cycle 3,344 cycles after its doorbell against 2,500 (16,980
+  before the new job could take over a context being spilled). A trace of the AXI port in that
+  run, counted from the doorbell, shows where the time goes:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Cycle
+       - Event
+     * - 33
+       - Descriptor read. The TREE is seen in fetch and a victim is marked to drain.
+     * - 642
+       - The victim has drained. Its spill starts, the new job takes its context over and reads
+         ``par`` and its 64 query rows (data in by about 1,750).
+     * - 834 to 2,205
+       - The spill writes 32 statistics beats and 1,024 accumulator beats. The last accumulator
+         row is read at about 2,250, which ends the hold of the mask writes and the first page.
+     * - 2,466
+       - First read of the new job's first page, after its setup, reservation and jump.
+     * - 3,344
+       - First array cycle, 500 cycles of latency later and behind one page of another context.
+
+  The spill's reads of 64 rows cannot end before about 1,250 cycles after it starts (64
+  statistics rows at one every three cycles, then 1,008 beats written before the last row is
+  taken), and the first page then needs its full read latency, so with the victim drained after
+  about 600 cycles the start cannot come before about 2,400 even with the setup and reservation
+  done early and no page ahead in the arrays. Two smaller steps were found but not built: end the
+  mask-write hold after the spill's first phase (the mask rows are read there or not at all), so
+  that setup and reservation finish before the hold ends, and load no page of another context
+  in the few hundred cycles before the new job's first page. Meeting 2,500 with margin needs the
+  arrays to hold the new job's first group until the spill has read each row, so that the first
+  page's read latency overlaps the spill, or a context kept free while tenants outnumber
+  contexts (design review R3-1). Before the context takeover the victim's drain took about 1,000
+  cycles (3,688 cycles in all), and choosing the context whose last page is oldest brought it to
+  about 600.
 * ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 27.3%
   against 5% (tenant 14 at weight 3 got 5.45% of the array cycles against 7.5%), and the worst
   deviation 2.05 percentage points. No tenant went without service in any window. This is the
@@ -49,14 +77,10 @@ Failing cases
 Failing cases of spill and fill
 -------------------------------
 
-These cases come from the design review of spill and fill (rows R3-1 to R3-3) and fail against
-the design as it stands. The scheduler change that marks a context to drain when a new tenant
-arrives (a second attempt at R3-1) did not make ``review_start_latency`` pass.
+These cases come from the design review of spill and fill (rows R3-2 and R3-3) and fail against
+the design as it stands. ``review_start_latency`` (R3-1) passes since a new job takes over a
+context as its spill starts.
 
-* ``review_start_latency``: a tenant whose TREE arrives while four 64-row jobs stream at 500
-  cycles of latency gets no spill. Its job waits for one of the four to retire, so its first array
-  cycle comes tens of thousands of cycles after the doorbell, against 2,500. The same one-node TREE
-  with a context free starts in time.
 * ``review_spill_six``: six 64-row jobs over 512-token prefixes at 200 to 300 cycles of latency
   hang, and no TREE completes within the 300,000-cycle progress watchdog. This is a hang of the
   scheduler with more jobs than contexts, and it is still there after the scheduler's last

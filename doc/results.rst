@@ -54,9 +54,15 @@ Targets
    * - Start of a newly backlogged tenant, all four contexts busy, 500-cycle latency, 10% R
        stalls
      - within 2,500 cycles of its doorbell
-     - 16,496 cycles (upper bound, polled every 8 cycles or less). A busy context is spilled for
-       the tenant, but the start is still late. Missed, see the known issues
+     - 3,344 cycles for a 64-row job (upper bound, polled every 8 cycles or less), against
+       16,980 before a new job could take over a context being spilled. Missed, see the known
+       issues
      - ``make perf`` (case ``sched_start_latency``)
+   * - Start of a one-node TREE of a newly backlogged tenant, alone and with four 64-row jobs
+       streaming, 500-cycle latency
+     - ``ARRAY_CYCLES`` reads 1 at 2,500 cycles after its doorbell
+     - met in both parts
+     - ``make test-top`` (case ``review_start_latency``)
 
 Scheduler shares
 ----------------
