@@ -65,14 +65,26 @@ Failing cases
   contexts (design review R3-1). Before the context takeover the victim's drain took about 1,000
   cycles (3,688 cycles in all), and choosing the context whose last page is oldest brought it to
   about 600.
-* ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 27.3%
-  against 5% (tenant 14 at weight 3 got 5.45% of the array cycles against 7.5%), and the worst
-  deviation 2.05 percentage points. No tenant went without service in any window. This is the
-  miss that the design review predicted for the relative target (DR-13). With 16 tenants on four
-  contexts nearly every visit costs a spill and a fill, about 1,568 read beats for one 64-row
-  page of 256, so a window holds only a few rounds and one page more or less is a large part of
-  a small share. The run stops at the missed target, so this case's drain, its last bit-for-bit
-  comparisons, its golden scores and its final check were not run.
+* ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 28.3%
+  against 5% (tenant 14 at weight 3 got 5.38% of the array cycles against 7.5%), and the worst
+  deviation 2.12 percentage points. No tenant went without service in any window. The best figure
+  so far is 27.3%, measured before a new job could take over a context being spilled. The
+  takeover and the visit that gives way in ``V_WAIT`` do not change it beyond the spread between
+  runs. This is the miss that the design review predicted for the relative target (DR-13), and
+  the arithmetic that limits it is as follows. With 16 tenants on four contexts at least 12 of
+  every 16 visits need a fill, and the one loader runs one fill at a time, about 1,570 read
+  beats and 2,000 cycles or more for a 64-row job at 500 cycles of latency. A round therefore
+  takes about 35,000 cycles whatever the quantum, and a tenant's service in a window moves by one
+  visit when a window edge shifts, which is about one round in 200,000 cycles, or 15% to 18% of
+  its share, and more when a spill or a jump moves a visit across the edge. Visits of several
+  pages with the deficit carried hide the fills behind the stream but lengthen the round by the
+  same time, so the step per window grows. A visit order that alternates the direction of the
+  round keeps the last four tenants of one round resident for the first visits of the next and
+  saves at most 4 fills in 16, which leaves the step near 13%. Meeting 5% needs a round of about
+  10,000 cycles, so fills three to four times faster than the read path gives the loader. Neither
+  the alternating order nor a larger quantum was built and measured. The run stops at the missed
+  target, so this case's drain, its last bit-for-bit comparisons, its golden scores and its
+  final check were not run.
 
 Failing cases of spill and fill
 -------------------------------

@@ -47,9 +47,9 @@ Targets
      - ``make test-top``
    * - Fairness, 16 tenants at weights 1 to 4
      - within 5% of the weight share per 200,000-cycle window
-     - worst relative deviation 27.3% (tenant 14 at weight 3, 5.45% of the array cycles against
-       7.5%), worst deviation 2.05 percentage points, no tenant without service in any of the 20
-       windows. Missed, see the known issues
+     - worst relative deviation 28.3% (tenant 14 at weight 3, 5.38% of the array cycles against
+       7.5%), worst deviation 2.12 percentage points, no tenant without service in any of the 20
+       windows. 27.3% and 2.05 points before the context takeover. Missed, see the known issues
      - ``make perf`` (case ``sched_fairness``)
    * - Start of a newly backlogged tenant, all four contexts busy, 500-cycle latency, 10% R
        stalls
