@@ -586,8 +586,10 @@ cycles without a handshake.
 ``make test-sched`` runs seed 1 in the simulator with four states, seeds 1 to 3 in the simulator
 from a random two-state start, and seeds 1 to 3 in Verilator, and all seven runs pass. The
 16-tenant spill phase fails the first fill of a job planned without an error when no planned
-fill-read error has been injected by then, so every run exercises one. The figures below are
-over the seven runs.
+fill-read error has been injected by then. In the same way it FREEs the sequence of the first
+spilled job without an error when no FREE has met a spilled job, and fails the draft rows of the
+first such job when no planned draft-row error has met a spilled job, so every run exercises all
+three. The figures below are over the seven runs.
 
 .. list-table::
    :header-rows: 1
@@ -602,12 +604,15 @@ over the seven runs.
      - 9,216 against 17,408 in every run
      - at most 1.1 times the long job
    * - Newly backlogged tenant, reservation to first page
-     - 97 to 113 cycles
+     - 86 to 119 cycles
      - at most 400 cycles (a page takes 256)
    * - Spills and fills in the two spill phases
-     - 1,786 to 2,502 spills, 1,927 to 2,472 finalized rows compared per run
+     - 1,879 to 2,449 spills, 1,732 to 2,501 finalized rows compared per run
      - at least one spill and fill, one spill-write and one fill-read error, one draft-row
        failure and one FREE of a spilled job, events equal to the fills seen
+   * - Contexts taken over by a new job while their spill ran
+     - 52 to 60 per run
+     - at least one per run
 
 The planted faults below were run before spill and fill were added, and have not been run again
 since.
@@ -616,6 +621,11 @@ Ten planted faults were each caught by the testbench: no hold limit, no total li
 check, no READING update, finalize without drained tickets, credit without the weight, a jump that
 is never used up, a wrong mask row count per node, aborts that do not stop the stream, and a wrong
 token count on the last tree page.
+
+The scheduler's rows of the planted-fault table (M52 in ``yr_sched_ctx``, M53 and M54 in
+``yr_sched_spill``) were run on the design with the context takeover by ``dv/mutants/run.sh
+M52 M53 M54`` and all three were killed by seed 1 of ``test-sched``. The machine was shared, so
+the run took one job and a time limit of 1,200 seconds (``MUTANT_TIMEOUT``) instead of 300.
 
 With spill and fill built, the top-level harness was run on ``dr6_many_tenants``,
 ``spill_errors``, ``spill_ten_short``, ``target_read_beats``, ``serving_step``,

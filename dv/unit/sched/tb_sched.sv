@@ -501,6 +501,8 @@ module tb_sched;
   int seen_spill_err;
   int seen_fill_err;
   bit fill_err_owed;
+  bit free_away_owed;
+  bit abort_away_owed;
   int checked_rows;
   int spill_events;
   int fill_events;
@@ -1034,7 +1036,7 @@ module tb_sched;
       if (job == null) begin
         fail("query row written with no setup");
       end else begin
-        take_ctx(job, int'(q_wr.ctx), 1'b1);
+        take_ctx(job, int'(q_wr.ctx));
         if (r >= job.rows || job.q_done[r]) fail($sformatf("query row %0d unexpected", r));
         else if (q_wr.data != row_data(job.q + addr_t'(ROW_BYTES * r)))
           fail($sformatf("query row %0d data", r));
@@ -1050,7 +1052,7 @@ module tb_sched;
       if (job == null) begin
         fail("mask row written with no setup");
       end else begin
-        take_ctx(job, int'(mask_wr.ctx), 1'b0);
+        take_ctx(job, int'(mask_wr.ctx));
         spill_read(int'(mask_wr.ctx), "mask row", job);
         if (r >= job.rows || job.mask_done[r]) begin
           fail($sformatf("mask row %0d unexpected", r));
@@ -1066,13 +1068,14 @@ module tb_sched;
   endtask
 
   // A new job may write its query rows into a context whose spill still runs. Its mask rows and
-  // pages must wait until the spill has read the accumulator rows that the job uses.
-  function automatic void take_ctx(job_c job, int ctx, bit query_row);
+  // pages must wait until the spill has read the accumulator rows that the job uses, which the
+  // callers check.
+  function automatic void take_ctx(job_c job, int ctx);
     if (!job.has_ctx) begin
       if (spilling[ctx] != null && spill_acc_reads[ctx] == spilling[ctx].rows) spilling[ctx] = null;
       if (ctx_owner[ctx] != null && ctx_owner[ctx] != job && ctx_owner[ctx].reserved &&
           !ctx_owner[ctx].retired) begin
-        if (query_row && job.fills == 0 && spilling[ctx] == null) begin
+        if (job.fills == 0 && spilling[ctx] == null) begin
           hand_over(ctx_owner[ctx], ctx);
         end else begin
           check_spilled(ctx_owner[ctx], "context taken");
@@ -1144,6 +1147,14 @@ module tb_sched;
         scratch_event_t ev = scratch_events[i];
         job_c job = job_of_seq(ev.seq);
         scratch_events.delete(i);
+        // Fail the draft rows of the first clean job found spilled, if no planned draft-row error
+        // has met a spilled job
+        if (abort_away_owed && seen_away_abort == 0 && job != null && ev.kind == SCRATCH_WRITTEN &&
+            ev.status == ST_OK && job.away && job.err == ERR_NONE && !job.drain) begin
+          job.err = ERR_WRITTEN;
+          job.want_status = ST_AXI_ERROR;
+          ev.status = ST_AXI_ERROR;
+        end
         n_scratch_rsp_valid = 1'b1;
         n_scratch_rsp = '{seq: ev.seq, event_kind: ev.kind, status: ev.status};
         if (job == null) begin
@@ -1417,9 +1428,14 @@ module tb_sched;
       if (!(upd.unless_draining && lock_before == LOCK_DRAINING)) locks[upd.seq] = upd.entry.lock;
     end
 
-    // A FREE takes over a READING sequence of a job planned to drain
+    // A FREE takes over a READING sequence of a job planned to drain. Where a phase owes a FREE
+    // of a spilled job and none has come by chance, the first spilled job without an error gets one.
     for (int t = 0; t < NUM_TENANTS; t++) begin
       job_c job = by_tenant[t];
+      if (job != null && free_away_owed && seen_away_drain == 0 && job.away && job.err == ERR_NONE &&
+          !job.aborted && locks[job.seq] == LOCK_READING) begin
+        job.drain = 1;
+      end
       if (job != null && job.drain && !job.drained && locks[job.seq] == LOCK_READING) begin
         locks[job.seq] = LOCK_DRAINING;
         job.drained = 1;
@@ -1952,8 +1968,12 @@ module tb_sched;
     longint checked_before = checked_rows;
     phase_spill(40, 10, "40 jobs arriving at random on 10 tenants");
     fill_err_owed = 1;
+    free_away_owed = 1;
+    abort_away_owed = 1;
     phase_spill(30, 16, "30 jobs arriving at random on 16 tenants");
     fill_err_owed = 0;
+    free_away_owed = 0;
+    abort_away_owed = 0;
     $display("spill: %0d spills (%0d with data), %0d fills, events %0d and %0d, %0d rows checked",
              seen_spills, seen_data_spills, seen_refills, spill_events, fill_events,
              checked_rows - checked_before);
@@ -2040,6 +2060,8 @@ module tb_sched;
     seen_spill_err = 0;
     seen_fill_err = 0;
     fill_err_owed = 0;
+    free_away_owed = 0;
+    abort_away_owed = 0;
     checked_rows = 0;
     spill_events = 0;
     fill_events = 0;
