@@ -672,10 +672,11 @@ that design, and the other top-level cases have not been run again since the sch
 measurements were added to the harness.
 
 On the design in which a new job takes over a context being spilled, ``review_start_latency``,
-``serving_step``, ``weight_zero``, ``spill_last_page`` and ``spill_free_abort`` pass, and
-``sched_start_latency`` (3,344 cycles) and ``sched_fairness`` (28.3%) fail as listed in the known
-issues. ``review_free_spilled``, ``spill_ten_short``, ``random_mix``, ``sched_blocked_rings``,
-``sched_short_jobs`` and ``sched_few_rows`` were not run on that design.
+``serving_step``, ``weight_zero``, ``spill_last_page``, ``spill_free_abort``,
+``review_free_spilled`` and ``spill_ten_short`` pass, and ``sched_start_latency`` (3,344 cycles)
+and ``sched_fairness`` (28.3%) fail as listed in the known issues. ``random_mix``,
+``sched_blocked_rings``, ``sched_short_jobs`` and ``sched_few_rows`` were not run on that
+design.
 
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
