@@ -47,16 +47,22 @@ Targets
      - ``make test-top``
    * - Fairness, 16 tenants at weights 1 to 4
      - within 5% of the weight share per 200,000-cycle window
-     - worst relative deviation 27.3% (tenant 14 at weight 3, 5.45% of the array cycles against
-       7.5%), worst deviation 2.05 percentage points, no tenant without service in any of the 20
-       windows. Missed, see the known issues
+     - worst relative deviation 28.3% (tenant 14 at weight 3, 5.38% of the array cycles against
+       7.5%), worst deviation 2.12 percentage points, no tenant without service in any of the 20
+       windows. 27.3% and 2.05 points before the context takeover. Missed, see the known issues
      - ``make perf`` (case ``sched_fairness``)
    * - Start of a newly backlogged tenant, all four contexts busy, 500-cycle latency, 10% R
        stalls
      - within 2,500 cycles of its doorbell
-     - 16,496 cycles (upper bound, polled every 8 cycles or less). A busy context is spilled for
-       the tenant, but the start is still late. Missed, see the known issues
+     - 3,344 cycles for a 64-row job (upper bound, polled every 8 cycles or less), against
+       16,980 before a new job could take over a context being spilled. Missed, see the known
+       issues
      - ``make perf`` (case ``sched_start_latency``)
+   * - Start of a one-node TREE of a newly backlogged tenant, alone and with four 64-row jobs
+       streaming, 500-cycle latency
+     - ``ARRAY_CYCLES`` reads 1 at 2,500 cycles after its doorbell
+     - met in both parts
+     - ``make test-top`` (case ``review_start_latency``)
 
 Scheduler shares
 ----------------

@@ -870,10 +870,6 @@ format limits were run on 2 jobs with one build of the engine
 ``make test-top``), each with the seed in its file, together with ``serving_step``,
 ``lite_protection`` and ``cq_flow_control`` against the changed register driver. All pass. On a
 machine shared with other builds each took 25 to 160 seconds.
-The ``spill_mix_*`` cases were added later and run on the design as it stands, one or two at a
-time from one build, and all ten pass with every output within 2 BF16 ulps. The table gives their
-lengths and the spills and fills counted. On the shared machine each took 70 to 280 seconds,
-more than the minute they were written for.
 
 .. list-table::
    :header-rows: 1
@@ -918,6 +914,17 @@ more than the minute they were written for.
 No failure of the engine was found by these cases. Two further runs, not kept as cases, also
 passed: a serving step at 3,000 to 5,000 cycles of read latency with whole bursts as they fall
 due, and the same step with 90% stalls on R, AR, AW and W and on the register responses.
+
+The ``spill_mix_*`` cases were added later and run on the design as it stands, one or two at a
+time from one build, and all ten pass with every output within 2 BF16 ulps. The table gives their
+lengths and the spills and fills counted. On the shared machine each took 70 to 280 seconds,
+more than the minute they were written for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycles
      - Spills and fills
    * - ``spill_mix_sequences``
      - 122,440
@@ -949,6 +956,13 @@ due, and the same step with 90% stalls on R, AR, AW and W and on the register re
    * - ``spill_mix_shapes``
      - 113,230
      - 17 and 17
+
+On the design in which a new job takes over a context being spilled, ``review_start_latency``,
+``serving_step``, ``weight_zero``, ``spill_last_page``, ``spill_free_abort``,
+``review_free_spilled`` and ``spill_ten_short`` pass, and ``sched_start_latency`` (3,344 cycles)
+and ``sched_fairness`` (28.3%) fail as listed in the known issues. ``random_mix``,
+``sched_blocked_rings``, ``sched_short_jobs`` and ``sched_few_rows`` were not run on that
+design.
 
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -97,6 +97,7 @@ module tb_sched;
     int fills;
     int spill_beats;
     int spill_bursts_open;
+    bit handed;
     bit err_injected;
     logic [ACC_ROW_BITS-1:0] exp_acc[MAX_ROWS];
     row_stat_t exp_stat[MAX_ROWS];
@@ -134,6 +135,7 @@ module tb_sched;
       fills = 0;
       spill_beats = 0;
       spill_bursts_open = 0;
+      handed = 0;
       err_injected = 0;
       foreach (q_done[r]) q_done[r] = 0;
       foreach (mask_done[r]) mask_done[r] = 0;
@@ -452,6 +454,8 @@ module tb_sched;
   job_c to_dispatch[$];
   job_c by_tenant[NUM_TENANTS];
   job_c ctx_owner[NUM_CONTEXTS];
+  job_c spilling[NUM_CONTEXTS];
+  int spill_acc_reads[NUM_CONTEXTS];
   job_c setup_job;
   job_c all_jobs[$];
 
@@ -499,11 +503,13 @@ module tb_sched;
   int seen_data_spills;
   int seen_refills;
   int seen_away_abort;
+  int seen_handovers;
   int seen_away_drain;
   int seen_spill_err;
   int seen_fill_err;
   bit fill_err_owed;
-  bit drain_away_owed;
+  bit free_away_owed;
+  bit abort_away_owed;
   int checked_rows;
   int spill_events;
   int fill_events;
@@ -694,12 +700,12 @@ module tb_sched;
   endfunction
 
   // A job whose context was taken back: no ticket in flight, last page not issued, spill done
-  function automatic void check_spilled(job_c job, string how);
+  function automatic void check_spilled(job_c job, string how, bit running = 1'b0);
     if (inflight[job.ctx] != 0) fail($sformatf("job %0d spilled with tickets in flight (%s)", job.id, how));
     if (job.pages_issued >= job.pages.size()) fail($sformatf("job %0d spilled after its last page", job.id));
     if (job.fin_seen) fail($sformatf("job %0d spilled after finalize", job.id));
     if (!job.reserved) fail($sformatf("job %0d spilled before its reservation", job.id));
-    if (job.pages_issued > 0 && !job.err_injected) begin
+    if (job.pages_issued > 0 && !job.err_injected && !running) begin
       if (job.spill_beats != spill_beats_of(job) || job.spill_bursts_open != 0) begin
         fail($sformatf("job %0d context reused before its spill was written (%0d of %0d beats, %0d open)",
                        job.id, job.spill_beats, spill_beats_of(job), job.spill_bursts_open));
@@ -711,6 +717,31 @@ module tb_sched;
     job.away = 1;
     job.spill_beats = 0;
     seen_spills++;
+  endfunction
+
+  // A context taken over while its spill runs: the victim's checks, with the beats counted on
+  function automatic void hand_over(job_c owner, int ctx);
+    int beats = owner.spill_beats;
+    check_spilled(owner, "context taken over", 1'b1);
+    owner.spill_beats = beats;
+    owner.handed = 1;
+    spilling[ctx] = owner;
+    seen_handovers++;
+  endfunction
+
+  // The spill of a taken-over context must have read the rows a job uses before it uses them: a
+  // new job's own rows, and every row for a fill
+  function automatic void spill_read(int ctx, string what, job_c user);
+    job_c owner = spilling[ctx];
+    int need;
+    if (owner == null) return;
+    need = owner.rows;
+    if (user != null && user.fills == 0 && user.rows < need) need = user.rows;
+    if (owner.pages_issued > 0 && spill_acc_reads[ctx] < need) begin
+      fail($sformatf("%s in context %0d before the spill of job %0d read its rows (%0d of %0d)",
+                     what, ctx, owner.id, spill_acc_reads[ctx], need));
+    end
+    if (owner.pages_issued == 0 || spill_acc_reads[ctx] == owner.rows) spilling[ctx] = null;
   endfunction
 
   // Build a job with its tree, operands, expected pages and error plan
@@ -935,6 +966,17 @@ module tb_sched;
             fail("a fill began before the previous setup finished");
           end
           if (found.has_ctx) check_spilled(found, "fill");
+          if (found.handed) begin
+            if (spilling[found.ctx] == found) spill_read(found.ctx, "fill", null);
+            if (found.pages_issued > 0 && !found.err_injected &&
+                found.spill_beats != spill_beats_of(found)) begin
+              fail($sformatf("job %0d filled after %0d of %0d spill beats", found.id,
+                             found.spill_beats, spill_beats_of(found)));
+            end
+            found.handed = 0;
+            found.spill_beats = 0;
+          end
+          if (found.spill_bursts_open != 0) fail($sformatf("job %0d filled before its spill ended", found.id));
           if (!found.away) fail($sformatf("job %0d filled without a spill", found.id));
           setup_job = found;
           found.fills++;
@@ -1018,6 +1060,7 @@ module tb_sched;
         fail("mask row written with no setup");
       end else begin
         take_ctx(job, int'(mask_wr.ctx));
+        spill_read(int'(mask_wr.ctx), "mask row", job);
         if (r >= job.rows || job.mask_done[r]) begin
           fail($sformatf("mask row %0d unexpected", r));
         end else if (!malformed(job) && mask_wr.mask != job.ancestors[r/job.grp]) begin
@@ -1031,11 +1074,19 @@ module tb_sched;
     end
   endtask
 
+  // A new job may write its query rows into a context whose spill still runs. Its mask rows and
+  // pages must wait until the spill has read the accumulator rows that the job uses, which the
+  // callers check.
   function automatic void take_ctx(job_c job, int ctx);
     if (!job.has_ctx) begin
+      if (spilling[ctx] != null && spill_acc_reads[ctx] == spilling[ctx].rows) spilling[ctx] = null;
       if (ctx_owner[ctx] != null && ctx_owner[ctx] != job && ctx_owner[ctx].reserved &&
           !ctx_owner[ctx].retired) begin
-        check_spilled(ctx_owner[ctx], "context taken");
+        if (job.fills == 0 && spilling[ctx] == null) begin
+          hand_over(ctx_owner[ctx], ctx);
+        end else begin
+          check_spilled(ctx_owner[ctx], "context taken");
+        end
       end
       if (ctx_owner[ctx] != null) fail($sformatf("context %0d given to a second job", ctx));
       ctx_owner[ctx] = job;
@@ -1103,6 +1154,14 @@ module tb_sched;
         scratch_event_t ev = scratch_events[i];
         job_c job = job_of_seq(ev.seq);
         scratch_events.delete(i);
+        // Fail the draft rows of the first clean job found spilled, if no planned draft-row error
+        // has met a spilled job
+        if (abort_away_owed && seen_away_abort == 0 && job != null && ev.kind == SCRATCH_WRITTEN &&
+            ev.status == ST_OK && job.away && job.err == ERR_NONE && !job.drain) begin
+          job.err = ERR_WRITTEN;
+          job.want_status = ST_AXI_ERROR;
+          ev.status = ST_AXI_ERROR;
+        end
         n_scratch_rsp_valid = 1'b1;
         n_scratch_rsp = '{seq: ev.seq, event_kind: ev.kind, status: ev.status};
         if (job == null) begin
@@ -1157,6 +1216,7 @@ module tb_sched;
           fail($sformatf("job %0d page %0d: %p, expected %p", job.id, job.pages_issued, page, want
                ));
         end
+        spill_read(job.ctx, "page", job);
         if (job.first_page_at < 0) job.first_page_at = cycle;
         job.last_page_at = cycle;
         if (job.away && job.has_ctx) job.away = 0;
@@ -1306,7 +1366,7 @@ module tb_sched;
           fail("spill write past the save area");
         if (int'(spill_req.addr[11:0]) + BEAT_BYTES * beats > 4096) fail("spill write crosses 4 KiB");
         if (spill_req.addr == save_base_of(t) + addr_t'(StatOffset)) begin
-          if (!job.has_ctx) fail("spill of a job without a context");
+          if (!job.has_ctx && !job.handed) fail("spill of a job without a context");
           if (inflight[job.ctx] != 0) fail("spill started with tickets in flight");
           if (job.pages_issued >= job.pages.size()) fail("spill started after the last page");
           job.spill_beats = 0;
@@ -1375,11 +1435,15 @@ module tb_sched;
       if (!(upd.unless_draining && lock_before == LOCK_DRAINING)) locks[upd.seq] = upd.entry.lock;
     end
 
-    // A FREE takes over a READING sequence of a job planned to drain
+    // A FREE takes over a READING sequence of a job planned to drain. Where a phase owes a FREE
+    // of a spilled job and none has come by chance, the first spilled job without an error gets one.
     for (int t = 0; t < NUM_TENANTS; t++) begin
       job_c job = by_tenant[t];
-      if (job != null && job.drain && !job.drained && locks[job.seq] == LOCK_READING &&
-          (!drain_away_owed || seen_away_drain != 0 || job.away)) begin
+      if (job != null && free_away_owed && seen_away_drain == 0 && job.away && job.err == ERR_NONE &&
+          !job.aborted && locks[job.seq] == LOCK_READING) begin
+        job.drain = 1;
+      end
+      if (job != null && job.drain && !job.drained && locks[job.seq] == LOCK_READING) begin
         locks[job.seq] = LOCK_DRAINING;
         job.drained = 1;
         if (job.away) seen_away_drain++;
@@ -1504,9 +1568,21 @@ module tb_sched;
     hold_prev = hold;
     page_valid_prev = page_valid;
 
+    // Count each spill's accumulator reads from its first statistics read, and forget a spill of
+    // the same context that has read all its rows
+    if (stat_rd_valid && stat_rd_ready && stat_rd.row == '0) begin
+      spill_read(int'(stat_rd.ctx), "next spill", null);
+      spill_acc_reads[stat_rd.ctx] = 0;
+    end
+    if (acc_rd_valid && acc_rd_ready) spill_acc_reads[acc_rd.ctx]++;
+
     // No spill read or fill write meets a context with tickets in flight
     if (stat_rd_valid && inflight[stat_rd.ctx] != 0) fail("spill reads a context in use");
-    if (acc_rd_valid && inflight[acc_rd.ctx] != 0) fail("spill reads a context in use");
+    if (acc_rd_valid && inflight[acc_rd.ctx] != 0 &&
+        !(spilling[acc_rd.ctx] != null && ctx_owner[acc_rd.ctx] != null &&
+          int'(acc_rd.row) >= ctx_owner[acc_rd.ctx].rows)) begin
+      fail("spill reads a row in use");
+    end
     if (stat_wr_valid && inflight[stat_wr.ctx] != 0) fail("fill writes a context in use");
     if (acc_wr_valid && inflight[acc_wr.ctx] != 0) fail("fill writes a context in use");
     if (q_wr_valid && inflight[q_wr.ctx] != 0) fail("query load into a context in use");
@@ -1644,6 +1720,8 @@ module tb_sched;
     setup_job  = null;
     foreach (by_tenant[t]) by_tenant[t] = null;
     foreach (ctx_owner[c]) ctx_owner[c] = null;
+    foreach (spilling[c]) spilling[c] = null;
+    foreach (spill_acc_reads[c]) spill_acc_reads[c] = 0;
     foreach (inflight[c]) begin
       inflight[c] = 0;
       inflight_start[c] = 0;
@@ -1917,21 +1995,25 @@ module tb_sched;
     longint checked_before = checked_rows;
     phase_spill(40, 10, "40 jobs arriving at random on 10 tenants");
     fill_err_owed = 1;
-    drain_away_owed = 1;
+    free_away_owed = 1;
+    abort_away_owed = 1;
     phase_spill(30, 16, "30 jobs arriving at random on 16 tenants");
     fill_err_owed = 0;
-    drain_away_owed = 0;
+    free_away_owed = 0;
+    abort_away_owed = 0;
     $display("spill: %0d spills (%0d with data), %0d fills, events %0d and %0d, %0d rows checked",
              seen_spills, seen_data_spills, seen_refills, spill_events, fill_events,
              checked_rows - checked_before);
     $display("spill: %0d spill-write errors, %0d fill-read errors, %0d aborts and %0d FREEs of a spilled job",
              seen_spill_err, seen_fill_err, seen_away_abort, seen_away_drain);
+    $display("spill: %0d contexts taken over by a new job while their spill ran", seen_handovers);
     if (seen_data_spills == 0 || seen_refills == 0) fail("no context was spilled and filled");
     if (spill_events < seen_spills || fill_events != seen_refills)
       fail("spill or fill events do not match the spills and fills");
     if (seen_spill_err == 0 || seen_fill_err == 0) fail("no spill or fill error was injected");
     if (seen_away_abort == 0) fail("no job failed while spilled");
     if (seen_away_drain == 0) fail("no FREE met a spilled job");
+    if (seen_handovers == 0) fail("no context was taken over while its spill ran");
   endtask
 
   // Six 64-row jobs over 512-token prefixes arrive together on four contexts, as in the top-level
@@ -2027,11 +2109,13 @@ module tb_sched;
     seen_data_spills = 0;
     seen_refills = 0;
     seen_away_abort = 0;
+    seen_handovers = 0;
     seen_away_drain = 0;
     seen_spill_err = 0;
     seen_fill_err = 0;
     fill_err_owed = 0;
-    drain_away_owed = 0;
+    free_away_owed = 0;
+    abort_away_owed = 0;
     checked_rows = 0;
     spill_events = 0;
     fill_events = 0;
