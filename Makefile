@@ -81,8 +81,9 @@ test-top:
 mutants:
 	@bash dv/mutants/run.sh --top
 
-# Start the top level first, since its engine build and longest cases set the run time
-test: test-top test-units mutants
+# Start the top level and the planted faults first, since the engine build, the longest cases and
+# the proofs of equivalence set the run time
+test: test-top mutants test-units
 
 # Measured targets: read-beat share, FORK of 32,768 tokens, fairness of 16 tenants and start latency
 PERF_CASES := target_read_beats read_share_fixed_500 read_share_spread_bursts \

@@ -256,14 +256,17 @@ them as XFAIL until then. The unit testbenches named here pass.
        one-page visit waits for a fill of about 1,570 read beats (about 2,400 cycles here), and
        the six jobs advance together. The victim was the lowest drained context, so one tenant
        kept a context for the whole run while five took turns in three. With the watchdog raised
-       the six TREEs complete correctly, the first 319,190 cycles after the submissions. The victim
-       is now the context whose tenant comes last in round order. The scheduler testbench now
+       the six TREEs complete correctly, the first 319,190 cycles after the submissions. A victim
+       chosen as the context whose tenant comes last in round order was tried, and it shortened
+       the run a little (the first TREE 314,479 cycles after the submissions), but together with
+       the context takeover of R3-1 it made the scheduler testbench see a finalize it did not
+       expect (seed 1), so it was not kept and the victim is still the lowest drained context.
+       The scheduler testbench now
        fails a run in which jobs are live and none changes state or loads a page for 12,000
        cycles, and that check found a second fault: no fill was claimed while a tenant without a
        job had a TREE on its way, even the fill that the round waited for, so the round stood
-       still as long as the hint lasted. That fill is now claimed. Both changes shorten the run
-       only a little (the first TREE ends 314,479 cycles after the submissions), and the case
-       still fails with seeds 74, 77 and 80. Fewer fills per page
+       still as long as the hint lasted. That fill is now claimed. The case still fails with seeds
+       74, 77 and 80. Fewer fills per page
        need a change of the spill policy or the visit logic.
      - Case ``review_spill_six``, which still fails (see the known issues). Phase "six jobs on
        four contexts" and the progress check of the scheduler testbench

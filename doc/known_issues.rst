@@ -64,6 +64,11 @@ Failing cases
   contexts (design review R3-1). Before the context takeover the victim's drain took about 1,000
   cycles (3,688 cycles in all), and choosing the context whose last page is oldest brought it to
   about 600.
+* ``sched_few_rows`` (design review R2-5): the two tenants with two query rows take up to 26.38%
+  of the charged service against a weight share of 25%, a worst relative excess of 5.5% against
+  5% (``make test-top``). It measured 4.7% before a new job could take over a context as its
+  spill starts and before the fill that the round waits for could pass a pending TREE. Which of
+  the two changes moved it was not measured.
 * ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 28.3%
   against 5% (tenant 14 at weight 3 got 5.38% of the array cycles against 7.5%), and the worst
   deviation 2.12 percentage points. No tenant went without service in any window. The best figure
@@ -99,11 +104,10 @@ context as its spill starts.
   the first 319,190 cycles after the submissions and the last 362,007 cycles after them. With
   tenants outnumbering contexts, every context is spilled as soon as its visit ends, so nearly
   every one-page visit (256 read beats) waits for a fill of about 1,570 read beats, about 2,400
-  cycles at this latency, and the six jobs advance together. Taking the victim that comes last in
-  round order and letting the fill that the round waits for past a pending TREE shorten this only
-  a little. In the same run the first TREE now ends 314,479 cycles after the submissions and the
-  last 355,371 cycles after them, and the first part of the six-job phase of the scheduler
-  testbench, run alone with seed 1, takes 194,231 cycles instead of 207,346. The case still fails
+  cycles at this latency, and the six jobs advance together. Letting the fill that the round waits for
+  past a pending TREE, and a victim taken last in round order, shortened this only a little (the
+  first TREE 314,479 cycles after the submissions, the last 355,371), and the victim rule was not
+  kept because with the context takeover the scheduler testbench saw an unexpected finalize. The case still fails
   with seeds 74, 77 and 80. Fewer fills per page need a change of the spill policy or of the
   visit logic, which is not made. See design review R3-2.
 * ``review_par_changed_spilled``: a parent array made malformed while its job is spilled fails the

@@ -376,9 +376,8 @@ layout and the rules seen at the ports are given in the Interface document (Sche
 fill). This section covers how the scheduler follows them.
 
 A spill is wanted when a new job waits in ``J_CTX`` or a spilled job waits in ``J_SPILLED``, no
-context is free, and no spill is running. Among the contexts that satisfy all of the rules below,
-the victim is the one whose tenant comes last in round order counted from the tenant of the
-current visit, so that the tenants visited next stay resident:
+context is free, and no spill is running. The victim is the lowest context that satisfies all
+of the rules below:
 
 * its job is in ``J_STREAM`` and not aborting,
 * it has no ticket in flight, and its job's last page has not been issued,
@@ -404,9 +403,7 @@ A new tenant does not wait for a visit to end. From the cycle its TREE is seen i
 not ended and even while another spill runs. The issue unit counts for each context the pages
 loaded since its last one (``age_o``), and the mark goes to the context whose last page is
 oldest, because pages retire in load order and its tickets come back first. The marked context
-is spilled as soon as its tickets are back and the spill engine is free. When more than one
-drained context qualifies, the spill takes the one whose tenant comes last in round order from
-the current visit, because its next visit is the furthest away.
+is spilled as soon as its tickets are back and the spill engine is free.
 
 In the cycle the spill starts, the context is parked in ``yr_sched_issue`` (no more pages) and its
 stream cursor (next block, pages left, next tree page, first flag) is copied into the job table.

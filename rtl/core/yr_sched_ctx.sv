@@ -160,9 +160,7 @@ module yr_sched_ctx
     end
   end
 
-  // Look-ahead fills stop while a new job is on its way. The fill of the tenant that the round
-  // waits for goes ahead all the same, because nothing streams until it does and the hint of a
-  // pending TREE can stay up for as long as that TREE cannot dispatch.
+  // Look-ahead fills stop while a new job is on its way
   assign fill_allowed = fill_found && (new_job_i == '0) &&
                         (!new_pending_i || (visit_waiting_i && fill_tenant_o == visit_tenant_i));
   assign claim_ctx_found = free_found || handover;
@@ -262,7 +260,8 @@ module yr_sched_ctx
 
   always_comb begin
     victim_ok = '0;
-    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+    victim_ctx_o = '0;
+    for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
       tenant_t owner;
       logic marked;
       owner = ctx_owner_i[c];
@@ -270,23 +269,7 @@ module yr_sched_ctx
       victim_ok[c] = ctx_busy_i[c] && streaming_i[owner] && tickets_i[c] == '0 &&
                      !issued_all_i[c] && !(visit_ctx_valid_i && visit_ctx_i == ctx_t'(c)) &&
                      (served_i[owner] || visit_waiting_i || marked || newcomer);
-    end
-  end
-
-  // Take the drained context whose tenant comes last in round order from the current visit,
-  // because its next visit is the furthest away. Taking the lowest context kept one tenant
-  // resident for a whole run while the others took turns in the rest.
-  always_comb begin
-    tenant_t pick_ahead;
-    victim_ctx_o = '0;
-    pick_ahead = '0;
-    for (int c = 0; c < NUM_CONTEXTS; c++) begin
-      tenant_t ahead;
-      ahead = ctx_owner_i[c] - visit_tenant_i;
-      if (victim_ok[c] && (!victim_ok[victim_ctx_o] || ahead > pick_ahead)) begin
-        victim_ctx_o = ctx_t'(c);
-        pick_ahead = ahead;
-      end
+      if (victim_ok[c]) victim_ctx_o = ctx_t'(c);
     end
   end
 
