@@ -103,7 +103,8 @@ short list of cases (``serving_step``, ``decode_malformed``, ``decode_foreign``,
 ``free_during_tree`` and ``fork_beside_stream``, or the list in ``MUTANT_TOP_CASES``), because
 each such row builds the whole engine again. The unmodified copy runs the same list. The copies
 run in parallel on ``nproc`` jobs. ``JOBS`` sets another number. ``MUTANT_TIMEOUT`` sets the time
-limit of one unit test in seconds (300 by default) and ``MUTANT_TOP_TIMEOUT`` that of a top-level
+limit of one unit test in seconds (1,800 by default, because the scheduler testbench's two
+simulator runs take about 15 minutes on a loaded machine) and ``MUTANT_TOP_TIMEOUT`` that of a top-level
 run (3,600 by default). The proofs of equivalence start at once, beside the tests, and
 their results are read when the rows are judged. The output of a test is kept in ``test.log`` of
 its copy.

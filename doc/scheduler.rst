@@ -634,7 +634,9 @@ token count on the last tree page.
 The scheduler's rows of the planted-fault table (M52 in ``yr_sched_ctx``, M53 and M54 in
 ``yr_sched_spill``) were run on the design with the context takeover by ``dv/mutants/run.sh
 M52 M53 M54`` and all three were killed by seed 1 of ``test-sched``. The machine was shared, so
-the run took one job and a time limit of 1,200 seconds (``MUTANT_TIMEOUT``) instead of 300.
+the run took one job and a time limit of 1,200 seconds (``MUTANT_TIMEOUT``). The runner's default
+limit is now 1,800 seconds, because the unmodified copy's scheduler test ran past the earlier 300
+seconds in ``make test``.
 
 With spill and fill built, the top-level harness was run on ``dr6_many_tenants``,
 ``spill_errors``, ``spill_ten_short``, ``target_read_beats``, ``serving_step``,
