@@ -252,6 +252,14 @@ remain.
   free lists) and 164 ``fakeram7_64x256``. A floorplan for that many macros has not been tried,
   and a layout of the whole block will need one.
 
+Run time of the checks
+----------------------
+
+* ``bash .ci/run`` took 32 minutes on this machine of eight cores, against the aim of 30. Most of
+  it is simulation of the 87 top-level cases, which fill eight jobs for 19 minutes after the
+  engine build. A faster build of the harness or fewer cycles in the longest cases would bring
+  it down, and neither was tried.
+
 Weaknesses
 ----------
 

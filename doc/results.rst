@@ -505,3 +505,13 @@ changes.
      - 940
      - 635
      - +515 ps
+
+Run time of the checks
+----------------------
+
+``bash .ci/run`` from a clean clone with an empty home directory took 32 minutes 10 seconds on
+this machine of eight cores (217 minutes of processor time), against the aim of 30. The engine
+build took 461 seconds of wall time beside the unit testbenches and the planted faults, and the
+87 top-level cases then ran for about 19 minutes on eight jobs, 8,932 seconds of simulation in
+all. The planted faults passed 16 minutes into the run. A run with lint and elaboration beside
+the tests was slower and was not kept.
