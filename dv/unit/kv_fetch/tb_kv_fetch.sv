@@ -112,15 +112,6 @@ module tb_kv_fetch;
   logic [1:0] rresp;
   logic rlast;
 
-  logic awready;
-  logic wready;
-  logic bvalid;
-  logic [AXI_WID_W-1:0] bid;
-  logic [1:0] bresp;
-  logic unused_write;
-
-  assign unused_write = ^{awready, wready, bvalid, bid, bresp};
-
   initial begin
     clk_i = 1'b0;
     forever #5 clk_i = !clk_i;
@@ -177,28 +168,11 @@ module tb_kv_fetch;
       .m_axi_rlast_i    (rlast)
   );
 
-  yr_axi_mem #(
-      .ARID_W(AXI_RID_W),
-      .AWID_W(AXI_WID_W)
-  ) u_mem (
+  yr_axi_rom #(
+      .ARID_W(AXI_RID_W)
+  ) u_rom (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .m_axi_awvalid_i(1'b0),
-      .m_axi_awready_o(awready),
-      .m_axi_awid_i   ('0),
-      .m_axi_awaddr_i ('0),
-      .m_axi_awlen_i  ('0),
-      .m_axi_awsize_i (AXI_SIZE_32B),
-      .m_axi_awburst_i(AXI_BURST_INCR),
-      .m_axi_wvalid_i (1'b0),
-      .m_axi_wready_o (wready),
-      .m_axi_wdata_i  ('0),
-      .m_axi_wstrb_i  ('0),
-      .m_axi_wlast_i  (1'b0),
-      .m_axi_bvalid_o (bvalid),
-      .m_axi_bready_i (1'b1),
-      .m_axi_bid_o    (bid),
-      .m_axi_bresp_o  (bresp),
       .m_axi_arvalid_i(arvalid),
       .m_axi_arready_o(arready),
       .m_axi_arid_i   (arid),
@@ -320,8 +294,8 @@ module tb_kv_fetch;
     int unsigned last = pick(first, beats - 1);
     addr_t lo = base + addr_t'(first * BEAT_BYTES);
     addr_t hi = base + addr_t'(last * BEAT_BYTES);
-    u_mem.add_error_range(lo, hi + addr_t'(BEAT_BYTES - 1), chance(50) ? AXI_RESP_SLVERR :
-                          AXI_RESP_DECERR, 1'b1, 1'b0);
+    u_rom.u_mem.add_error_range(lo, hi + addr_t'(BEAT_BYTES - 1),
+                                chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR, 1'b1, 1'b0);
     for (int unsigned b = first; b <= last; b++) error_beat[base+addr_t'(b*BEAT_BYTES)] = 1'b1;
   endfunction
 
@@ -588,7 +562,7 @@ module tb_kv_fetch;
     bit err = 1'b0;
     for (int unsigned b = 0; b < exp.beats; b++) begin
       addr_t addr = exp.addr + addr_t'(b * BEAT_BYTES);
-      if (got.data[b*AXI_DATA_W+:AXI_DATA_W] !== u_mem.peek(addr)) begin
+      if (got.data[b*AXI_DATA_W+:AXI_DATA_W] !== u_rom.u_mem.peek(addr)) begin
         fail($sformatf("%s word at 0x%0h beat %0d: data mismatch", who, exp.addr, b));
       end
       if (error_beat.exists(addr)) err = 1'b1;
@@ -895,10 +869,10 @@ module tb_kv_fetch;
   task automatic phase_mixed();
     $display("phase mixed: prefix and tree pages, table errors, foreign owners, other clients");
     set_pool();
-    u_mem.set_read_latency(1, 300);
-    u_mem.set_r_stall(pick(0, 30));
-    u_mem.set_backpressure(20, 0, 0);
-    u_mem.set_ordering(1'b1, 1'b1);
+    u_rom.u_mem.set_read_latency(1, 300);
+    u_rom.u_mem.set_r_stall(pick(0, 30));
+    u_rom.u_mem.set_backpressure(20, 0, 0);
+    u_rom.u_mem.set_ordering(1'b1, 1'b1);
     set_ports(30);
     page_pct = 50;
     tree_pct = 40;
@@ -919,10 +893,10 @@ module tb_kv_fetch;
   task automatic phase_refusing();
     $display("phase refusing: count port refuses for long stretches, short pages, free words");
     set_pool();
-    u_mem.set_read_latency(1, 40);
-    u_mem.set_r_stall(pick(0, 30));
-    u_mem.set_backpressure(40, 0, 0);
-    u_mem.set_ordering(1'b0, 1'b1);
+    u_rom.u_mem.set_read_latency(1, 40);
+    u_rom.u_mem.set_r_stall(pick(0, 30));
+    u_rom.u_mem.set_backpressure(40, 0, 0);
+    u_rom.u_mem.set_ordering(1'b0, 1'b1);
     set_ports(20);
     ticket_stretch_max = 1500;
     page_pct = 80;
@@ -944,10 +918,10 @@ module tb_kv_fetch;
   task automatic phase_stream();
     $display("phase stream: full prefix pages alone at 200..500 cycles of latency");
     set_pool();
-    u_mem.set_read_latency(200, 500);
-    u_mem.set_r_stall(10);
-    u_mem.set_backpressure(0, 0, 0);
-    u_mem.set_ordering(1'b1, 1'b1);
+    u_rom.u_mem.set_read_latency(200, 500);
+    u_rom.u_mem.set_r_stall(10);
+    u_rom.u_mem.set_backpressure(0, 0, 0);
+    u_rom.u_mem.set_ordering(1'b1, 1'b1);
     set_ports(90);
     word_pct = pick(20, 40);
     page_pct = 100;
@@ -971,7 +945,7 @@ module tb_kv_fetch;
     int unsigned run = pick(100, 2000);
     $display("phase reset: reset after %0d cycles of traffic", run);
     set_pool();
-    u_mem.set_read_latency(1, 200);
+    u_rom.u_mem.set_read_latency(1, 200);
     set_ports(40);
     page_pct = 60;
     tree_pct = 30;
@@ -1074,7 +1048,9 @@ module tb_kv_fetch;
     phase_reset();
     check_scenarios();
 
-    if (u_mem.protocol_errors != 0) fail($sformatf("%0d AXI rule breaches", u_mem.protocol_errors));
+    if (u_rom.u_mem.protocol_errors != 0) begin
+      fail($sformatf("%0d AXI rule breaches", u_rom.u_mem.protocol_errors));
+    end
     if (errors == 0) begin
       $display("PASS: tb_kv_fetch seed %0d, %0d pages and %0d words checked", seed, pages_checked,
                words_checked);

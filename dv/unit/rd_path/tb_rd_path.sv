@@ -59,15 +59,6 @@ module tb_rd_path;
   logic [1:0] rresp;
   logic rlast;
 
-  logic awready;
-  logic wready;
-  logic bvalid;
-  logic [AXI_WID_W-1:0] bid;
-  logic [1:0] bresp;
-  logic unused_write;
-
-  assign unused_write = ^{awready, wready, bvalid, bid, bresp};
-
   initial begin
     clk_i = 1'b0;
     forever #5 clk_i = !clk_i;
@@ -100,28 +91,11 @@ module tb_rd_path;
       .m_axi_rlast_i  (rlast)
   );
 
-  yr_axi_mem #(
-      .ARID_W(AXI_RID_W),
-      .AWID_W(AXI_WID_W)
-  ) u_mem (
+  yr_axi_rom #(
+      .ARID_W(AXI_RID_W)
+  ) u_rom (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .m_axi_awvalid_i(1'b0),
-      .m_axi_awready_o(awready),
-      .m_axi_awid_i   ('0),
-      .m_axi_awaddr_i ('0),
-      .m_axi_awlen_i  ('0),
-      .m_axi_awsize_i (AXI_SIZE_32B),
-      .m_axi_awburst_i(AXI_BURST_INCR),
-      .m_axi_wvalid_i (1'b0),
-      .m_axi_wready_o (wready),
-      .m_axi_wdata_i  ('0),
-      .m_axi_wstrb_i  ('0),
-      .m_axi_wlast_i  (1'b0),
-      .m_axi_bvalid_o (bvalid),
-      .m_axi_bready_i (1'b1),
-      .m_axi_bid_o    (bid),
-      .m_axi_bresp_o  (bresp),
       .m_axi_arvalid_i(arvalid),
       .m_axi_arready_o(arready),
       .m_axi_arid_i   (arid),
@@ -206,7 +180,7 @@ module tb_rd_path;
     // Give some beats data of their own
     for (int b = 0; b < int'(beats); b++) begin
       if (chance(30)) begin
-        u_mem.preload(burst.addr + addr_t'(b * BEAT_BYTES), {
+        u_rom.u_mem.preload(burst.addr + addr_t'(b * BEAT_BYTES), {
                       $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
                       });
       end
@@ -218,8 +192,8 @@ module tb_rd_path;
       int unsigned last = pick(first, beats - 1);
       addr_t lo = burst.addr + addr_t'(first * BEAT_BYTES);
       addr_t hi = burst.addr + addr_t'(last * BEAT_BYTES);
-      u_mem.add_error_range(lo, hi + addr_t'(32'(BEAT_BYTES - 1)), chance(50
-                            ) ? AXI_RESP_SLVERR : AXI_RESP_DECERR, 1'b1, 1'b0);
+      u_rom.u_mem.add_error_range(lo, hi + addr_t'(32'(BEAT_BYTES - 1)),
+                                  chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR, 1'b1, 1'b0);
       for (int unsigned b = first; b <= last; b++) error_beat[burst.addr+addr_t'(b*BEAT_BYTES)] = 1;
     end
     return burst;
@@ -288,7 +262,7 @@ module tb_rd_path;
     entry = expected[c].pop_front();
     for (int unsigned b = 0; b < entry.beats; b++) begin
       addr_t addr = entry.addr + addr_t'(b * BEAT_BYTES);
-      logic [AXI_DATA_W-1:0] data = u_mem.peek(addr);
+      logic [AXI_DATA_W-1:0] data = u_rom.u_mem.peek(addr);
       if (word.data[b*AXI_DATA_W+:AXI_DATA_W] !== data) begin
         fail($sformatf("client %0d word at 0x%0h beat %0d: data mismatch", c, entry.addr, b));
       end
@@ -511,17 +485,17 @@ module tb_rd_path;
       int beat = chance(50) ? -1 : int'(pick(0, 3));
       injected_burst[number] = 1'b1;
       injected_beat[number]  = beat;
-      u_mem.add_read_error(number, beat, chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR);
+      u_rom.u_mem.add_read_error(number, beat, chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR);
     end
   endtask
 
   task automatic phase_random();
     int unsigned stall = pick(0, 30);
     $display("phase random: latency 1..500, R stalls %0d%%, AR backpressure 20%%", stall);
-    u_mem.set_read_latency(1, 500);
-    u_mem.set_r_stall(stall);
-    u_mem.set_backpressure(20, 0, 0);
-    u_mem.set_ordering(1'b1, 1'b1);
+    u_rom.u_mem.set_read_latency(1, 500);
+    u_rom.u_mem.set_r_stall(stall);
+    u_rom.u_mem.set_backpressure(20, 0, 0);
+    u_rom.u_mem.set_ordering(1'b1, 1'b1);
     error_pct = 15;
     stream_full_bursts = 1'b0;
     hold_toggle = 1'b1;
@@ -534,10 +508,10 @@ module tb_rd_path;
     int unsigned stall = pick(0, 30);
     $display("phase stream: latency 200..500, R stalls %0d%%, light traffic on the other clients",
              stall);
-    u_mem.set_read_latency(200, 500);
-    u_mem.set_r_stall(stall);
-    u_mem.set_backpressure(10, 0, 0);
-    u_mem.set_ordering(1'b1, 1'b1);
+    u_rom.u_mem.set_read_latency(200, 500);
+    u_rom.u_mem.set_r_stall(stall);
+    u_rom.u_mem.set_backpressure(10, 0, 0);
+    u_rom.u_mem.set_ordering(1'b1, 1'b1);
     error_pct = 10;
     set_traffic(4, MAX_BURST_BEATS, 10, 60);
     requests_left[STREAM] = 40;
@@ -550,10 +524,10 @@ module tb_rd_path;
     int unsigned stall = pick(0, 30);
     $display("phase short: latency 1..8, R stalls %0d%%, no interleave, AR backpressure 50%%",
              stall);
-    u_mem.set_read_latency(1, 8);
-    u_mem.set_r_stall(stall);
-    u_mem.set_backpressure(50, 0, 0);
-    u_mem.set_ordering(1'b0, 1'b1);
+    u_rom.u_mem.set_read_latency(1, 8);
+    u_rom.u_mem.set_r_stall(stall);
+    u_rom.u_mem.set_backpressure(50, 0, 0);
+    u_rom.u_mem.set_ordering(1'b0, 1'b1);
     error_pct = 10;
     inject_by_count(4, 200);
     set_traffic(60, 9, 50, 30);
@@ -563,10 +537,10 @@ module tb_rd_path;
   task automatic phase_reset();
     int unsigned run = pick(200, 3000);
     $display("phase reset: reset after %0d cycles of traffic", run);
-    u_mem.set_read_latency(1, 500);
-    u_mem.set_r_stall(pick(0, 30));
-    u_mem.set_backpressure(20, 0, 0);
-    u_mem.set_ordering(1'b1, 1'b1);
+    u_rom.u_mem.set_read_latency(1, 500);
+    u_rom.u_mem.set_r_stall(pick(0, 30));
+    u_rom.u_mem.set_backpressure(20, 0, 0);
+    u_rom.u_mem.set_ordering(1'b1, 1'b1);
     set_traffic(1000, MAX_BURST_BEATS, 40, 50);
     repeat (run) next_cycle();
 
@@ -598,12 +572,12 @@ module tb_rd_path;
     longint unsigned cycles;
     $display("phase throughput (%s): stream pairs of 64 beats, latency %0d..%0d, R stalls 10%%",
              order, latency_min, latency_max);
-    u_mem.set_read_latency(latency_min, latency_max);
-    u_mem.set_r_stall(10);
-    u_mem.set_backpressure(0, 0, 0);
-    u_mem.set_ordering(interleave, 1'b1);
-    u_mem.set_read_in_order(in_order);
-    u_mem.clear_errors();
+    u_rom.u_mem.set_read_latency(latency_min, latency_max);
+    u_rom.u_mem.set_r_stall(10);
+    u_rom.u_mem.set_backpressure(0, 0, 0);
+    u_rom.u_mem.set_ordering(interleave, 1'b1);
+    u_rom.u_mem.set_read_in_order(in_order);
+    u_rom.u_mem.clear_errors();
     injected_burst.delete();
     injected_beat.delete();
     error_pct = 0;
@@ -620,10 +594,10 @@ module tb_rd_path;
     // Measure from the first beat plus a warm-up to the last request
     while (!(rvalid && rready)) next_cycle();
     repeat (THROUGHPUT_WARMUP) next_cycle();
-    u_mem.clear_stats();
+    u_rom.u_mem.clear_stats();
     while (requests_left[STREAM] != 0 || stream_k_open || req_valid_next[STREAM]) next_cycle();
-    beats  = u_mem.r_beat_count;
-    cycles = u_mem.cycle_count;
+    beats  = u_rom.u_mem.r_beat_count;
+    cycles = u_rom.u_mem.cycle_count;
     share  = 100.0 * real'(beats) / real'(cycles);
     $display("read-beat share (%s): %0.2f%% (%0d beats in %0d cycles), target %0.0f%%", order,
              share, beats, cycles, THROUGHPUT_TARGET);
@@ -632,7 +606,7 @@ module tb_rd_path;
       fail($sformatf("read-beat share %0.2f%% below target", share));
     end
     wait_idle({"phase throughput (", order, ")"});
-    u_mem.set_read_in_order(1'b0);
+    u_rom.u_mem.set_read_in_order(1'b0);
   endtask
 
   task automatic check_scenarios();
@@ -701,7 +675,9 @@ module tb_rd_path;
     phase_throughput("spread, beats interleaved", 300, 700, 1'b0, 1'b1, 1'b0);
     phase_throughput("spread, bursts reordered", 300, 700, 1'b0, 1'b0, 1'b0);
 
-    if (u_mem.protocol_errors != 0) fail($sformatf("%0d AXI rule breaches", u_mem.protocol_errors));
+    if (u_rom.u_mem.protocol_errors != 0) begin
+      fail($sformatf("%0d AXI rule breaches", u_rom.u_mem.protocol_errors));
+    end
     if (errors == 0) begin
       $display("PASS: tb_rd_path seed %0d, %0d words checked", seed, words_checked);
     end else begin
