@@ -64,9 +64,10 @@ Running the tests
 -----------------
 
 ``make test-top`` runs ``dv/scripts/run_top.sh``, which you can also run by hand with a list of
-command files. It builds the memory self-test and the stand-alone reference model with the host
-compiler, builds the engine with the testbench once under ``build/dv/top/obj``, runs every case
-with the seed given in its file, and scores the TREE outputs of each run.
+command files. It builds the engine with the testbench once under ``build/dv/top/obj``, runs every
+case with the seed given in its file, and scores the TREE outputs of each run. The memory
+self-test and the stand-alone reference model are built with the host compiler and run beside the
+engine build, and their results are printed after the cases.
 
 .. code-block:: sh
 

@@ -54,30 +54,37 @@ report() {
   fi
 }
 
-# Build and run the stand-alone checks of the harness pieces
-echo "run_top: building the memory model self-test and the reference model"
-if g++ $CXXFLAGS -o "$BUILD/memory_selftest" dv/top/memory_selftest.cpp dv/top/memory.cpp \
-     > "$BUILD/selftest_build.log" 2>&1 &&
-   g++ $CXXFLAGS -o "$BUILD/ref_model" dv/top/ref_main.cpp $HARNESS_CPP >> "$BUILD/selftest_build.log" 2>&1; then
-  if "$BUILD/memory_selftest" > "$BUILD/memory_selftest.log" 2>&1; then
-    report memory_selftest PASS ""
+# Build and run the stand-alone checks of the harness pieces, one result line each
+stand_alone_checks() {
+  if g++ $CXXFLAGS -o "$BUILD/memory_selftest" dv/top/memory_selftest.cpp dv/top/memory.cpp \
+       > "$BUILD/selftest_build.log" 2>&1 &&
+     g++ $CXXFLAGS -o "$BUILD/ref_model" dv/top/ref_main.cpp $HARNESS_CPP >> "$BUILD/selftest_build.log" 2>&1; then
+    if "$BUILD/memory_selftest" > "$BUILD/memory_selftest.log" 2>&1; then
+      echo "memory_selftest PASS"
+    else
+      echo "memory_selftest FAIL see $BUILD/memory_selftest.log"
+    fi
+    if "$BUILD/ref_model" "${cases[@]}" > "$BUILD/ref_model.log" 2>&1; then
+      echo "ref_model_cases PASS"
+    else
+      echo "ref_model_cases FAIL $(grep -m1 'FAIL' "$BUILD/ref_model.log")"
+    fi
   else
-    report memory_selftest FAIL "see $BUILD/memory_selftest.log"
+    echo "memory_selftest FAIL build failed, see $BUILD/selftest_build.log"
+    echo "ref_model_cases FAIL build failed"
   fi
-  if "$BUILD/ref_model" "${cases[@]}" > "$BUILD/ref_model.log" 2>&1; then
-    report ref_model_cases PASS ""
+  if python3 dv/scripts/golden.py selftest --seed 1 > "$BUILD/golden_selftest.log" 2>&1; then
+    echo "golden_selftest PASS"
   else
-    report ref_model_cases FAIL "$(grep -m1 'FAIL' "$BUILD/ref_model.log")"
+    echo "golden_selftest FAIL see $BUILD/golden_selftest.log"
   fi
-else
-  report memory_selftest FAIL "build failed, see $BUILD/selftest_build.log"
-  report ref_model_cases FAIL "build failed"
-fi
-if python3 dv/scripts/golden.py selftest --seed 1 > "$BUILD/golden_selftest.log" 2>&1; then
-  report golden_selftest PASS ""
-else
-  report golden_selftest FAIL "see $BUILD/golden_selftest.log"
-fi
+}
+
+# Start them beside the engine build, which they do not need
+echo "run_top: building and running the memory model self-test and the reference model"
+rm -f "$BUILD/checks.txt"
+stand_alone_checks > "$BUILD/checks.txt" 2>&1 &
+checks_pid=$!
 
 # Build the simulation model of the engine once, or reuse the one named by HARNESS
 built=0
@@ -134,6 +141,14 @@ else
     report "$(basename "$file" .cmd)" FAIL "the engine could not be built"
   done
 fi
+
+# Report the stand-alone checks; a missing line is a failure
+wait "$checks_pid"
+for name in memory_selftest ref_model_cases golden_selftest; do
+  line=$(grep -m1 "^$name " "$BUILD/checks.txt")
+  read -r _ result detail <<< "$line"
+  report "$name" "${result:-FAIL}" "${detail:-no result, see $BUILD/checks.txt}"
+done
 
 if [ "$status" = 0 ]; then
   echo "run_top: PASS"
