@@ -1,5 +1,5 @@
 Known issues
-=====
+============
 Every unit testbench in ``make test`` passes, and every planted fault of the table is killed,
 waived or proved equivalent. The top-level cases listed below fail. The list holds those cases,
 the missed targets and the weaknesses found by tests or by reading the design. Failing cases that
@@ -255,10 +255,14 @@ remain.
 Run time of the checks
 ----------------------
 
-* ``bash .ci/run`` took 32 minutes on this machine of eight cores, against the aim of 30. Most of
-  it is simulation of the 87 top-level cases, which fill eight jobs for 19 minutes after the
-  engine build. A faster build of the harness or fewer cycles in the longest cases would bring
-  it down, and neither was tried.
+* ``bash .ci/run`` took 32 minutes on this machine of eight cores, against the aim of 30, and has
+  not been run again since the top-level runner moved its stand-alone checks beside the engine
+  build. Most of the run is simulation of the 87 top-level cases, which fill eight jobs for 19
+  minutes after the engine build, and 96% of a case's time is spent in the generated model.
+  Compiling the model at ``-O2`` instead of ``-O1`` cost more than the whole ``-O1`` build
+  before it had finished, so it was dropped without a measure of its simulation speed.
+  Verilator's own default (``-Os`` for the fast code and ``-O0`` for the slow code) was not
+  tried.
 
 Weaknesses
 ----------
@@ -283,7 +287,6 @@ Weaknesses
   Because a failed FREE of a READING sequence now waits for the job to retire, this also happens
   when the FREE failed before the job aborted. The job could wait until the FREE has decided its
   walk and release its own draft pages when the walk fails, but that has not been built.
-=======
 * The manager port has no AxPROT or AxCACHE outputs, and the Interface specification gives no
   values for them, so the interconnect must tie them to constants. Every access then carries the
   same attributes, tenant operands and the engine's own block tables and save areas alike, and a

@@ -515,3 +515,44 @@ build took 461 seconds of wall time beside the unit testbenches and the planted 
 87 top-level cases then ran for about 19 minutes on eight jobs, 8,932 seconds of simulation in
 all. The planted faults passed 16 minutes into the run. A run with lint and elaboration beside
 the tests was slower and was not kept.
+
+Parts of that run were timed again one at a time, on the same machine while other users kept it
+busy (a load average of about 20 on eight cores). Wall times therefore vary, and the processor
+time spent in user mode is the fairer figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall
+     - User
+   * - Engine build of ``make test-top`` on two make jobs, as committed (Verilator ``-O2``, C++
+       ``-O1`` for the model and ``-Os`` for the harness)
+     - 581 s
+     - 829 s
+   * - The same build with the model's fast code and the harness at ``-O2`` and the model's slow
+       code at ``-O0``
+     - stopped after 52 minutes
+     - over 1,478 s
+   * - Stand-alone checks of ``make test-top`` (memory model self-test, reference model over the
+       87 cases, golden self-test), one core
+     - 210 s
+     - 103 s
+   * - Verilator lint of ``make lint``
+     - 181 s
+     - 104 s
+   * - slang lint of ``make lint``
+     - 1.4 s
+     - 0.6 s
+
+The ``-O2`` build was stopped with one of its two fast-code groups still compiling. That group
+alone had then taken 1,478 s of processor time, more than the whole committed build, and the
+top-level cases wait for the build, so the change was not kept. Its simulation speed was not
+measured, and the three longest cases were not run on it. A profile of ``fork_latency_500`` on
+the committed build (``perf record``, 25 s of samples) put 96% of the time in the generated model
+and 4% in the C++ harness, so a higher level for the harness alone would gain little.
+
+The stand-alone checks now run beside the engine build instead of ahead of it, which takes their
+103 s of one core off the path to the first case. Lint cannot be shortened by running its two
+front ends at once, because slang takes about a second. ``bash .ci/run`` has not been run again
+since, so the effect on the 32-minute figure is not measured.
