@@ -544,11 +544,16 @@ time spent in user mode is the fairer figure.
    * - slang lint of ``make lint``
      - 1.4 s
      - 0.6 s
+   * - Case ``fork_latency_500`` alone on the committed build, as ``make test-top`` runs it
+     - 1,818 s
+     - 946 s
 
 The ``-O2`` build was stopped with one of its two fast-code groups still compiling. That group
 alone had then taken 1,478 s of processor time, more than the whole committed build, and the
 top-level cases wait for the build, so the change was not kept. Its simulation speed was not
-measured, and the three longest cases were not run on it. A profile of ``fork_latency_500`` on
+measured, and the three longest cases were not run on it. On the committed build
+``fork_latency_500`` failed at its second FORK, 2,003 cycles at the ports against 1,500, as listed
+in the known issues (where the figure given is 1,914), and its TREE outputs scored within 2 ulps. A profile of ``fork_latency_500`` on
 the committed build (``perf record``, 25 s of samples) put 96% of the time in the generated model
 and 4% in the C++ harness, so a higher level for the harness alone would gain little.
 
