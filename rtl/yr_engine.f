@@ -83,6 +83,7 @@ rtl/core/yr_sched_fill.sv
 rtl/core/yr_sched_load.sv
 rtl/core/yr_sched_spill.sv
 rtl/core/yr_sched_ctx.sv
+rtl/core/yr_sched_job.sv
 rtl/core/yr_seq_table.sv
 rtl/core/yr_softmax.sv
 rtl/core/yr_tree_mask.sv

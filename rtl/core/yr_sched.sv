@@ -137,30 +137,6 @@ module yr_sched
   localparam int unsigned KeyShift = $clog2(KV_HALF_BYTES);
   localparam int unsigned RowsW = 2 * NODE_CNT_W;
 
-  typedef enum logic [4:0] {
-    J_FREE,
-    J_CTX,
-    J_SETUP,
-    J_RESERVE,
-    J_RESERVING,
-    J_START,
-    J_STREAM,
-    J_SPILL,
-    J_SPILLED,
-    J_FILL,
-    J_FIN,
-    J_FINISHING,
-    J_WRITTEN,
-    J_DRAIN,
-    J_LOCK,
-    J_CHECK,
-    J_RELEASE,
-    J_RELEASING,
-    J_UNLOCK,
-    J_RETIRE,
-    J_DONE
-  } job_state_e;
-
   typedef struct packed {
     ring_idx_t                   index;
     seq_t                        seq;
@@ -191,22 +167,17 @@ module yr_sched
   end
 
   // Job table, one TREE job per tenant
-  job_state_e [NUM_TENANTS-1:0] state_q;
-  job_state_e [NUM_TENANTS-1:0] state_d;
   job_t [NUM_TENANTS-1:0] job_q;
   ctx_t [NUM_TENANTS-1:0] ctx_q;
-  status_e [NUM_TENANTS-1:0] status_q;
-  status_e [NUM_TENANTS-1:0] status_d;
-  logic [NUM_TENANTS-1:0] live_q;
-  logic [NUM_TENANTS-1:0] abort_q;
-  logic [NUM_TENANTS-1:0] abort_d;
-  logic [NUM_TENANTS-1:0] written_q;
-  logic [NUM_TENANTS-1:0] written_d;
-  logic [NUM_TENANTS-1:0] reading_q;
-  logic [NUM_TENANTS-1:0] reading_d;
   logic [NUM_TENANTS-1:0] has_ctx_q;
   logic [NUM_TENANTS-1:0] served_q;
-  logic [NUM_TENANTS-1:0] nodata_q;
+  logic [NUM_TENANTS-1:0] in_setup;
+  logic [NUM_TENANTS-1:0] owed;
+  logic [NUM_TENANTS-1:0] job_abort;
+  logic [NUM_TENANTS-1:0] spill_end;
+  logic [NUM_TENANTS-1:0] retire_accept;
+  logic stream_start;
+  tenant_t start_tenant;
 
   // Stream cursor of each job while it has no context
   logic [NUM_TENANTS-1:0][BLOCK_W:0] cur_block_q;
@@ -236,25 +207,6 @@ module yr_sched
   ctx_t visit_ctx;
   logic visit_waiting;
 
-  // Shared ports, each owned by one job at a time
-  logic [NUM_TENANTS-1:0] upd_req;
-  seq_upd_t [NUM_TENANTS-1:0] upd_payload;
-  logic [NUM_TENANTS-1:0] upd_accept;
-  logic [NUM_TENANTS-1:0] scratch_req;
-  scratch_req_t [NUM_TENANTS-1:0] scratch_payload;
-  logic [NUM_TENANTS-1:0] scratch_accept;
-  logic [NUM_TENANTS-1:0] release_req;
-  logic [NUM_TENANTS-1:0] release_accept;
-  logic [NUM_TENANTS-1:0] fin_req;
-  fin_req_t [NUM_TENANTS-1:0] fin_payload;
-  logic [NUM_TENANTS-1:0] fin_accept;
-  logic [NUM_TENANTS-1:0] retire_req;
-  retire_t [NUM_TENANTS-1:0] retire_payload;
-  logic [NUM_TENANTS-1:0] retire_accept;
-  logic [NUM_TENANTS-1:0] done_req;
-  done_t [NUM_TENANTS-1:0] done_payload;
-  logic [NUM_TENANTS-1:0] done_accept;
-
   // Accept a dispatch
   job_t new_job;
   logic [RowsW-1:0] new_rows;
@@ -267,7 +219,7 @@ module yr_sched
     return (low == '0) ? PAGE_TOKEN_CNT_W'(PAGE_TOKENS) : PAGE_TOKEN_CNT_W'(low);
   endfunction
 
-  assign cmd_ready_o = alive_q && (state_q[cmd_i.cmd.tenant] == J_FREE);
+  assign cmd_ready_o = alive_q && !has_job_o[cmd_i.cmd.tenant];
   assign take = cmd_valid_i && cmd_ready_o;
   assign new_rows = RowsW'(cmd_i.cmd.count) * RowsW'(cmd_i.cmd.grp);
   assign length_up = (LEN_W + 1)'(cmd_i.entry.length) + (LEN_W + 1)'(PAGE_TOKENS - 1);
@@ -317,18 +269,26 @@ module yr_sched
   row_idx_t [NUM_TENANTS-1:0] job_rows_m1;
   addr_t [NUM_TENANTS-1:0] job_par;
   addr_t [NUM_TENANTS-1:0] job_q_addr;
+  seq_entry_t [NUM_TENANTS-1:0] job_entry;
+  ring_idx_t [NUM_TENANTS-1:0] job_index;
+  addr_t [NUM_TENANTS-1:0] job_key;
+  addr_t [NUM_TENANTS-1:0] job_value;
+  addr_t [NUM_TENANTS-1:0] job_out;
 
+  // Spread the job fields over the units
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      claim_req[t] = (state_q[t] == J_CTX);
-      spilled[t] = (state_q[t] == J_SPILLED) && !abort_q[t];
-      streaming[t] = (state_q[t] == J_STREAM) && !abort_q[t];
-      in_spill[t] = (state_q[t] == J_SPILL);
+      job_seq_o[t] = job_q[t].seq;
+      job_entry[t] = job_q[t].entry;
+      job_index[t] = job_q[t].index;
       job_nodes[t] = job_q[t].nodes;
       job_grp[t] = job_q[t].grp;
       job_rows_m1[t] = job_q[t].rows_m1;
       job_par[t] = job_q[t].par;
       job_q_addr[t] = job_q[t].q;
+      job_key[t] = job_q[t].kn;
+      job_value[t] = job_q[t].vn;
+      job_out[t] = job_q[t].out;
     end
   end
 
@@ -436,49 +396,10 @@ module yr_sched
     if (spill_start) park[victim_ctx] = 1'b1;
   end
 
-  // Register scratch events, then match each to the job of its sequence
-  logic rsp_valid_q;
-  scratch_rsp_t rsp_q;
-  logic [NUM_TENANTS-1:0] rsp_hit;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-    end else begin
-      rsp_valid_q <= scratch_rsp_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (scratch_rsp_valid_i) rsp_q <= scratch_rsp_i;
-  end
-
+  // Stop the stream of an aborted job
   always_comb begin
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      rsp_hit[t] = rsp_valid_q && live_q[t] && (job_q[t].seq == rsp_q.seq);
-    end
-  end
-
-  // Start or resume one job's stream a cycle
-  logic stream_start;
-  tenant_t start_tenant;
-  logic [NUM_TENANTS-1:0] owed;
-
-  always_comb begin
-    stream_start = 1'b0;
-    start_tenant = '0;
-    for (int t = NUM_TENANTS - 1; t >= 0; t--) begin
-      if (state_q[t] == J_START && !abort_q[t]) begin
-        stream_start = 1'b1;
-        start_tenant = tenant_t'(t);
-      end
-    end
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      owed[t] = !abort_q[t] && (state_q[t] == J_START || state_q[t] == J_SPILL ||
-                                state_q[t] == J_SPILLED || state_q[t] == J_FILL);
-    end
     for (int c = 0; c < NUM_CONTEXTS; c++) begin
-      stop[c] = ctx_busy_q[c] && abort_q[ctx_owner_q[c]];
+      stop[c] = ctx_busy_q[c] && job_abort[ctx_owner_q[c]];
     end
   end
 
@@ -537,217 +458,33 @@ module yr_sched
       .ticket_done_ctx_i  (ticket_done_i.ctx)
   );
 
-  // Page, ticket and finalize outcomes of each job's context
-  logic [NUM_TENANTS-1:0] holds_ctx;
-  logic [NUM_TENANTS-1:0] fail_hit;
-  logic [NUM_TENANTS-1:0] ticket_err_hit;
-  logic [NUM_TENANTS-1:0] fin_hit;
-
-  always_comb begin
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      holds_ctx[t] = has_ctx_q[t];
-      fail_hit[t] = page_fail_valid_i && holds_ctx[t] && (ctx_q[t] == page_fail_i.ctx);
-      ticket_err_hit[t] = ticket_done_valid_i && ticket_done_i.err && holds_ctx[t] &&
-                          (ctx_q[t] == ticket_done_i.ctx);
-      fin_hit[t] = fin_done_valid_i && holds_ctx[t] && (ctx_q[t] == fin_done_i.ctx);
-    end
-  end
-
-  // Find the lock left by a concurrent FREE, one cycle after the BUSY update
-  seq_t check_seq_q;
-  logic check_draining;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_seq_q <= '0;
-    end else begin
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        if (state_q[t] == J_LOCK && upd_accept[t]) check_seq_q <= job_q[t].seq;
-      end
-    end
-  end
-
-  assign check_draining = (seq_lock_i[check_seq_q] == LOCK_DRAINING);
-
-  // Step every job
-  always_comb begin
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      logic abort_event;
-      status_e abort_status;
-      logic drained;
-
-      state_d[t] = state_q[t];
-      status_d[t] = status_q[t];
-      abort_d[t] = abort_q[t];
-      written_d[t] = written_q[t];
-      reading_d[t] = reading_q[t];
-      drained = !has_ctx_q[t] || (tickets[ctx_q[t]] == '0);
-
-      // Record the first reason to abort
-      abort_event = 1'b1;
-      abort_status = ST_AXI_ERROR;
-      if (fail_hit[t]) begin
-        abort_status = page_fail_i.status;
-      end else if (ticket_err_hit[t] || (fin_hit[t] && fin_done_i.err)) begin
-        abort_status = ST_AXI_ERROR;
-      end else if (rsp_hit[t] && rsp_q.event_kind == SCRATCH_WRITTEN && rsp_q.status != ST_OK) begin
-        abort_status = rsp_q.status;
-      end else if (state_q[t] == J_SPILL && spill_owner_q == tenant_t'(t) && spill_done &&
-                   spill_err) begin
-        abort_status = ST_AXI_ERROR;
-      end else if (state_q[t] == J_FILL && load_done && load_status != ST_OK) begin
-        abort_status = load_status;
-      end else begin
-        abort_event = 1'b0;
-      end
-      if (abort_event && !abort_q[t]) begin
-        abort_d[t]  = 1'b1;
-        status_d[t] = abort_status;
-      end
-
-      // Mark the sequence READING once the draft rows are written
-      if (rsp_hit[t] && rsp_q.event_kind == SCRATCH_WRITTEN) begin
-        written_d[t] = 1'b1;
-        if (rsp_q.status == ST_OK && !abort_q[t] && !abort_event) begin
-          reading_d[t] = 1'b1;
-        end
-      end
-      if (upd_accept[t] && reading_q[t]) begin
-        reading_d[t] = 1'b0;
-      end
-
-      unique case (state_q[t])
-        J_FREE: begin
-          if (take && cmd_i.cmd.tenant == tenant_t'(t)) begin
-            state_d[t]   = J_CTX;
-            status_d[t]  = ST_OK;
-            abort_d[t]   = 1'b0;
-            written_d[t] = 1'b0;
-            reading_d[t] = 1'b0;
-          end
-        end
-        J_CTX: if (claim && !claim_fill && claim_grant[t]) state_d[t] = J_SETUP;
-        J_SETUP: begin
-          if (load_done && load_owner_q == tenant_t'(t)) begin
-            if (load_status == ST_OK) begin
-              state_d[t] = J_RESERVE;
-            end else begin
-              status_d[t] = load_status;
-              state_d[t]  = J_UNLOCK;
-            end
-          end
-        end
-        J_RESERVE: if (scratch_accept[t]) state_d[t] = J_RESERVING;
-        J_RESERVING: begin
-          if (rsp_hit[t] && rsp_q.event_kind == SCRATCH_RESERVED) begin
-            if (rsp_q.status == ST_OK) begin
-              state_d[t] = J_START;
-            end else begin
-              status_d[t] = rsp_q.status;
-              state_d[t]  = J_UNLOCK;
-            end
-          end
-        end
-        J_START: begin
-          if (abort_q[t]) begin
-            state_d[t] = J_DRAIN;
-          end else if (start_tenant == tenant_t'(t)) begin
-            state_d[t] = J_STREAM;
-          end
-        end
-        J_STREAM: begin
-          if (abort_q[t]) begin
-            state_d[t] = J_DRAIN;
-          end else if (issued_all[ctx_q[t]] && drained) begin
-            state_d[t] = J_FIN;
-          end else if (spill_start && victim_tenant == tenant_t'(t)) begin
-            state_d[t] = J_SPILL;
-          end
-        end
-        J_SPILL: begin
-          if (nodata_q[t] || (spill_done && spill_owner_q == tenant_t'(t))) begin
-            state_d[t] = (abort_q[t] || abort_event) ? J_DRAIN : J_SPILLED;
-          end
-        end
-        J_SPILLED: begin
-          if (abort_q[t]) begin
-            state_d[t] = J_DRAIN;
-          end else if (claim && claim_fill && fill_tenant == tenant_t'(t)) begin
-            state_d[t] = J_FILL;
-          end
-        end
-        J_FILL: begin
-          if (load_done && load_owner_q == tenant_t'(t)) begin
-            state_d[t] = (abort_q[t] || abort_event) ? J_DRAIN : J_START;
-          end
-        end
-        J_FIN: if (fin_accept[t]) state_d[t] = J_FINISHING;
-        J_FINISHING: begin
-          if (fin_hit[t]) state_d[t] = (abort_q[t] || abort_event) ? J_DRAIN : J_WRITTEN;
-        end
-        J_WRITTEN: begin
-          if (abort_q[t]) begin
-            state_d[t] = J_DRAIN;
-          end else if (written_q[t] && !reading_q[t]) begin
-            state_d[t] = J_UNLOCK;
-          end
-        end
-        J_DRAIN: if (drained && written_q[t] && !reading_q[t]) state_d[t] = J_LOCK;
-        J_LOCK: if (upd_accept[t]) state_d[t] = J_CHECK;
-        J_CHECK: state_d[t] = check_draining ? J_RETIRE : J_RELEASE;
-        J_RELEASE: if (release_accept[t]) state_d[t] = J_RELEASING;
-        J_RELEASING: begin
-          if (rsp_hit[t] && rsp_q.event_kind == SCRATCH_RELEASED) state_d[t] = J_UNLOCK;
-        end
-        J_UNLOCK: if (upd_accept[t]) state_d[t] = J_RETIRE;
-        J_RETIRE: if (retire_accept[t]) state_d[t] = J_DONE;
-        J_DONE: if (done_accept[t]) state_d[t] = J_FREE;
-        default: state_d[t] = J_FREE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= '{default: J_FREE};
-      status_q <= '{default: ST_OK};
-      live_q <= '0;
-      abort_q <= '0;
-      written_q <= '0;
-      reading_q <= '0;
       ctx_q <= '0;
       ctx_busy_q <= '0;
       ctx_owner_q <= '0;
       has_ctx_q <= '0;
       served_q <= '0;
-      nodata_q <= '0;
       cur_block_q <= '0;
       cur_prefix_left_q <= '0;
       cur_tree_page_q <= '0;
       cur_tree_left_q <= '0;
       cur_first_q <= '0;
     end else begin
-      state_q   <= state_d;
-      status_q  <= status_d;
-      abort_q   <= abort_d;
-      written_q <= written_d;
-      reading_q <= reading_d;
       for (int t = 0; t < NUM_TENANTS; t++) begin
         if (take && cmd_i.cmd.tenant == tenant_t'(t)) begin
-          live_q[t] <= 1'b1;
           cur_block_q[t] <= '0;
           cur_prefix_left_q[t] <= new_job.prefix_pages;
           cur_tree_page_q[t] <= '0;
           cur_tree_left_q[t] <= new_job.tree_pages;
           cur_first_q[t] <= 1'b1;
         end else if (retire_accept[t]) begin
-          live_q[t] <= 1'b0;
           if (has_ctx_q[t]) ctx_busy_q[ctx_q[t]] <= 1'b0;
           has_ctx_q[t] <= 1'b0;
         end
 
         // Free the context at the end of a spill, unless a new job has taken it over
-        if (state_q[t] == J_SPILL && state_d[t] != J_SPILL) begin
+        if (spill_end[t]) begin
           if (has_ctx_q[t]) ctx_busy_q[ctx_q[t]] <= 1'b0;
           has_ctx_q[t] <= 1'b0;
         end
@@ -755,7 +492,6 @@ module yr_sched
         if (stream_start && start_tenant == tenant_t'(t)) served_q[t] <= 1'b0;
       end
       if (spill_start) begin
-        nodata_q[victim_tenant] <= !victim_data;
         cur_block_q[victim_tenant] <= ctx_block[victim_ctx];
         cur_prefix_left_q[victim_tenant] <= ctx_prefix_left[victim_ctx];
         cur_tree_page_q[victim_tenant] <= ctx_tree_page[victim_ctx];
@@ -778,153 +514,90 @@ module yr_sched
     end
   end
 
-  // Requests of each job on the shared ports
-  always_comb begin
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      upd_req[t] = reading_q[t] || state_q[t] == J_LOCK || state_q[t] == J_UNLOCK;
-      upd_payload[t] = '0;
-      upd_payload[t].seq = job_q[t].seq;
-      upd_payload[t].unless_draining = 1'b1;
-      upd_payload[t].write_lock = 1'b1;
-      if (reading_q[t]) begin
-        upd_payload[t].entry.lock = LOCK_READING;
-      end else if (state_q[t] == J_LOCK) begin
-        upd_payload[t].entry.lock = LOCK_BUSY;
-      end else begin
-        upd_payload[t].entry.lock = LOCK_IDLE;
-      end
-
-      scratch_req[t] = (state_q[t] == J_RESERVE);
-      release_req[t] = (state_q[t] == J_RELEASE);
-      scratch_payload[t].tenant = tenant_t'(t);
-      scratch_payload[t].seq = job_q[t].seq;
-      scratch_payload[t].entry = job_q[t].entry;
-      scratch_payload[t].key_addr = job_q[t].kn;
-      scratch_payload[t].value_addr = job_q[t].vn;
-      scratch_payload[t].nodes = job_q[t].nodes;
-
-      fin_req[t] = (state_q[t] == J_FIN);
-      fin_payload[t].ctx = ctx_q[t];
-      fin_payload[t].rows_m1 = job_q[t].rows_m1;
-      fin_payload[t].out = job_q[t].out;
-
-      retire_req[t] = (state_q[t] == J_RETIRE);
-      retire_payload[t].tenant = tenant_t'(t);
-      retire_payload[t].seq = job_q[t].seq;
-
-      done_req[t] = (state_q[t] == J_DONE);
-      done_payload[t].tenant = tenant_t'(t);
-      done_payload[t].index = job_q[t].index;
-      done_payload[t].opcode = OP_TREE;
-      done_payload[t].seq = $bits(done_payload[t].seq)'(job_q[t].seq);
-      done_payload[t].status = status_q[t];
-      done_payload[t].length = job_q[t].entry.length;
-    end
-  end
-
-  yr_sched_port #(
-      .T(seq_upd_t),
-      .N(NUM_TENANTS)
-  ) u_upd_port (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (upd_req),
-      .payload_i(upd_payload),
-      .valid_o  (upd_valid_o),
-      .payload_o(upd_o),
-      .ready_i  (upd_ready_i),
-      .accept_o (upd_accept)
+  yr_sched_job #(
+      .TICKET_W(TicketW)
+  ) u_job (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .take_i                 (take),
+      .take_tenant_i          (cmd_i.cmd.tenant),
+      .job_seq_i              (job_seq_o),
+      .job_entry_i            (job_entry),
+      .job_index_i            (job_index),
+      .job_nodes_i            (job_nodes),
+      .job_rows_m1_i          (job_rows_m1),
+      .job_key_i              (job_key),
+      .job_value_i            (job_value),
+      .job_out_i              (job_out),
+      .ctx_i                  (ctx_q),
+      .has_ctx_i              (has_ctx_q),
+      .tickets_i              (tickets),
+      .issued_all_i           (issued_all),
+      .claim_i                (claim),
+      .claim_fill_i           (claim_fill),
+      .claim_grant_i          (claim_grant),
+      .fill_tenant_i          (fill_tenant),
+      .load_done_i            (load_done),
+      .load_status_i          (load_status),
+      .load_owner_i           (load_owner_q),
+      .spill_start_i          (spill_start),
+      .victim_tenant_i        (victim_tenant),
+      .victim_data_i          (victim_data),
+      .spill_done_i           (spill_done),
+      .spill_err_i            (spill_err),
+      .spill_owner_i          (spill_owner_q),
+      .has_job_o              (has_job_o),
+      .live_o                 (job_live_o),
+      .claim_req_o            (claim_req),
+      .spilled_o              (spilled),
+      .streaming_o            (streaming),
+      .in_spill_o             (in_spill),
+      .in_setup_o             (in_setup),
+      .owed_o                 (owed),
+      .abort_o                (job_abort),
+      .spill_end_o            (spill_end),
+      .retire_accept_o        (retire_accept),
+      .stream_start_o         (stream_start),
+      .start_tenant_o         (start_tenant),
+      .seq_lock_i             (seq_lock_i),
+      .upd_valid_o            (upd_valid_o),
+      .upd_o                  (upd_o),
+      .upd_ready_i            (upd_ready_i),
+      .scratch_valid_o        (scratch_valid_o),
+      .scratch_o              (scratch_o),
+      .scratch_ready_i        (scratch_ready_i),
+      .scratch_release_valid_o(scratch_release_valid_o),
+      .scratch_release_o      (scratch_release_o),
+      .scratch_release_ready_i(scratch_release_ready_i),
+      .scratch_rsp_valid_i    (scratch_rsp_valid_i),
+      .scratch_rsp_i          (scratch_rsp_i),
+      .page_fail_valid_i      (page_fail_valid_i),
+      .page_fail_i            (page_fail_i),
+      .ticket_done_valid_i    (ticket_done_valid_i),
+      .ticket_done_i          (ticket_done_i),
+      .fin_valid_o            (fin_valid_o),
+      .fin_o                  (fin_o),
+      .fin_ready_i            (fin_ready_i),
+      .fin_done_valid_i       (fin_done_valid_i),
+      .fin_done_i             (fin_done_i),
+      .retire_valid_o         (retire_valid_o),
+      .retire_o               (retire_o),
+      .retire_ready_i         (retire_ready_i),
+      .done_valid_o           (done_valid_o),
+      .done_o                 (done_o),
+      .done_ready_i           (done_ready_i)
   );
 
-  yr_sched_port #(
-      .T(scratch_req_t),
-      .N(NUM_TENANTS)
-  ) u_scratch_port (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (scratch_req),
-      .payload_i(scratch_payload),
-      .valid_o  (scratch_valid_o),
-      .payload_o(scratch_o),
-      .ready_i  (scratch_ready_i),
-      .accept_o (scratch_accept)
-  );
-
-  yr_sched_port #(
-      .T(scratch_req_t),
-      .N(NUM_TENANTS)
-  ) u_release_port (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (release_req),
-      .payload_i(scratch_payload),
-      .valid_o  (scratch_release_valid_o),
-      .payload_o(scratch_release_o),
-      .ready_i  (scratch_release_ready_i),
-      .accept_o (release_accept)
-  );
-
-  yr_sched_port #(
-      .T(fin_req_t),
-      .N(NUM_TENANTS)
-  ) u_fin_port (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (fin_req),
-      .payload_i(fin_payload),
-      .valid_o  (fin_valid_o),
-      .payload_o(fin_o),
-      .ready_i  (fin_ready_i),
-      .accept_o (fin_accept)
-  );
-
-  yr_sched_port #(
-      .T(retire_t),
-      .N(NUM_TENANTS)
-  ) u_retire_port (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (retire_req),
-      .payload_i(retire_payload),
-      .valid_o  (retire_valid_o),
-      .payload_o(retire_o),
-      .ready_i  (retire_ready_i),
-      .accept_o (retire_accept)
-  );
-
-  yr_sched_port #(
-      .T(done_t),
-      .N(NUM_TENANTS)
-  ) u_done_port (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (done_req),
-      .payload_i(done_payload),
-      .valid_o  (done_valid_o),
-      .payload_o(done_o),
-      .ready_i  (done_ready_i),
-      .accept_o (done_accept)
-  );
-
-  // Job flags for the other units
-  logic [NUM_TENANTS-1:0] in_setup;
-  logic [NUM_TENANTS-1:0] in_check;
+  // Contexts held by each job
   logic [NUM_CONTEXTS-1:0][NUM_TENANTS-1:0] ctx_holders;
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      has_job_o[t] = (state_q[t] != J_FREE);
-      job_seq_o[t] = job_q[t].seq;
-      in_setup[t] = (state_q[t] == J_SETUP) || (state_q[t] == J_RESERVE) ||
-                    (state_q[t] == J_RESERVING) || (state_q[t] == J_FILL);
-      in_check[t] = (state_q[t] == J_CHECK);
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        ctx_holders[c][t] = holds_ctx[t] && (ctx_q[t] == ctx_t'(c));
+        ctx_holders[c][t] = has_ctx_q[t] && (ctx_q[t] == ctx_t'(c));
       end
     end
   end
-
-  assign job_live_o = live_q;
 
   // Hold the stream to fewer tags while a new job is on its way
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -940,31 +613,17 @@ module yr_sched
   `YR_ASSERT(a_cmd_rows,
              (cmd_valid_i && cmd_ready_o) |-> (new_rows != '0 && new_rows <= RowsW'(MAX_ROWS)))
   `YR_ASSERT_STABLE(a_cmd_stable, cmd_valid_i, cmd_ready_o, cmd_i)
-  `YR_ASSERT(a_fin_drained, fin_valid_o |-> (tickets[fin_o.ctx] == '0))
-  `YR_ASSERT(a_fin_issued, fin_valid_o |-> issued_all[fin_o.ctx])
   `YR_ASSERT(a_claim_free,
-             claim |-> (!ctx_busy_q[claim_ctx] || state_q[ctx_owner_q[claim_ctx]] == J_SPILL ||
+             claim |-> (!ctx_busy_q[claim_ctx] || in_spill[ctx_owner_q[claim_ctx]] ||
                         (spill_start && victim_ctx == claim_ctx)))
   `YR_ASSERT_NEVER(a_page_in_spill, page_valid_o && spill_hold[page_o.ctx])
-  `YR_ASSERT(a_rsp_one_job, rsp_valid_q |-> $onehot(rsp_hit))
   `YR_ASSERT_NEVER(a_fail_unowned, page_fail_valid_i && !ctx_busy_q[page_fail_i.ctx])
   `YR_ASSERT_NEVER(a_ticket_unowned, ticket_done_valid_i && !ctx_busy_q[ticket_done_i.ctx])
   `YR_ASSERT_NEVER(a_fin_unowned, fin_done_valid_i && !ctx_busy_q[fin_done_i.ctx])
-  `YR_ASSERT(a_upd_lock_only, upd_valid_o |-> (upd_o.write_lock && upd_o.unless_draining))
-  `YR_ASSERT_NEVER(a_upd_no_fields,
-                   upd_valid_o && (upd_o.write_fields || upd_o.write_live || upd_o.write_fault))
-  `YR_ASSERT(a_one_check, $onehot0(in_check))
-  `YR_ASSERT(a_spill_owner, spill_start |-> (state_q[victim_tenant] == J_STREAM))
-  `YR_ASSERT_NEVER(a_spill_engine_idle, spill_done && state_q[spill_owner_q] != J_SPILL)
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_job_checks
-    `YR_ASSERT(a_has_job_state, has_job_o[t] == (state_q[t] != J_FREE))
-    `YR_ASSERT(a_live_has_job, job_live_o[t] |-> has_job_o[t])
     `YR_ASSERT(a_ctx_owned,
-               holds_ctx[t] |-> (ctx_busy_q[ctx_q[t]] && ctx_owner_q[ctx_q[t]] == tenant_t'(t)))
-    `YR_ASSERT(a_reading_with_written, reading_q[t] |-> written_q[t])
-    `YR_ASSERT_NEVER(a_reading_in_lock,
-                     reading_q[t] && (state_q[t] == J_LOCK || state_q[t] == J_UNLOCK))
+               has_ctx_q[t] |-> (ctx_busy_q[ctx_q[t]] && ctx_owner_q[ctx_q[t]] == tenant_t'(t)))
   end
 
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_ctx_checks

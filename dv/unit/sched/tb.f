@@ -26,6 +26,7 @@ rtl/core/yr_sched_fill.sv
 rtl/core/yr_sched_load.sv
 rtl/core/yr_sched_spill.sv
 rtl/core/yr_sched_ctx.sv
+rtl/core/yr_sched_job.sv
 rtl/core/yr_sched_issue.sv
 rtl/core/yr_sched.sv
 dv/unit/sched/tb_sched.sv

@@ -1596,7 +1596,7 @@ module tb_sched;
 
   task automatic check_moves();
     logic [NUM_TENANTS-1:0][4:0] states;
-    for (int t = 0; t < NUM_TENANTS; t++) states[t] = 5'(u_dut.state_q[t]);
+    for (int t = 0; t < NUM_TENANTS; t++) states[t] = 5'(u_dut.u_job.state_q[t]);
     if (states != states_prev || (page_valid && page_ready) || busy_jobs() == 0) last_move = cycle;
     states_prev = states;
     if (cycle - last_move > MoveLimit) begin
