@@ -507,7 +507,9 @@ Implementation
    * - Module
      - Contents
    * - ``yr_sched``
-     - Job table, job state machines, abort handling, hold, port requests
+     - Dispatch decode, job fields, context owners, stream cursors of spilled jobs, hold
+   * - ``yr_sched_job``
+     - Job state machines, abort handling, scratch events, lock check, port requests
    * - ``yr_sched_ctx``
      - Context claim, fill choice, victim choice, spill and fill counters
    * - ``yr_sched_load``
