@@ -181,7 +181,9 @@ module yr_page_alloc
         .release_defer_i  (release_defer[l]),
         .release_space_o  (release_space[l]),
         .splice_valid_i   (retire_q),
-        .splice_tenant_i  (retire_tenant_q)
+        .splice_tenant_i  (retire_tenant_q),
+        .splice_next_valid_i (retire_now),
+        .splice_next_tenant_i(retire_tenant_i)
     );
   end
 

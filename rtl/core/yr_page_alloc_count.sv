@@ -52,10 +52,12 @@ module yr_page_alloc_count
 
   localparam int unsigned NumPorts = NumLanes + 1;
   localparam int unsigned DebugPort = NumLanes;
-  localparam int unsigned RspDepth = 4;
+  // One entry more than the stages in flight, so that a lane with its response ready issues every
+  // cycle
+  localparam int unsigned RspDepth = 5;
   localparam int unsigned RspCountW = $clog2(RspDepth + 1);
-  // Two initializations can wait while a write-back holds the port, and the FIFO refuses a push
-  // when full even as it pops, so three entries are needed. Four keep the pointers simple.
+  // Up to three initializations can wait while a read and its write-back hold the port, and the
+  // FIFO refuses a push when full even as it pops, so four entries are needed.
   localparam int unsigned InitDepth = 4;
   localparam int unsigned BankDepth = 1 << EntryW;
   localparam count_t CountOne = count_t'(1);
@@ -87,13 +89,21 @@ module yr_page_alloc_count
   logic [NumPorts-1:0] eligible;
   logic [NumPorts-1:0] dispatch;
 
-  // Read stage, per bank
+  // Read stage, per bank, which drives the RAM from flops
   logic [NumBanks-1:0] bank_valid_q;
   count_op_e [NumBanks-1:0] bank_op_q;
   logic [NumBanks-1:0][EntryW-1:0] bank_entry_q;
   logic [NumBanks-1:0] bank_forward_q;
-  stored_t [NumBanks-1:0] last_q;
   logic [NumBanks-1:0] bank_busy;
+  logic [NumBanks-1:0] bank_read;
+
+  // Result stage, per bank
+  logic [NumBanks-1:0] apply_valid_q;
+  count_op_e [NumBanks-1:0] apply_op_q;
+  logic [NumBanks-1:0][EntryW-1:0] apply_entry_q;
+  logic [NumBanks-1:0] apply_forward_q;
+  stored_t [NumBanks-1:0] last_q;
+  logic [NumBanks-1:0] write_back;
   logic [NumBanks-1:0][NumPorts-1:0] bank_request;
   logic [NumBanks-1:0][NumPorts-1:0] bank_grant;
   logic [NumBanks-1:0] bank_start;
@@ -103,7 +113,11 @@ module yr_page_alloc_count
   logic [NumBanks-1:0] handed;
   logic [NumBanks-1:0] underflow;
 
-  // Read stage, per port
+  // Read and result stages, per port
+  logic [NumPorts-1:0] port_issue_q;
+  logic [NumPorts-1:0][LIST_W-1:0] port_issue_bank_q;
+  page_t [NumPorts-1:0] port_issue_page_q;
+  count_op_e [NumPorts-1:0] port_issue_op_q;
   logic [NumPorts-1:0] port_read_q;
   logic [NumPorts-1:0][LIST_W-1:0] port_read_bank_q;
   page_t [NumPorts-1:0] port_read_page_q;
@@ -182,7 +196,8 @@ module yr_page_alloc_count
   // Count the DECs that may still release a page into each list queue
   always_comb begin
     for (int s = 0; s < NumBanks; s++) begin
-      dec_in_flight[s] = 2'(bank_valid_q[s] && (bank_op_q[s] == CNT_DEC));
+      dec_in_flight[s] = 2'(bank_valid_q[s] && (bank_op_q[s] == CNT_DEC)) +
+          2'(apply_valid_q[s] && (apply_op_q[s] == CNT_DEC));
       for (int p = 0; p < NumLanes; p++) begin
         if (port_done_q[p] && (port_done_op_q[p] == CNT_DEC) &&
             (port_done_page_q[p][LIST_W-1:0] == LIST_W'(s))) begin
@@ -204,8 +219,8 @@ module yr_page_alloc_count
       logic room;
       b = slot_bank[p];
       port_free = !init_pending[b] && (!bank_busy[b] || (bank_entry_q[b] == slot_entry[p]));
-      room = (RspCountW'(rsp_count[p]) + RspCountW'(port_read_q[p]) + RspCountW'(port_done_q[p])) <
-          RspCountW'(RspDepth);
+      room = (RspCountW'(rsp_count[p]) + RspCountW'(port_issue_q[p]) + RspCountW'(port_read_q[p]) +
+          RspCountW'(port_done_q[p])) < RspCountW'(RspDepth);
       eligible[p] = slot_valid[p] && port_free && room && ((slot[p].op != CNT_DEC) || dec_room[b]);
     end
     for (int s = 0; s < NumBanks; s++) begin
@@ -248,21 +263,25 @@ module yr_page_alloc_count
     end
   end
 
-  // Write back the previous update, then a pending initialization, then read
+  // Write back the update in the result stage, else read for the one in the read stage, else
+  // write a pending initialization. The arbiters decide a cycle ahead, so that no grant reaches
+  // the address pins of the 16 tiles in its own cycle.
   always_comb begin
     for (int s = 0; s < NumBanks; s++) begin
-      init_write[s] = !bank_busy[s] && init_pending[s];
-      ram_req[s] = bank_busy[s] || init_write[s] || (bank_start[s] && !bank_busy[s]);
-      ram_write[s] = bank_busy[s] || init_write[s];
-      if (bank_busy[s]) begin
+      write_back[s] = apply_valid_q[s] && (apply_op_q[s] != CNT_READ);
+      bank_read[s] = bank_valid_q[s] && !bank_forward_q[s];
+      init_write[s] = !write_back[s] && !bank_read[s] && init_pending[s];
+      ram_req[s] = write_back[s] || bank_read[s] || init_write[s];
+      ram_write[s] = write_back[s] || init_write[s];
+      if (write_back[s]) begin
+        ram_addr[s]  = apply_entry_q[s];
+        ram_wdata[s] = result[s].stored;
+      end else if (bank_read[s]) begin
         ram_addr[s]  = bank_entry_q[s];
         ram_wdata[s] = result[s].stored;
-      end else if (init_write[s]) begin
+      end else begin
         ram_addr[s]  = init_head[s].entry;
         ram_wdata[s] = '{owner: init_head[s].owner, count: CountOne};
-      end else begin
-        ram_addr[s]  = start_entry[s];
-        ram_wdata[s] = result[s].stored;
       end
     end
   end
@@ -303,8 +322,8 @@ module yr_page_alloc_count
   always_comb begin
     for (int s = 0; s < NumBanks; s++) begin
       stored_t base;
-      handed[s] = bank_forward_q[s] || ({1'b0, bank_entry_q[s]} < fresh_i[s]);
-      if (bank_forward_q[s]) begin
+      handed[s] = apply_forward_q[s] || ({1'b0, apply_entry_q[s]} < fresh_i[s]);
+      if (apply_forward_q[s]) begin
         base = last_q[s];
       end else if (handed[s]) begin
         base = ram_rdata[s];
@@ -313,7 +332,7 @@ module yr_page_alloc_count
       end
       result[s] = '{stored: base, overflow: 1'b0, released: 1'b0};
       underflow[s] = 1'b0;
-      case (bank_op_q[s])
+      case (apply_op_q[s])
         CNT_INC: begin
           if (base.count == COUNT_MAX) begin
             result[s].overflow = 1'b1;
@@ -336,11 +355,15 @@ module yr_page_alloc_count
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bank_valid_q   <= '0;
-      bank_forward_q <= '0;
+      bank_valid_q    <= '0;
+      bank_forward_q  <= '0;
+      apply_valid_q   <= '0;
+      apply_forward_q <= '0;
     end else begin
-      bank_valid_q   <= bank_start;
-      bank_forward_q <= bank_start & bank_busy;
+      bank_valid_q    <= bank_start;
+      bank_forward_q  <= bank_start & bank_busy;
+      apply_valid_q   <= bank_valid_q;
+      apply_forward_q <= bank_forward_q;
     end
   end
 
@@ -351,6 +374,10 @@ module yr_page_alloc_count
         bank_entry_q[s] <= start_entry[s];
       end
       if (bank_valid_q[s]) begin
+        apply_op_q[s]    <= bank_op_q[s];
+        apply_entry_q[s] <= bank_entry_q[s];
+      end
+      if (apply_valid_q[s]) begin
         last_q[s] <= result[s].stored;
       end
     end
@@ -359,20 +386,27 @@ module yr_page_alloc_count
   // Follow each port's update through the read and result stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      port_read_q <= '0;
-      port_done_q <= '0;
+      port_issue_q <= '0;
+      port_read_q  <= '0;
+      port_done_q  <= '0;
     end else begin
-      port_read_q <= dispatch;
-      port_done_q <= port_read_q;
+      port_issue_q <= dispatch;
+      port_read_q  <= port_issue_q;
+      port_done_q  <= port_read_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NumPorts; p++) begin
       if (dispatch[p]) begin
-        port_read_bank_q[p] <= slot_bank[p];
-        port_read_page_q[p] <= slot[p].page;
-        port_read_op_q[p]   <= slot[p].op;
+        port_issue_bank_q[p] <= slot_bank[p];
+        port_issue_page_q[p] <= slot[p].page;
+        port_issue_op_q[p]   <= slot[p].op;
+      end
+      if (port_issue_q[p]) begin
+        port_read_bank_q[p] <= port_issue_bank_q[p];
+        port_read_page_q[p] <= port_issue_page_q[p];
+        port_read_op_q[p]   <= port_issue_op_q[p];
       end
       if (port_read_q[p]) begin
         port_done_page_q[p]   <= port_read_page_q[p];
@@ -454,9 +488,9 @@ module yr_page_alloc_count
   end
 
   for (genvar s = 0; s < NumBanks; s++) begin : g_bank_checks
-    `YR_ASSERT_NEVER(update_unused_a, bank_valid_q[s] && (bank_op_q[s] != CNT_READ) && !handed[s])
-    `YR_ASSERT_NEVER(dec_at_zero_a, bank_valid_q[s] && underflow[s])
-    `YR_ASSERT_NEVER(port_clash_a, bank_start[s] && !bank_busy[s] && init_write[s])
+    `YR_ASSERT_NEVER(update_unused_a, write_back[s] && !handed[s])
+    `YR_ASSERT_NEVER(dec_at_zero_a, apply_valid_q[s] && underflow[s])
+    `YR_ASSERT_NEVER(port_clash_a, write_back[s] && bank_read[s])
     `YR_ASSERT(grant_one_a, $onehot0(bank_grant[s]))
     `YR_ASSERT_NEVER(init_lost_a, init_push[s] && !init_space[s])
   end

@@ -28,9 +28,11 @@ module yr_page_alloc_list
     input  logic                 release_defer_i,
     output logic    [       2:0] release_space_o,
 
-    // Deferred-list splice
+    // Deferred-list splice, and the one accepted for the next cycle
     input logic    splice_valid_i,
-    input tenant_t splice_tenant_i
+    input tenant_t splice_tenant_i,
+    input logic    splice_next_valid_i,
+    input tenant_t splice_next_tenant_i
 );
   `include "yr_assert.svh"
 
@@ -52,6 +54,8 @@ module yr_page_alloc_list
   logic [EntryW-1:0] head_q, head_d;
   logic [EntryW-1:0] next_q, next_d;
   logic next_valid_q, next_valid_d;
+  logic [EntryW-1:0] after_q, after_d;
+  logic after_valid_q, after_valid_d;
   logic [EntryW-1:0] tail_q, tail_d;
   logic read_back_q;
   logic nonempty_q;
@@ -69,30 +73,53 @@ module yr_page_alloc_list
 
   // Release queue
   release_t queue_q[QueueDepth];
-  logic [QueuePtrW-1:0] queue_write_q;
-  logic [QueuePtrW-1:0] queue_read_q;
-  logic [QueueCountW-1:0] queue_count_q;
+  release_t queue_d[QueueDepth];
+  logic [QueuePtrW-1:0] queue_write_q, queue_write_d;
+  logic [QueuePtrW-1:0] queue_read_q, queue_read_d;
+  logic [QueueCountW-1:0] queue_count_q, queue_count_d;
   release_t queue_head;
   logic queue_pop;
 
-  // Link RAM port
+  // Link RAM port, and its command for the next cycle
   logic link_req;
   logic link_write;
   logic [EntryW-1:0] link_addr;
   logic [EntryW-1:0] link_wdata;
   logic [EntryW-1:0] link_rdata;
+  logic link_req_q, link_req_d;
+  logic link_write_q, link_write_d;
+  logic link_chain_q, link_chain_d;
+  logic [EntryW-1:0] link_addr_q, link_addr_d;
+  logic [EntryW-1:0] link_wdata_q, link_wdata_d;
+  logic prefetch_q;
 
   logic next_known;
+  logic after_known;
   logic [EntryW-1:0] next_entry;
+  logic [EntryW-1:0] after_entry;
   logic splice_now;
-  logic splice_write;
-  logic pop_read;
-  logic refill_read;
-  logic [FreshW-1:0] length_popped;
+  logic [FreshW-1:0] length_grown;
+  logic [3:0] grown_over;
+  logic [2:0] left_over;
+  logic popped_empty;
+  logic popped_one;
   logic push_free;
   logic push_defer;
-  logic push_write;
   logic [FreshW-1:0] splice_length;
+
+  logic prefetch_now;
+  logic link_req_now;
+  logic link_write_now;
+  logic [EntryW-1:0] link_addr_now;
+  logic [EntryW-1:0] link_wdata_now;
+
+  logic next_known_d;
+  logic after_known_d;
+  logic splice_write_d;
+  logic prefetch_d;
+  release_t queue_head_d;
+  logic queue_pop_d;
+  logic push_write_d;
 
   yr_ram_1p #(
       .WIDTH(EntryW),
@@ -107,71 +134,124 @@ module yr_page_alloc_list
       .rdata_o(link_rdata)
   );
 
-  // Pick the port user of this cycle
+  // Drive the link RAM from flops, with the read data of the last cycle as the only bypass
+  assign link_req = link_req_q;
+  assign link_write = link_write_q;
+  assign link_addr = link_chain_q ? link_rdata : link_addr_q;
+  assign link_wdata = link_wdata_q;
+
+  // Count the entries known from the head on, with a link read landing in the first unknown one
   assign next_known = next_valid_q || read_back_q;
+  assign after_known = after_valid_q || (read_back_q && next_valid_q);
   assign next_entry = next_valid_q ? next_q : link_rdata;
+  assign after_entry = after_valid_q ? after_q : link_rdata;
+
   assign splice_length = defer_length_q[splice_tenant_i];
   assign splice_now = splice_valid_i && (splice_length != '0);
-  assign splice_write = splice_now && (length_q != '0);
-  assign pop_read = pop_linked_i && (length_q > LenTwo);
-  assign refill_read = !pop_linked_i && !splice_write && (length_q >= LenTwo) && !next_known;
-  assign length_popped = length_q - FreshW'(pop_linked_i);
+
+  // Form the new length's small compares without the take in the adder, since the take arrives
+  // late and steers only the last select
+  always_comb begin
+    length_grown = length_q + FreshW'(push_free);
+    if (splice_now) begin
+      length_grown = length_q + splice_length;
+    end
+    for (int k = 0; k < 4; k++) begin
+      grown_over[k] = length_grown > FreshW'(k);
+    end
+    for (int k = 0; k < 3; k++) begin
+      left_over[k] = pop_linked_i ? grown_over[k+1] : grown_over[k];
+    end
+  end
+
+  assign popped_empty = pop_linked_i ? (length_q == LenOne) : (length_q == '0);
+  assign popped_one = pop_linked_i ? (length_q == LenTwo) : (length_q == LenOne);
 
   assign queue_head = queue_q[queue_read_q];
-  assign queue_pop = (queue_count_q != '0) && !splice_valid_i && !pop_read && !refill_read;
+  assign queue_pop = (queue_count_q != '0) && !splice_valid_i && !prefetch_q;
   assign push_free = queue_pop && !queue_head.defer;
   assign push_defer = queue_pop && queue_head.defer;
-  assign push_write = (push_free && (length_popped != '0)) ||
-      (push_defer && (defer_length_q[queue_head.tenant] != '0));
 
+  // Recompute the port user of this cycle from the present state, for the checks
   always_comb begin
-    link_req   = 1'b0;
-    link_write = 1'b0;
-    link_addr  = head_q;
-    link_wdata = queue_head.entry;
-    if (splice_write) begin
-      link_req   = 1'b1;
-      link_write = 1'b1;
-      link_addr  = tail_q;
-      link_wdata = defer_head_q[splice_tenant_i];
-    end else if (pop_read) begin
-      link_req  = 1'b1;
-      link_addr = next_entry;
-    end else if (refill_read) begin
-      link_req  = 1'b1;
-      link_addr = head_q;
-    end else if (push_write) begin
-      link_req   = 1'b1;
-      link_write = 1'b1;
-      link_addr  = queue_head.defer ? defer_tail_q[queue_head.tenant] : tail_q;
+    logic splice_write_now;
+    logic push_write_now;
+    splice_write_now = splice_now && (length_q != '0);
+    prefetch_now = !splice_write_now && !(next_known && after_known) &&
+        (length_q > FreshW'(next_known) + FreshW'(after_known) + LenOne);
+    push_write_now = queue_pop && (queue_head.defer ?
+        (defer_length_q[queue_head.tenant] != '0) : (length_q != '0));
+    link_req_now = splice_write_now || prefetch_q || push_write_now;
+    link_write_now = splice_write_now || (!prefetch_q && push_write_now);
+    link_wdata_now = splice_write_now ? defer_head_q[splice_tenant_i] : queue_head.entry;
+    if (splice_write_now) begin
+      link_addr_now = tail_q;
+    end else if (prefetch_q) begin
+      link_addr_now = next_known ? next_entry : head_q;
+    end else begin
+      link_addr_now = queue_head.defer ? defer_tail_q[queue_head.tenant] : tail_q;
+    end
+  end
+
+  // Decide the port user of the next cycle from the next state. The link of the last known entry
+  // is read ahead whether or not the head is popped meanwhile, so that a take never steers the
+  // RAM. A splice writes first, then a read ahead, then the head of the release queue.
+  always_comb begin
+    next_known_d = next_valid_d || prefetch_q;
+    after_known_d = after_valid_d || (prefetch_q && next_valid_d);
+    splice_write_d = splice_next_valid_i && (defer_length_d[splice_next_tenant_i] != '0) &&
+        left_over[0];
+    prefetch_d = !splice_write_d && !after_known_d && (next_known_d ? left_over[2] : left_over[1]);
+
+    queue_head_d = queue_d[queue_read_d];
+    queue_pop_d = (queue_count_d != '0) && !splice_next_valid_i && !prefetch_d;
+    // A take may empty the list in the same cycle, and the link of its old tail is then never read
+    push_write_d = queue_pop_d && (queue_head_d.defer ?
+        (defer_length_d[queue_head_d.tenant] != '0) : left_over[0]);
+
+    link_req_d   = splice_write_d || prefetch_d || push_write_d;
+    link_write_d = splice_write_d || (!prefetch_d && push_write_d);
+    link_chain_d = 1'b0;
+    link_addr_d  = head_d;
+    link_wdata_d = queue_head_d.entry;
+    if (splice_write_d) begin
+      link_addr_d  = tail_d;
+      link_wdata_d = defer_head_d[splice_next_tenant_i];
+    end else if (prefetch_d) begin
+      link_chain_d = next_known_d && !next_valid_d;
+      if (next_valid_d) begin
+        link_addr_d = next_d;
+      end
+    end else if (queue_head_d.defer) begin
+      link_addr_d = defer_tail_d[queue_head_d.tenant];
+    end else begin
+      link_addr_d = tail_d;
     end
   end
 
   // Update the free list
   always_comb begin
-    length_d = length_q;
+    length_d = length_grown - FreshW'(pop_linked_i);
     head_d = head_q;
-    next_d = next_q;
-    next_valid_d = next_valid_q;
+    next_d = next_entry;
+    next_valid_d = next_known;
+    after_d = after_entry;
+    after_valid_d = after_known;
     tail_d = tail_q;
-
-    if (read_back_q) begin
-      next_d = link_rdata;
-      next_valid_d = 1'b1;
-    end
 
     if (pop_linked_i) begin
       head_d = next_entry;
-      next_valid_d = 1'b0;
-      length_d = length_popped;
+      next_d = after_entry;
+      next_valid_d = after_known;
+      after_valid_d = 1'b0;
     end
 
     if (splice_now) begin
       tail_d   = defer_tail_q[splice_tenant_i];
-      length_d = length_q + splice_length;
       if (length_q == '0) begin
         head_d = defer_head_q[splice_tenant_i];
         next_valid_d = 1'b0;
+        after_valid_d = 1'b0;
       end else if (length_q == LenOne) begin
         next_d = defer_head_q[splice_tenant_i];
         next_valid_d = 1'b1;
@@ -180,10 +260,11 @@ module yr_page_alloc_list
 
     if (push_free) begin
       tail_d   = queue_head.entry;
-      length_d = length_popped + LenOne;
-      if (length_popped == '0) begin
+      if (popped_empty) begin
         head_d = queue_head.entry;
-      end else if (length_popped == LenOne) begin
+        next_valid_d = 1'b0;
+        after_valid_d = 1'b0;
+      end else if (popped_one) begin
         next_d = queue_head.entry;
         next_valid_d = 1'b1;
       end
@@ -217,6 +298,8 @@ module yr_page_alloc_list
       head_q       <= '0;
       next_q       <= '0;
       next_valid_q <= 1'b0;
+      after_q       <= '0;
+      after_valid_q <= 1'b0;
       tail_q       <= '0;
       read_back_q  <= 1'b0;
       nonempty_q   <= 1'b0;
@@ -233,11 +316,12 @@ module yr_page_alloc_list
       head_q <= head_d;
       next_q <= next_d;
       next_valid_q <= next_valid_d;
+      after_q <= after_d;
+      after_valid_q <= after_valid_d;
       tail_q <= tail_d;
-      read_back_q <= pop_read || refill_read;
-      nonempty_q <= (length_d != '0);
-      ready_q      <= (length_d == LenOne) ||
-          ((length_d >= LenTwo) && (next_valid_d || pop_read || refill_read));
+      read_back_q <= prefetch_q;
+      nonempty_q <= left_over[0];
+      ready_q <= left_over[0] && (!left_over[1] || next_known_d);
       fresh_q <= fresh_d;
       fresh_left_q <= {fresh_d, LIST} < pool_pages_i;
       for (int t = 0; t < NUM_TENANTS; t++) begin
@@ -249,42 +333,62 @@ module yr_page_alloc_list
   end
 
   // Queue released pages until the link port is free
+  assign queue_write_d = queue_write_q + QueuePtrW'(release_valid_i);
+  assign queue_read_d = queue_read_q + QueuePtrW'(queue_pop);
+  assign queue_count_d = queue_count_q + QueueCountW'(release_valid_i) - QueueCountW'(queue_pop);
+
+  // A splice also frees the tenant's pages still in the queue, which its total already counts
+  always_comb begin
+    for (int k = 0; k < QueueDepth; k++) begin
+      queue_d[k] = queue_q[k];
+      if (splice_valid_i && (queue_q[k].tenant == splice_tenant_i)) begin
+        queue_d[k].defer = 1'b0;
+      end
+    end
+    if (release_valid_i) begin
+      queue_d[queue_write_q] = '{
+          entry: release_entry_i,
+          tenant: release_tenant_i,
+          defer: release_defer_i
+      };
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_write_q <= '0;
       queue_read_q  <= '0;
       queue_count_q <= '0;
-    end else begin
-      if (release_valid_i) begin
-        queue_write_q <= queue_write_q + 1'b1;
-      end
-      if (queue_pop) begin
-        queue_read_q <= queue_read_q + 1'b1;
-      end
-      queue_count_q <= queue_count_q + QueueCountW'(release_valid_i) - QueueCountW'(queue_pop);
-    end
-  end
-
-  // A splice also frees the tenant's pages still in the queue, which its total already counts
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
       for (int k = 0; k < QueueDepth; k++) begin
         queue_q[k] <= '0;
       end
     end else begin
+      queue_write_q <= queue_write_d;
+      queue_read_q  <= queue_read_d;
+      queue_count_q <= queue_count_d;
       for (int k = 0; k < QueueDepth; k++) begin
-        if (splice_valid_i && (queue_q[k].tenant == splice_tenant_i)) begin
-          queue_q[k].defer <= 1'b0;
-        end
-      end
-      if (release_valid_i) begin
-        queue_q[queue_write_q] <= '{
-            entry: release_entry_i,
-            tenant: release_tenant_i,
-            defer: release_defer_i
-        };
+        queue_q[k] <= queue_d[k];
       end
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_req_q   <= 1'b0;
+      link_write_q <= 1'b0;
+      link_chain_q <= 1'b0;
+      prefetch_q   <= 1'b0;
+    end else begin
+      link_req_q   <= link_req_d;
+      link_write_q <= link_write_d;
+      link_chain_q <= link_chain_d;
+      prefetch_q   <= prefetch_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    link_addr_q  <= link_addr_d;
+    link_wdata_q <= link_wdata_d;
   end
 
   assign head_o = head_q;
@@ -302,7 +406,15 @@ module yr_page_alloc_list
   `YR_ASSERT_NEVER(queue_overflow_a, release_valid_i && (queue_count_q == 3'(QueueDepth)))
   `YR_ASSERT_NEVER(release_unused_a, release_valid_i && ({1'b0, release_entry_i} >= fresh_q))
   `YR_ASSERT_NEVER(read_back_short_a, read_back_q && (length_q < LenTwo))
-  `YR_ASSERT_NEVER(next_twice_a, read_back_q && next_valid_q)
+  `YR_ASSERT_NEVER(after_twice_a, read_back_q && after_valid_q)
+  `YR_ASSERT_NEVER(after_alone_a, after_valid_q && !next_valid_q)
+  `YR_ASSERT_NEVER(known_over_a,
+                   (length_q != '0) && ((FreshW'(next_known) + FreshW'(after_known)) >= length_q))
+  `YR_ASSERT_NEVER(splice_early_a, splice_valid_i && !$past(splice_next_valid_i))
+  `YR_ASSERT(prefetch_plan_a, prefetch_q == prefetch_now)
+  `YR_ASSERT(link_plan_a,
+            (link_req == link_req_now) && (link_write == link_write_now) && (!link_req ||
+            ((link_addr == link_addr_now) && (!link_write || (link_wdata == link_wdata_now)))))
   `YR_ASSERT_NEVER(length_over_a, length_q > FreshW'(ListDepth))
   `YR_ASSERT(
       ready_flags_a,
