@@ -220,16 +220,19 @@ module yr_ring_fe
   addr_t table_offset;
   /* verilator lint_on UNUSEDSIGNAL */
   slot_t slot;
+  addr_t table_base_q;
+  logic [SLOT_W:0] table_slots_q;
 
   assign opcode = opcode_e'(buffer_desc.opcode);
   assign rows = (NODE_CNT_W + 1)'(buffer_desc.grp[NODE_CNT_W-1:0] * buffer_desc.count[NODE_CNT_W-1:0]);
   assign key_bytes = RANGE_W'(buffer_desc.count) << 8;
   assign node_bytes = RANGE_W'(buffer_desc.count[NODE_CNT_W-1:0]) << 8;
   assign row_bytes = RANGE_W'(rows) << 8;
-  assign table_offset = buffer_desc.addr0[AXI_ADDR_W-1:0] - table_base_i;
+  assign table_offset = buffer_desc.addr0[AXI_ADDR_W-1:0] - table_base_q;
   assign slot = table_offset[12+:SLOT_W];
 
-  // Take the picked ring's window while its descriptor is read, so that the checks start from flops
+  // Take the picked ring's window and the table settings while its descriptor is read, so that
+  // the checks start from flops
   logic [RANGE_W:0] win_low_q;
   logic [AXI_ADDR_W:0] win_size_q;
   logic [RANGE_W:0] win_limit;
@@ -238,6 +241,8 @@ module yr_ring_fe
     if (state_q == READ) begin
       win_low_q  <= (RANGE_W + 1)'(win_base_i[tenant_q]);
       win_size_q <= win_size_i[tenant_q];
+      table_base_q <= table_base_i;
+      table_slots_q <= table_slots_i;
     end
   end
 
@@ -267,9 +272,9 @@ module yr_ring_fe
                       (buffer_desc.addr4 != '0);
         bits_bad = (buffer_desc.addr0[63:AXI_ADDR_W] != '0);
         align_bad = (buffer_desc.addr0[11:0] != '0);
-        slot_bad = (buffer_desc.addr0[AXI_ADDR_W-1:0] < table_base_i) ||
+        slot_bad = (buffer_desc.addr0[AXI_ADDR_W-1:0] < table_base_q) ||
                    (table_offset[AXI_ADDR_W-1:12+SLOT_W] != '0) ||
-                   ((SLOT_W + 1)'(slot) >= table_slots_i);
+                   ((SLOT_W + 1)'(slot) >= table_slots_q);
       end
       OP_APPEND: begin
         fields_bad |= (buffer_desc.grp != '0) || (buffer_desc.arg != '0) ||
@@ -290,9 +295,9 @@ module yr_ring_fe
                       (buffer_desc.addr4 != '0);
         bits_bad = (buffer_desc.addr0[63:AXI_ADDR_W] != '0);
         align_bad = (buffer_desc.addr0[11:0] != '0);
-        slot_bad = (buffer_desc.addr0[AXI_ADDR_W-1:0] < table_base_i) ||
+        slot_bad = (buffer_desc.addr0[AXI_ADDR_W-1:0] < table_base_q) ||
                    (table_offset[AXI_ADDR_W-1:12+SLOT_W] != '0) ||
-                   ((SLOT_W + 1)'(slot) >= table_slots_i);
+                   ((SLOT_W + 1)'(slot) >= table_slots_q);
       end
       OP_TREE: begin
         fields_bad |= (buffer_desc.arg != '0) || (buffer_desc.grp == '0) ||
