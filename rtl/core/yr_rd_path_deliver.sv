@@ -95,6 +95,8 @@ module yr_rd_path_deliver
   logic [WordW-1:0] cand_words_m1[NUM_RD_CLIENTS];
   logic [NUM_RD_CLIENTS-1:0] cand_valid;
   logic [NUM_RD_CLIENTS-1:0] cand_last;
+  logic [LaneW-1:0] cand_lanes_m1[NUM_RD_CLIENTS];
+  logic [NUM_RD_CLIENTS-1:0] cand_err;
   logic [QueuePtrW-1:0] stream_v_ptr;
   logic [TagW-1:0] stream_k_tag;
   logic [TagW-1:0] stream_v_tag;
@@ -112,6 +114,8 @@ module yr_rd_path_deliver
   logic [TagW-1:0] pick_tag;
   logic [WordW-1:0] pick_word;
   logic pick_last;
+  logic [LaneW-1:0] pick_lanes_m1;
+  logic pick_err;
   meta_t pick_meta;
 
   logic [NUM_RD_CLIENTS-1:0] push;
@@ -138,6 +142,8 @@ module yr_rd_path_deliver
         cand_word[c] = next_word_q[c];
       end
       cand_words_m1[c] = tag_beats_m1_i[cand_tag[c]][BEATS_W-1:LaneW];
+      cand_lanes_m1[c] = tag_beats_m1_i[cand_tag[c]][LaneW-1:0];
+      cand_err[c] = err_q[cand_tag[c]][cand_word[c]];
       cand_last[c] = cand_word[c] == cand_words_m1[c];
       cand_valid[c] = ((c == int'(RD_STREAM)) ? stream_have : count_q[c] != '0) &&
           (WrittenW'(cand_word[c]) < written_q[cand_tag[c]]);
@@ -169,15 +175,20 @@ module yr_rd_path_deliver
       .gnt_idx_o(pick_client)
   );
 
-  // Select the picked candidate with its one-hot grant
+  // Select the picked candidate with its one-hot grant. Each candidate looks up its burst length
+  // and error flag by its own tag, so that no lookup follows the arbiter.
   always_comb begin
     pick_tag  = '0;
     pick_word = '0;
     pick_last = 1'b0;
+    pick_lanes_m1 = '0;
+    pick_err = 1'b0;
     for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
       pick_tag |= pick[c] ? cand_tag[c] : '0;
       pick_word |= pick[c] ? cand_word[c] : '0;
       pick_last |= pick[c] && cand_last[c];
+      pick_lanes_m1 |= pick[c] ? cand_lanes_m1[c] : '0;
+      pick_err |= pick[c] && cand_err[c];
     end
   end
 
@@ -186,9 +197,8 @@ module yr_rd_path_deliver
     pick_meta.tag = pick_tag;
     pick_meta.is_v = pick[RD_STREAM] && phase_q[0];
     pick_meta.last = pick_last;
-    pick_meta.beats_m1 = pick_last ? tag_beats_m1_i[pick_tag][LaneW-1:0]
-                                   : LaneW'(ROB_BEATS_PER_WORD - 1);
-    pick_meta.err = err_q[pick_tag][pick_word];
+    pick_meta.beats_m1 = pick_last ? pick_lanes_m1 : LaneW'(ROB_BEATS_PER_WORD - 1);
+    pick_meta.err = pick_err;
   end
 
   assign read_valid_o = picked;
@@ -243,10 +253,22 @@ module yr_rd_path_deliver
     end else begin
       ready_hint_q <= word_ready_i;
 
+      // Form the sums ahead of the pick, which only selects one of them
       for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
+        logic [QueueCountW-1:0] count_kept;
+        count_kept = count_q[c] + QueueCountW'(push[c]);
         if (push[c]) tail_q[c] <= tail_q[c] + 1'b1;
-        head_q[c]  <= head_q[c] + QueuePtrW'(pop_count[c]);
-        count_q[c] <= count_q[c] + QueueCountW'(push[c]) - QueueCountW'(pop_count[c]);
+        unique case (pop_count[c])
+          2'd1: begin
+            head_q[c]  <= head_q[c] + QueuePtrW'(1);
+            count_q[c] <= count_kept - QueueCountW'(1);
+          end
+          2'd2: begin
+            head_q[c]  <= head_q[c] + QueuePtrW'(2);
+            count_q[c] <= count_kept - QueueCountW'(2);
+          end
+          default: count_q[c] <= count_kept;
+        endcase
         if (pick[c] && c != int'(RD_STREAM))
           next_word_q[c] <= cand_last[c] ? '0 : next_word_q[c] + 1'b1;
       end
