@@ -181,9 +181,9 @@ remain.
 * The clock is met by an estimate of the layout that counts buffer trees on nets of high fan-out.
   Timed with ideal clocks and no such buffers, the netlist misses the clock in eight instances, by
   up to 212 ps (``make synth``). Layout has to confirm each of them. The figures below predate the
-  changes to the sequence table and the ring front end that the table names. ``make synth`` has
-  not been run since, so those two units are measured alone only (``make synth-units``, figures
-  in the Synthesis section of the Results document):
+  changes to the sequence table, the ring front end, the page allocator and the read path that the
+  table names. ``make synth`` has not been run since, so those units are measured alone only
+  (``make synth-units``, figures in the Synthesis section of the Results document):
 
   .. list-table::
      :header-rows: 1
@@ -208,8 +208,10 @@ remain.
        - ``cmd_q[320]`` to ``pending_q[206]``, through the dispatch decision, 42 cells
        - done since: the count of a consumed command reaches ``pending_q`` one cycle later, from
          a flop, and the ring picker adds it back meanwhile. Alone the unit's ``pending_q``
-         endpoints went from +53.1 to +619.7 ps, but its worst path by ideal clocks is -6.4 ps,
-         into ``format_bad_q`` from ``table_base_i``, which was not changed
+         endpoints went from +53.1 to +619.7 ps. ``TABLE_BASE`` and ``TABLE_SLOTS`` are now taken
+         into flops with the operand window, and ``format_bad_q`` went from -6.4 to +72.6 ps alone.
+         The unit's worst path alone by ideal clocks is now -7.7 ps, from the input ``sq_mask_i``
+         into ``u_fetch.req_q``, which was not changed
      * - ``u_seq_table``
        - -136.8
        - ``u_ring_fe.cmd_q[330]`` to the write enable of the ``u_fields`` RAM, through the update
@@ -220,9 +222,12 @@ remain.
        - -124.8
        - ``g_list[5].u_list.queue_read_q[0]`` to the address pins of that list's link RAM, which
          one cell drives in 16 tiles
-       - register the link RAM's address, which adds a cycle to the list's reads, or copy it per
-         row of tiles. Moving the pop to the last select of the address made the unit alone worse
-         (-363 ps) and was not kept
+       - done since: every list drives its link RAM from flops that it sets a cycle ahead from
+         its next state, and reads ahead whether or not a take pops the head. The count banks
+         decide each update a cycle before they read, which adds a cycle to a count response.
+         Alone the unit went from -190.5 to +0.9 ps by ideal clocks, and its worst RAM pin is now
+         at +462.6 ps. Moving the pop to the last select of the address had made the unit alone
+         worse (-363 ps) and was not kept
      * - ``u_softmax``
        - -121.2
        - the same adder stage in ``u_prob_sum``
@@ -234,7 +239,11 @@ remain.
      * - ``u_kv_fetch``
        - -15.6
        - ``u_rd_path.u_deliver.head_q[3][0]`` to ``u_rd_path.u_deliver.pending_meta_q[0]``
-       - not examined
+       - done since: each candidate looks up its error flag and beat count before the read pick.
+         Alone ``pending_meta_q`` went from -82.7 to +39.0 ps, but the unit's worst path by ideal
+         clocks is now -17.0 ps, from a queue pointer through the read pick into the address pins
+         of the reorder buffer. Registering that address would add a cycle to every read of the
+         buffer, and has not been tried
 
 * ``yr_pv_array`` alone misses the estimate of the layout by 7 ps (``make synth-units``), on the
   path from a bit of ``stage_q`` that carries ``alpha`` to all 128 lanes into the first multiplier
@@ -245,9 +254,11 @@ remain.
   hold equal values, so the copies would have to be kept in the synthesis script as well. By
   ideal clocks the unit's worst path (-342.9 ps) is the alignment and add stage of a
   ``yr_fp32_add`` in a lane's sum of products.
-* ``yr_page_alloc`` alone still misses by ideal clocks in the address and enable pins of the free
-  lists' link RAMs (-190.5 ps, from the take path) and of the count banks (-159.0 ps, from
-  ``u_count.port_done_q``) (``make synth-units``). Both end in one cell that drives 16 tiles.
+* ``yr_page_alloc`` alone meets the clock by ideal clocks with +0.9 ps (``make synth-units``), on
+  the path from ``u_count.port_done_q`` through the room check of a lane's response FIFO and the
+  sub-bank arbiter into the request slot. Its estimate of the layout is met with 7 ps to spare,
+  against 25 ps before the change, on the path from ``retire_tenant_q`` through the splice length
+  into a list's ``link_addr_q``. A run of synthesis can move such small margins either way.
 * The design holds 745 RAM macros, 520 of them ``fakeram_512x8`` (512 in the page allocator's
   free lists) and 164 ``fakeram7_64x256``. A floorplan for that many macros has not been tried,
   and a layout of the whole block will need one.
@@ -283,7 +294,6 @@ Weaknesses
   Because a failed FREE of a READING sequence now waits for the job to retire, this also happens
   when the FREE failed before the job aborted. The job could wait until the FREE has decided its
   walk and release its own draft pages when the walk fails, but that has not been built.
-=======
 * The manager port has no AxPROT or AxCACHE outputs, and the Interface specification gives no
   values for them, so the interconnect must tie them to constants. Every access then carries the
   same attributes, tenant operands and the engine's own block tables and save areas alike, and a

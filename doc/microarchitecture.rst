@@ -139,8 +139,8 @@ The front end decodes one descriptor at a time, taking the rings in turn and ski
 whose head command waits on a sequence lock. Commands for the KV write unit and for the walk
 engine pass through queues of four, so a long APPEND does not hold a later FORK of the same
 tenant. The front end finishes SEQ_NEW and every command that fails its checks itself. The window
-checks use ``WIN_BASE`` and ``WIN_SIZE`` as they stood when the descriptor was read from the
-buffer, one cycle before the checks.
+and table checks use ``WIN_BASE``, ``WIN_SIZE``, ``TABLE_BASE`` and ``TABLE_SLOTS`` as they stood
+when the descriptor was read from the buffer, one cycle before the checks.
 
 Sequence state
 --------------

@@ -134,8 +134,15 @@ sub-bank. With the offset inherited, a walk that sends block ``4j + k`` on lane 
 A take writes count 1 and the owner into the page's sub-bank. Until every page of a list has been
 handed out once, its pages come from a fresh counter per list, so neither the lists nor the counts
 need an initialization sweep. Recycled pages are preferred while the list's next link is known.
-Each list keeps its head and a prefetched next head in flops, so takes run at one per cycle on
-rotating lists and on a single list alike. A take is answered 2 cycles after it is accepted.
+Each list keeps its head and the two entries after it in flops, and reads the link of the last
+known entry ahead whether or not a take pops the head in that cycle. Takes therefore run at one
+per cycle on rotating lists and on a single list alike. A take is answered 2 cycles after it is
+accepted.
+
+The link RAM is driven from flops. Each list decides the RAM's command for the next cycle from
+its own next state, and the only logic in front of the address pins selects the read data of the
+last cycle when a read ahead follows another. A take never steers the RAM in its own cycle, which
+keeps the take decision off the address and enable pins of the 16 tiles.
 
 Count updates
 -------------
@@ -146,9 +153,10 @@ owner's holdings (see the next section). READ returns the count and owner unchan
 send INC and DEC only for pages that are handed out, and never DEC a count of zero. Assertions
 check both.
 
-An update reads its sub-bank in one cycle and writes it back in the next. The lanes reach the 16
-sub-banks through a crossbar with a round-robin arbiter per sub-bank, and a lane waits while its
-sub-bank is taken. The outcomes where updates meet are these.
+The lanes reach the 16 sub-banks through a crossbar with a round-robin arbiter per sub-bank, and a
+lane waits while its sub-bank is taken. An update is granted in one cycle, reads its sub-bank in
+the next from flops that hold the grant, and writes the new value back in the cycle after. The
+outcomes where updates meet are these.
 
 * Updates on different sub-banks proceed together, four per cycle.
 * An update on the page whose write-back is under way in its sub-bank starts at once and takes the
@@ -160,8 +168,8 @@ sub-bank is taken. The outcomes where updates meet are these.
   arbiters grant them, so you must wait for a response before you depend on its order against
   another lane.
 
-A response leaves the lane 4 cycles after its request is accepted when nothing is held back.
-Each lane has a response FIFO of four entries and accepts requests only while they fit, so a
+A response leaves the lane 5 cycles after its request is accepted when nothing is held back.
+Each lane has a response FIFO of five entries and accepts requests only while they fit, so a
 held response stalls only its own lane.
 
 Deferral and splice
@@ -179,8 +187,9 @@ release decided in cycle R or R + 1 is not deferred, and a deferred page that st
 list at the splice is freed with the others, so no page can be left behind. ``job_live_i[t]``
 must be low from cycle R + 1 until the tenant's next job starts.
 
-A freed page waits in a queue of four entries per list until the list's link RAM is free. Takes
-use that RAM first, and a DEC on a sub-bank starts only while its queue has room.
+A freed page waits in a queue of four entries per list until the list's link RAM is free. The
+list's reads ahead use that RAM first, and a DEC on a sub-bank starts only while its queue has
+room.
 
 Debug reads
 -----------
@@ -211,8 +220,12 @@ the limit, releases, random traffic with back-pressure and jobs starting and ret
 during a release walk, splices while takes keep the link RAM busy and while takes wait for the
 spliced list, a count reaching 255 sharers with overflow, collisions of four lanes on one
 sub-bank, and a reset in the middle of traffic with requests in the first cycle after it.
+Assertions in each free list recompute the link RAM's command from the present state and check
+it against the command that was decided a cycle ahead, and check that the list never knows more
+entries than it holds.
 
-With seed 1 the testbench measured these figures.
+With seed 1 the testbench measured these figures in the simulator's four-state run of ``make
+test-page_alloc``.
 
 .. list-table::
    :header-rows: 1
@@ -220,9 +233,9 @@ With seed 1 the testbench measured these figures.
    * - Case
      - Cycles
    * - Walk of 2,048 INCs, four lanes, lists rotating
-     - 516
+     - 517
    * - Walk of 2,048 DECs, the same pages
-     - 516
+     - 517
    * - 4,096 takes on rotating lists
      - 4,098
    * - 256 takes from one list of recycled pages
@@ -230,4 +243,4 @@ With seed 1 the testbench measured these figures.
    * - Splice of 2,048 deferred pages, from the retire request to ``free_pages_o``
      - 4
    * - 3,000 random updates from four lanes on six pages of one sub-bank
-     - about 3,400
+     - 3,431

@@ -289,8 +289,11 @@ Implementation
 
 The block holds about 16,900 flops, three quarters of them in the gather registers. A synthesis of
 the block alone at the ASAP7 slow corner meets the 2.222 ns clock, by an
-estimate of the layout. The longest path runs from a client's queue pointer through the candidate
-word and the read pick to the error flag of the word that is read. The issue credit was added
+estimate of the layout. Every client's candidate looks up its own error flag and last-word beat
+count by its tag, and the read pick only selects among them. The queue counts and pointers are
+formed in the same way, the pick selecting among sums formed ahead of it. The longest path by
+ideal clocks then runs from a client's queue pointer through the candidate word and the read pick
+to the address of the reorder buffer, which the pick drives directly. The issue credit was added
 later. The issue stage alone was then synthesized again at the ASAP7 slow corner with 0.444 ns of
 delay at every port, and meets 2.222 ns with about 0.46 ns to spare by the layout estimate, as it
 did without the credit. The whole block has not been synthesized again.

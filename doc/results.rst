@@ -156,7 +156,7 @@ Unit figures
      - at most 0.507 ulp over [1, 65536]
      - ``make test-fp_recip``
    * - Page allocator
-     - 2,048 count increments in 516 cycles on four lanes
+     - 2,048 count increments in 517 cycles on four lanes
      - ``make test-page_alloc``
    * - Read path alone, 10% R stalls
      - At 500 cycles of latency, 89.7% to 90.1% with bursts returned in request order, 89.8% to
@@ -325,7 +325,7 @@ The RAM wrappers place 745 macros:
 
 The paths that missed the clock by most in the earlier runs were shortened in the RTL. No unit's
 cycle behaviour changed, except that the ring front end now samples the operand window one cycle
-before its checks:
+before its checks (and, after the third pass below, the table settings too):
 
 * The output writer of ``yr_pv_array`` keeps the RAM's read and write addresses in registers of
   their own, so that the ring pointers no longer drive the address pins of all 32 tiles. It decides
@@ -382,7 +382,7 @@ predate it:
 
 Neither changes a unit's cycle behaviour at its ports. Both units were synthesized alone with
 ``make synth-units`` (``SYNTH_THREADS=2``) before and after, and the table below gives both runs.
-The figures in the table that follows it are from the runs after the change.
+The last table of this section gives every unit's latest run, after the second and third passes.
 
 .. list-table::
    :header-rows: 1
@@ -422,6 +422,74 @@ to ``u_cache.fill_addr_q``, and the front end's is ``table_base_i`` to ``format_
 was changed, and both moved only because synthesis builds a unit anew once any part of it
 changes.
 
+A third pass changed three units after the full-size run. ``make synth`` has not been run since.
+
+* The page allocator drives the address, enable and data pins of its link and count RAMs from
+  flops. Each free list decides its RAM command a cycle ahead from its next state, keeps two
+  entries after the head in flops and reads ahead whether or not a take pops the head, so that a
+  take no longer steers the RAM in its own cycle. The count banks grant an update one cycle before
+  they read the sub-bank. A count response now leaves 5 cycles after its request instead of 4,
+  and each lane's response FIFO holds five entries. Takes, reservations and splices keep their
+  timing.
+* The deliver stage of the read path looks up each candidate's error flag and last-word beat
+  count before the read pick, and forms its queue counts and pointers ahead of the pick. Its cycle
+  behaviour is unchanged.
+* The ring front end takes ``TABLE_BASE`` and ``TABLE_SLOTS`` into flops with the operand window,
+  one cycle before its checks.
+
+Each unit was synthesized alone with ``make synth-units`` (``SYNTH_THREADS=2``) on the design
+before and after the change. The front end's figures before are those of the second pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``yr_page_alloc`` before
+     - ``yr_page_alloc`` after
+     - ``yr_kv_fetch`` before
+     - ``yr_kv_fetch`` after
+     - ``yr_ring_fe`` before
+     - ``yr_ring_fe`` after
+   * - Path that was changed, ideal clocks (ps)
+     - -190.5
+     - +462.6
+     - -82.7
+     - +39.0
+     - -6.4
+     - +72.6
+   * - Worst slack, ideal clocks (ps)
+     - -190.5
+     - +0.9
+     - -82.7
+     - -17.0
+     - -6.4
+     - -7.7
+   * - Slack by the estimate (ps)
+     - +25
+     - +7
+     - +37
+     - +61
+     - +73
+     - +46
+   * - Cells
+     - 77,250
+     - 88,373
+     - 63,680
+     - 64,652
+     - 22,329
+     - 22,482
+
+The changed path is the worst pin of the link and count RAMs in the page allocator (the link RAMs'
+pins are no longer among the 5,000 worst endpoints, which end at +810.3 ps), ``pending_meta_q``
+of the deliver stage in ``yr_kv_fetch`` and ``format_bad_q`` in the front end. After the change
+the page allocator's worst path runs from ``u_count.port_done_q`` through the room check of a
+lane's response FIFO into its request slot. The read path's runs from a client's queue pointer
+through the read pick into the address pins of the reorder buffer, which the pick drives
+directly. The front end's runs from the input ``sq_mask_i`` into ``u_fetch.req_q``, which was not
+changed.
+
+The latest run of each unit alone:
+
 .. list-table::
    :header-rows: 1
 
@@ -436,10 +504,10 @@ changes.
      - 4,044
      - +75 ps
    * - ``yr_ring_fe``
-     - 22,329
-     - 2,692
-     - 4,969
-     - +73 ps
+     - 22,482
+     - 2,743
+     - 4,980
+     - +46 ps
    * - ``yr_cpl``
      - 4,746
      - 881
@@ -451,10 +519,10 @@ changes.
      - 12,264
      - +47 ps
    * - ``yr_page_alloc``
-     - 77,250
-     - 16,304
-     - 100,008
-     - +25 ps
+     - 88,373
+     - 17,474
+     - 101,442
+     - +7 ps
    * - ``yr_count_share``
      - 479
      - 42
@@ -481,10 +549,10 @@ changes.
      - 8,937
      - +2 ps
    * - ``yr_kv_fetch``
-     - 64,021
-     - 17,529
-     - 20,425
-     - +34 ps
+     - 64,652
+     - 17,569
+     - 20,552
+     - +61 ps
    * - ``yr_qk_array``
      - 891,772
      - 152,624
