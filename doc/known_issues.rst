@@ -259,6 +259,10 @@ remain.
   sub-bank arbiter into the request slot. Its estimate of the layout is met with 7 ps to spare,
   against 25 ps before the change, on the path from ``retire_tenant_q`` through the splice length
   into a list's ``link_addr_q``. A run of synthesis can move such small margins either way.
+* ``make elab`` warns that a read of the page allocator's five-entry response FIFOs can pass the
+  end of their storage, since a 3-bit pointer can name eight entries. The pointers wrap after the
+  fifth entry, so the read never passes it. A FIFO of eight entries would silence the warning at
+  the cost of about 470 flops, and was not tried.
 * The design holds 745 RAM macros, 520 of them ``fakeram_512x8`` (512 in the page allocator's
   free lists) and 164 ``fakeram7_64x256``. A floorplan for that many macros has not been tried,
   and a layout of the whole block will need one.
