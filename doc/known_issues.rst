@@ -151,6 +151,13 @@ FORK beside other traffic
   arrives over several hundred cycles instead of about 140. The count updates need the lines in
   table order at one line every four cycles, so a table that arrives late delays the whole walk.
 
+  The page allocator's count responses now come a cycle later (see the Synthesis section). The
+  case was run with its own seed on the design just before that change and after it, with
+  ``bash dv/scripts/run_top.sh``. The FORK alone took 1,359 cycles in both runs, and 1,367 and
+  1,357 after the chain. Beside the other tenants it took 2,003 cycles before and 2,236 after.
+  That figure moved by about 200 cycles between earlier runs of one design as well, but a
+  slowdown from the later count responses is not ruled out. Other seeds were not run.
+
   Three changes were measured. Two walk probes in flight took the FORK alone from 1,597 to 1,359
   cycles and were kept. Holding the stream to 9 read tags while a walk reads its table, with the
   table read as four 32-beat bursts, gave 1,901 cycles beside the other tenants but 1,431 alone
