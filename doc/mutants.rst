@@ -553,8 +553,10 @@ fetch testbench refuses owner reads for stretches of up to 120 cycles and checks
 request stays offered, unchanged, until it is taken.
 
 M25 and M45 are waived, with the reasons in ``dv/mutants/waivers.txt``. M25 loads the decoded
-command in every cycle, which differs from the design only when the table window is rewritten,
-with the engine disabled, during the few cycles of a command's decode. M45 forces the write port's beat valid during a
+command in every cycle. Since the ring front end takes ``TABLE_BASE`` and ``TABLE_SLOTS`` with the
+operand window at the descriptor read, every input of the decode is held from that read until
+DECIDE, so the mutant is expected to equal the design. That was reasoned from the unit, not
+proved. M45 forces the write port's beat valid during a
 burst, which differs only for a client that breaks the port's rule of one beat per cycle.
 
 M34 changes the reset value of the register that holds the sequence of the last lookup. That
