@@ -725,10 +725,12 @@ the later of the victim's drain followed by the spill's reads of those rows, and
 descriptor fetch and setup, followed by its first page.
 
 A spill writes the job's state to its tenant's save area with ``SAVE_BASE`` as it reads at the
-time of the spill. A fill reads it back, reads ``par`` and the R query rows at ``q`` again and
-rebuilds the ancestor masks from them. Software must therefore leave ``par``, ``q``, ``kn`` and
-``vn`` unchanged, and ``SAVE_BASE`` of the tenant unchanged, until the TREE completes. A resumed
-job's outputs equal exactly those of the same job run without a spill.
+time of the spill. A fill reads it back and reads the R query rows at ``q`` again. The parent
+array is read once, at the job's setup, and the engine keeps a copy of it with the job, from
+which every fill rebuilds the ancestor masks. A tree is therefore judged once, at setup, and a
+change of ``par`` after the job's setup has no effect on the job. Software must leave ``q``,
+``kn`` and ``vn`` unchanged, and ``SAVE_BASE`` of the tenant unchanged, until the TREE completes.
+A resumed job's outputs equal exactly those of the same job run without a spill.
 
 .. list-table:: Save area, R = ``nodes x grp`` rows
    :header-rows: 1
@@ -749,8 +751,7 @@ job's outputs equal exactly those of the same job run without a spill.
 
 A spill writes the statistics first, then the accumulator rows in ascending order. Bursts are
 incremental, of whole 32-byte beats, at most 64 beats long, and never cross a 4 KiB boundary. A
-job spilled before it has issued any page writes nothing, and its fill reads only ``par`` and
-``q``. The engine writes nothing outside the save area of the job's tenant, reads back only what
+job spilled before it has issued any page writes nothing, and its fill reads only ``q``. The engine writes nothing outside the save area of the job's tenant, reads back only what
 the same job wrote, and the save area's contents are undefined after the job completes.
 
 ``SPILL_COUNT`` increments once for every spill started and ``FILL_COUNT`` once for every fill
@@ -766,10 +767,9 @@ The interactions of spill and fill with other events are as follows.
   filled and runs as usual, and FREE completes after the job retires.
 * A job that fails while spilled (its draft-row write fails) is not filled again. It releases its
   draft rows, unless a FREE has made the sequence DRAINING, and completes with its status.
-* An error response on a spill write or on a fill read (save area, ``par`` or ``q``) fails the job
+* An error response on a spill write or on a fill read (save area or ``q``) fails the job
   with AXI_ERROR. Its draft rows and context are released as for any aborted TREE, no page is
-  lost, and the other tenants' jobs go on. A tree that no longer validates at a fill fails with
-  MALFORMED_TREE in the same way.
+  lost, and the other tenants' jobs go on. A fill fails with no other status.
 * A reset during a spill or a fill abandons it with every other job. The save area is not read
   again.
 * When a tenant becomes owed service just after a resident job has issued its last page, that job
