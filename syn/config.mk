@@ -12,7 +12,8 @@ export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/syn/yr_engine/yr_engine.v
 export SDC_FILE = $(SYN_DIR)/yr_engine.sdc
 
 # RAM macros that the wrappers place
-YR_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_512x8 fakeregfile_128x64 fakeregfile_64x64
+YR_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_512x8 fakeregfile_128x64 fakeregfile_64x64 \
+  fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach m,$(YR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(YR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO = 2 2

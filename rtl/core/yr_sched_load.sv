@@ -8,9 +8,11 @@ module yr_sched_load
     input logic clk_i,
     input logic rst_ni,
 
-    // Job to set up, or spilled job to fill
+    // Job to set up, or spilled job to resume, with a fill when its save area holds rows
     input  logic                      start_i,
+    input  logic                      resume_i,
     input  logic                      fill_i,
+    input  tenant_t                   job_i,
     input  ctx_t                      ctx_i,
     input  logic     [NODE_CNT_W-1:0] nodes_i,
     input  logic     [NODE_CNT_W-1:0] grp_i,
@@ -81,6 +83,8 @@ module yr_sched_load
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .start_i         (start_i),
+      .resume_i        (resume_i),
+      .job_i           (job_i),
       .ctx_i           (ctx_i),
       .nodes_i         (nodes_i),
       .grp_i           (grp_i),
@@ -157,6 +161,7 @@ module yr_sched_load
   assign status_o = (setup_status == ST_OK && fill_err_q) ? ST_AXI_ERROR : setup_status;
 
   `YR_ASSERT_NEVER(a_two_requests, setup_req_valid && fill_req_valid)
+  `YR_ASSERT(a_fill_resumes, (start_i && fill_i) |-> resume_i)
   `YR_ASSERT_NEVER(a_fill_word_idle, rd_word_valid_i && !to_setup && !fill_busy)
 
   logic unused_setup_done;

@@ -8,8 +8,10 @@ module yr_sched_setup
     input logic clk_i,
     input logic rst_ni,
 
-    // Job to set up
+    // Job to set up, or a spilled job to load again from its copy of the parent word
     input  logic                      start_i,
+    input  logic                      resume_i,
+    input  tenant_t                   job_i,
     input  ctx_t                      ctx_i,
     input  logic     [NODE_CNT_W-1:0] nodes_i,
     input  logic     [NODE_CNT_W-1:0] grp_i,
@@ -61,12 +63,14 @@ module yr_sched_setup
   localparam int unsigned ParentBits = MAX_NODES * 8;
 
   logic active_q;
+  logic resume_q;
+  tenant_t job_q;
   ctx_t ctx_q;
   logic [NODE_CNT_W-1:0] nodes_q;
   logic [NODE_CNT_W-1:0] grp_q;
   logic [RowCntW-1:0] rows_q;
 
-  // Issue the parent read, then the query bursts
+  // Issue the parent read of a new job, then the query bursts
   logic par_pending_q;
   addr_t par_q;
   addr_t q_addr_q;
@@ -92,7 +96,7 @@ module yr_sched_setup
       par_pending_q   <= 1'b0;
       req_rows_left_q <= '0;
     end else if (start_i) begin
-      par_pending_q   <= 1'b1;
+      par_pending_q   <= !resume_i;
       req_rows_left_q <= RowCntW'(rows_m1_i) + RowCntW'(1);
     end else if (req_load) begin
       rd_req_valid_o <= 1'b1;
@@ -144,7 +148,7 @@ module yr_sched_setup
       err_q        <= 1'b0;
       q_wr_valid_o <= 1'b0;
     end else if (start_i) begin
-      par_seen_q <= 1'b0;
+      par_seen_q <= resume_i;
       rows_in_q  <= '0;
       half_q     <= 1'b0;
       err_q      <= 1'b0;
@@ -179,6 +183,37 @@ module yr_sched_setup
     end
   end
 
+  // Keep the parent word of every job, since a resumed job never reads par again
+  logic par_take;
+  logic copy_read;
+  logic copy_valid_q;
+  logic [ParentBits-1:0] copy_data;
+
+  assign par_take  = word_take && !par_seen_q;
+  assign copy_read = start_i && resume_i;
+
+  yr_ram_1r1w #(
+      .WIDTH(ParentBits),
+      .DEPTH(NUM_TENANTS)
+  ) u_parents (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .write_i(par_take),
+      .waddr_i(job_q),
+      .wdata_i(rd_word_i.data[ParentBits-1:0]),
+      .read_i (copy_read),
+      .raddr_i(job_i),
+      .rdata_o(copy_data)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_valid_q <= 1'b0;
+    end else begin
+      copy_valid_q <= copy_read;
+    end
+  end
+
   // Hand the parent array to the tree-mask generator
   logic tm_pending_q;
   logic tm_done_q;
@@ -194,21 +229,23 @@ module yr_sched_setup
       tm_done_q    <= 1'b0;
       malformed_q  <= 1'b0;
     end else begin
-      if (word_take && !par_seen_q) begin
+      if (par_take || copy_valid_q) begin
         tm_pending_q <= 1'b1;
       end else if (tm_ready_i) begin
         tm_pending_q <= 1'b0;
       end
       if (tm_done_valid_i && tm_done_ready_o) begin
         tm_done_q   <= 1'b1;
-        malformed_q <= (tm_done_status_i != ST_OK);
+        malformed_q <= (tm_done_status_i != ST_OK) && !resume_q;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (word_take && !par_seen_q) begin
+    if (par_take) begin
       tm_parents_o <= rd_word_i.data[ParentBits-1:0];
+    end else if (copy_valid_q) begin
+      tm_parents_o <= copy_data;
     end
   end
 
@@ -298,8 +335,10 @@ module yr_sched_setup
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
+      resume_q <= 1'b0;
     end else if (start_i) begin
       active_q <= 1'b1;
+      resume_q <= resume_i;
     end else if (finished) begin
       active_q <= 1'b0;
     end
@@ -307,6 +346,7 @@ module yr_sched_setup
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
+      job_q   <= job_i;
       ctx_q   <= ctx_i;
       nodes_q <= nodes_i;
       grp_q   <= grp_i;
@@ -343,7 +383,10 @@ module yr_sched_setup
              rd_req_valid_o |-> (burst_last < (BoundaryW + RowShift)'(BoundaryBytes)))
   `YR_ASSERT_NEVER(a_word_unexpected, rd_word_valid_i && !active_q)
   `YR_ASSERT_NEVER(a_node_unexpected, tm_node_valid_i && !active_q)
-  `YR_ASSERT(a_par_one_word, (word_take && !par_seen_q) |-> rd_word_i.last)
+  `YR_ASSERT(a_par_one_word, par_take |-> rd_word_i.last)
+  `YR_ASSERT_NEVER(a_par_resumed, par_take && resume_q)
+  `YR_ASSERT(a_copy_valid_tree,
+             (tm_done_valid_i && tm_done_ready_o && resume_q) |-> (tm_done_status_i == ST_OK))
   `YR_ASSERT(a_word_size,
              (word_take && par_seen_q) |-> (rd_word_i.beats_m1 == 2'(ROB_BEATS_PER_WORD - 1)))
   `YR_ASSERT(a_rows_in_range, active_q |-> (mask_rows_q <= rows_q && rows_in_q <= rows_q))

@@ -99,6 +99,7 @@ module tb_sched;
     int spill_bursts_open;
     bit handed;
     bit err_injected;
+    bit par_rewritten;
     logic [ACC_ROW_BITS-1:0] exp_acc[MAX_ROWS];
     row_stat_t exp_stat[MAX_ROWS];
 
@@ -137,6 +138,7 @@ module tb_sched;
       spill_bursts_open = 0;
       handed = 0;
       err_injected = 0;
+      par_rewritten = 0;
       foreach (q_done[r]) q_done[r] = 0;
       foreach (mask_done[r]) mask_done[r] = 0;
     endfunction
@@ -514,6 +516,21 @@ module tb_sched;
   int spill_events;
   int fill_events;
   int fills_unseen;
+  int seen_par_rewrites;
+  int seen_rewritten_fills;
+  int seen_empty_fills;
+  int seen_early_masks;
+
+  // A fill rebuilds its masks from the copy of the parent word, so its first mask rows may come
+  // before its first read names the job. They are kept until then.
+  typedef struct {
+    int ctx;
+    int row;
+    logic [MAX_NODES-1:0] mask;
+  } early_mask_t;
+
+  bit fill_claimed;
+  early_mask_t early_masks[$];
 
   // Save areas, spill bursts and the array walk over context rows
   typedef struct {
@@ -918,6 +935,14 @@ module tb_sched;
     end
   endtask
 
+  // Query burst of the job in setup or fill, at the next row address
+  function automatic void query_read(addr_t addr, int beats);
+    if (addr != setup_job.q_next)
+      fail($sformatf("query read at %h, expected %h", addr, setup_job.q_next));
+    if (beats % ROW_BEATS != 0) fail("query read not whole rows");
+    setup_job.q_next += addr_t'(BEAT_BYTES * beats);
+  endfunction
+
   // Setup reads: check the requests and return words from the memory model
   task automatic model_reads();
     if (rd_req_valid && rd_req_ready) begin
@@ -926,6 +951,16 @@ module tb_sched;
       last_progress = cycle;
       if (addr[4:0] != '0) fail("setup read not beat aligned");
       if (int'(addr[11:0]) + BEAT_BYTES * beats > TABLE_BYTES) fail("setup read crosses 4 KiB");
+
+      // The parent array is read once, at the job's setup
+      foreach (all_jobs[i]) begin
+        if (all_jobs[i].setup_started && !all_jobs[i].retired &&
+            all_jobs[i].par < addr + addr_t'(BEAT_BYTES * beats) &&
+            addr < all_jobs[i].par + addr_t'(all_jobs[i].nodes)) begin
+          fail($sformatf("read at %h covers the parent array of job %0d after its setup (fills %0d)",
+                         addr, all_jobs[i].id, all_jobs[i].fills));
+        end
+      end
       if (save_tenant(addr) >= 0) begin
         job_c job = setup_job;
         if (job == null || int'(job.tenant) != save_tenant(addr) || job.fills == 0) begin
@@ -951,12 +986,12 @@ module tb_sched;
         end
       end else if (setup_job == null ||
                    setup_job.q_next == setup_job.q + addr_t'(ROW_BYTES * setup_job.rows)) begin
+        // A new job starts with its parent array, and a spilled one with its query rows
         job_c found = null;
         foreach (all_jobs[i]) begin
-          if (all_jobs[i].par == addr && !all_jobs[i].retired &&
-              (!all_jobs[i].setup_started || all_jobs[i].reserved)) begin
-            found = all_jobs[i];
-          end
+          if (all_jobs[i].retired) continue;
+          if (!all_jobs[i].setup_started && all_jobs[i].par == addr) found = all_jobs[i];
+          if (all_jobs[i].reserved && all_jobs[i].q == addr) found = all_jobs[i];
         end
         if (found == null) begin
           fail($sformatf("setup read of %h names no waiting job", addr));
@@ -987,12 +1022,22 @@ module tb_sched;
           found.mask_rows = 0;
           foreach (found.q_done[r]) found.q_done[r] = 0;
           foreach (found.mask_done[r]) found.mask_done[r] = 0;
-          if (beats != (found.nodes + BEAT_BYTES - 1) / BEAT_BYTES) fail("parent read length");
+          if (found.pages_issued == 0) seen_empty_fills++;
+          if (found.par_rewritten) seen_rewritten_fills++;
+          query_read(addr, beats);
+
+          // Check the mask rows that the fill wrote before its first read
+          if (!fill_claimed) fail($sformatf("job %0d filled with no fill event", found.id));
+          fill_claimed = 0;
+          seen_early_masks += early_masks.size();
+          foreach (early_masks[i]) load_mask(found, early_masks[i].ctx, early_masks[i].row, early_masks[i].mask);
+          early_masks.delete();
         end else begin
           if (setup_job != null && (setup_job.q_rows != setup_job.rows ||
                                     setup_job.mask_rows != setup_job.rows)) begin
             fail("a setup began before the previous one finished");
           end
+          if (fill_claimed) fail("a new job's setup read while a fill was claimed");
           setup_job = found;
           found.setup_started = 1;
           found.q_next = found.q;
@@ -1000,10 +1045,7 @@ module tb_sched;
           if (beats != (found.nodes + BEAT_BYTES - 1) / BEAT_BYTES) fail("parent read length");
         end
       end else begin
-        if (addr != setup_job.q_next)
-          fail($sformatf("query read at %h, expected %h", addr, setup_job.q_next));
-        if (beats % ROW_BEATS != 0) fail("query read not whole rows");
-        setup_job.q_next += addr_t'(BEAT_BYTES * beats);
+        query_read(addr, beats);
       end
       reads.push_back('{addr: addr, beats: beats, sent: 0, due: cycle + pick(read_lo, read_hi)});
     end
@@ -1053,26 +1095,33 @@ module tb_sched;
       end
     end
     if (mask_wr_valid && mask_wr_ready) begin
-      job_c job = setup_job;
-      int   r = int'(mask_wr.row);
       last_progress = cycle;
-      if (job == null) begin
-        fail("mask row written with no setup");
+      if (fill_claimed) begin
+        early_masks.push_back('{ctx: int'(mask_wr.ctx), row: int'(mask_wr.row), mask: mask_wr.mask});
       end else begin
-        take_ctx(job, int'(mask_wr.ctx));
-        spill_read(int'(mask_wr.ctx), "mask row", job);
-        if (r >= job.rows || job.mask_done[r]) begin
-          fail($sformatf("mask row %0d unexpected", r));
-        end else if (!malformed(job) && mask_wr.mask != job.ancestors[r/job.grp]) begin
-          fail($sformatf("mask row %0d: %h, expected %h", r, mask_wr.mask, job.ancestors[r/job.grp]
-               ));
-        end
-        job.mask_done[r] = 1;
-        job.mask_rows++;
-        ctx_mask[mask_wr.ctx][r] = mask_wr.mask;
+        load_mask(setup_job, int'(mask_wr.ctx), int'(mask_wr.row), mask_wr.mask);
       end
     end
   endtask
+
+  // The model's ancestor rows, at setup and at every fill alike
+  function automatic void load_mask(job_c job, int ctx, int r, logic [MAX_NODES-1:0] mask);
+    if (job == null) begin
+      fail("mask row written with no setup");
+      return;
+    end
+    take_ctx(job, ctx);
+    spill_read(ctx, "mask row", job);
+    if (r >= job.rows || job.mask_done[r]) begin
+      fail($sformatf("mask row %0d unexpected", r));
+    end else if (!malformed(job) && mask != job.ancestors[r/job.grp]) begin
+      fail($sformatf("job %0d mask row %0d (fill %0d): %h, expected %h", job.id, r, job.fills,
+                     mask, job.ancestors[r/job.grp]));
+    end
+    job.mask_done[r] = 1;
+    job.mask_rows++;
+    ctx_mask[ctx][r] = mask;
+  endfunction
 
   // A new job may write its query rows into a context whose spill still runs. Its mask rows and
   // pages must wait until the spill has read the accumulator rows that the job uses, which the
@@ -1093,7 +1142,8 @@ module tb_sched;
       job.ctx = ctx;
       job.has_ctx = 1;
     end else if (job.ctx != ctx) begin
-      fail("job wrote two contexts");
+      fail($sformatf("job %0d wrote contexts %0d and %0d (fills %0d, pages %0d)", job.id, job.ctx,
+                     ctx, job.fills, job.pages_issued));
     end
   endfunction
 
@@ -1171,6 +1221,7 @@ module tb_sched;
           job.reserve_seen_at = cycle + ScratchDelay;
           if (ev.status == ST_OK) begin
             job.reserved = 1;
+            rewrite_parents(job);
             scratch_events.push_back('{due: cycle + 1 + pick(written_lo, written_hi),
                                      seq: job.seq, kind: SCRATCH_WRITTEN,
                                      status: (job.err == ERR_WRITTEN) ? ST_AXI_ERROR : ST_OK});
@@ -1187,6 +1238,28 @@ module tb_sched;
       end
     end
   endtask
+
+  // Software may change par once the job is set up, and the job must not see it. Place a tree with
+  // a second root, or another valid tree, so that a read of par at a fill gives other masks.
+  function automatic void rewrite_parents(job_c job);
+    logic [7:0] parents[MAX_NODES];
+    bit changed = 0;
+    parents = job.parents;
+    if (job.nodes < 3 || chance(50)) begin
+      if (job.nodes == 1) parents[0] = 8'h00;
+      else parents[pick(1, job.nodes - 1)] = 8'hff;
+    end else begin
+      while (!changed) begin
+        for (int n = 1; n < job.nodes; n++) begin
+          parents[n] = 8'(pick(0, n - 1));
+          if (parents[n] != job.parents[n]) changed = 1;
+        end
+      end
+    end
+    for (int b = 0; b < job.nodes; b++) par_mem[job.par+addr_t'(b)] = parents[b];
+    job.par_rewritten = 1;
+    seen_par_rewrites++;
+  endfunction
 
   // Events are driven after this edge, and the design registers scratch events once more
   function automatic void mark_abort_at(job_c job, longint at);
@@ -1208,6 +1281,10 @@ module tb_sched;
         want = job.pages[job.pages_issued];
         want.ctx = ctx_t'(job.ctx);
         if (!job.reserved) fail("page before the reservation");
+        if (job.q_rows != job.rows || job.mask_rows != job.rows) begin
+          fail($sformatf("job %0d page %0d with %0d query and %0d mask rows of %0d loaded (fill %0d)",
+                         job.id, job.pages_issued, job.q_rows, job.mask_rows, job.rows, job.fills));
+        end
         if (page.tree == 1'b0) begin
           want.key_addr   = page.key_addr;
           want.value_addr = page.value_addr;
@@ -1528,6 +1605,8 @@ module tb_sched;
 
     if (spill_event) spill_events++;
     if (fill_event) begin
+      if (fill_claimed) fail("a fill claimed before the last one read");
+      fill_claimed = 1;
       fill_events++;
       fills_unseen++;
     end
@@ -1713,6 +1792,8 @@ module tb_sched;
     walks.delete();
     walking = 0;
     fills_unseen = 0;
+    fill_claimed = 0;
+    early_masks.delete();
     n_spill_rsp_valid = 1'b0;
     n_arr_rd_valid = 1'b0;
     n_arr_wr_valid = 1'b0;
@@ -2007,6 +2088,10 @@ module tb_sched;
     $display("spill: %0d spill-write errors, %0d fill-read errors, %0d aborts and %0d FREEs of a spilled job",
              seen_spill_err, seen_fill_err, seen_away_abort, seen_away_drain);
     $display("spill: %0d contexts taken over by a new job while their spill ran", seen_handovers);
+    $display("spill: par changed after setup for %0d jobs, %0d fills of such jobs, %0d fills before any page",
+             seen_par_rewrites, seen_rewritten_fills, seen_empty_fills);
+    $display("spill: %0d mask rows written before the fill's first read", seen_early_masks);
+    if (seen_rewritten_fills == 0) fail("no job was filled after its par changed");
     if (seen_data_spills == 0 || seen_refills == 0) fail("no context was spilled and filled");
     if (spill_events < seen_spills || fill_events != seen_refills)
       fail("spill or fill events do not match the spills and fills");
@@ -2119,6 +2204,10 @@ module tb_sched;
     checked_rows = 0;
     spill_events = 0;
     fill_events = 0;
+    seen_par_rewrites = 0;
+    seen_rewritten_fills = 0;
+    seen_empty_fills = 0;
+    seen_early_masks = 0;
     quantum = 16'd256;
     weight = '{default: 8'd1};
     for (int t = 0; t < NUM_TENANTS; t++) save_base[t] = save_base_of(t);
