@@ -7,8 +7,8 @@ same state, full queues, errors and resets in mid-operation, and recomputed its 
 finding below came with a failing case, and the plan was changed for each. DR-1 to DR-13 are from
 that review, and R2-1 to R2-6 are from a second review. The R3 rows come from the review of spill
 and fill, which had the requirements, the Interface specification, the Scheduler, Registers and
-Microarchitecture documents and the top-level testbench, and not the RTL. Their cases fail
-against the design as it stands, are listed as known issues, and wait for the fixes given.
+Microarchitecture documents and the top-level testbench, and not the RTL. Each row says whether
+its fix is built and its case passes. A case that still fails is listed in the known issues.
 
 A case named below is a top-level command file in ``dv/tests/cases`` and runs under
 ``make test-top``. A unit is a testbench in ``dv/unit`` and runs under ``make test-<unit>``. The
@@ -278,14 +278,19 @@ them as XFAIL until then. The unit testbenches named here pass.
        MALFORMED_TREE fails a job before it has any effect, and the model, which checked ``par``
        at dispatch, expects OK. The two sections cannot both hold.
      - medium
-     - Save the 64 ancestor-mask rows (16 beats) with the row statistics at a spill and write
-       them back at the fill, so that ``par`` is read and checked once, at setup, and a fill can
-       fail only with AXI_ERROR. Otherwise state in the TREE attention section and under Failed
-       commands that a tree found malformed at a fill fails after its draft rows and keeps a
-       committed copy-on-write. The save area is already full at R = 64 (32,768 bytes of
-       accumulator rows and 1,024 bytes of 16-byte statistics slots in 33 KiB). The 512 bytes of
-       mask rows fit only if m and l are packed into 8 bytes a row and the seen flags are not
-       saved. They need not be, because every row has seen a token once the job's first page has
-       retired (prefix tokens are never masked, and node 0 is an ancestor of every node of a valid
-       tree). The context mask RAM in the QK array also has no read port for a spill yet.
-     - Case ``review_par_changed_spilled``, which fails, because neither fix is made yet
+     - ``par`` is read once, at setup, and the engine keeps a copy of the parent word with the
+       job (the parent store of ``yr_sched_setup``, one 512-bit word for each of the 16 jobs).
+       Every fill rebuilds the ancestor masks from the copy and issues no read of ``par``, so a
+       change of ``par`` after setup has no effect and a fill fails only with AXI_ERROR, as the
+       Interface specification now states. Saving the 64 mask rows in the save area was the other
+       fix considered. It was not built, because the save area is full at R = 64 (32,768 bytes of
+       accumulator rows and 1,024 bytes of statistics slots in 33 KiB), so the statistics would
+       have to be packed and the save-area layout changed, and because the QK array's context
+       mask RAM has no read port for a spill. The copy keeps the layout and needs no such port.
+     - Case ``review_par_changed_spilled``, in which the changed job no longer fails, but which
+       still fails on the progress watchdog of R3-2, since it runs six 64-row jobs on four
+       contexts. With the watchdog raised all six jobs complete with OK (see the known issues).
+       Case ``review_spill_errors``, whose error armed on a second read of one job's ``par`` must
+       not fire. Phase "spill and fill" of the scheduler testbench, which changes ``par`` of
+       every job after its reservation and fails a read of a job's ``par`` after its setup and a
+       mask row at a fill that differs from its own model

@@ -93,9 +93,9 @@ Failing cases
 Failing cases of spill and fill
 -------------------------------
 
-These cases come from the design review of spill and fill (rows R3-2 and R3-3) and fail against
-the design as it stands. ``review_start_latency`` (R3-1) passes since a new job takes over a
-context as its spill starts.
+These cases come from the design review of spill and fill and fail against the design as it
+stands, both on the slow progress of row R3-2. ``review_start_latency`` (R3-1) passes since a new
+job takes over a context as its spill starts.
 
 * ``review_spill_six``: six 64-row jobs over 512-token prefixes at 200 to 300 cycles of latency
   make slow progress, and no TREE completes within the 300,000-cycle progress watchdog. It is not
@@ -110,9 +110,15 @@ context as its spill starts.
   kept because with the context takeover the scheduler testbench saw an unexpected finalize. The case still fails
   with seeds 74, 77 and 80. Fewer fills per page need a change of the spill policy or of the
   visit logic, which is not made. See design review R3-2.
-* ``review_par_changed_spilled``: a parent array made malformed while its job is spilled fails the
-  job with MALFORMED_TREE at the next fill, after its copy of a shared partial page is committed,
-  which the TREE attention section rules out.
+* ``review_par_changed_spilled`` runs the same six 64-row jobs on four contexts at 200 to 300
+  cycles of latency, and fails on the same watchdog: no TREE completes within 300,000 cycles of
+  the submissions. Its own point (R3-3) now holds. A fill rebuilds the masks from the job's copy
+  of its parent array, so the parent array made malformed at cycle 76,523 is never read again
+  and the job does not fail with MALFORMED_TREE. Run from a copy of the case with only the hang
+  watchdog raised to 3,000,000 cycles, all six TREEs completed with OK, the changed job last at
+  cycle 569,807, and 49,151 of the 49,152 output elements were within 2 ulps of the golden values
+  (worst 2.30 ulps). The harness does not count fills per tenant, so how often that job was
+  filled after the change was not measured.
 
 Spill and fill
 --------------
@@ -135,9 +141,6 @@ Spill and fill
 * With more backlogged tenants than contexts a context is spilled at the end of every visit, so a
   job of a weight-1 tenant is spilled and filled once per page. Spill traffic (1,056 write beats
   per spill) has priority over output writes at the write port.
-* The ancestor masks are rebuilt from ``par`` at every fill rather than saved, so ``par``, like
-  ``q``, must stay unchanged until the TREE completes. A changed ``par`` that no longer validates
-  fails the job with MALFORMED_TREE late, after its draft rows are written.
 
 FORK beside other traffic
 -------------------------

@@ -177,6 +177,13 @@ start on seed 2, run by hand in its copy. M25 and M34 then moved to the ring fro
 table testbenches, which now compile their files, so no row builds the engine. ``JOBS=2 bash
 dv/mutants/run.sh M25 M34`` reported both as survivors, M25 waived and M34 proved equivalent.
 
+Row M58 was not drawn. It was written by hand, in the table's format and committed before its
+run, for the copy of the parent word that the scheduler setup keeps for every job, which no
+drawn row reaches. It drops the hand-off of that copy to the tree-mask generator at a fill, so the
+fill builds its masks from the parents handed over last. ``JOBS=1 bash dv/mutants/run.sh M52 M53
+M54 M58`` killed all four rows in about 9 minutes, M58 at cycle 5,317 of the four-state run, on
+the testbench's check of a fill's mask rows against the tree read at setup.
+
 .. list-table::
    :header-rows: 1
 
@@ -529,6 +536,12 @@ dv/mutants/run.sh M25 M34`` reported both as survivors, M25 waived and M34 prove
      - ``test-kv_fetch``
      - killed (owner read withdrawn before the count port took it); survived the top-level
        cases
+   * - M58
+     - ``yr_sched_setup``
+     - control
+     - condition
+     - ``test-sched``
+     - killed (mask row of a fill that differs from the tree read at setup)
 
 Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25 and M28 were drawn with the top-level suite
 as their test. The front end, walk engine and completion unit testbenches now kill all of them

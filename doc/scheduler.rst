@@ -10,7 +10,8 @@ engine which tenant has a live job on which sequence.
 When more jobs are live than there are contexts, a job between pages can lose its context to a
 spill, which writes its accumulator rows and row statistics to its tenant's save area, and get a
 context back by a fill, which reads them again, reloads the query rows and rebuilds the ancestor
-masks. Any number of tenants up to 16 share the stream this way.
+masks from the job's own copy of its parent array. Any number of tenants up to 16 share the
+stream this way.
 
 Ports
 -----
@@ -171,7 +172,7 @@ port takes one job at a time by round robin, so the payload is held stable until
      - ``J_FILL``, or ``J_DRAIN`` on an abort
    * - ``J_FILL``
      - The end of its fill
-     - ``J_START``, or ``J_DRAIN`` on an abort, a read error or a malformed tree
+     - ``J_START``, or ``J_DRAIN`` on an abort or a read error
    * - ``J_FIN``, ``J_FINISHING``
      - The finalize request to be taken, then its completion
      - ``J_WRITTEN``, or ``J_DRAIN`` on an abort
@@ -211,7 +212,9 @@ at a time.
 The engine first reads the parent array as one burst of ``ceil(nodes / 32)`` beats at ``par``,
 then the R = ``nodes x grp`` query rows at ``q + 256 r`` in bursts of up to 8 rows (64 beats) that
 are cut at every 4 KiB boundary. The read client returns its words in request order. The parent
-word goes to the tree-mask generator, whose parent ``n`` is byte ``n`` of the word. Each query row
+word goes to the tree-mask generator, whose parent ``n`` is byte ``n`` of the word, and is written
+at the tenant's index into the parent store, which holds one word of 512 bits for each of the 16
+jobs. This is the only read of ``par`` in the life of a job. Each query row
 arrives as two words and is written to the context as one ``q_wr`` (word 0 holds dimensions 0 to
 63 in the low half). The generator returns one node per cycle with no back-pressure, so each
 node's ancestor row is kept in a 64 x 64 store, and rows ``n grp`` to ``n grp + grp - 1`` of the
@@ -408,7 +411,7 @@ is spilled as soon as its tickets are back and the spill engine is free.
 In the cycle the spill starts, the context is parked in ``yr_sched_issue`` (no more pages) and its
 stream cursor (next block, pages left, next tree page, first flag) is copied into the job table.
 A job that has not issued a page is released at once without writing anything, and its fill
-sets up the job again from the start.
+reads only the query rows and rebuilds the masks.
 
 A new job waiting in ``J_CTX`` takes over the context being spilled, in the cycle the spill
 starts or at any later cycle of the spill, provided the loader is idle and no context is free.
@@ -425,9 +428,8 @@ victim's rows:
 * The new job's pages wait for the same point. The issue unit treats a held context as marked to
   drain, so the tenant is not ready and its jump waits.
 
-The spill does not read the mask rows today. A spill that saves them with the row statistics
-reads them in its first phase, before any accumulator row, so the hold covers them without
-change. Query rows go in at once, because a spill never reads them. A context whose spill has not
+The spill does not read the mask rows, because a fill rebuilds them from the parent store. Query
+rows go in at once, because a spill never reads them either. A context whose spill has not
 read every row is not free for any other claim, even if the new job fails its setup and retires
 in the meantime, and a fill never takes over a context, because it writes the statistics and
 accumulator rows that the spill reads.
@@ -447,14 +449,22 @@ tenant of the next visit is filled while the current one streams. No fill is cla
 job waits for a context. While a tenant without a job has a TREE on its way, the only fill claimed
 is that of the spilled tenant that the visit logic waits for in ``V_WAIT``. Nothing streams while
 the round waits, and the hint stays up for as long as that TREE cannot dispatch, so stopping this
-fill as well let the round stand still for as long as the hint lasted. ``yr_sched_load`` then
-runs the setup (parent array, query rows, masks) and ``yr_sched_fill`` on the one read client.
-The fill's reads of the statistics and accumulator regions are issued after the setup's last
-request, and words go to the setup until it has all of its own. The fill writes eight statistics
-rows from each word and one accumulator row from every four words. A read error in either part
-gives AXI_ERROR, and a tree that no longer validates gives MALFORMED_TREE; the job then aborts
-through ``J_DRAIN`` with its new context. Otherwise the job waits in ``J_START`` and the issue
-unit resumes its cursor.
+fill as well let the round stand still for as long as the hint lasted.
+
+``yr_sched_load`` then runs the setup and ``yr_sched_fill`` on the one read client. For a fill the
+setup issues no read of ``par``. It reads the job's word from the parent store in the cycle of
+the claim and hands it to the tree-mask generator, which runs as at setup and gives the same
+ancestor rows, so the mask rows of the new context equal those written at setup. A change of
+``par`` after the setup therefore has no effect. The mask rows may be written before the first
+query read is issued, because they no longer wait for any read. The setup then issues the query
+bursts, and the fill's reads of the statistics and accumulator regions follow the setup's last
+request. Words go to the setup until it has all of its own. The fill writes eight statistics rows
+from each word and one accumulator row from every four words.
+
+A read error in either part gives AXI_ERROR, and the job then aborts through ``J_DRAIN`` with its
+new context. A fill fails with no other status. The tree was judged at setup, so the generator's
+verdict at a fill is always OK, which an assertion checks, and it is not used. Otherwise the job
+waits in ``J_START`` and the issue unit resumes its cursor.
 
 The visit logic takes spilled jobs into the round (``owed_i`` of ``yr_sched_issue``). When it
 picks a tenant whose job is away, it waits in ``V_WAIT`` until that job is resident again. A newly
@@ -469,9 +479,8 @@ after a fill claims its context.
 Budget
 ~~~~~~
 
-A fill of a 64-row job reads about 1,570 beats (512 of query rows, 1,024 of accumulator rows, 32
-of statistics and the parent array), and a spill writes 1,056 beats. The read path leaves the
-loader 4 tags, or 7 while the stream is held, so at 500 cycles of latency a fill takes about
+A fill of a 64-row job reads 1,568 beats (512 of query rows, 1,024 of accumulator rows and 32
+of statistics), and a spill writes 1,056 beats. The read path leaves the loader 4 tags, or 7 while the stream is held, so at 500 cycles of latency a fill takes about
 2,000 cycles with the hold and about 3,500 without. A visit of a weight-w tenant with 64-row
 pages streams 256 w beats. With 16 backlogged tenants on four contexts every visit therefore
 needs a fill several times longer than the visit, and the array is busy for roughly
@@ -494,9 +503,11 @@ Reset
 
 Every job state, flag, context owner, ticket count, deficit, visit register, stream cursor of a
 spilled job, spill and fill state and port valid is reset. A spill or fill in flight is abandoned,
-and its writes and reads still outstanding at the AXI port are abandoned with the port. The job table's fields and the setup buffers are not, and they are read only for jobs that
-were dispatched after reset. ``cmd_ready_o`` and ``rd_word_ready_o`` are low in reset and in the
-first cycle after it.
+and its writes and reads still outstanding at the AXI port are abandoned with the port. The job
+table's fields, the setup buffers and the parent store are not, and they are read only for jobs
+that were dispatched after reset. A word of the parent store is read only at a fill, and a job is
+filled only after its own setup has written the word. ``cmd_ready_o`` and ``rd_word_ready_o`` are
+low in reset and in the first cycle after it.
 
 Implementation
 --------------
@@ -517,7 +528,8 @@ Implementation
    * - ``yr_sched_spill``
      - Statistics and accumulator reads of a victim and its save-area writes
    * - ``yr_sched_setup``
-     - Setup reads, query row assembly, tree-mask hand-off, ancestor store and mask rows
+     - Setup reads, query row assembly, parent store, tree-mask hand-off, ancestor store and mask
+       rows
    * - ``yr_sched_issue``
      - Stream cursor and ticket count per context, deficit round robin, page register
    * - ``yr_sched_port``
@@ -527,7 +539,18 @@ A synthesis of ``yr_sched`` alone at the ASAP7 slow corner (RVT cells, 2.222 ns 
 input and output delays) gives about 56,700 cells, 15,000 of them flops, and meets the clock by
 an estimate of the layout. The flops are mostly the job table (16 jobs), the setup buffers (parent
 word, half query row, query row register) and the 4 Kbit ancestor store, which the RAM wrapper
-keeps in flops at that size.
+keeps in flops at that size. These figures were measured before the parent store was added.
+
+The parent store (16 x 512 bits) is a ``yr_ram_1r1w``. At 8,192 bits it is above the wrapper's
+limit of 4,096 bits for flops, so the wrapper places it as twelve ``fakeregfile_32x46`` tiles in
+one row, with 16 of their 32 words used. By the outlines in ``yr_ram_pkg`` the tiles take
+2,516 um\ :sup:`2` with their halos. In flops the store would take 8,192 more flops, more than
+half as many again as the unit has, at 2,389 um\ :sup:`2` by the outline of ``DFFHQNx1`` alone,
+before the write enables and a 512-bit 16-to-1 read multiplexer. Flops are therefore not the
+smaller choice, and the wrapper's tiles are kept. The layout settings list
+``fakeregfile_32x46`` for them, and the twelve tiles come on top of the macro count in the Results
+document. The store has one write, when a setup takes the parent word, and one read, in the cycle
+a fill claims its context, and the loader never does both at once.
 
 Verification
 ------------
@@ -583,7 +606,13 @@ while setup, spill and fill traffic keeps the handshake watchdog content.
        completely before its context is reused. A new job may take over a context while its
        spill runs, and is checked to write only query rows until the spill has read its R
        accumulator rows, and the spill is checked to read no row that a page in flight uses.
-       Each fill may read only what a spill wrote, after every write response.
+       Each fill may read only what a spill wrote, after every write response. Once a job is
+       reserved its ``par`` is changed in memory, to a tree with a second root or to another
+       valid tree. Any read that covers the ``par`` of a job already set up fails the run, every
+       mask row of a fill is compared with the testbench's ancestor rows of the tree read at
+       setup, and no page may be loaded before every query and mask row of the job's latest
+       setup or fill. A fill's mask rows can come before its first read, so they are kept from
+       the fill event and checked once that read names the job.
    * - Six jobs on four contexts
      - Six tenants each send one 64-row job (16 nodes, 4 heads) over 512 tokens at once, then four
        rounds of six jobs over 256 to 640 tokens arriving at random. Page, setup read and spill
@@ -591,6 +620,10 @@ while setup, spill and fill traffic keeps the handshake watchdog content.
    * - Reset in a spill or fill
      - Reset while a spill burst is open, and again while a fill's reads are outstanding, then six
        jobs
+
+Run on the design before the parent store (which read ``par`` again at every fill), seed 1 of
+the four-state run fails at cycle 5,288, on a fill's read of the ``par`` of a job already set up,
+and then on that fill's mask rows.
 
 ``make test-sched`` runs seed 1 in the simulator with four states, seeds 1 to 3 in the simulator
 from a random two-state start, and seeds 1 to 3 in Verilator, and all seven runs pass. The
@@ -632,11 +665,14 @@ is never used up, a wrong mask row count per node, aborts that do not stop the s
 token count on the last tree page.
 
 The scheduler's rows of the planted-fault table (M52 in ``yr_sched_ctx``, M53 and M54 in
-``yr_sched_spill``) were run on the design with the context takeover by ``dv/mutants/run.sh
-M52 M53 M54`` and all three were killed by seed 1 of ``test-sched``. The machine was shared, so
-the run took one job and a time limit of 1,200 seconds (``MUTANT_TIMEOUT``). The runner's default
-limit is now 1,800 seconds, because the unmodified copy's scheduler test ran past the earlier 300
-seconds in ``make test``.
+``yr_sched_spill``, and M58 in ``yr_sched_setup``, on the hand-off of the parent store at a fill)
+were run on the design with the parent store by ``JOBS=1 bash dv/mutants/run.sh M52 M53 M54
+M58``, and all four were killed by seed 1 of ``test-sched``: M52 and M53 by assertions of the
+setup and the spill, M54 by an unexpected release, and M58 by the check of a fill's mask rows.
+An earlier run of M52 to M54, on the design with the context takeover, killed them as well. That
+run took one job and a time limit of 1,200 seconds (``MUTANT_TIMEOUT``), because the machine was
+shared. The runner's default limit is now 1,800 seconds, because the unmodified copy's scheduler
+test ran past the earlier 300 seconds in ``make test``.
 
 With spill and fill built, the top-level harness was run on ``dr6_many_tenants``,
 ``spill_errors``, ``spill_ten_short``, ``target_read_beats``, ``serving_step``,
@@ -647,3 +683,14 @@ tenant and the first fill read of another, and checks that both jobs complete wi
 that their tenants' page counts match the model, and that the six other jobs complete. In
 ``target_read_beats`` 87.1% of the cycles carry a read beat (target 85%). ``spill_ten_tenants``
 fails (see the Known issues document).
+
+With the parent store built, one build of the top-level harness was run on
+``review_par_changed_spilled``, ``review_spill_errors``, ``spill_axi_error``,
+``spill_mix_errors``, ``spill_mix_reset``, ``spill_mix_shapes``, ``spill_ten_short`` and
+``sched_start_latency``. ``spill_axi_error``, the three ``spill_mix`` cases and
+``spill_ten_short`` pass. ``review_spill_errors`` passes once the job whose error was armed on a
+second read of ``par`` is expected to complete with OK, because a fill no longer makes that read.
+``sched_start_latency`` measures 3,344 cycles, the same figure as before the change, and still
+misses 2,500. ``review_par_changed_spilled`` fails on the progress watchdog of design review R3-2,
+and the job whose ``par`` it changes completes with OK once the watchdog is raised (see the Known
+issues document).

@@ -638,14 +638,15 @@ Test plan
    * - ``review_spill_sixteen``
      - Sixteen tenants at weights 1 to 4 with one 64-row job each, every output scored
    * - ``review_spill_errors``
-     - Error responses on a spill's statistics burst, on a save-area read, and on the fill's
-       reads of ``par`` and ``q``, beside jobs without errors. A rule on an accumulator burst of
+     - Error responses on a spill's statistics burst, on a save-area read and on a fill's query
+       read, beside jobs without errors. An error is also armed on a second read of one job's
+       ``par``, and that job must complete with OK, because a fill does not read ``par``. A rule on an accumulator burst of
        tenant 5 is armed but does not fire with seed 73, because that job is never spilled.
    * - ``review_free_spilled``
      - FREE of the sequences of two jobs that spill and fill, and the numbers used again
    * - ``review_par_changed_spilled``
      - A parent array made malformed while its job, which copied a shared partial page, is
-       spilled (R3-3)
+       spilled. The job must complete with OK, because a fill does not read ``par`` (R3-3)
    * - ``review_reset_spill``
      - Reset with six jobs spilling and filling at 300 to 500 cycles of latency, the spill and
        fill counters read after it, then the same work again
