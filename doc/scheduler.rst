@@ -631,7 +631,7 @@ from a random two-state start, and seeds 1 to 3 in Verilator, and all seven runs
 fill-read error has been injected by then. In the same way it FREEs the sequence of the first
 spilled job without an error when no FREE has met a spilled job, and fails the draft rows of the
 first such job when no planned draft-row error has met a spilled job, so every run exercises all
-three. The figures below are over the seven runs.
+three. The figures below are over the seven runs, made on the design with the parent store.
 
 .. list-table::
    :header-rows: 1
@@ -640,20 +640,24 @@ three. The figures below are over the seven runs.
      - Seeds 1 to 3
      - Checked
    * - Share of weight 1, 2, 3 tenants (weight share 0.167, 0.333, 0.500)
-     - 0.163 to 0.165, 0.330 to 0.331, 0.504 to 0.508
+     - 0.162 to 0.163, 0.330 to 0.332, 0.506 to 0.508
      - within 5% of the weight share
    * - Short-job tenant against the long job, cost units in the same window
      - 9,216 against 17,408 in every run
      - at most 1.1 times the long job
    * - Newly backlogged tenant, reservation to first page
-     - 86 to 119 cycles
+     - 82 to 116 cycles
      - at most 400 cycles (a page takes 256)
    * - Spills and fills in the two spill phases
-     - 1,879 to 2,449 spills, 1,732 to 2,501 finalized rows compared per run
+     - 1,835 to 2,556 spills, 1,920 to 2,318 finalized rows compared per run
      - at least one spill and fill, one spill-write and one fill-read error, one draft-row
        failure and one FREE of a spilled job, events equal to the fills seen
    * - Contexts taken over by a new job while their spill ran
-     - 52 to 60 per run
+     - 73 to 90 per run
+     - at least one per run
+   * - Fills of jobs whose ``par`` was changed after setup
+     - 1,821 to 2,542 per run (every fill), 45 to 57 of them before the job's first page, with 5
+       to 14 mask rows written before the fill's first read
      - at least one per run
 
 The planted faults below were run before spill and fill were added, and have not been run again
