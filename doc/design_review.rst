@@ -288,4 +288,11 @@ them as XFAIL until then. The unit testbenches named here pass.
        saved. They need not be, because every row has seen a token once the job's first page has
        retired (prefix tokens are never masked, and node 0 is an ancestor of every node of a valid
        tree). The context mask RAM in the QK array also has no read port for a spill yet.
-     - Case ``review_par_changed_spilled``, which fails, because neither fix is made yet
+     - The first fix is now specified: the Spill and fill section has the parent array read once,
+       at setup, and kept with the job for its fills, so a change of ``par`` after setup has no
+       effect and a fill fails only with AXI_ERROR. Cases ``review_par_changed_spilled``,
+       ``spill_par_rewritten`` (``par`` rewritten to other valid trees while the jobs are
+       spilled), ``spill_par_resident`` (``par`` made malformed after setup, before the first
+       spill) and ``spill_par_visits`` (``par`` rewritten at three spills of one job) check it,
+       each with every TREE allowed one read of its parent array. They fail against the design
+       as it stands, whose fills still read ``par``

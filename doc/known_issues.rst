@@ -110,9 +110,21 @@ context as its spill starts.
   kept because with the context takeover the scheduler testbench saw an unexpected finalize. The case still fails
   with seeds 74, 77 and 80. Fewer fills per page need a change of the spill policy or of the
   visit logic, which is not made. See design review R3-2.
-* ``review_par_changed_spilled``: a parent array made malformed while its job is spilled fails the
-  job with MALFORMED_TREE at the next fill, after its copy of a shared partial page is committed,
-  which the TREE attention section rules out.
+* ``review_par_changed_spilled``, ``spill_par_rewritten``, ``spill_par_resident`` and
+  ``spill_par_visits`` (R3-3): the Spill and fill section has the parent array read once, at the
+  job's setup, and kept with the job, so a change of ``par`` after setup has no effect. The
+  design's fills still read ``par`` and rebuild the ancestor masks from it. Each case allows a
+  TREE one read of its parent array and stops at the second, which comes at the job's first
+  fill. Copies of the four cases without that check (not kept) show what the design then does.
+  In the copy of ``spill_par_rewritten`` every job completes with OK, but only 76.2% of the
+  output elements are within 2 ulps of the trees read at setup, because the fills take the
+  chain and the star. In the copies of ``spill_par_resident`` and ``spill_par_visits`` a job
+  completes with MALFORMED_TREE where the model expects OK, and in the copy of
+  ``review_par_changed_spilled`` the job fails with MALFORMED_TREE after it switched to its copy
+  of the shared partial page.
+* ``review_spill_errors``: the rule on a second read of tenant 7's ``par`` fires, because a fill
+  reads ``par``, and that job completes with AXI_ERROR where the Spill and fill section has it
+  complete with OK. This is the same cause as above.
 
 Spill and fill
 --------------
@@ -135,9 +147,10 @@ Spill and fill
 * With more backlogged tenants than contexts a context is spilled at the end of every visit, so a
   job of a weight-1 tenant is spilled and filled once per page. Spill traffic (1,056 write beats
   per spill) has priority over output writes at the write port.
-* The ancestor masks are rebuilt from ``par`` at every fill rather than saved, so ``par``, like
-  ``q``, must stay unchanged until the TREE completes. A changed ``par`` that no longer validates
-  fails the job with MALFORMED_TREE late, after its draft rows are written.
+* The ancestor masks are rebuilt from ``par`` at every fill rather than from a copy kept since
+  setup, against the Spill and fill section. A changed ``par`` changes the outputs of a spilled
+  job, and one that no longer validates fails the job with MALFORMED_TREE late, after its draft
+  rows are written (see the failing cases of spill and fill above).
 
 FORK beside other traffic
 -------------------------
@@ -283,7 +296,8 @@ Weaknesses
   Because a failed FREE of a READING sequence now waits for the job to retire, this also happens
   when the FREE failed before the job aborted. The job could wait until the FREE has decided its
   walk and release its own draft pages when the walk fails, but that has not been built.
-=======
+  ``free_walk_tree_abort`` shows this outcome at the ports, with the walk's failure before the
+  job's and with both about together, and the reference model follows it.
 * The manager port has no AxPROT or AxCACHE outputs, and the Interface specification gives no
   values for them, so the interconnect must tie them to constants. Every access then carries the
   same attributes, tenant operands and the engine's own block tables and save areas alike, and a
@@ -292,9 +306,17 @@ Weaknesses
 Verification not done yet
 -------------------------
 
-* No top-level case makes a TREE abort meet a failed FREE walk of its sequence (the weakness
-  above), and the reference model does not follow that outcome. It takes a failed TREE as S = 0,
-  so such a case would report the draft pages as charged beyond the model.
+* The reference model follows a TREE that aborts while FREE of its READING sequence is pending
+  only when that FREE's descriptor was read before the job aborted. A FREE still waiting for a
+  BUSY sequence at that time would find S = 0, and the model would report the draft pages as
+  kept. No case arranges that order.
+* No case moves ``SAVE_BASE`` between two spills of one job. The Spill and fill section requires
+  software to leave it unchanged until the TREE completes and states no outcome otherwise, not
+  even that other tenants are unaffected, so there is nothing to check.
+* No case makes sure that a job is spilled before its first page, whose fill reads only ``q``.
+  Such spills write nothing and are seen only as ``SPILL_COUNT`` moving beyond the statistics
+  writes seen at the port. In ``spill_fill_errors`` 57 spills were counted and 55 statistics
+  writes seen, so two spills wrote nothing, but which jobs they were is not visible.
 * After a failed ACCEPT the reference model keeps the draft rows it knows, where the Interface
   specification calls them undefined. A case that accepts a path again before a new TREE would
   therefore report rows that differ from the model. ``axi_errors_accept`` drops the draft rows

@@ -55,6 +55,9 @@ document, and every TREE output is scored against float64 golden values computed
        changes
    * - ``dv/scripts/spill_mix_cases.py``
      - Writes the command files of spill and fill meeting other traffic (``spill_mix_*.cmd``)
+   * - ``dv/scripts/spill_par_cases.py``
+     - Writes the command files of parent arrays changed after setup (``spill_par_*.cmd``) and of
+       failed fills (``spill_fill_errors``)
    * - ``dv/tests/cases/*.cmd``, ``dv/tests/known_issues.txt``
      - Command files and the known-issues list
    * - ``dv/tests/long_cases.txt``
@@ -209,7 +212,12 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
        seed and the line number), times ``scale``, with every value of the given sign when
        ``sign`` is present
    * - ``parents addr= list=P0,P1,...`` or ``parents addr= nodes= shape=chain|star|random``
-     - A parent array, given or shaped (a random tree draws each parent below its node)
+     - A parent array, given or shaped (a random tree draws each parent below its node). The
+       model keeps the array as it was when the TREE was submitted, so a later write changes
+       only memory
+   * - ``parent reads=once``
+     - From now on a TREE fails the case when a second read burst reaches its parent array
+       while it runs
    * - ``random count=N tenants=A,B,... seqs=LOW..HIGH [maxtok=M] [bad=P] [waits=P]``
      - N random commands on the given sequences, each sequence kept by one of the tenants, with
        fresh operands from the upper half of the tenant's window, APPENDs of up to M tokens, P
@@ -330,6 +338,15 @@ live page objects may not share one ID. The engine unlocks a sequence when a com
 inside it, so an ACCEPT queued behind a TREE can move its first rows before the TREE's completion
 entry reaches memory. While such an ACCEPT is in flight, each position that it writes may hold
 either the model's row or the row that the ACCEPT moves there.
+
+A TREE that ends with AXI_ERROR while FREE of its sequence is pending, with that FREE's
+descriptor read, has left its draft pages to the FREE. The model keeps the job until the FREE
+ends. When the FREE succeeds it releases every page as usual, and when its walk fails the model
+puts the draft rows back, with S equal to the node count and the pages charged, and learns
+their page IDs from the rows that the job wrote. A FREE still waiting for a BUSY sequence when
+the job aborts would find S = 0, which this rule does not follow. ``free_walk_tree_abort``
+arranges READING with a wait of 6,000 cycles. The stand-alone model takes a TREE expected to
+fail whose next command on the sequence is a FREE expected to fail in the same way.
 
 Commands are applied in the order their completions arrive. Commands on one sequence complete in
 ring order, so their outcome is exact. A command that fails several checks gets the one status
@@ -638,14 +655,17 @@ Test plan
    * - ``review_spill_sixteen``
      - Sixteen tenants at weights 1 to 4 with one 64-row job each, every output scored
    * - ``review_spill_errors``
-     - Error responses on a spill's statistics burst, on a save-area read, and on the fill's
-       reads of ``par`` and ``q``, beside jobs without errors. A rule on an accumulator burst of
-       tenant 5 is armed but does not fire with seed 73, because that job is never spilled.
+     - Error responses on a spill's statistics burst, on a save-area read, and on a fill's read
+       of ``q``, beside jobs without errors. A rule on a second read of tenant 7's ``par`` must
+       not fire, because a fill does not read ``par``, so that job ends with OK. A rule on an
+       accumulator burst of tenant 5 is armed but did not fire with seed 73 on the design before
+       that change, because that job was never spilled.
    * - ``review_free_spilled``
      - FREE of the sequences of two jobs that spill and fill, and the numbers used again
    * - ``review_par_changed_spilled``
      - A parent array made malformed while its job, which copied a shared partial page, is
-       spilled (R3-3)
+       spilled. The job must complete with OK and the outputs of the tree it was given, and
+       read ``par`` once (R3-3)
    * - ``review_reset_spill``
      - Reset with six jobs spilling and filling at 300 to 500 cycles of latency, the spill and
        fill counters read after it, then the same work again
@@ -683,6 +703,33 @@ Test plan
      - SLVERR and DECERR on the first spill write and on the first fill read, each in a round of
        five tenants: that job completes with AXI_ERROR, the others with OK, and the pool is
        whole afterwards
+   * - ``spill_fill_errors``
+     - Six tenants on four contexts at 40 to 80 cycles. DECERR on a middle beat of the ``q``
+       read of tenant 0's first fill, armed once the job has been spilled, SLVERR on the first
+       save-area read of tenant 1's second fill, and SLVERR on the first write of tenant 2's
+       second spill, so that job ends while spilled. The three jobs end with AXI_ERROR, the other
+       three with OK, exactly three error responses are given, and ``FILL_COUNT`` must have moved
+       by one less than ``SPILL_COUNT``
+   * - ``spill_par_rewritten``
+     - Six 64-row jobs on four contexts. While tenant 0's job is spilled its ``par`` becomes a
+       chain, and while tenant 1's is spilled a star. Every job ends with OK, every output is
+       scored against the trees read at setup, and each TREE reads ``par`` once
+   * - ``spill_par_resident``
+     - Four 64-row jobs hold the four contexts. After their setup, and with no spill counted,
+       each ``par`` is made malformed in a different way (a second root, node 0 not the root, a
+       parent at its own node, a negative parent), then two more tenants make them spill. Every
+       job ends with OK and its outputs are scored against the trees read at setup
+   * - ``spill_par_visits``
+     - Six 32-row jobs on four contexts. Tenant 0's ``par`` is rewritten at three of its job's
+       spills, each after the fill before it: a chain, a malformed array and a star. Every job
+       ends with OK, with its outputs scored and one read of ``par``
+   * - ``free_walk_tree_abort``
+     - A TREE whose prefix read fails while FREE of its READING sequence is pending, and that
+       FREE's walk read fails, first in that order and then with both failures about together.
+       Both end with AXI_ERROR. The sequence keeps the draft pages, S keeps the node count (a new
+       TREE gets MALFORMED_COMMAND), every page reads count 1 and ``USED`` counts the draft pages,
+       against fixed values and the model. An ACCEPT of the empty path then drops them and a
+       second FREE releases the rest
    * - ``spill_reset``
      - A reset while a spill write is outstanding and again while a fill read is outstanding,
        register reads in the first cycles after each, then a serving step on the same sequence

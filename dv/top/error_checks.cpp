@@ -1,6 +1,8 @@
 // Error-path checks of the testbench
 #include "testbench.h"
 
+#include <memory>
+#include <string>
 #include <vector>
 
 namespace yr {
@@ -74,6 +76,55 @@ bool Testbench::child_table_write(const WriteEvent& event, uint32_t slot) {
     }
   }
   return false;
+}
+
+// Count the reads of each running TREE's parent array, which the engine reads once, at setup
+void Testbench::count_parent_reads(uint64_t address, uint64_t bytes, const std::string& where) {
+  for (Ring& ring : rings_) {
+    for (auto& entry : ring.in_flight) {
+      Command& command = *entry.second;
+      const Descriptor& descriptor = command.descriptor;
+      if (descriptor.opcode() != kTree) continue;
+      if (address >= descriptor.addr(0) + descriptor.count() || descriptor.addr(0) >= address + bytes) continue;
+      ++command.parent_reads;
+      if (parents_once_ && command.parent_reads > 1) {
+        fail(where + ": parent array of the TREE of line " + std::to_string(command.line) + " read " +
+             std::to_string(command.parent_reads) + " times");
+      }
+    }
+  }
+}
+
+// A TREE that aborts while FREE of its READING sequence is pending leaves its draft pages to that
+// FREE. Keep the job until the FREE ends, since a FREE whose walk fails leaves them in the table.
+void Testbench::keep_aborted_draft(const Command& command, const Ring& ring) {
+  const Descriptor& descriptor = command.descriptor;
+  if (descriptor.opcode() != kTree || command.status != kAxiError) return;
+  for (const auto& entry : ring.in_flight) {
+    const Command& other = *entry.second;
+    if (other.descriptor.opcode() != kFree || other.descriptor.seq() != descriptor.seq()) continue;
+    if (other.serial < command.serial || other.descriptor_beat_cycle == 0) continue;
+    model_.keep_draft(command.tenant, descriptor, command.operands);
+    kept_drafts_[descriptor.seq()] = std::make_shared<Command>(command);
+    note("TREE seq " + std::to_string(descriptor.seq()) + " aborted with FREE of line " + std::to_string(other.line) +
+         " pending, which now owns its draft pages");
+    return;
+  }
+}
+
+// Learn the draft pages that a failed FREE left in the table
+void Testbench::learn_kept_draft(const Command& command, uint32_t length_before) {
+  uint16_t seq = command.descriptor.seq();
+  if (command.descriptor.opcode() != kFree) return;
+  auto kept = kept_drafts_.find(seq);
+  if (kept == kept_drafts_.end()) return;
+  std::shared_ptr<Command> tree = kept->second;
+  kept_drafts_.erase(kept);
+  if (command.status == kOk) return;
+  const ModelSequence& sequence = model_.sequence(seq);
+  note("FREE seq " + std::to_string(seq) + " failed, so the sequence keeps " + std::to_string(sequence.pending) +
+       " draft rows of the aborted TREE");
+  learn_pages(*tree, length_before, length_before + sequence.pending, command.effect);
 }
 
 }  // namespace yr

@@ -104,6 +104,19 @@ int run(const std::string& path) {
     Verdict verdict = model.evaluate(static_cast<uint8_t>(tenant), descriptor, operands, uncertainty);
     Status status = verdict.predicted();
     model.apply(static_cast<uint8_t>(tenant), descriptor, operands, status, false);
+
+    // Without the engine, take a failed TREE whose next command on the sequence is a FREE
+    // expected to fail as aborted while that FREE was pending
+    if (descriptor.opcode() == kTree && status == kAxiError) {
+      for (size_t later = index + 1; later < lines.size(); ++later) {
+        const Line& next = lines[later];
+        if (!next.is_command() || !next.has("seq") || next.get("seq") != seq) continue;
+        if (next.keyword == "FREE" && next.has("expect") && next.text("expect") == "AXI_ERROR") {
+          model.keep_draft(static_cast<uint8_t>(tenant), descriptor, operands);
+        }
+        break;
+      }
+    }
     if (status == kOk && descriptor.opcode() == kSeqNew) owner[seq] = tenant;
     if (status == kOk && descriptor.opcode() == kFork) owner[descriptor.arg()] = tenant;
 

@@ -35,6 +35,11 @@ void RefModel::reset() {
   for (auto& list : deferred_) list.clear();
   tree_live_.fill(false);
   slots_.clear();
+  kept_drafts_.clear();
+}
+
+void RefModel::keep_draft(uint8_t tenant, const Descriptor& descriptor, const Operands& operands) {
+  kept_drafts_[descriptor.seq()] = KeptDraft{tenant, descriptor, operands};
 }
 
 uint32_t RefModel::free_pages() const {
@@ -345,6 +350,15 @@ Effect RefModel::apply(uint8_t tenant, const Descriptor& descriptor, const Opera
   Effect effect;
   uint8_t opcode = descriptor.opcode();
   uint16_t seq = descriptor.seq();
+
+  // Put back the draft rows of a TREE that aborted while this FREE was pending, when the FREE
+  // fails. Its walk found them in the table, so S keeps the node count and the pages stay charged.
+  auto kept = kept_drafts_.find(seq);
+  if (opcode == kFree && kept != kept_drafts_.end()) {
+    KeptDraft draft = kept->second;
+    kept_drafts_.erase(kept);
+    if (status != kOk) return apply(draft.tenant, draft.descriptor, draft.operands, kOk, false);
+  }
 
   // Keep a committed copy-on-write of a failed command. Nothing else changes, so a FREE whose
   // walk read failed keeps the sequence, its slot and every count, and a failed ACCEPT keeps L,

@@ -113,6 +113,8 @@ class RefModel {
   bool undo_copy(uint16_t seq, uint32_t block, uint32_t old_serial);
 
   void set_tree_live(uint8_t tenant, bool live);
+  // A TREE aborted while FREE of its READING sequence was pending; a failed FREE keeps its draft rows
+  void keep_draft(uint8_t tenant, const Descriptor& descriptor, const Operands& operands);
   void set_table_fault(uint16_t seq) { sequences_[seq].table_fault = true; }
   uint32_t release_deferred(uint8_t tenant);
 
@@ -154,6 +156,12 @@ class RefModel {
   std::array<std::vector<uint32_t>, kTenants> deferred_{};
   std::array<bool, kTenants> tree_live_{};
   std::map<uint32_t, uint16_t> slots_;
+  struct KeptDraft {
+    uint8_t tenant;
+    Descriptor descriptor;
+    Operands operands;
+  };
+  std::map<uint16_t, KeptDraft> kept_drafts_;
   uint32_t next_serial_ = 1;
 };
 

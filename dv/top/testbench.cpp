@@ -354,6 +354,12 @@ bool Testbench::execute(const Line& line) {
     write_parents(memory_, line.get("addr"), make_parents(line, line_seed(line, seed_)));
     return true;
   }
+  if (keyword == "parent") {
+    if (!line.has("reads") || line.text("reads") != "once") throw ParseError(line.where() + ": parent reads=once");
+    parents_once_ = true;
+    note("every TREE from now on may read its parent array once");
+    return true;
+  }
   if (keyword == "expect") {
     if (line.has("status")) {
       if (!parse_status(line.text("status"), expected_)) throw ParseError(line.where() + ": unknown status");
@@ -1022,6 +1028,7 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
   if (opcode == kFree && status == kOk && was_live) command->freed_slot = model_.sequence(seq).slot;
   command->status = status;
   command->effect = model_.apply(command->tenant, descriptor, command->operands, status, copy_committed);
+  keep_aborted_draft(*command, ring);
   if (opcode == kTree) {
     if (ring.trees) --ring.trees;
     model_.set_tree_live(command->tenant, ring.trees != 0);
@@ -1070,6 +1077,7 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
   } else if (seq < kSequences && copy_committed) {
     learn_pages(*command, length_before, length_before, command->effect);
   }
+  learn_kept_draft(*command, length_before);
 
   std::string accounting = model_.check_accounting();
   if (!accounting.empty()) fail(name + ": model accounting: " + accounting);
@@ -1824,6 +1832,7 @@ void Testbench::on_read(const ReadEvent& event) {
   }
 
   // Operand windows
+  count_parent_reads(address, bytes, where);
   if (!operand_read_allowed(address, bytes)) fail(where + ": outside every running command's operands");
 }
 

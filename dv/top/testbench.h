@@ -78,6 +78,7 @@ class Testbench {
     int previous_hint = -1;
     int hint_value = -1;
     bool output_written = false;
+    unsigned parent_reads = 0;
   };
 
   struct Ring {
@@ -196,6 +197,9 @@ class Testbench {
   void note_output_write(uint64_t address, uint64_t bytes);
   void check_output_untouched(const Command& command, Status status, const std::string& name);
   bool child_table_write(const WriteEvent& event, uint32_t slot);
+  void count_parent_reads(uint64_t address, uint64_t bytes, const std::string& where);
+  void keep_aborted_draft(const Command& command, const Ring& ring);
+  void learn_kept_draft(const Command& command, uint32_t length_before);
 
   // Scheduler measurements, triggers and repeated jobs (testbench_sched.cpp)
   bool sched_directive(const Line& line);
@@ -280,6 +284,9 @@ class Testbench {
   std::function<bool()> wait_until_;
   std::string wait_reason_;
   uint64_t last_progress_cycle_ = 0;
+
+  bool parents_once_ = false;
+  std::map<uint16_t, std::shared_ptr<Command>> kept_drafts_;
 
   uint32_t expected_faults_ = 0;
   uint32_t error_statuses_ = 0;

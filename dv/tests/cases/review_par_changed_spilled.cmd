@@ -1,5 +1,6 @@
 # A parent array that stops validating while its job is spilled, on a shared partial page
 seed 76
+parent reads=once
 mem read=10..40 write=10..40
 data addr=0x4020000000 rows=1000
 data addr=0x4021000000 rows=1000
@@ -54,17 +55,18 @@ wait
 
 # The TREE on the fork copies the shared last page before its first spill
 mem read=200..300 write=200..300
-TREE seq=141 nodes=16 grp=4 par=0x4030000000 q=0x4030001000 kn=0x4030008000 vn=0x403000c000 out=0x4030020000
+TREE seq=141 nodes=16 grp=4 par=0x4030000000 q=0x4030001000 kn=0x4030008000 vn=0x403000c000 out=0x4030020000 expect=OK
 TREE seq=144 nodes=16 grp=4 par=0x4050000000 q=0x4050001000 kn=0x4050008000 vn=0x405000c000 out=0x4050020000 expect=OK
 TREE seq=145 nodes=16 grp=4 par=0x4070000000 q=0x4070001000 kn=0x4070008000 vn=0x407000c000 out=0x4070020000 expect=OK
 TREE seq=146 nodes=16 grp=4 par=0x4090000000 q=0x4090001000 kn=0x4090008000 vn=0x409000c000 out=0x4090020000 expect=OK
 TREE seq=147 nodes=16 grp=4 par=0x40b0000000 q=0x40b0001000 kn=0x40b0008000 vn=0x40b000c000 out=0x40b0020000 expect=OK
 TREE seq=148 nodes=16 grp=4 par=0x40d0000000 q=0x40d0001000 kn=0x40d0008000 vn=0x40d000c000 out=0x40d0020000 expect=OK
-wait cycles=12000
+# Wait for a spill of tenant 3's job
+wait write range=0x40_0203_0000..0x40_0203_8400 timeout=400000
 expect pending=1 ten=3
 
-# Node 1 becomes a second root. A fill after this fails the job with MALFORMED_TREE, which
-# must leave no change, but the copy of the partial page is committed by then.
+# Node 1 becomes a second root. The tree was judged at setup and the fills rebuild the masks
+# from the copy taken then, so the job completes with the outputs of the tree it was given.
 parents addr=0x4030000000 list=-1,-1
 wait
 check

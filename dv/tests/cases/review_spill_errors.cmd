@@ -68,9 +68,10 @@ APPEND seq=120 tok=1024 k=0x4100000000 v=0x4101000000
 wait
 
 # Tenant 4 fails on its first spill burst (statistics), tenant 5 on an accumulator burst,
-# tenant 6 on its first save-area read, tenant 7 on its second read of par and tenant 8 on
-# the first query burst of a fill. Tenants 3, 9 and 10 have no error. Tenant 5 is not spilled
-# with this seed, so the model decides its status from the burst that failed, if any.
+# tenant 6 on its first save-area read and tenant 8 on the first query burst of a fill.
+# Tenant 7's rule waits for a second read of par, which no fill makes, so its job ends with
+# OK. Tenants 3, 9 and 10 have no error. Tenant 5 is not spilled with this seed, so the model
+# decides its status from the burst that failed, if any.
 error write range=0x4002040000..0x40020483ff count=1
 error write range=0x4002050000..0x40020583ff count=3
 error read range=0x4002060000..0x40020683ff count=1
@@ -82,7 +83,7 @@ TREE seq=116 nodes=16 grp=4 par=0x4090000000 q=0x4090001000 kn=0x4090008000 vn=0
 TREE seq=118 nodes=16 grp=4 par=0x40d0000000 q=0x40d0001000 kn=0x40d0008000 vn=0x40d000c000 out=0x40d0020000 expect=AXI_ERROR
 TREE seq=114 nodes=16 grp=4 par=0x4050000000 q=0x4050001000 kn=0x4050008000 vn=0x405000c000 out=0x4050020000 expect=AXI_ERROR
 TREE seq=115 nodes=16 grp=4 par=0x4070000000 q=0x4070001000 kn=0x4070008000 vn=0x407000c000 out=0x4070020000
-TREE seq=117 nodes=16 grp=4 par=0x40b0000000 q=0x40b0001000 kn=0x40b0008000 vn=0x40b000c000 out=0x40b0020000 expect=AXI_ERROR
+TREE seq=117 nodes=16 grp=4 par=0x40b0000000 q=0x40b0001000 kn=0x40b0008000 vn=0x40b000c000 out=0x40b0020000 expect=OK
 TREE seq=113 nodes=16 grp=4 par=0x4030000000 q=0x4030001000 kn=0x4030008000 vn=0x403000c000 out=0x4030020000 expect=OK
 TREE seq=119 nodes=16 grp=4 par=0x40f0000000 q=0x40f0001000 kn=0x40f0008000 vn=0x40f000c000 out=0x40f0020000 expect=OK
 TREE seq=120 nodes=16 grp=4 par=0x4110000000 q=0x4110001000 kn=0x4110008000 vn=0x411000c000 out=0x4110020000 expect=OK
