@@ -311,9 +311,10 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
        writes both sizes, checks that ``SQ_HEAD``, ``SQ_TAIL``, ``CQ_HEAD`` and ``CQ_TAIL`` are 0
        for a ring whose size changed and unchanged otherwise, clears the changed rings in memory
        and sets ``ENABLE`` again
-   * - ``tally mark``, ``tally expect``, ``tally zero``
+   * - ``tally mark``, ``tally expect [spilled=T1,T2,...]``, ``tally zero``
      - Reads ``ARRAY_CYCLES`` of every tenant, ``SPILL_COUNT`` and ``FILL_COUNT``. ``expect``
-       checks their change since the mark (see Per-tenant counters below), and ``zero`` checks
+       checks their change since the mark (see Per-tenant counters below), and with ``spilled``
+       also that each listed tenant has written spill statistics since the mark. ``zero`` checks
        that all 18 read 0, as they must after a reset
 
 At the end of every case the harness waits for the last completions and their MSI writes, then
@@ -495,9 +496,9 @@ none is in flight at either end, the spills without a fill may be no more than t
 failed.
 
 Every write burst to a save area is also checked against the layout of the Spill and fill
-section as it arrives: whole beats, the statistics first as one burst of ``ceil(R / 2)`` beats at
-offset 32,768, then the accumulator rows in ascending order up to ``512 R`` bytes, before the
-next spill of the same job. A spill comes only after pages have been issued, and node 0, the
+section as it arrives: whole beats, the statistics first as ``ceil(R / 2)`` beats from offset
+32,768 in one burst, or in ascending bursts cut only at 4 KiB boundaries, then the accumulator
+rows in ascending order up to ``512 R`` bytes, before the next spill of the same job. A spill comes only after pages have been issued, and node 0, the
 root, is visible to every row on the job's first page, so every statistics record written must
 have its flag byte at 1, a finite m, a positive finite l and zero bytes 9 to 15, and the record
 after an odd last row must be zero.
@@ -823,6 +824,22 @@ Test plan
      - Two long jobs, then six of unusual shapes on the same four contexts: 64 nodes and one node
        of 64 heads over empty prefixes, 63 query rows (an odd count) in two shapes, 33 nodes over
        17 tokens and 64 nodes over 100 tokens
+   * - ``spill_mix_save_unaligned``
+     - Six jobs of 64, 63, 1, 39, 5 and 64 query rows whose save areas start 256 to 3,840 bytes
+       past a 4 KiB boundary, so that the statistics and the accumulator rows of a spill are cut
+       into more bursts. Every tenant must have written spill statistics, the record after an odd
+       last row must be zero, and every job ends with OK
+   * - ``spill_mix_ended``
+     - Seven tenants on four contexts. Tenant 0's first spill fails on its statistics burst and
+       tenant 1's second spill on an accumulator burst, so both jobs end while spilled, and the
+       fill of tenant 2's job fails on its query rows. ``FILL_COUNT`` must have moved by exactly
+       two less than ``SPILL_COUNT``
+   * - ``spill_mix_free_errors``
+     - Seven tenants on four contexts. FREE of tenant 0's sequence once its job has been
+       spilled, then DECERR on the job's next save-area read, and SLVERR on an accumulator write
+       of tenant 1's spill with FREE of its sequence just after. Both jobs end with AXI_ERROR,
+       both FREEs with OK, both tenants are left with no page charged, and ``FILL_COUNT`` must
+       have moved by one less than ``SPILL_COUNT``
    * - ``spill_mix_draft_failure``
      - A lone job's first draft-row write fails with its response 2,500 cycles late, and four
        more jobs arrive meanwhile, so that the failing job can be spilled when it fails. The

@@ -331,6 +331,69 @@ def shapes(args):
     return lines
 
 
+def save_unaligned(args):
+    """Save areas aligned to 256 bytes but not to 4 KiB, so that 4 KiB boundaries cut the spills."""
+    shapes_list = [(16, 4, 0xF00), (21, 3, 0xE00), (1, 1, 0xF00), (13, 3, 0x100), (5, 1, 0x800), (32, 2, 0x300)]
+    jobs = [Job(t, 140 + t, 128, nodes=nodes, grp=grp) for t, (nodes, grp, _) in enumerate(shapes_list)]
+    lines = ["# Six jobs of 64, 63, 1, 39, 5 and 64 query rows whose save areas start 256 to 3,840 bytes"
+             " past a 4 KiB boundary", "seed 97", "watchdog hang=1000000"]
+    lines += [f"tenant {t} save={hex40(0x40_0300_0000 + 0x1_0000 * t + offset)}"
+              for t, (_, _, offset) in enumerate(shapes_list)]
+    lines += jobs_setup(jobs)
+    lines += ["wait", "", "tally mark", "counters mark", "mem read=30..60 write=30..60 rstall=5"]
+    lines += [job.tree("expect=OK") for job in jobs]
+    lines += [f"ACCEPT seq={job.seq} path=0 expect=OK" for job in jobs]
+    lines += ["wait", "tally expect spilled=0,1,2,3,4,5", "counters expect spills=moved fills=moved unfilled=0",
+              "check"]
+    return lines
+
+
+def ended_spilled(args):
+    """Two jobs that end while spilled and one whose fill fails, for SPILL_COUNT and FILL_COUNT."""
+    jobs = [Job(t, 150 + t, 160, nodes=16, grp=2) for t in range(7)]
+    save = [0x40_0200_0000 + 0x1_0000 * job.tenant for job in jobs]
+    lines = ["# Failed spill writes end two jobs while spilled and a failed fill read ends a third, beside"
+             " four tenants that go on", "seed 96", "watchdog hang=1000000"]
+    lines += jobs_setup(jobs)
+    lines += ["wait", "", "tally mark", "counters mark", "mem read=30..60 write=30..60 rstall=5",
+              "# Tenant 0's first spill fails on its statistics burst",
+              f"error write range={hex40(save[0] + 0x8000)}..{hex40(save[0] + 0x8400)} count=1 resp=slverr"]
+    lines += [job.tree("expect=AXI_ERROR" if job.tenant < 3 else "expect=OK") for job in jobs]
+    lines += ["", "# Tenant 1's second spill fails on an accumulator burst",
+              f"wait read range={hex40(save[1])}..{hex40(save[1] + 0x8400)} timeout=400000",
+              f"error write range={hex40(save[1])}..{hex40(save[1] + 0x8000)} count=1 resp=decerr",
+              "", "# Tenant 2's next fill fails on its query rows",
+              f"wait write range={hex40(save[2])}..{hex40(save[2] + 0x8400)} timeout=400000",
+              f"error read range={hex40(jobs[2].q)}..{hex40(jobs[2].q + 256 * 32)} count=1 resp=slverr"]
+    lines += [f"ACCEPT seq={job.seq} path=0 expect=OK" for job in jobs[3:]]
+    lines += ["wait", "expect errors=3", "tally expect", "counters expect spills=moved fills=moved unfilled=2",
+              "check"]
+    return lines
+
+
+def free_errors(args):
+    """FREE of spilled jobs' sequences, then a failed fill of one and a failed spill of the other."""
+    jobs = [Job(t, 160 + t, 160, nodes=16, grp=2) for t in range(7)]
+    save = [0x40_0200_0000 + 0x1_0000 * job.tenant for job in jobs]
+    lines = ["# FREE of two spilled jobs' sequences, then the fill of one and a spill write of the other"
+             " fail, beside five tenants that go on", "seed 98", "watchdog hang=1000000"]
+    lines += jobs_setup(jobs)
+    lines += ["wait", "", "tally mark", "counters mark", "mem read=30..60 write=30..60 rstall=5"]
+    lines += [job.tree("expect=AXI_ERROR" if job.tenant < 2 else "expect=OK") for job in jobs]
+    lines += ["", "# Tenant 0's job is spilled: FREE makes its sequence DRAINING, and its fill fails",
+              f"wait write range={hex40(save[0])}..{hex40(save[0] + 0x8400)} timeout=400000",
+              f"FREE seq={jobs[0].seq} expect=OK",
+              f"error read range={hex40(save[0])}..{hex40(save[0] + 0x8400)} count=1 resp=decerr",
+              "", "# Tenant 1's job is spilling: one of its accumulator writes fails, and FREE follows",
+              f"wait write range={hex40(save[1] + 0x8000)}..{hex40(save[1] + 0x8400)} timeout=400000",
+              f"error write range={hex40(save[1])}..{hex40(save[1] + 0x8000)} count=1 resp=slverr",
+              f"FREE seq={jobs[1].seq} expect=OK"]
+    lines += [f"ACCEPT seq={job.seq} path=0 expect=OK" for job in jobs[2:]]
+    lines += ["wait", "expect errors=2", "reg read USED ten=0 expect=0", "reg read USED ten=1 expect=0",
+              "tally expect", "counters expect spills=moved fills=moved unfilled=1", "check"]
+    return lines
+
+
 CASES = {
     "spill_mix_sequences": sequence_commands,
     "spill_mix_arrivals": random_arrivals,
@@ -342,6 +405,9 @@ CASES = {
     "spill_mix_save_moved": save_moved,
     "spill_mix_draft_failure": draft_failure,
     "spill_mix_shapes": shapes,
+    "spill_mix_save_unaligned": save_unaligned,
+    "spill_mix_ended": ended_spilled,
+    "spill_mix_free_errors": free_errors,
 }
 
 

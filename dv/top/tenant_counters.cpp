@@ -4,6 +4,7 @@
 #include <cstring>
 #include <memory>
 #include <string>
+#include <vector>
 
 #include "testbench.h"
 #include "yr_regs.h"
@@ -97,8 +98,20 @@ bool Testbench::tally_directive(const Line& line) {
     idle_now = false;
     (*in_flight_high)[tenant] = UINT32_MAX;
   }
+  // Tenants whose jobs must have written their statistics in a spill since the mark
+  std::vector<unsigned> spilled;
+  if (line.has("spilled")) {
+    std::string list = line.text("spilled");
+    for (size_t start = 0; start < list.size();) {
+      size_t comma = list.find(',', start);
+      if (comma == std::string::npos) comma = list.size();
+      spilled.push_back(static_cast<unsigned>(std::stoul(list.substr(start, comma - start), nullptr, 0)));
+      if (spilled.back() >= kTenants) throw ParseError(line.where() + ": tenant out of range");
+      start = comma + 1;
+    }
+  }
   int line_number = line.number;
-  wait_until_ = [this, values, pending, in_flight_high, idle_now, line_number]() {
+  wait_until_ = [this, values, pending, in_flight_high, idle_now, line_number, spilled]() {
     if (*pending != 0) return false;
     std::string where = "tally (line " + std::to_string(line_number) + ")";
 
@@ -142,6 +155,14 @@ bool Testbench::tally_directive(const Line& line) {
     }
     if (tally_.idle_at_mark && fills > spills) {
       fail(where + ": " + std::to_string(fills) + " fills after " + std::to_string(spills) + " spills");
+    }
+    for (unsigned tenant : spilled) {
+      if (tally_.spill_writes[tenant] == 0) {
+        fail(where + ": tenant " + std::to_string(tenant) + " wrote no spill statistics since the mark");
+      } else {
+        note(where + ": tenant " + std::to_string(tenant) + " wrote its statistics in " +
+             std::to_string(tally_.spill_writes[tenant]) + " spills");
+      }
     }
     if (tally_.idle_at_mark && idle_now && spills - fills > failed) {
       fail(where + ": " + std::to_string(spills - fills) + " jobs ended while spilled, but only " +
@@ -215,7 +236,9 @@ void Testbench::check_spill_burst(unsigned tenant, const WriteEvent& event) {
     }
   }
 
-  // Statistics: one record of 16 bytes per row, and a zero record after an odd last row
+  // Statistics: one record of 16 bytes per row, and a zero record after an odd last row. They
+  // take one burst unless a 4 KiB boundary cuts them, which happens when SAVE_BASE is not aligned
+  // to 4 KiB.
   if (offset >= kStatisticsOffset) {
     if (track.open) {
       fail(where + ": a new spill starts after " + std::to_string(track.next_accumulator) + " of " +
@@ -223,13 +246,18 @@ void Testbench::check_spill_burst(unsigned tenant, const WriteEvent& event) {
     }
     uint64_t length = uint64_t{kBeatBytes} * event.beats;
     uint64_t expected = (uint64_t{16} * rows + kBeatBytes - 1) / kBeatBytes * kBeatBytes;
-    if (offset != kStatisticsOffset || length != expected) {
+    uint64_t start = offset == kStatisticsOffset ? kStatisticsOffset : track.next_statistics;
+    uint64_t end = kStatisticsOffset + expected;
+    bool cut = offset + length < end && (event.address + length) % 4096 != 0;
+    if (offset != start || start == 0 || offset + length > end || cut) {
       fail(where + ": statistics burst of " + std::to_string(length) + " bytes, expected " +
-           std::to_string(expected) + " at offset " + std::to_string(kStatisticsOffset));
+           std::to_string(expected) + " bytes from offset " + std::to_string(kStatisticsOffset) +
+           ", cut only at 4 KiB boundaries");
       return;
     }
-    for (uint32_t row = 0; row * 16 < length; ++row) {
-      const uint8_t* record = event.data[row / 2].data() + 16 * (row % 2);
+    uint32_t first_row = static_cast<uint32_t>((offset - kStatisticsOffset) / 16);
+    for (uint32_t row = first_row; (row - first_row) * 16 < length; ++row) {
+      const uint8_t* record = event.data[(row - first_row) / 2].data() + 16 * (row % 2);
       bool zero_tail = true;
       for (unsigned index = 9; index < 16; ++index) zero_tail &= record[index] == 0;
       if (row >= rows) {
@@ -249,6 +277,9 @@ void Testbench::check_spill_burst(unsigned tenant, const WriteEvent& event) {
         return;
       }
     }
+    track.next_statistics = offset + length;
+    if (track.next_statistics < end) return;
+    track.next_statistics = 0;
     track.open = true;
     track.next_accumulator = 0;
     return;

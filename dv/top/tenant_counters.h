@@ -34,6 +34,7 @@ struct SpillTrack {
   uint32_t rows = 0;
   uint64_t next_accumulator = 0;
   uint64_t serial = 0;
+  uint64_t next_statistics = 0;
 };
 
 }  // namespace yr
