@@ -1,5 +1,5 @@
 Known issues
-=====
+============
 Every unit testbench in ``make test`` passes, and every planted fault of the table is killed,
 waived or proved equivalent. The top-level cases listed below fail. The list holds those cases,
 the missed targets and the weaknesses found by tests or by reading the design. Failing cases that

@@ -1028,6 +1028,61 @@ and ``sched_fairness`` (28.3%) fail as listed in the known issues. ``random_mix`
 ``sched_blocked_rings``, ``sched_short_jobs`` and ``sched_few_rows`` were not run on that
 design.
 
+The cases of the parent array kept from setup, of failed fills, of the TREE abort beside a failed
+FREE walk, of unaligned save areas and of jobs that end while spilled were run on 2 jobs from one
+Verilator model of the design whose fills still read ``par``, with the harness rebuilt beside it
+as it changed (``HARNESS=build/dv/top/obj/Vharness JOBS=2 bash dv/scripts/run_top.sh ...``), each
+with the seed in its file. Against the changed harness (one read of ``par``, the draft rows kept beside a
+failed FREE walk, statistics bursts cut at 4 KiB boundaries) ``spill_mix_halted``,
+``spill_mix_shapes``, ``spill_axi_error``, ``spill_free_abort``, ``dr2_free_tree_error``,
+``axi_errors_free_walk`` and ``free_during_tree`` were run again in the same way and pass. The other
+cases were not run again. The three ``spill_par_*`` cases, ``review_par_changed_spilled`` and
+``review_spill_errors`` fail, because those fills read ``par`` (see the known issues).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+     - Cycles
+     - Spills and fills
+   * - ``free_walk_tree_abort``
+     - pass
+     - 67,462
+     - none
+   * - ``spill_fill_errors``
+     - pass
+     - 163,603
+     - 57 and 56
+   * - ``spill_mix_save_unaligned``
+     - pass
+     - 132,822
+     - 40 and 40, every tenant spilled 4 to 8 times with statistics
+   * - ``spill_mix_ended``
+     - pass
+     - 103,341
+     - 16 and 14
+   * - ``spill_mix_free_errors``
+     - pass
+     - 136,076
+     - 44 and 43
+   * - ``spill_par_rewritten``, ``spill_par_resident``, ``spill_par_visits``
+     - fail
+     - 24,632, 36,042 and 25,336
+     - stopped at the first fill's read of ``par``
+   * - ``review_par_changed_spilled``
+     - fail
+     - 72,314
+     - stopped at a fill's read of ``par``
+   * - ``review_spill_errors``
+     - fail
+     - 123,285
+     - tenant 7 ended with AXI_ERROR
+
+Each passing case was also run once from a copy with one expectation made wrong (``USED`` of
+127 pages written as 126, ``unfilled`` lowered by one, a tenant with no job added to
+``spilled``), and each copy failed at that check. The copies were not kept.
+
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
