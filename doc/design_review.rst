@@ -287,10 +287,13 @@ them as XFAIL until then. The unit testbenches named here pass.
        accumulator rows and 1,024 bytes of statistics slots in 33 KiB), so the statistics would
        have to be packed and the save-area layout changed, and because the QK array's context
        mask RAM has no read port for a spill. The copy keeps the layout and needs no such port.
-     - Case ``review_par_changed_spilled``, in which the changed job no longer fails, but which
-       still fails on the progress watchdog of R3-2, since it runs six 64-row jobs on four
-       contexts. With the watchdog raised all six jobs complete with OK (see the known issues).
-       Case ``review_spill_errors``, whose error armed on a second read of one job's ``par`` must
-       not fire. Phase "spill and fill" of the scheduler testbench, which changes ``par`` of
-       every job after its reservation and fails a read of a job's ``par`` after its setup and a
-       mask row at a fill that differs from its own model
+     - Cases ``spill_par_rewritten`` (``par`` rewritten to other valid trees while the jobs are
+       spilled), ``spill_par_resident`` (``par`` made malformed after setup, before the first
+       spill) and ``spill_par_visits`` (``par`` rewritten at three spills of one job), each with
+       every TREE allowed one read of its parent array. Case ``review_spill_errors``, whose error
+       armed on a second read of one job's ``par`` must not fire. Case
+       ``review_par_changed_spilled``, in which the changed job no longer fails, but which still
+       fails on the progress watchdog of R3-2, since it runs six 64-row jobs on four contexts.
+       Phase "spill and fill" of the scheduler testbench, which changes ``par`` of every job after
+       its reservation and fails a read of a job's ``par`` after its setup and a mask row at a
+       fill that differs from its own model

@@ -312,6 +312,8 @@ Weaknesses
   Because a failed FREE of a READING sequence now waits for the job to retire, this also happens
   when the FREE failed before the job aborted. The job could wait until the FREE has decided its
   walk and release its own draft pages when the walk fails, but that has not been built.
+  ``free_walk_tree_abort`` shows this outcome at the ports, with the walk's failure before the
+  job's and with both about together, and the reference model follows it.
 * The manager port has no AxPROT or AxCACHE outputs, and the Interface specification gives no
   values for them, so the interconnect must tie them to constants. Every access then carries the
   same attributes, tenant operands and the engine's own block tables and save areas alike, and a
@@ -320,9 +322,17 @@ Weaknesses
 Verification not done yet
 -------------------------
 
-* No top-level case makes a TREE abort meet a failed FREE walk of its sequence (the weakness
-  above), and the reference model does not follow that outcome. It takes a failed TREE as S = 0,
-  so such a case would report the draft pages as charged beyond the model.
+* The reference model follows a TREE that aborts while FREE of its READING sequence is pending
+  only when that FREE's descriptor was read before the job aborted. A FREE still waiting for a
+  BUSY sequence at that time would find S = 0, and the model would report the draft pages as
+  kept. No case arranges that order.
+* No case moves ``SAVE_BASE`` between two spills of one job. The Spill and fill section requires
+  software to leave it unchanged until the TREE completes and states no outcome otherwise, not
+  even that other tenants are unaffected, so there is nothing to check.
+* No case makes sure that a job is spilled before its first page, whose fill reads only ``q``.
+  Such spills write nothing and are seen only as ``SPILL_COUNT`` moving beyond the statistics
+  writes seen at the port. In ``spill_fill_errors`` 57 spills were counted and 55 statistics
+  writes seen, so two spills wrote nothing, but which jobs they were is not visible.
 * After a failed ACCEPT the reference model keeps the draft rows it knows, where the Interface
   specification calls them undefined. A case that accepts a path again before a new TREE would
   therefore report rows that differ from the model. ``axi_errors_accept`` drops the draft rows

@@ -55,6 +55,9 @@ document, and every TREE output is scored against float64 golden values computed
        changes
    * - ``dv/scripts/spill_mix_cases.py``
      - Writes the command files of spill and fill meeting other traffic (``spill_mix_*.cmd``)
+   * - ``dv/scripts/spill_par_cases.py``
+     - Writes the command files of parent arrays changed after setup (``spill_par_*.cmd``) and of
+       failed fills (``spill_fill_errors``)
    * - ``dv/tests/cases/*.cmd``, ``dv/tests/known_issues.txt``
      - Command files and the known-issues list
    * - ``dv/tests/long_cases.txt``
@@ -210,7 +213,12 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
        seed and the line number), times ``scale``, with every value of the given sign when
        ``sign`` is present
    * - ``parents addr= list=P0,P1,...`` or ``parents addr= nodes= shape=chain|star|random``
-     - A parent array, given or shaped (a random tree draws each parent below its node)
+     - A parent array, given or shaped (a random tree draws each parent below its node). The
+       model keeps the array as it was when the TREE was submitted, so a later write changes
+       only memory
+   * - ``parent reads=once``
+     - From now on a TREE fails the case when a second read burst reaches its parent array
+       while it runs
    * - ``random count=N tenants=A,B,... seqs=LOW..HIGH [maxtok=M] [bad=P] [waits=P]``
      - N random commands on the given sequences, each sequence kept by one of the tenants, with
        fresh operands from the upper half of the tenant's window, APPENDs of up to M tokens, P
@@ -304,9 +312,10 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
        writes both sizes, checks that ``SQ_HEAD``, ``SQ_TAIL``, ``CQ_HEAD`` and ``CQ_TAIL`` are 0
        for a ring whose size changed and unchanged otherwise, clears the changed rings in memory
        and sets ``ENABLE`` again
-   * - ``tally mark``, ``tally expect``, ``tally zero``
+   * - ``tally mark``, ``tally expect [spilled=T1,T2,...]``, ``tally zero``
      - Reads ``ARRAY_CYCLES`` of every tenant, ``SPILL_COUNT`` and ``FILL_COUNT``. ``expect``
-       checks their change since the mark (see Per-tenant counters below), and ``zero`` checks
+       checks their change since the mark (see Per-tenant counters below), and with ``spilled``
+       also that each listed tenant has written spill statistics since the mark. ``zero`` checks
        that all 18 read 0, as they must after a reset
 
 At the end of every case the harness waits for the last completions and their MSI writes, then
@@ -331,6 +340,15 @@ live page objects may not share one ID. The engine unlocks a sequence when a com
 inside it, so an ACCEPT queued behind a TREE can move its first rows before the TREE's completion
 entry reaches memory. While such an ACCEPT is in flight, each position that it writes may hold
 either the model's row or the row that the ACCEPT moves there.
+
+A TREE that ends with AXI_ERROR while FREE of its sequence is pending, with that FREE's
+descriptor read, has left its draft pages to the FREE. The model keeps the job until the FREE
+ends. When the FREE succeeds it releases every page as usual, and when its walk fails the model
+puts the draft rows back, with S equal to the node count and the pages charged, and learns
+their page IDs from the rows that the job wrote. A FREE still waiting for a BUSY sequence when
+the job aborts would find S = 0, which this rule does not follow. ``free_walk_tree_abort``
+arranges READING with a wait of 6,000 cycles. The stand-alone model takes a TREE expected to
+fail whose next command on the sequence is a FREE expected to fail in the same way.
 
 Commands are applied in the order their completions arrive. Commands on one sequence complete in
 ring order, so their outcome is exact. A command that fails several checks gets the one status
@@ -479,9 +497,9 @@ none is in flight at either end, the spills without a fill may be no more than t
 failed.
 
 Every write burst to a save area is also checked against the layout of the Spill and fill
-section as it arrives: whole beats, the statistics first as one burst of ``ceil(R / 2)`` beats at
-offset 32,768, then the accumulator rows in ascending order up to ``512 R`` bytes, before the
-next spill of the same job. A spill comes only after pages have been issued, and node 0, the
+section as it arrives: whole beats, the statistics first as ``ceil(R / 2)`` beats from offset
+32,768 in one burst, or in ascending bursts cut only at 4 KiB boundaries, then the accumulator
+rows in ascending order up to ``512 R`` bytes, before the next spill of the same job. A spill comes only after pages have been issued, and node 0, the
 root, is visible to every row on the job's first page, so every statistics record written must
 have its flag byte at 1, a finite m, a positive finite l and zero bytes 9 to 15, and the record
 after an odd last row must be zero.
@@ -639,15 +657,17 @@ Test plan
    * - ``review_spill_sixteen``
      - Sixteen tenants at weights 1 to 4 with one 64-row job each, every output scored
    * - ``review_spill_errors``
-     - Error responses on a spill's statistics burst, on a save-area read and on a fill's query
-       read, beside jobs without errors. An error is also armed on a second read of one job's
-       ``par``, and that job must complete with OK, because a fill does not read ``par``. A rule on an accumulator burst of
-       tenant 5 is armed but does not fire with seed 73, because that job is never spilled.
+     - Error responses on a spill's statistics burst, on a save-area read, and on a fill's read
+       of ``q``, beside jobs without errors. A rule on a second read of tenant 7's ``par`` must
+       not fire, because a fill does not read ``par``, so that job ends with OK. A rule on an
+       accumulator burst of tenant 5 is armed but did not fire with seed 73 on the design before
+       that change, because that job was never spilled.
    * - ``review_free_spilled``
      - FREE of the sequences of two jobs that spill and fill, and the numbers used again
    * - ``review_par_changed_spilled``
      - A parent array made malformed while its job, which copied a shared partial page, is
-       spilled. The job must complete with OK, because a fill does not read ``par`` (R3-3)
+       spilled. The job must complete with OK and the outputs of the tree it was given, and
+       read ``par`` once (R3-3)
    * - ``review_reset_spill``
      - Reset with six jobs spilling and filling at 300 to 500 cycles of latency, the spill and
        fill counters read after it, then the same work again
@@ -685,6 +705,33 @@ Test plan
      - SLVERR and DECERR on the first spill write and on the first fill read, each in a round of
        five tenants: that job completes with AXI_ERROR, the others with OK, and the pool is
        whole afterwards
+   * - ``spill_fill_errors``
+     - Six tenants on four contexts at 40 to 80 cycles. DECERR on a middle beat of the ``q``
+       read of tenant 0's first fill, armed once the job has been spilled, SLVERR on the first
+       save-area read of tenant 1's second fill, and SLVERR on the first write of tenant 2's
+       second spill, so that job ends while spilled. The three jobs end with AXI_ERROR, the other
+       three with OK, exactly three error responses are given, and ``FILL_COUNT`` must have moved
+       by one less than ``SPILL_COUNT``
+   * - ``spill_par_rewritten``
+     - Six 64-row jobs on four contexts. While tenant 0's job is spilled its ``par`` becomes a
+       chain, and while tenant 1's is spilled a star. Every job ends with OK, every output is
+       scored against the trees read at setup, and each TREE reads ``par`` once
+   * - ``spill_par_resident``
+     - Four 64-row jobs hold the four contexts. After their setup, and with no spill counted,
+       each ``par`` is made malformed in a different way (a second root, node 0 not the root, a
+       parent at its own node, a negative parent), then two more tenants make them spill. Every
+       job ends with OK and its outputs are scored against the trees read at setup
+   * - ``spill_par_visits``
+     - Six 32-row jobs on four contexts. Tenant 0's ``par`` is rewritten at three of its job's
+       spills, each after the fill before it: a chain, a malformed array and a star. Every job
+       ends with OK, with its outputs scored and one read of ``par``
+   * - ``free_walk_tree_abort``
+     - A TREE whose prefix read fails while FREE of its READING sequence is pending, and that
+       FREE's walk read fails, first in that order and then with both failures about together.
+       Both end with AXI_ERROR. The sequence keeps the draft pages, S keeps the node count (a new
+       TREE gets MALFORMED_COMMAND), every page reads count 1 and ``USED`` counts the draft pages,
+       against fixed values and the model. An ACCEPT of the empty path then drops them and a
+       second FREE releases the rest
    * - ``spill_reset``
      - A reset while a spill write is outstanding and again while a fill read is outstanding,
        register reads in the first cycles after each, then a serving step on the same sequence
@@ -778,6 +825,22 @@ Test plan
      - Two long jobs, then six of unusual shapes on the same four contexts: 64 nodes and one node
        of 64 heads over empty prefixes, 63 query rows (an odd count) in two shapes, 33 nodes over
        17 tokens and 64 nodes over 100 tokens
+   * - ``spill_mix_save_unaligned``
+     - Six jobs of 64, 63, 1, 39, 5 and 64 query rows whose save areas start 256 to 3,840 bytes
+       past a 4 KiB boundary, so that the statistics and the accumulator rows of a spill are cut
+       into more bursts. Every tenant must have written spill statistics, the record after an odd
+       last row must be zero, and every job ends with OK
+   * - ``spill_mix_ended``
+     - Seven tenants on four contexts. Tenant 0's first spill fails on its statistics burst and
+       tenant 1's second spill on an accumulator burst, so both jobs end while spilled, and the
+       fill of tenant 2's job fails on its query rows. ``FILL_COUNT`` must have moved by exactly
+       two less than ``SPILL_COUNT``
+   * - ``spill_mix_free_errors``
+     - Seven tenants on four contexts. FREE of tenant 0's sequence once its job has been
+       spilled, then DECERR on the job's next save-area read, and SLVERR on an accumulator write
+       of tenant 1's spill with FREE of its sequence just after. Both jobs end with AXI_ERROR,
+       both FREEs with OK, both tenants are left with no page charged, and ``FILL_COUNT`` must
+       have moved by one less than ``SPILL_COUNT``
    * - ``spill_mix_draft_failure``
      - A lone job's first draft-row write fails with its response 2,500 cycles late, and four
        more jobs arrive meanwhile, so that the failing job can be spilled when it fails. The
@@ -965,6 +1028,61 @@ On the design in which a new job takes over a context being spilled, ``review_st
 and ``sched_fairness`` (28.3%) fail as listed in the known issues. ``random_mix``,
 ``sched_blocked_rings``, ``sched_short_jobs`` and ``sched_few_rows`` were not run on that
 design.
+
+The cases of the parent array kept from setup, of failed fills, of the TREE abort beside a failed
+FREE walk, of unaligned save areas and of jobs that end while spilled were run on 2 jobs from one
+Verilator model of the design whose fills still read ``par``, with the harness rebuilt beside it
+as it changed (``HARNESS=build/dv/top/obj/Vharness JOBS=2 bash dv/scripts/run_top.sh ...``), each
+with the seed in its file. Against the changed harness (one read of ``par``, the draft rows kept beside a
+failed FREE walk, statistics bursts cut at 4 KiB boundaries) ``spill_mix_halted``,
+``spill_mix_shapes``, ``spill_axi_error``, ``spill_free_abort``, ``dr2_free_tree_error``,
+``axi_errors_free_walk`` and ``free_during_tree`` were run again in the same way and pass. The other
+cases were not run again. The three ``spill_par_*`` cases, ``review_par_changed_spilled`` and
+``review_spill_errors`` fail, because those fills read ``par`` (see the known issues).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+     - Cycles
+     - Spills and fills
+   * - ``free_walk_tree_abort``
+     - pass
+     - 67,462
+     - none
+   * - ``spill_fill_errors``
+     - pass
+     - 163,603
+     - 57 and 56
+   * - ``spill_mix_save_unaligned``
+     - pass
+     - 132,822
+     - 40 and 40, every tenant spilled 4 to 8 times with statistics
+   * - ``spill_mix_ended``
+     - pass
+     - 103,341
+     - 16 and 14
+   * - ``spill_mix_free_errors``
+     - pass
+     - 136,076
+     - 44 and 43
+   * - ``spill_par_rewritten``, ``spill_par_resident``, ``spill_par_visits``
+     - fail
+     - 24,632, 36,042 and 25,336
+     - stopped at the first fill's read of ``par``
+   * - ``review_par_changed_spilled``
+     - fail
+     - 72,314
+     - stopped at a fill's read of ``par``
+   * - ``review_spill_errors``
+     - fail
+     - 123,285
+     - tenant 7 ended with AXI_ERROR
+
+Each passing case was also run once from a copy with one expectation made wrong (``USED`` of
+127 pages written as 126, ``unfilled`` lowered by one, a tenant with no job added to
+``spilled``), and each copy failed at that check. The copies were not kept.
 
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~

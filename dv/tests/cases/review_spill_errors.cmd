@@ -69,9 +69,9 @@ wait
 
 # Tenant 4 fails on its first spill burst (statistics), tenant 5 on an accumulator burst,
 # tenant 6 on its first save-area read and tenant 8 on the first query burst of a fill.
-# Tenant 7 has an error armed on a second read of par, which a fill must not make, so it
-# completes with OK. Tenants 3, 9 and 10 have no error. Tenant 5 is not spilled with this
-# seed, so the model decides its status from the burst that failed, if any.
+# Tenant 7's rule waits for a second read of par, which no fill makes, so its job ends with
+# OK. Tenants 3, 9 and 10 have no error. Tenant 5 is not spilled with this seed, so the model
+# decides its status from the burst that failed, if any.
 error write range=0x4002040000..0x40020483ff count=1
 error write range=0x4002050000..0x40020583ff count=3
 error read range=0x4002060000..0x40020683ff count=1
