@@ -17,35 +17,32 @@ module yr_fp32_add
     output fp32_t sum_o
 );
 
-  localparam int unsigned MagW = FP32_EXP_W + FP32_MAN_W;
   // Significand plus guard, round and sticky bits
   localparam int unsigned ExtW = FP32_SIG_W + 3;
   localparam int unsigned SumW = ExtW + 1;
-  // Alignment window with room below the round bit for the sticky bits
-  localparam int unsigned AlignW = 2 * FP32_SIG_W + 2;
-  localparam int unsigned MaxShift = ExtW - 1;
+  // Alignment shift by the low exponent difference bits, with room below the round bit for
+  // every sticky bit of the largest such shift
+  localparam int unsigned ShiftW = $clog2(ExtW);
+  localparam int unsigned AlignW = FP32_SIG_W + 2 ** ShiftW;
   localparam int unsigned LeadW = $clog2(SumW);
   localparam int unsigned ExpW = FP32_EXP_W + 2;
 
-  // Classify, order by magnitude, subtract exponents
+  // Classify and order by magnitude. The order is taken from the raw fields, which differ from
+  // the flushed ones only when both operands are zero, and then the sum is zero and takes the
+  // sign of an exact zero.
   fp_class_e class_a, class_b, class_d;
   logic sign_d;
-  logic [MagW-1:0] mag_a, mag_b;
-  logic b_larger;
-  logic [MagW-1:0] larger_mag, smaller_mag;
-  logic [FP32_SIG_W-1:0] sig_large_d, sig_small_d;
-  logic [FP32_EXP_W-1:0] diff_d;
+  logic b_later, same_exp, b_larger;
+  logic [FP32_SIG_W-1:0] sig_a, sig_b, sig_large_d;
 
   assign class_a = fp32_class(a_i.exp, a_i.man);
   assign class_b = fp32_class(b_i.exp, b_i.man);
-  assign mag_a = (class_a == FP_ZERO) ? '0 : a_i[MagW-1:0];
-  assign mag_b = (class_b == FP_ZERO) ? '0 : b_i[MagW-1:0];
-  assign b_larger = mag_b > mag_a;
-  assign larger_mag = b_larger ? mag_b : mag_a;
-  assign smaller_mag = b_larger ? mag_a : mag_b;
-  assign sig_large_d = {larger_mag[MagW-1-:FP32_EXP_W] != '0, larger_mag[FP32_MAN_W-1:0]};
-  assign sig_small_d = {smaller_mag[MagW-1-:FP32_EXP_W] != '0, smaller_mag[FP32_MAN_W-1:0]};
-  assign diff_d = b_larger ? (b_i.exp - a_i.exp) : (a_i.exp - b_i.exp);
+  assign b_later = b_i.exp > a_i.exp;
+  assign same_exp = b_i.exp == a_i.exp;
+  assign b_larger = b_later || (same_exp && b_i.man > a_i.man);
+  assign sig_a = (class_a == FP_ZERO) ? '0 : {1'b1, a_i.man};
+  assign sig_b = (class_b == FP_ZERO) ? '0 : {1'b1, b_i.man};
+  assign sig_large_d = b_larger ? sig_b : sig_a;
 
   always_comb begin
     sign_d = b_larger ? b_i.sign : a_i.sign;
@@ -60,11 +57,31 @@ module yr_fp32_add
     end
   end
 
+  // Align both operands, each by its own exponent difference, and keep the smaller one. The
+  // shifts then start from the exponents alone, in parallel with the magnitude compare.
+  function automatic logic [ExtW-1:0] align(logic [FP32_SIG_W-1:0] sig,
+                                            logic [FP32_EXP_W-1:0] shift);
+    logic [AlignW-1:0] shifted;
+    shifted = {sig, (AlignW - FP32_SIG_W)'(0)} >> shift[ShiftW-1:0];
+    if (shift[FP32_EXP_W-1:ShiftW] != '0) return {(ExtW - 1)'(0), sig != '0};
+    return {shifted[AlignW-1-:ExtW-1], shifted[AlignW-ExtW:0] != '0};
+  endfunction
+
+  logic [FP32_EXP_W-1:0] shift_a, shift_b;
+  logic [ExtW-1:0] aligned_a, aligned_b, aligned_d;
+
+  assign shift_a   = b_i.exp - a_i.exp;
+  assign shift_b   = a_i.exp - b_i.exp;
+  assign aligned_a = align(sig_a, shift_a);
+  assign aligned_b = align(sig_b, shift_b);
+  assign aligned_d = b_later ? aligned_a : same_exp ? (b_larger ? aligned_a : aligned_b) : aligned_b;
+
   logic valid_s1_q;
   fp_class_e class_s1_q;
   logic sign_s1_q, subtract_s1_q, both_negative_s1_q;
-  logic [FP32_EXP_W-1:0] exp_s1_q, diff_s1_q;
-  logic [FP32_SIG_W-1:0] sig_large_s1_q, sig_small_s1_q;
+  logic [FP32_EXP_W-1:0] exp_s1_q;
+  logic [FP32_SIG_W-1:0] sig_large_s1_q;
+  logic [ExtW-1:0] aligned_s1_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
@@ -72,31 +89,19 @@ module yr_fp32_add
       sign_s1_q          <= sign_d;
       subtract_s1_q      <= a_i.sign ^ b_i.sign;
       both_negative_s1_q <= a_i.sign & b_i.sign;
-      exp_s1_q           <= larger_mag[MagW-1-:FP32_EXP_W];
-      diff_s1_q          <= diff_d;
+      exp_s1_q           <= b_later ? b_i.exp : a_i.exp;
       sig_large_s1_q     <= sig_large_d;
-      sig_small_s1_q     <= sig_small_d;
+      aligned_s1_q       <= aligned_d;
     end
   end
 
-  // Align the smaller operand, then add or subtract
-  logic [AlignW-1:0] shifted;
-  logic [ExtW-1:0] aligned, large_ext;
+  // Add or subtract
+  logic [ExtW-1:0] large_ext;
   logic [SumW-1:0] sum_d;
 
-  always_comb begin
-    shifted = {sig_small_s1_q, (AlignW - FP32_SIG_W)'(0)};
-    if (diff_s1_q > FP32_EXP_W'(MaxShift)) begin
-      aligned = {(ExtW - 1)'(0), sig_small_s1_q != '0};
-    end else begin
-      shifted = shifted >> diff_s1_q;
-      aligned = {shifted[AlignW-1-:ExtW-1], shifted[AlignW-ExtW:0] != '0};
-    end
-  end
-
   assign large_ext = {sig_large_s1_q, 3'b000};
-  assign sum_d = subtract_s1_q ? SumW'(large_ext) - SumW'(aligned) :
-                                 SumW'(large_ext) + SumW'(aligned);
+  assign sum_d = subtract_s1_q ? SumW'(large_ext) - SumW'(aligned_s1_q) :
+                                 SumW'(large_ext) + SumW'(aligned_s1_q);
 
   logic valid_s2_q;
   fp_class_e class_s2_q;
