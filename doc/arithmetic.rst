@@ -65,7 +65,7 @@ rather than the numbers below, because the depths can change.
      - ``a_i`` (FP32), ``b_i`` (BF16)
      - ``product_o`` (FP32)
      - ``FP32_BF16_MUL_LAT``
-     - 3
+     - 4
    * - ``yr_fp32_add``
      - ``a_i``, ``b_i`` (FP32)
      - ``sum_o`` (FP32)
@@ -102,6 +102,13 @@ multiplication plus its multiplexers. The multipliers split their significands
 into 12-bit slices and add the slice products in the following stage. Every
 module was synthesized on its own for the ASAP7 slow corner with the 2.222 ns
 clock and met it. None has been placed and routed on its own.
+
+The adder aligns in its first stage. Both operands are shifted, each by its own
+exponent difference, beside the magnitude compare, and the compare then keeps
+the smaller one. The second stage holds only the 28-bit add or subtract, the
+third normalizes and the fourth rounds. The FP32 by BF16 multiplier normalizes
+by one bit and decides the rounding in its third stage and adds the rounding
+increment and packs in its fourth.
 
 Rounding
 --------

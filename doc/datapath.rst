@@ -66,7 +66,7 @@ cycles with no empty cycle between groups, pages or tickets, as long as the word
 That is 16 cycles per token.
 
 The accumulator of each context is split into an even-row bank and an odd-row bank, each a
-single-port RAM. A row is read 6 cycles after it enters the PV array and written 11 cycles after
+single-port RAM. A row is read 7 cycles after it enters the PV array and written 11 cycles after
 the read. Because every row is issued on a cycle whose parity is that of the row number and the
 read-to-write distance is odd, the read of one row and the write of an earlier row always fall in
 different banks. ``pv_timing()`` inserts one register when the floating-point latencies would
@@ -124,18 +124,18 @@ latencies, so the figures move when the primitives change.
      - 1
    * - PV
      - Accumulator read
-     - 6
+     - 7
    * - PV
      - Sum of four products and rescaled accumulator meet
-     - 12
+     - 13
    * - PV
      - Accumulator written, page retired one cycle later
-     - 17
+     - 18
    * - PV
      - BF16 output row to the writer
-     - 17
+     - 18
 
-A row therefore reaches the accumulator 71 cycles after it is issued.
+A row therefore reaches the accumulator 72 cycles after it is issued.
 
 QK array
 --------

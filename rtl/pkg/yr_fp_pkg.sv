@@ -8,7 +8,7 @@ package yr_fp_pkg;
 
   // Pipeline depths in cycles, valid_i to valid_o
   localparam int unsigned BF16_MUL_LAT = 2;
-  localparam int unsigned FP32_BF16_MUL_LAT = 3;
+  localparam int unsigned FP32_BF16_MUL_LAT = 4;
   localparam int unsigned FP32_ADD_LAT = 4;
   localparam int unsigned FP32_MUL_LAT = 4;
   localparam int unsigned FP32_MAX_LAT = 1;
