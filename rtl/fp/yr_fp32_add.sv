@@ -81,7 +81,7 @@ module yr_fp32_add
   logic sign_s1_q, subtract_s1_q, both_negative_s1_q;
   logic [FP32_EXP_W-1:0] exp_s1_q;
   logic [FP32_SIG_W-1:0] sig_large_s1_q;
-  logic [SumW-1:0] addend_s1_q;
+  logic [ExtW-1:0] aligned_s1_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
@@ -91,14 +91,17 @@ module yr_fp32_add
       both_negative_s1_q <= a_i.sign & b_i.sign;
       exp_s1_q           <= b_later ? b_i.exp : a_i.exp;
       sig_large_s1_q     <= sig_large_d;
-      addend_s1_q        <= {1'b0, aligned_d} ^ {SumW{a_i.sign ^ b_i.sign}};
+      aligned_s1_q       <= aligned_d;
     end
   end
 
-  // Add, or subtract by the complement taken in the first stage and a carry in
+  // Add or subtract
+  logic [ExtW-1:0] large_ext;
   logic [SumW-1:0] sum_d;
 
-  assign sum_d = SumW'({sig_large_s1_q, 3'b000}) + addend_s1_q + SumW'(subtract_s1_q);
+  assign large_ext = {sig_large_s1_q, 3'b000};
+  assign sum_d = subtract_s1_q ? SumW'(large_ext) - SumW'(aligned_s1_q) :
+                                 SumW'(large_ext) + SumW'(aligned_s1_q);
 
   logic valid_s2_q;
   fp_class_e class_s2_q;
