@@ -181,9 +181,9 @@ remain.
 * The clock is met by an estimate of the layout that counts buffer trees on nets of high fan-out.
   Timed with ideal clocks and no such buffers, the netlist misses the clock in eight instances, by
   up to 212 ps (``make synth``). Layout has to confirm each of them. The figures below predate the
-  changes to the sequence table and the ring front end that the table names. ``make synth`` has
-  not been run since, so those two units are measured alone only (``make synth-units``, figures
-  in the Synthesis section of the Results document):
+  changes to the sequence table, the ring front end and the floating-point primitives that the
+  table names. ``make synth`` has not been run since, so those units are measured alone only
+  (``make synth-units``, figures in the Synthesis section of the Results document):
 
   .. list-table::
      :header-rows: 1
@@ -196,13 +196,17 @@ remain.
        - -211.9
        - ``prod_s2_q[31]`` to ``product_q[1]`` of a ``yr_fp32_bf16_mul`` in a lane, the stage that
          normalizes, rounds and packs the product
-       - split the rounding from the normalization, which adds a cycle to the lanes
+       - done since: the rounding has a stage of its own, and ``FP32_BF16_MUL_LAT`` is 4. In
+         ``yr_pv_array`` alone no endpoint of a ``yr_fp32_bf16_mul`` rounding stage is among the
+         5,000 worst, which all lie below +104.9 ps
      * - ``u_qk_array``
        - -187.5
        - ``diff_s1_q[1]`` to ``sum_s2_q[27]`` of an adder in a ``g_token[0]`` tree
-       - move the alignment shift of ``yr_fp32_add`` into its first stage, so that the second
-         holds only the add (the shift amount is known only late in the first stage, so that
-         stage has to be rebalanced too). Not tried
+       - done since: ``yr_fp32_add`` aligns both operands in its first stage, each by its own
+         exponent difference, and keeps the smaller one by the magnitude compare. Alone the
+         unit's adder trees miss by 100.5 ps in the second stage, which now holds only a 28-bit
+         add that synthesis builds as a ripple of full adders (``subtract_s1_q`` to
+         ``sum_s2_q[27]``), and their first stage has 287.7 ps to spare
      * - ``u_ring_fe``
        - -159.3
        - ``cmd_q[320]`` to ``pending_q[206]``, through the dispatch decision, 42 cells
@@ -226,7 +230,7 @@ remain.
      * - ``u_softmax``
        - -121.2
        - the same adder stage in ``u_prob_sum``
-       - as for ``u_qk_array``
+       - done since, as for ``u_qk_array``. Alone the unit's adders have 248.3 ps to spare
      * - ``u_sched``
        - -71.9
        - ``ctx_owner_q[8]`` to ``ctx_busy_q[0]``, 41 cells
@@ -236,15 +240,18 @@ remain.
        - ``u_rd_path.u_deliver.head_q[3][0]`` to ``u_rd_path.u_deliver.pending_meta_q[0]``
        - not examined
 
-* ``yr_pv_array`` alone misses the estimate of the layout by 7 ps (``make synth-units``), on the
-  path from a bit of ``stage_q`` that carries ``alpha`` to all 128 lanes into the first multiplier
-  stage of ``yr_fp32_mul``. Before the output writer was changed the same run met the clock by
-  3 ps. The lanes were not changed, but synthesis builds them differently once any part of the
-  unit changes. The full-size run meets the clock. A copy of ``alpha`` for each group of lanes
-  would shorten the path, but it has not been tried. Synthesis may join registers that always
-  hold equal values, so the copies would have to be kept in the synthesis script as well. By
-  ideal clocks the unit's worst path (-342.9 ps) is the alignment and add stage of a
-  ``yr_fp32_add`` in a lane's sum of products.
+* ``yr_pv_array`` alone meets the estimate of the layout by only 4 ps (``make synth-units``). It
+  missed by 7 ps before the adders and the multipliers of the lanes were changed, on the path from
+  a bit of ``stage_q`` that carries ``alpha`` to all 128 lanes. That path is no longer among the
+  unit's 5,000 worst by ideal clocks. A copy of ``alpha`` for each group of lanes, kept apart in
+  the synthesis script, would shorten it further, and has not been built.
+* By ideal clocks, with each unit alone (``make synth-units``), the rounding stage of
+  ``yr_fp32_mul`` (``prod_s3_q`` to ``product_q``) is now the worst path of ``yr_pv_array``
+  (-212.8 ps, in a lane's ``u_rescale``) and of ``yr_qk_array`` (-203.6 ps, in a scale
+  multiplier). In
+  ``yr_softmax`` alone the worst path (-108.5 ps) is in an exp2 pipeline. The same split as in
+  ``yr_fp32_bf16_mul`` would add a cycle to ``FP32_MUL_LAT`` and to every unit that uses it. It
+  has not been tried.
 * ``yr_page_alloc`` alone still misses by ideal clocks in the address and enable pins of the free
   lists' link RAMs (-190.5 ps, from the take path) and of the count banks (-159.0 ps, from
   ``u_count.port_done_q``) (``make synth-units``). Both end in one cell that drives 16 tiles.

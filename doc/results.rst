@@ -422,6 +422,60 @@ to ``u_cache.fill_addr_q``, and the front end's is ``table_base_i`` to ``format_
 was changed, and both moved only because synthesis builds a unit anew once any part of it
 changes.
 
+A third pass changed two floating-point primitives, again after the full-size run:
+
+* ``yr_fp32_add`` aligns both operands in its first stage, each by its own exponent difference,
+  beside the magnitude compare, and keeps the smaller one. Its second stage holds only the add,
+  and its latency stays four cycles.
+* ``yr_fp32_bf16_mul`` rounds in a stage of its own, so ``FP32_BF16_MUL_LAT`` is 4 and the PV
+  lanes read, write and output each row one cycle later, as the Datapath document gives under
+  Pipeline depths. The spacing of groups stays 30 cycles.
+
+Both give the same results as before, bit for bit. The three units that use them were
+synthesized alone with ``make synth-units`` after the change, and ``make synth`` was not rerun.
+The figures before the change are those of the earlier runs of this section, except that
+``yr_softmax`` by ideal clocks comes from a run of the unchanged unit made for this comparison.
+The earlier run of ``yr_qk_array`` alone had stopped before it listed its worst endpoints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Estimate before
+     - Estimate after
+     - Worst slack before, ideal clocks (ps)
+     - Worst slack after, ideal clocks (ps)
+     - Changed stages after, ideal clocks
+   * - ``yr_softmax``
+     - +13 ps
+     - +7 ps
+     - -88.0 (adders -51.2)
+     - -108.5, in an exp2 pipeline
+     - adders +248.3 ps
+   * - ``yr_qk_array``
+     - +2 ps
+     - +15 ps
+     - not measured
+     - -203.6, in the rounding stage of a ``yr_fp32_mul`` scale multiplier
+     - adder trees -100.5 ps in the add stage, +287.7 ps in the alignment stage
+   * - ``yr_pv_array``
+     - -7 ps, missed
+     - +4 ps
+     - -342.9 (an adder's alignment and add stage)
+     - -212.8, in the rounding stage of the ``yr_fp32_mul`` that rescales a lane's accumulator
+     - none among the 5,000 worst endpoints, which all lie below +104.9 ps
+
+The worst paths by ideal clocks now lie in primitives that were not changed: the rounding stage
+of ``yr_fp32_mul`` (``prod_s3_q`` to ``product_q``) in all three units, the exp2 pipelines of
+``yr_softmax``, and in ``yr_pv_array`` the first stage of the ``yr_fp32_bf16_mul`` multipliers
+from ``v_lane_q`` (-112.3 ps). A variant of the adder that also took the complement of the
+subtrahend in the first stage gave ``yr_pv_array`` alone +45 ps by the estimate and -175.6 ps by
+ideal clocks, but made the first stage of the adder trees in ``yr_qk_array`` miss by 299.8 ps,
+and was not kept.
+
+In the table below the rows of ``yr_softmax``, ``yr_qk_array`` and ``yr_pv_array`` come from
+the runs after this third pass.
+
 .. list-table::
    :header-rows: 1
 
@@ -486,20 +540,20 @@ changes.
      - 20,425
      - +34 ps
    * - ``yr_qk_array``
-     - 891,772
-     - 152,624
-     - 169,001
-     - +2 ps
+     - 947,898
+     - 152,867
+     - 174,923
+     - +15 ps
    * - ``yr_pv_array``
-     - 1,607,134
-     - 241,364
-     - 419,318
-     - -7 ps, missed
+     - 1,661,646
+     - 258,309
+     - 429,015
+     - +4 ps
    * - ``yr_softmax``
-     - 48,019
-     - 8,451
-     - 8,589
-     - +13 ps
+     - 47,894
+     - 8,406
+     - 8,548
+     - +7 ps
    * - ``yr_axi_wr``
      - 4,663
      - 940
