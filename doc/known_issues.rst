@@ -64,11 +64,12 @@ Failing cases
   contexts (design review R3-1). Before the context takeover the victim's drain took about 1,000
   cycles (3,688 cycles in all), and choosing the context whose last page is oldest brought it to
   about 600.
-* ``sched_few_rows`` (design review R2-5): the two tenants with two query rows take up to 26.38%
-  of the charged service against a weight share of 25%, a worst relative excess of 5.5% against
-  5% (``make test-top``). It measured 4.7% before a new job could take over a context as its
-  spill starts and before the fill that the round waits for could pass a pending TREE. Which of
-  the two changes moved it was not measured.
+* ``sched_few_rows`` (design review R2-5): the two tenants with two query rows take up to 26.67%
+  of the charged service against a weight share of 25%, a worst relative excess of 6.7% against
+  5% (the case alone, as ``make test-top`` runs it). It measured 5.5% before the PV lanes took one
+  cycle more for the rounding of their products, and 4.7% before a new job could take over a
+  context as its spill starts and before the fill that the round waits for could pass a pending
+  TREE. Which of the last two changes moved it was not measured.
 * ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 28.3%
   against 5% (tenant 14 at weight 3 got 5.38% of the array cycles against 7.5%), and the worst
   deviation 2.12 percentage points. No tenant went without service in any window. The best figure
