@@ -64,11 +64,12 @@ Failing cases
   contexts (design review R3-1). Before the context takeover the victim's drain took about 1,000
   cycles (3,688 cycles in all), and choosing the context whose last page is oldest brought it to
   about 600.
-* ``sched_few_rows`` (design review R2-5): the two tenants with two query rows take up to 26.38%
-  of the charged service against a weight share of 25%, a worst relative excess of 5.5% against
-  5% (``make test-top``). It measured 4.7% before a new job could take over a context as its
-  spill starts and before the fill that the round waits for could pass a pending TREE. Which of
-  the two changes moved it was not measured.
+* ``sched_few_rows`` (design review R2-5): the two tenants with two query rows take up to 26.67%
+  of the charged service against a weight share of 25%, a worst relative excess of 6.7% against
+  5% (the case alone, as ``make test-top`` runs it). It measured 5.5% before the PV lanes took one
+  cycle more for the rounding of their products, and 4.7% before a new job could take over a
+  context as its spill starts and before the fill that the round waits for could pass a pending
+  TREE. Which of the last two changes moved it was not measured.
 * ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 28.3%
   against 5% (tenant 14 at weight 3 got 5.38% of the array cycles against 7.5%), and the worst
   deviation 2.12 percentage points. No tenant went without service in any window. The best figure
@@ -191,9 +192,10 @@ remain.
 * The clock is met by an estimate of the layout that counts buffer trees on nets of high fan-out.
   Timed with ideal clocks and no such buffers, the netlist misses the clock in eight instances, by
   up to 212 ps (``make synth``). Layout has to confirm each of them. The figures below predate the
-  changes to the sequence table, the ring front end, the page allocator and the read path that the
-  table names. ``make synth`` has not been run since, so those units are measured alone only
-  (``make synth-units``, figures in the Synthesis section of the Results document):
+  changes to the sequence table, the ring front end, the page allocator, the read path and the
+  floating-point primitives that the table names. ``make synth`` has not been run since, so those
+  units are measured alone only (``make synth-units``, figures in the Synthesis section of the
+  Results document):
 
   .. list-table::
      :header-rows: 1
@@ -206,13 +208,17 @@ remain.
        - -211.9
        - ``prod_s2_q[31]`` to ``product_q[1]`` of a ``yr_fp32_bf16_mul`` in a lane, the stage that
          normalizes, rounds and packs the product
-       - split the rounding from the normalization, which adds a cycle to the lanes
+       - done since: the rounding has a stage of its own, and ``FP32_BF16_MUL_LAT`` is 4. In
+         ``yr_pv_array`` alone no endpoint of a ``yr_fp32_bf16_mul`` rounding stage is among the
+         5,000 worst, which all lie below +104.9 ps
      * - ``u_qk_array``
        - -187.5
        - ``diff_s1_q[1]`` to ``sum_s2_q[27]`` of an adder in a ``g_token[0]`` tree
-       - move the alignment shift of ``yr_fp32_add`` into its first stage, so that the second
-         holds only the add (the shift amount is known only late in the first stage, so that
-         stage has to be rebalanced too). Not tried
+       - done since: ``yr_fp32_add`` aligns both operands in its first stage, each by its own
+         exponent difference, and keeps the smaller one by the magnitude compare. Alone the
+         unit's adder trees miss by 100.5 ps in the second stage, which now holds only a 28-bit
+         add that synthesis builds as a ripple of full adders (``subtract_s1_q`` to
+         ``sum_s2_q[27]``), and their first stage has 287.7 ps to spare
      * - ``u_ring_fe``
        - -159.3
        - ``cmd_q[320]`` to ``pending_q[206]``, through the dispatch decision, 42 cells
@@ -241,7 +247,7 @@ remain.
      * - ``u_softmax``
        - -121.2
        - the same adder stage in ``u_prob_sum``
-       - as for ``u_qk_array``
+       - done since, as for ``u_qk_array``. Alone the unit's adders have 248.3 ps to spare
      * - ``u_sched``
        - -71.9
        - ``ctx_owner_q[8]`` to ``ctx_busy_q[0]``, 41 cells
@@ -255,15 +261,18 @@ remain.
          of the reorder buffer. Registering that address would add a cycle to every read of the
          buffer, and has not been tried
 
-* ``yr_pv_array`` alone misses the estimate of the layout by 7 ps (``make synth-units``), on the
-  path from a bit of ``stage_q`` that carries ``alpha`` to all 128 lanes into the first multiplier
-  stage of ``yr_fp32_mul``. Before the output writer was changed the same run met the clock by
-  3 ps. The lanes were not changed, but synthesis builds them differently once any part of the
-  unit changes. The full-size run meets the clock. A copy of ``alpha`` for each group of lanes
-  would shorten the path, but it has not been tried. Synthesis may join registers that always
-  hold equal values, so the copies would have to be kept in the synthesis script as well. By
-  ideal clocks the unit's worst path (-342.9 ps) is the alignment and add stage of a
-  ``yr_fp32_add`` in a lane's sum of products.
+* ``yr_pv_array`` alone meets the estimate of the layout by only 4 ps (``make synth-units``). It
+  missed by 7 ps before the adders and the multipliers of the lanes were changed, on the path from
+  a bit of ``stage_q`` that carries ``alpha`` to all 128 lanes. That path is no longer among the
+  unit's 5,000 worst by ideal clocks. A copy of ``alpha`` for each group of lanes, kept apart in
+  the synthesis script, would shorten it further, and has not been built.
+* By ideal clocks, with each unit alone (``make synth-units``), the rounding stage of
+  ``yr_fp32_mul`` (``prod_s3_q`` to ``product_q``) is now the worst path of ``yr_pv_array``
+  (-212.8 ps, in a lane's ``u_rescale``) and of ``yr_qk_array`` (-203.6 ps, in a scale
+  multiplier). In
+  ``yr_softmax`` alone the worst path (-108.5 ps) is in an exp2 pipeline. The same split as in
+  ``yr_fp32_bf16_mul`` would add a cycle to ``FP32_MUL_LAT`` and to every unit that uses it. It
+  has not been tried.
 * ``yr_page_alloc`` alone meets the clock by ideal clocks with +0.9 ps (``make synth-units``), on
   the path from ``u_count.port_done_q`` through the room check of a lane's response FIFO and the
   sub-bank arbiter into the request slot. Its estimate of the layout is met with 7 ps to spare,

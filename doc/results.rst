@@ -82,9 +82,9 @@ service (array cycles times 64 / 2).
        25%, the others 26.8% to 28.6%
      - ``make test-top``
    * - ``sched_few_rows`` (R2-5), two tenants with two query rows beside two with 64
-     - the few-row tenants take 25.5% to 26.4% of the charged service against 25%, worst
-       relative excess 5.5% against 5% (missed, see the known issues; 4.7% before the context
-       takeover)
+     - the few-row tenants take up to 26.7% of the charged service against 25%, worst
+       relative excess 6.7% against 5% (missed, see the known issues; 5.5% before the PV lanes
+       took one cycle more, 4.7% before the context takeover)
      - ``make test-top``
    * - ``sched_blocked_rings`` (R2-4), 64-row tree over 8,192 tokens beside three blocked rings
      - read beats in 86.5% of the cycles against 85%
@@ -488,6 +488,60 @@ through the read pick into the address pins of the reorder buffer, which the pic
 directly. The front end's runs from the input ``sq_mask_i`` into ``u_fetch.req_q``, which was not
 changed.
 
+A fourth pass changed two floating-point primitives:
+
+* ``yr_fp32_add`` aligns both operands in its first stage, each by its own exponent difference,
+  beside the magnitude compare, and keeps the smaller one. Its second stage holds only the add,
+  and its latency stays four cycles.
+* ``yr_fp32_bf16_mul`` rounds in a stage of its own, so ``FP32_BF16_MUL_LAT`` is 4 and the PV
+  lanes read, write and output each row one cycle later, as the Datapath document gives under
+  Pipeline depths. The spacing of groups stays 30 cycles.
+
+Both give the same results as before, bit for bit. The three units that use them were
+synthesized alone with ``make synth-units`` after the change, and ``make synth`` was not rerun.
+The figures before the change are those of the earlier runs of this section, except that
+``yr_softmax`` by ideal clocks comes from a run of the unchanged unit made for this comparison.
+The earlier run of ``yr_qk_array`` alone had stopped before it listed its worst endpoints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Estimate before
+     - Estimate after
+     - Worst slack before, ideal clocks (ps)
+     - Worst slack after, ideal clocks (ps)
+     - Changed stages after, ideal clocks
+   * - ``yr_softmax``
+     - +13 ps
+     - +7 ps
+     - -88.0 (adders -51.2)
+     - -108.5, in an exp2 pipeline
+     - adders +248.3 ps
+   * - ``yr_qk_array``
+     - +2 ps
+     - +15 ps
+     - not measured
+     - -203.6, in the rounding stage of a ``yr_fp32_mul`` scale multiplier
+     - adder trees -100.5 ps in the add stage, +287.7 ps in the alignment stage
+   * - ``yr_pv_array``
+     - -7 ps, missed
+     - +4 ps
+     - -342.9 (an adder's alignment and add stage)
+     - -212.8, in the rounding stage of the ``yr_fp32_mul`` that rescales a lane's accumulator
+     - none among the 5,000 worst endpoints, which all lie below +104.9 ps
+
+The worst paths by ideal clocks now lie in primitives that were not changed: the rounding stage
+of ``yr_fp32_mul`` (``prod_s3_q`` to ``product_q``) in all three units, the exp2 pipelines of
+``yr_softmax``, and in ``yr_pv_array`` the first stage of the ``yr_fp32_bf16_mul`` multipliers
+from ``v_lane_q`` (-112.3 ps). A variant of the adder that also took the complement of the
+subtrahend in the first stage gave ``yr_pv_array`` alone +45 ps by the estimate and -175.6 ps by
+ideal clocks, but made the first stage of the adder trees in ``yr_qk_array`` miss by 299.8 ps,
+and was not kept.
+
+In the table below the rows of ``yr_softmax``, ``yr_qk_array`` and ``yr_pv_array`` come from
+the runs after this fourth pass.
+
 The latest run of each unit alone:
 
 .. list-table::
@@ -554,20 +608,20 @@ The latest run of each unit alone:
      - 20,552
      - +61 ps
    * - ``yr_qk_array``
-     - 891,772
-     - 152,624
-     - 169,001
-     - +2 ps
+     - 947,898
+     - 152,867
+     - 174,923
+     - +15 ps
    * - ``yr_pv_array``
-     - 1,607,134
-     - 241,364
-     - 419,318
-     - -7 ps, missed
+     - 1,661,646
+     - 258,309
+     - 429,015
+     - +4 ps
    * - ``yr_softmax``
-     - 48,019
-     - 8,451
-     - 8,589
-     - +13 ps
+     - 47,894
+     - 8,406
+     - 8,548
+     - +7 ps
    * - ``yr_axi_wr``
      - 4,663
      - 940
