@@ -1,5 +1,5 @@
 Known issues
-=====
+============
 Every unit testbench in ``make test`` passes, and every planted fault of the table is killed,
 waived or proved equivalent. The top-level cases listed below fail. The list holds those cases,
 the missed targets and the weaknesses found by tests or by reading the design. Failing cases that
@@ -283,7 +283,6 @@ Weaknesses
   Because a failed FREE of a READING sequence now waits for the job to retire, this also happens
   when the FREE failed before the job aborted. The job could wait until the FREE has decided its
   walk and release its own draft pages when the walk fails, but that has not been built.
-=======
 * The manager port has no AxPROT or AxCACHE outputs, and the Interface specification gives no
   values for them, so the interconnect must tie them to constants. Every access then carries the
   same attributes, tenant operands and the engine's own block tables and save areas alike, and a
