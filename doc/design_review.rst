@@ -203,7 +203,11 @@ them as XFAIL until then. The unit testbenches named here pass.
      - A page costs the larger of its array cycles and its read beats.
      - Unit ``sched`` (weighted shares), case ``sched_few_rows`` (two tenants with two query rows
        beside two with 64, the few-row tenants' share of charged service checked against their
-       weight share in every 100,000-cycle window)
+       weight share in every 100,000-cycle window). The case fails at 5.5% against 5%
+       (``make test-top``), and passed at 4.5% on the design just before the context takeover,
+       where the two 64-row tenants' jobs ended further apart. No page is undercharged and no
+       context is spilled. A 64-row tenant loses more rounds between its jobs than a two-row
+       tenant (see the known issues).
    * - R2-6
      - A chain of FORKs, each child numbered one below its parent and adding one page, keeps
        i + q constant, so every block of the last sequence comes from one list and sits in one

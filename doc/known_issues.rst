@@ -64,11 +64,83 @@ Failing cases
   contexts (design review R3-1). Before the context takeover the victim's drain took about 1,000
   cycles (3,688 cycles in all), and choosing the context whose last page is oldest brought it to
   about 600.
-* ``sched_few_rows`` (design review R2-5): the two tenants with two query rows take up to 26.38%
-  of the charged service against a weight share of 25%, a worst relative excess of 5.5% against
-  5% (``make test-top``). It measured 4.7% before a new job could take over a context as its
-  spill starts and before the fill that the round waits for could pass a pending TREE. Which of
-  the two changes moved it was not measured.
+* ``sched_few_rows`` (design review R2-5): the two tenants with two query rows take up to 26.38% of
+  the charged service against a weight share of 25%, a worst relative excess of 5.5% against 5%
+  (``make test-top``, the window from cycle 291,562). The same case passes on the design just before
+  the context takeover, at 26.13% and 4.5%, with no spill or fill, and so does the design before the
+  fill that the round waits for could pass a pending TREE, with the same figures to the cycle. The
+  takeover therefore moved the figure, although no context is spilled or taken over in this case.
+  Over the measurement the 64-row jobs took 45,750 and 46,070 cycles on average against 45,360 and
+  45,540 before it, and the two-row jobs 76,520 and 76,560 against 77,300 and 77,310. Read from the
+  change, the only parts of the takeover that can act without a spill or a drain mark are in the
+  visit logic, where an interrupted visit resumes while its tenant is owed service rather than only
+  while it is ready, and a visit waiting in ``V_WAIT`` gives way to a newly backlogged tenant. Both
+  need a tenant to jump, and the trace below shows jumps only at the start of each phase, where
+  every tenant is new. The two designs already differ by four cycles when the loop starts (cycle
+  111,562 against 111,558), and from there they settle into different spacings of the two 64-row
+  tenants' jobs. On the current design these end 860 to 1,260 cycles apart from the third loop job
+  on, so the second tenant's setup waits for the first's on the one loader and shares the read port
+  with it. Before the takeover they ended 3,500 to 5,200 cycles apart and their setups did not meet.
+  The earlier design was not traced. The 4.7% recorded earlier was measured before the drain mark
+  and the merges after it.
+
+  A trace of the scheduler's events over the run, which stops at the missed target at cycle
+  461,562, shows no spill, fill, drain mark or takeover. The TREE hint of a tenant rises only
+  after its previous job has completed, when that job's context is already free, so no context
+  is asked for while all four are busy. The excess follows from the service rule instead. A
+  tenant takes part in the round only while its job has a page to issue, and a visit that finds
+  none earns no credit, so the time between a job's last page and the next job's first page is
+  service lost to its tenant. A 64-row tenant loses more of it at each job end than a two-row
+  tenant, and its jobs are shorter, so it loses it more often. The averages of the traced run, in
+  cycles, are:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Step
+       - 64-row tenants
+       - Two-row tenants
+     * - Pages per job
+       - 36
+       - 65
+     * - Length of a job
+       - 45,750 to 46,070
+       - 76,520 to 76,560
+     * - Last page to the end of its tickets
+       - 1,150 to 1,240
+       - 640 to 1,030
+     * - Finalize
+       - 745
+       - 230 to 250
+     * - Wait for the loader
+       - 0 to 315
+       - 0 to 230
+     * - Setup (parent array and query rows)
+       - 1,410 to 1,630
+       - 290 to 340
+     * - Stream start to the first page
+       - 960 to 1,170
+       - 750 to 1,110
+     * - Last page to the next job's first page
+       - 4,430 to 5,220
+       - 2,380 to 2,640
+
+  Every page costs 256 and the quantum gives one page a visit, so a tenant in the round gets one
+  page a round, about 1,220 cycles with four tenants. A tenant waits about one round between two
+  of its pages anyway, so at each job end a 64-row tenant misses about 2.6 to 3.3 rounds and a
+  two-row tenant 1.0 to 1.2. That is 36 pages in about 39 rounds against 65 pages in about 66,
+  and the two-row share is about 0.98 / (2 x 0.98 + 2 x 0.92), or 25.8%, on average. A
+  100,000-cycle window holds about 82 rounds. A window with three job ends of each 64-row tenant
+  and one of each two-row tenant leaves them 0.89 and 0.99 of the rounds, and the two-row share
+  is then 0.99 / (2 x 0.99 + 2 x 0.89), or 26.3%. Over the measurement the four tenants loaded
+  236, 236, 254 and 254 pages (25.9% for each two-row tenant), and 76, 75, 85 and 85 in the worst
+  window (26.5%), which holds three job ends of each 64-row tenant and one of each two-row
+  tenant.
+
+  A job in setup is not in the round. Counting it as owed, as a spilled job is, would make the
+  round wait while nothing streams, and crediting its skipped visits would change the service
+  rule of the Interface specification. A tenant's next TREE cannot be set up while its previous
+  job finalizes, because a tenant has one job at a time. None of these was tried.
 * ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 28.3%
   against 5% (tenant 14 at weight 3 got 5.38% of the array cycles against 7.5%), and the worst
   deviation 2.12 percentage points. No tenant went without service in any window. The best figure

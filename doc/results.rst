@@ -83,8 +83,8 @@ service (array cycles times 64 / 2).
      - ``make test-top``
    * - ``sched_few_rows`` (R2-5), two tenants with two query rows beside two with 64
      - the few-row tenants take 25.5% to 26.4% of the charged service against 25%, worst
-       relative excess 5.5% against 5% (missed, see the known issues; 4.7% before the context
-       takeover)
+       relative excess 5.5% against 5% (missed, see the known issues), 4.5% on the design just
+       before the context takeover
      - ``make test-top``
    * - ``sched_blocked_rings`` (R2-4), 64-row tree over 8,192 tokens beside three blocked rings
      - read beats in 86.5% of the cycles against 85%

@@ -961,8 +961,14 @@ On the design in which a new job takes over a context being spilled, ``review_st
 ``serving_step``, ``weight_zero``, ``spill_last_page``, ``spill_free_abort``,
 ``review_free_spilled`` and ``spill_ten_short`` pass, and ``sched_start_latency`` (3,344 cycles)
 and ``sched_fairness`` (28.3%) fail as listed in the known issues. ``random_mix``,
-``sched_blocked_rings``, ``sched_short_jobs`` and ``sched_few_rows`` were not run on that
-design.
+``sched_blocked_rings`` and ``sched_short_jobs`` were not run on that design.
+
+``sched_few_rows`` was run with the runner of ``make test-top`` on the current design (5.5%, a
+failure), on the design just before the context takeover (4.5%, a pass with no spill or fill)
+and on the design before the fill that the round waits for could pass a pending TREE
+(4.5% again, a pass), each from its own build. The current design was also run from a build with an
+added trace of the scheduler's events, which is not kept in the repository, and gave the same
+figure.
 
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
