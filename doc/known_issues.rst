@@ -78,9 +78,9 @@ Failing cases
   need a tenant to jump, and the trace below shows jumps only at the start of each phase, where
   every tenant is new. The two designs already differ by four cycles when the loop starts (cycle
   111,562 against 111,558), and from there they settle into different spacings of the two 64-row
-  tenants' jobs. On the current design these end 860 to 1,260 cycles apart from the third loop job
+  tenants' jobs. On the current design these end 850 to 1,260 cycles apart from the third loop job
   on, so the second tenant's setup waits for the first's on the one loader and shares the read port
-  with it. Before the takeover they ended 3,500 to 5,200 cycles apart and their setups did not meet.
+  with it. Before the takeover they ended 3,500 to 5,240 cycles apart and their setups did not meet.
   The earlier design was not traced. The 4.7% recorded earlier was measured before the drain mark
   and the merges after it.
 
