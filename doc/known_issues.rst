@@ -85,7 +85,8 @@ Failing cases
   and the merges after it.
 
   A trace of the scheduler's events over the run, which stops at the missed target at cycle
-  461,562, shows no spill, fill, drain mark or takeover. The TREE hint of a tenant rises only
+  461,562, shows no spill, fill, drain mark or takeover. Run on past that failure (``+keep_going=1``),
+  the case counts no spill and no fill from its mark to its end and reports no other failure. The TREE hint of a tenant rises only
   after its previous job has completed, when that job's context is already free, so no context
   is asked for while all four are busy. The excess follows from the service rule instead. A
   tenant takes part in the round only while its job has a page to issue, and a visit that finds
