@@ -66,10 +66,20 @@ Failing cases
   about 600.
 * ``sched_few_rows`` (design review R2-5): the two tenants with two query rows take up to 26.67%
   of the charged service against a weight share of 25%, a worst relative excess of 6.7% against
-  5% (the case alone, as ``make test-top`` runs it). It measured 5.5% before the PV lanes took one
-  cycle more for the rounding of their products, and 4.7% before a new job could take over a
-  context as its spill starts and before the fill that the round waits for could pass a pending
-  TREE. Which of the last two changes moved it was not measured.
+  5% (``make test-top``). No context is spilled, filled or taken over in this case. The excess
+  follows from the service rule. A tenant takes part in the round only while its job has a page
+  to issue, so the cycles from a job's last page to its next job's first page are service lost to
+  its tenant. A traced run showed a 64-row tenant losing about 4,400 to 5,200 cycles at each job
+  end (its last tickets, finalize and the setup of 64 query rows) and a two-row tenant about 2,400
+  to 2,600, and the 64-row jobs are the shorter ones (36 pages against 65). A 100,000-cycle window
+  with three job ends of each 64-row tenant and one of each two-row tenant then gives the two-row
+  tenants about 26.3% (26.38% measured in that run). The figure moves with small shifts of timing,
+  which change where the 64-row tenants' job ends fall against each other and against the windows.
+  It was 4.5% on the design before the context takeover, 5.5% after it, and 6.7% since the PV lanes
+  take one cycle more. Counting a job in setup as owed, or crediting its skipped visits, would
+  change the service rule of the Interface specification, and a tenant's next TREE cannot be set up
+  while its previous job finalizes, because a tenant has one job at a time. None of these was
+  tried.
 * ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 28.3%
   against 5% (tenant 14 at weight 3 got 5.38% of the array cycles against 7.5%), and the worst
   deviation 2.12 percentage points. No tenant went without service in any window. The best figure
