@@ -270,8 +270,10 @@ them as XFAIL until then. The unit testbenches named here pass.
        cycles, and that check found a second fault: no fill was claimed while a tenant without a
        job had a TREE on its way, even the fill that the round waited for, so the round stood
        still as long as the hint lasted. That fill is now claimed. The case still fails with seeds
-       74, 77 and 80. Fewer fills per page
-       need a change of the spill policy or the visit logic.
+       74, 77 and 80. A victim whose tenant's next visit lies furthest ahead, waited for until it
+       drains, brought the first TREE about 3.5% sooner with seeds 74 and 77, still past the
+       watchdog, and was not merged (figures in the known issues). Fewer fills per page need a
+       change of the visit logic.
      - Case ``review_spill_six``, which still fails (see the known issues). Phase "six jobs on
        four contexts" and the progress check of the scheduler testbench
    * - R3-3

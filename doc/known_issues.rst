@@ -119,8 +119,17 @@ job takes over a context as its spill starts.
   past a pending TREE, and a victim taken last in round order, shortened this only a little (the
   first TREE 314,479 cycles after the submissions, the last 355,371), and the victim rule was not
   kept because with the context takeover the scheduler testbench saw an unexpected finalize. The case still fails
-  with seeds 74, 77 and 80. Fewer fills per page need a change of the spill policy or of the
-  visit logic, which is not made. See design review R3-2.
+  with seeds 74, 77 and 80. A second form of that victim rule was then built on a branch: the
+  victim is the context whose tenant's next visit lies furthest ahead in round order, the tenant
+  of the ended visit counting as furthest, and the spill waits for that context to drain. The
+  scheduler testbench passed with it (seed 1 in the simulator, seeds 1 to 3 in Verilator). With
+  the hang watchdog raised, the first and last TREEs came 324,503 and 355,438 cycles after the
+  submissions with seed 74 (335,991 and 369,074 without it) and 313,610 and 353,868 with seed 77
+  (324,948 and 386,270), about 3.5% sooner and still past the watchdog. It was not merged,
+  because its effect on ``sched_fairness`` and ``sched_few_rows`` was not measured. Fewer fills
+  per page need a change of the visit logic, such as carrying a spilled tenant's deficit until
+  its visit covers its fill, which the Spill and fill section does not allow as written and which
+  was not built. See design review R3-2.
 * ``review_par_changed_spilled`` runs the same six 64-row jobs on four contexts at 200 to 300
   cycles of latency, and fails on the same watchdog: no TREE completes within 300,000 cycles of
   the submissions. Its own point (R3-3) now holds. A fill rebuilds the masks from the job's copy
