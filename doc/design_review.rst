@@ -141,7 +141,7 @@ them as XFAIL until then. The unit testbenches named here pass.
      - Cases ``sched_start_latency`` (three newly backlogged tenants, one after the other, with
        all four contexts busy at 500-cycle latency and 10% R stalls, each timed from its doorbell
        to its first array cycle against 2,500 cycles, run by ``make perf``), which still fails
-       at 3,344 cycles (see the known issues), and ``review_start_latency`` (see R3-1), which
+       at 3,092 cycles (see the known issues), and ``review_start_latency`` (see R3-1), which
        passes
    * - DR-13
      - The plan read "within 5% of its weight share" as 5 percentage points, which passes a
@@ -203,7 +203,7 @@ them as XFAIL until then. The unit testbenches named here pass.
      - A page costs the larger of its array cycles and its read beats.
      - Unit ``sched`` (weighted shares), case ``sched_few_rows`` (two tenants with two query rows
        beside two with 64, the few-row tenants' share of charged service checked against their
-       weight share in every 100,000-cycle window). The case fails at 6.7% against 5%
+       weight share in every 100,000-cycle window). The case fails at 5.04% against 5%
        (``make test-top``), and passed at 4.5% on the design just before the context takeover,
        where the two 64-row tenants' jobs ended further apart. No page is undercharged and no
        context is spilled. A 64-row tenant loses more rounds between its jobs than a two-row

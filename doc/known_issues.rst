@@ -29,9 +29,10 @@ Failing cases
   here needs the arrays to take groups of different pages in any order, which changes the page
   tickets of the scheduler.
 * ``sched_start_latency``: with four tenants' 64-row jobs in the four contexts, a fifth tenant's
-  64-row job has its first array cycle 3,344 cycles after its doorbell against 2,500 (16,980
-  before the new job could take over a context being spilled). A trace of the AXI port in that
-  run, counted from the doorbell, shows where the time goes:
+  64-row job has its first array cycle 3,092 cycles after its doorbell against 2,500, in the last
+  run of ``make test`` (``make test-top``). It was 3,344 before fills stopped reading the parent
+  array, and 16,980 before the new job could take over a context being spilled. A trace of the
+  AXI port in the run that measured 3,344, counted from the doorbell, shows where the time goes:
 
   .. list-table::
      :header-rows: 1
@@ -64,9 +65,9 @@ Failing cases
   contexts (design review R3-1). Before the context takeover the victim's drain took about 1,000
   cycles (3,688 cycles in all), and choosing the context whose last page is oldest brought it to
   about 600.
-* ``sched_few_rows`` (design review R2-5): the two tenants with two query rows take up to 26.67%
-  of the charged service against a weight share of 25%, a worst relative excess of 6.7% against
-  5% (``make test-top``). No context is spilled, filled or taken over in this case. The excess
+* ``sched_few_rows`` (design review R2-5): the two tenants with two query rows take up to 26.26%
+  of the charged service against a weight share of 25%, a worst relative excess of 5.04% against
+  5%, in the last run of ``make test`` (``make test-top``). No context is spilled, filled or taken over in this case. The excess
   follows from the service rule. A tenant takes part in the round only while its job has a page
   to issue, so the cycles from a job's last page to its next job's first page are service lost to
   its tenant. A traced run showed a 64-row tenant losing about 4,400 to 5,200 cycles at each job
@@ -75,15 +76,15 @@ Failing cases
   with three job ends of each 64-row tenant and one of each two-row tenant then gives the two-row
   tenants about 26.3% (26.38% measured in that run). The figure moves with small shifts of timing,
   which change where the 64-row tenants' job ends fall against each other and against the windows.
-  It was 4.5% on the design before the context takeover, 5.5% after it, and 6.7% since the PV lanes
-  take one cycle more. Counting a job in setup as owed, or crediting its skipped visits, would
+  It was 4.5% on the design before the context takeover, 5.5% after it, 6.7% once the PV lanes
+  took one cycle more, and 5.04% once fills stopped reading the parent array. Counting a job in setup as owed, or crediting its skipped visits, would
   change the service rule of the Interface specification, and a tenant's next TREE cannot be set up
   while its previous job finalizes, because a tenant has one job at a time. None of these was
   tried.
-* ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 28.3%
-  against 5% (tenant 14 at weight 3 got 5.38% of the array cycles against 7.5%), and the worst
-  deviation 2.12 percentage points. No tenant went without service in any window. The best figure
-  so far is 27.3%, measured before a new job could take over a context being spilled. The
+* ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 26.6%
+  against 5% (tenant 14 at weight 3 got 5.51% of the array cycles against 7.5%), and the worst
+  deviation 2.12 percentage points, in the last run of ``make test`` (``make test-top``). No
+  tenant went without service in any window. Earlier designs gave 28.3% and 27.3%. The
   takeover and the visit that gives way in ``V_WAIT`` do not change it beyond the spread between
   runs. This is the miss that the design review predicted for the relative target (DR-13), and
   the arithmetic that limits it is as follows. With 16 tenants on four contexts at least 12 of
@@ -308,10 +309,11 @@ remain.
 Run time of the checks
 ----------------------
 
-* ``bash .ci/run`` took 32 minutes on this machine of eight cores, against the aim of 30, and has
-  not been run again since the top-level runner moved its stand-alone checks beside the engine
-  build. Most of the run is simulation of the 87 top-level cases, which fill eight jobs for 19
-  minutes after the engine build, and 96% of a case's time is spent in the generated model.
+* ``bash .ci/run`` took 33 minutes 17 seconds on this machine of eight cores in its last run,
+  against the aim of 30 (32 minutes 10 seconds before eight top-level cases were added and the
+  runner moved its stand-alone checks beside the engine build). Most of the run is simulation of
+  the 95 top-level cases, 10,000 seconds on eight jobs after the engine build, and 96% of a
+  case's time is spent in the generated model.
   Compiling the model at ``-O2`` instead of ``-O1`` cost more than the whole ``-O1`` build
   before it had finished, so it was dropped without a measure of its simulation speed.
   Verilator's own default (``-Os`` for the fast code and ``-O0`` for the slow code) was not

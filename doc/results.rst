@@ -31,8 +31,9 @@ Targets
    * - FORK of a 32,768-token sequence at 500 cycles of memory latency and 10% R stalls, at the
        ports (descriptor's last R beat to the completion's W beat)
      - at most 1,500 cycles
-     - 1,359 cycles alone, 1,914 cycles beside TREE jobs and APPENDs of three other tenants
-       (missed, see the known issues), 1,365 cycles after a FORK and FREE chain through 16
+     - 1,359 cycles alone, 1,914 to 2,236 cycles beside TREE jobs and APPENDs of three other
+       tenants (missed, see the known issues; 2,236 in the last run of ``make test``), 1,356
+       cycles after a FORK and FREE chain through 16
        sequence numbers, and not met by the other walk designs measured (see below)
      - ``make perf`` (case ``fork_latency_500``)
    * - FORK of a 32,768-token sequence at 20 to 60 cycles of memory latency
@@ -47,17 +48,18 @@ Targets
      - ``make test-top``
    * - Fairness, 16 tenants at weights 1 to 4
      - within 5% of the weight share per 200,000-cycle window
-     - worst relative deviation 28.3% (tenant 14 at weight 3, 5.38% of the array cycles against
+     - worst relative deviation 26.6% (tenant 14 at weight 3, 5.51% of the array cycles against
        7.5%), worst deviation 2.12 percentage points, no tenant without service in any of the 20
-       windows. 27.3% and 2.05 points before the context takeover. Missed, see the known issues
-     - ``make perf`` (case ``sched_fairness``)
+       windows, in the last run of ``make test``. 28.3% and 27.3% on earlier designs. Missed, see
+       the known issues
+     - ``make test-top`` (case ``sched_fairness``)
    * - Start of a newly backlogged tenant, all four contexts busy, 500-cycle latency, 10% R
        stalls
      - within 2,500 cycles of its doorbell
-     - 3,344 cycles for a 64-row job (upper bound, polled every 8 cycles or less), against
-       16,980 before a new job could take over a context being spilled. Missed, see the known
-       issues
-     - ``make perf`` (case ``sched_start_latency``)
+     - 3,092 cycles for a 64-row job (upper bound, polled every 8 cycles or less) in the last run
+       of ``make test``, 3,344 before fills stopped reading the parent array and 16,980 before a
+       new job could take over a context being spilled. Missed, see the known issues
+     - ``make test-top`` (case ``sched_start_latency``)
    * - Start of a one-node TREE of a newly backlogged tenant, alone and with four 64-row jobs
        streaming, 500-cycle latency
      - ``ARRAY_CYCLES`` reads 1 at 2,500 cycles after its doorbell
@@ -82,9 +84,9 @@ service (array cycles times 64 / 2).
        25%, the others 26.8% to 28.6%
      - ``make test-top``
    * - ``sched_few_rows`` (R2-5), two tenants with two query rows beside two with 64
-     - the few-row tenants take up to 26.7% of the charged service against 25%, worst
-       relative excess 6.7% against 5% (missed, see the known issues), 5.5% before the PV lanes
-       took one cycle more and 4.5% on the design just before the context takeover
+     - the few-row tenants take up to 26.26% of the charged service against 25%, worst
+       relative excess 5.04% against 5% in the last run of ``make test`` (missed, see the known
+       issues). 6.7%, 5.5% and 4.5% on earlier designs
      - ``make test-top``
    * - ``sched_blocked_rings`` (R2-4), 64-row tree over 8,192 tokens beside three blocked rings
      - read beats in 86.5% of the cycles against 85%
@@ -681,5 +683,10 @@ and 4% in the C++ harness, so a higher level for the harness alone would gain li
 
 The stand-alone checks now run beside the engine build instead of ahead of it, which takes their
 103 s of one core off the path to the first case. Lint cannot be shortened by running its two
-front ends at once, because slang takes about a second. ``bash .ci/run`` has not been run again
-since, so the effect on the 32-minute figure is not measured.
+front ends at once, because slang takes about a second.
+
+The last ``bash .ci/run`` from a clean clone with an empty home directory, on the design with the
+parent-array copy, the split scheduler file and the third and fourth timing passes, passed in
+33 minutes 17 seconds (1,997 s) on the same machine, with nothing else running. Its 95 top-level
+cases took 10,000 seconds of simulation in all, against 8,932 for the 87 cases of the run
+above, so the eight new cases outweigh what the runner change saved.
