@@ -202,9 +202,23 @@ Targets not fully measured
 Synthesis
 ---------
 
-Synthesis of the full-size design reaches 2.222 ns at the ASAP7 slow corner by the estimate of
-the layout, with 111 ps to spare (``make synth``), as the Results document records. These points
-remain.
+The last run of ``make synth``, on the design after the third and fourth timing passes and the
+parent-array copy, misses 2.222 ns at the ASAP7 slow corner by 56 ps by the estimate of the
+layout (3,135,865 cells, 535,588 flops, 757 RAM macros, 799,586 um\ :sup:`2`, eight minutes on
+six threads). The worst path runs from the output of the ring front end's descriptor buffer
+through the operand-window check, a ripple of full adders, into ``format_bad_q``. The same path
+had 111 ps to spare in the run before. A run of the same design with the front end's table
+settings taken back out of flops missed by 80 ps on that path, so the change comes from how
+synthesis builds the check, not from that edit. Registering the descriptor buffer's output
+before the checks, at one cycle more per command decode, would take the macro's access time
+out of the path, and was not tried. With ideal clocks and unbuffered nets the worst path is
+-474 ps, in ``u_sched`` from a job state flop of ``u_job`` into the fill's address, through two
+nets that drive 28 and 102 loads unbuffered. The run with the table settings reverted gave
+-138 ps for the same ``u_sched`` path, so this figure, too, moves by hundreds of picoseconds
+between runs. Instances that miss with ideal clocks in the last run: ``u_sched`` -474.2,
+``u_pv_array`` -146.3 (a lane's rescale multiplier), ``u_softmax`` -55.7 (an exp2 pipeline),
+``u_ring_fe`` -16.1 and ``u_qk_array`` -13.1 (``make synth``). The table below is from the run
+before. These points remain.
 
 * ``make synth`` needs about 10 GB of memory (9.7 GB at its peak in the last run). On the shared
   machine two earlier full-size runs were stopped for lack of memory, one while it wrote the unit

@@ -185,7 +185,15 @@ Synthesis
 The full-size ``yr_engine`` was synthesized for ASAP7 with the RVT cells of the slow corner and
 timed there at 2.222 ns (450 MHz), with the constraints in ``syn/yr_engine.sdc``. ``make synth``,
 with its default limit of 4,096 bits on arrays built from flops, took 23 minutes of wall time on
-three threads and 9.7 GB of memory, and passed.
+three threads and 9.7 GB of memory, and passed. The table below is from that run.
+
+A later run, on the design after the third and fourth passes below and the parent-array copy of
+the scheduler, failed. It missed the clock by 56 ps by the estimate of the layout, on the path
+into ``format_bad_q`` of ``yr_ring_fe`` from its descriptor buffer, which had 111 ps to spare
+before, and by 474 ps with ideal clocks, in ``u_sched``. It counted 3,135,865 cells, 535,588 of
+them flops, 757 RAM macros (twelve ``fakeregfile_32x46`` for the parent words are new) and
+799,586 um\ :sup:`2`, and took eight minutes on six threads. The known issues give its figures
+per instance and what was tried.
 
 Synthesis times each path twice. The estimate of the layout counts the buffer trees that layout
 builds on nets of high fan-out, wire loads and the clock tree, and is the figure that ``make
