@@ -65,52 +65,22 @@ module yr_fp32_bf16_mul
   end
 
   // Normalize by one bit and decide the rounding
-  logic carry;
-  logic signed [FP32_PROD_EXP_W-1:0] exp_norm;
-  logic [FP32_MAN_W-1:0] man_d;
-  logic guard, sticky;
-
-  assign carry    = prod_s2_q[ProdW-1];
-  assign exp_norm = exp_s2_q + $signed(FP32_PROD_EXP_W'(carry));
-  assign man_d    = carry ? prod_s2_q[ProdW-2-:FP32_MAN_W] : prod_s2_q[ProdW-3-:FP32_MAN_W];
-  assign guard    = carry ? prod_s2_q[ProdW-2-FP32_MAN_W] : prod_s2_q[ProdW-3-FP32_MAN_W];
-  assign sticky   = carry ? prod_s2_q[ProdW-3-FP32_MAN_W:0] != '0 :
-                            prod_s2_q[ProdW-4-FP32_MAN_W:0] != '0;
-
   logic valid_s3_q;
-  fp_class_e class_s3_q;
-  logic sign_s3_q, round_up_s3_q;
-  logic signed [FP32_PROD_EXP_W-1:0] exp_s3_q;
-  logic [FP32_MAN_W-1:0] man_s3_q;
+  logic sign_s3_q;
+  fp32_round_t round_s3_q;
 
-  // Flush a result below the normal range to zero
   always_ff @(posedge clk_i) begin
     if (valid_s2_q) begin
-      class_s3_q    <= (class_s2_q == FP_NORMAL && exp_norm <= 0) ? FP_ZERO : class_s2_q;
-      sign_s3_q     <= sign_s2_q;
-      exp_s3_q      <= exp_norm;
-      man_s3_q      <= man_d;
-      round_up_s3_q <= guard & (sticky | man_d[0]);
+      sign_s3_q  <= sign_s2_q;
+      round_s3_q <= fp32_round_decide(class_s2_q, exp_s2_q,
+                                      {prod_s2_q, (FP32_PROD_W - ProdW)'(0)});
     end
   end
 
   // Round to nearest even and pack
-  logic [FP32_MAN_W:0] rounded;
-  logic signed [FP32_PROD_EXP_W-1:0] exp_round;
   fp32_t product_d, product_q;
 
-  assign rounded   = {1'b0, man_s3_q} + (FP32_MAN_W + 1)'(round_up_s3_q);
-  assign exp_round = exp_s3_q + $signed(FP32_PROD_EXP_W'(rounded[FP32_MAN_W]));
-
-  always_comb begin
-    if (class_s3_q != FP_NORMAL) begin
-      product_d = fp32_special(class_s3_q, sign_s3_q);
-    end else if (exp_round >= $signed(FP32_PROD_EXP_W'(FP32_EXP_MAX))) begin
-      product_d = fp32_special(FP_INF, sign_s3_q);
-    end else begin
-      product_d = {sign_s3_q, exp_round[FP32_EXP_W-1:0], rounded[FP32_MAN_W-1:0]};
-    end
-  end
+  assign product_d = fp32_round_pack(round_s3_q, sign_s3_q);
 
   logic valid_q;
 

@@ -104,33 +104,55 @@ package yr_fp_pkg;
 
   // Round a significand product in [1, 4), with its binary point below the top two bits,
   // to nearest even. Underflow is judged before rounding and overflow after it.
+  // Product normalized by one bit, with its rounding decided but not applied
+  typedef struct packed {
+    fp_class_e cls;
+    logic signed [FP32_PROD_EXP_W-1:0] exp;
+    logic [FP32_MAN_W-1:0] man;
+    logic round_up;
+  } fp32_round_t;
+
+  function automatic fp32_round_t fp32_round_decide(fp_class_e cls,
+                                                    logic signed [FP32_PROD_EXP_W-1:0] exp,
+                                                    logic [FP32_PROD_W-1:0] prod);
+    fp32_round_t result;
+    logic carry, guard, sticky;
+
+    carry = prod[FP32_PROD_W-1];
+    result.exp = exp + $signed(FP32_PROD_EXP_W'(carry));
+    if (carry) begin
+      result.man = prod[FP32_PROD_W-2-:FP32_MAN_W];
+      guard      = prod[FP32_PROD_W-2-FP32_MAN_W];
+      sticky     = prod[FP32_PROD_W-3-FP32_MAN_W:0] != '0;
+    end else begin
+      result.man = prod[FP32_PROD_W-3-:FP32_MAN_W];
+      guard      = prod[FP32_PROD_W-3-FP32_MAN_W];
+      sticky     = prod[FP32_PROD_W-4-FP32_MAN_W:0] != '0;
+    end
+    result.round_up = guard & (sticky | result.man[0]);
+
+    // Flush a result below the normal range to zero
+    result.cls = (cls == FP_NORMAL && result.exp <= 0) ? FP_ZERO : cls;
+    return result;
+  endfunction
+
+  function automatic fp32_t fp32_round_pack(fp32_round_t value, logic sign);
+    logic [FP32_MAN_W:0] rounded;
+    logic signed [FP32_PROD_EXP_W-1:0] exp_round;
+
+    rounded   = {1'b0, value.man} + (FP32_MAN_W + 1)'(value.round_up);
+    exp_round = value.exp + $signed(FP32_PROD_EXP_W'(rounded[FP32_MAN_W]));
+
+    if (value.cls != FP_NORMAL) return fp32_special(value.cls, sign);
+    if (exp_round >= $signed(FP32_PROD_EXP_W'(FP32_EXP_MAX))) return fp32_special(FP_INF, sign);
+    return {sign, exp_round[FP32_EXP_W-1:0], rounded[FP32_MAN_W-1:0]};
+  endfunction
+
+  // Normalize by one bit, round to nearest even, pack
   function automatic fp32_t fp32_round_product(fp_class_e cls, logic sign,
                                                logic signed [FP32_PROD_EXP_W-1:0] exp,
                                                logic [FP32_PROD_W-1:0] prod);
-    logic carry, guard, sticky, round_up;
-    logic [FP32_MAN_W-1:0] man;
-    logic [  FP32_MAN_W:0] rounded;
-    logic signed [FP32_PROD_EXP_W-1:0] exp_norm, exp_round;
-
-    carry = prod[FP32_PROD_W-1];
-    exp_norm = exp + $signed(FP32_PROD_EXP_W'(carry));
-    if (carry) begin
-      man    = prod[FP32_PROD_W-2-:FP32_MAN_W];
-      guard  = prod[FP32_PROD_W-2-FP32_MAN_W];
-      sticky = prod[FP32_PROD_W-3-FP32_MAN_W:0] != '0;
-    end else begin
-      man    = prod[FP32_PROD_W-3-:FP32_MAN_W];
-      guard  = prod[FP32_PROD_W-3-FP32_MAN_W];
-      sticky = prod[FP32_PROD_W-4-FP32_MAN_W:0] != '0;
-    end
-    round_up  = guard & (sticky | man[0]);
-    rounded   = {1'b0, man} + (FP32_MAN_W + 1)'(round_up);
-    exp_round = exp_norm + $signed(FP32_PROD_EXP_W'(rounded[FP32_MAN_W]));
-
-    if (cls != FP_NORMAL) return fp32_special(cls, sign);
-    if (exp_norm <= 0) return fp32_special(FP_ZERO, sign);
-    if (exp_round >= $signed(FP32_PROD_EXP_W'(FP32_EXP_MAX))) return fp32_special(FP_INF, sign);
-    return {sign, exp_round[FP32_EXP_W-1:0], rounded[FP32_MAN_W-1:0]};
+    return fp32_round_pack(fp32_round_decide(cls, exp, prod), sign);
   endfunction
 
 endpackage
