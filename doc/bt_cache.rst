@@ -5,8 +5,9 @@ Block-table cache
 A line is 16 page IDs (256 bits, one AXI beat). Line ``j`` of the table in slot ``s`` is at
 ``TABLE_BASE + 4096 s + 32 j``, and entry ``e`` of a line is in bits ``[16e+15:16e]``. Block
 ``i`` of a sequence is therefore entry ``i mod 16`` of line ``i / 16``. The cache holds 256 lines
-in 64 sets of 4 ways, tagged by sequence and line index. It is write-back and write-allocate, and
-an evicted dirty line waits in an 8-entry write-back buffer until its B arrives.
+in 64 sets of 4 ways, tagged by sequence and line index. It is write-back and write-allocate. An
+evicted dirty line waits for its B in a write-back buffer of 16 entries, one per tenant, so that
+a line whose write-back failed can hold up only its own tenant.
 
 Its users are the KV fetch unit and the KV write unit (client ports, one each), the fork and
 copy-on-write engine (probes, walk and release signals), the read path (fills) and the AXI write
@@ -42,6 +43,10 @@ Ports
      - in
      - 40
      - ``TABLE_BASE`` register
+   * - ``seq_tenant_i``
+     - in
+     - 512 x 4
+     - Tenant of every sequence, from the sequence table
    * - ``req_valid_i``, ``req_ready_o``, ``req_i``
      - in, out, in
      - N, N, N x ``bt_req_t``
@@ -104,8 +109,10 @@ Organization
 Line data sits in one single-port RAM of 256 words of 256 bits (``yr_ram_1p``, mapped to
 ``fakeram7_256x256``), addressed by set and way. Tags, valid and dirty bits are flops. A line of
 sequence ``q`` and index ``j`` lives in set ``j[5:0] xor q[5:0]``, so line 0 of different
-sequences spreads over the sets. The tag holds the sequence, ``j[6]`` and the table slot, which the
-cache needs for the write-back address. A line is read only while its valid bit is set.
+sequences spreads over the sets. The tag holds the sequence, ``j[6]``, the table slot, which the
+cache needs for the write-back address, and the tenant of the sequence, which names the buffer
+entry that the line leaves through. The tenant is looked up when the miss starts. A line is read
+only while its valid bit is set.
 
 A miss takes an invalid way first, else the way named by the set's round-robin pointer. The
 pointer moves past every way that is allocated.
@@ -151,33 +158,57 @@ Miss handling follows these steps.
    sent, and the beat comes back in ``fill_word_i.data[255:0]``.
 2. The line is installed in the set with the entry written if the request is a write. A line taken
    from the buffer or memory is clean, a written line is dirty.
-3. If the victim is dirty it moves to the write-back buffer. When the buffer is full, the install
-   of a write waits until an entry is free. It never drops the line. A read is answered from the
-   fetched line without installing it, so reads never wait for the buffer.
+3. If the victim is dirty it moves to the buffer entry of its own tenant.
+
+A dirty victim whose tenant's entry is in use is stuck, and the install takes one of these paths.
+The writer's tenant is the tenant of the requested line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Writer's entry
+     - Outcome
+   * - Read
+     - Any
+     - Answered from the fetched line, nothing installed
+   * - Write
+     - Free
+     - Written around the cache: the fetched line with the entry written goes into the writer's
+       own entry and is written back from there, and the victim stays
+   * - Write
+     - Holds a failed line
+     - Answered with ``err`` and not performed
+   * - Write
+     - In use, no failed line
+     - Waits until that entry is free or has failed, then tries again
+
+A write is therefore refused only while its own tenant holds a failed line, and waits only for
+its own tenant's write-back. Reads never wait for the buffer. The refused write must not wait,
+because a failed line leaves only when FREE invalidates it, and that FREE may itself wait for the
+command that issued the write. A write around the cache is answered as soon as the line is in the
+buffer, and a later request of the line is filled from the buffer or memory.
 
 A read that returns an error answers with ``err`` set and installs nothing, and a write behind it
 is not performed. A later request of the line reads memory again.
 
-A write whose install finds the buffer full of failed lines (see below) is answered with ``err``
-and not performed. Failed lines leave only when their sequence is freed, and that FREE may itself
-wait for the command that issued the write, so the write must not wait.
-
 Write-back buffer
 -----------------
 
-Each of the 8 entries holds the sequence, line index, slot, data and state of one evicted line.
-An entry is written to memory with a one-beat write whose cookie is the entry index. One write is
-prepared at a time, and every entry waits for its own B. The entry leaves the buffer when its B
-arrives, with one exception.
+Entry ``t`` holds the sequence, line index, slot, data and state of one line of tenant ``t``. A
+tenant therefore has at most one write-back open at a time, and two copies of one line are never
+in the buffer together. An entry is written to memory with a one-beat write whose cookie is the
+entry index. One write is prepared at a time, and every entry waits for its own B. The entry
+leaves the buffer when its B arrives, with two exceptions.
 
 While ``walk_active_i`` is high, every entry of ``walk_seq_i`` stays, even after its B, until
 ``walk_active_i`` drops. A walk reads the table from memory early and merges each line with the
 cache much later. If a write-back of that line lands in between, the walk holds the old line and
 must find the new one here. Entries of other sequences leave at their B as usual.
 
-A line can be evicted again while its first copy still waits for its B. The new copy becomes the
-newest, and its write is sent only after the B of the earlier copy, because two writes to one
-address on different IDs may complete in either order.
+A line written again while its first copy still waits for its B stays in the cache until that
+B, because its tenant's entry is in use. Two writes to one address therefore never overlap, which
+matters because writes on different IDs may complete in either order.
 
 ``wb_pending_o`` is high while any entry of ``wb_query_seq_i`` is in the buffer in any state. It
 is registered, so it follows a change of the buffer or of ``wb_query_seq_i`` one cycle later. The
@@ -186,12 +217,18 @@ can land on a new table.
 
 A B with ``err`` set pulses ``wb_fault_o`` in the next cycle with the sequence in
 ``wb_fault_seq_o``, and the sequence table sets the table fault of that sequence. Memory now holds
-an older line than the one that failed, so the entry is kept as a failed line if it is still the
-newest copy. Probes and fills find it as they find any other newest copy, and FREE of the sequence
-therefore walks the pages that the sequence really references. A failed line leaves the buffer when
-an invalidation drops its line or a newer copy of the line is evicted. It counts as pending in
-``wb_pending_o`` until then. An error B on an entry that is no longer the newest frees it, as an
+an older line than the one that failed, so the entry is kept as a failed line unless its line was
+invalidated meanwhile. Probes and fills find it as they find any other newest copy, and FREE of
+the sequence therefore walks the pages that the sequence really references. A failed line leaves
+the buffer only when an invalidation drops its line, and it counts as pending in
+``wb_pending_o`` until then. An error B on an entry whose line was invalidated frees it, as an
 error-free B does.
+
+While a tenant's entry holds a failed line, its dirty lines are stuck in the cache. Writes of other
+tenants that meet them go around the cache, and the tenant's own writes that meet them are
+refused. You should therefore free a sequence with a table fault soon. Until then every command of
+the tenant that writes a table entry may fail with AXI_ERROR, and no command of another tenant
+fails because of it.
 
 Probes and invalidation
 -----------------------
@@ -233,8 +270,8 @@ The modules check these rules.
   same tag.
 * A buffer entry is allocated only when free, loaded only after its allocation, and a B comes only
   for an entry that was sent.
-* At most one buffer entry per line is the newest.
-* The entry that a new copy waits for is never a held or failed line.
+* No line is allocated while another entry holds it, and at most one entry per line is the newest.
+* Only a write goes around the cache.
 * An entry that is present while ``walk_active_i`` names its sequence is still present in the next
   cycle.
 
@@ -245,7 +282,10 @@ The unit testbench in ``dv/unit/bt_cache`` drives the cache with two clients, a 
 the shared AXI memory model (``dv/common/yr_axi_mem.sv``) with random read and write latency,
 back-pressure, B responses out of order and injected errors. Its reference model holds the newest
 value of every written entry. Every read response and every merged walk line is checked against
-it, and the merged line is the probe data on a hit and a memory snapshot otherwise. A walk takes
+it, and the merged line is the probe data on a hit and a memory snapshot otherwise. Every
+sequence has a tenant, random for the random traffic, so that tenants share sequences. An error
+response is accepted only when a failed fill of its line explains it or, for a write, when a
+sequence of the writer's tenant has had a failed write-back and is not yet freed. A walk takes
 some snapshots at its start and some just before each probe, so write-backs landing in between are
 caught. A bus monitor checks that each write-back goes to a table slot that is held, that no two
 write-backs of one line are open at once, that ``wb_pending_o`` is high while a write-back of the
@@ -267,24 +307,31 @@ queried sequence is open, and that each error B is followed by exactly one fault
      - ``wb_pending_o`` is low before the eviction, high while the line is buffered and while its
        write awaits the B, low within 3 cycles after it. A dirty line dropped by invalidation is
        never written. The slot is then reused by a new table.
-   * - Full buffer
-     - Eight dirty evictions with AW held fill the buffer. The ninth waits for over 200 cycles
-       while 20 hits of the other client and a probe complete, then finishes when AW is released.
+   * - Own entry
+     - With AW held, a dirty eviction of tenant 0 takes its entry and no other. A second write of
+       tenant 0 whose victim is tenant 0's dirty line waits for over 200 cycles while 20 hits of
+       the other client and a probe complete, then finishes when AW is released.
+   * - Write around
+     - With tenant 0's entry open and AW held, a write of another tenant whose victim is tenant
+       0's dirty line is answered without waiting and goes around the cache. A probe and a read
+       return the new entry, and memory holds it after the B.
    * - Errors
      - An error B sets the fault for its sequence. The memory model undoes the refused write. The
        line is still found by a probe and by a fill, stays pending after a clean eviction, and is
        gone after FREE. Failed fills answer ``err`` for a read and for a write, and a line allocated
        with ``no_fill`` still works.
-   * - Buffer of failed lines
-     - Eight failed write-backs of one table fill the buffer. A write that must evict a dirty line
-       is answered with ``err``, a read behind the same set is answered from memory, and the
-       dirty lines of that set are intact. After the walk and FREE of the faulted table the write
-       goes ahead.
+   * - Failed lines of eight tenants
+     - One set is filled with dirty lines of four tenants, then eight tenants each get a failed
+       write-back. A write of a tenant with no failed line whose victim is stuck is answered
+       without ``err``, and a read in that set is answered from memory. A write of a second
+       sequence of a failed tenant in that set is refused. Every failed line is found by a probe
+       and by a fill, and the stuck dirty lines are intact. After the walk and FREE of that
+       tenant's faulted table its write goes ahead.
    * - Invalidation during a fill
      - The read is answered, and the line is not in the cache afterwards.
    * - Second copy
-     - A line evicted again while its first write awaits the B is not written before that B, and
-       memory ends with the newest copy.
+     - A line written again while its first write awaits the B is not written before that B, is
+       evicted after it, and memory ends with the newest copy.
    * - Random traffic
      - About 60,000 cycles of random reads and writes (``no_fill`` on fresh lines) over 12
        sequences, random walks and frees of sequences with slot reuse, changing memory settings
@@ -295,7 +342,8 @@ queried sequence is open, and that each error B is followed by exactly one fault
 Each reset, alone after the directed cases and in mid-traffic, has a client request and a probe
 waiting at the ports, which must not be accepted in reset and must be answered correctly after
 it. The run fails if a coverage floor is missed (for example no blocked install, no entry held by
-a walk, fewer than two faults, or fewer than two walks of a faulted table).
+a walk, fewer than two faults, fewer than two writes around the cache, no refused write, or fewer
+than two walks of a faulted table).
 
 Results
 ~~~~~~~

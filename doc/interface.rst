@@ -518,9 +518,9 @@ follows and the reference model assumes.
 * FREE of a READING sequence releases the pages at once and completes when both its own table
   walk and the job have ended, in either order.
 * A table walk and a cache fill always see the newest copy of a table line, whether it is in the
-  cache, in the write-back buffer or in memory, and a line written back twice reaches memory in
-  the order of its evictions. This holds after a failed write-back too, because the engine keeps
-  the line until FREE of its sequence (see the table of traffic that belongs to no command).
+  cache, in the write-back buffer or in memory, and two write-backs of one line are never open
+  at once. This holds after a failed write-back too, because the engine keeps the line until
+  FREE of its sequence (see the table of traffic that belongs to no command).
 
 Failed commands
 ~~~~~~~~~~~~~~~
@@ -631,10 +631,13 @@ that the table names, also several in one cycle. The engine and the other tenant
 every failed transfer, and a failed transfer changes nothing of another command, another sequence
 or another tenant.
 
-The engine holds at most eight table lines whose write-back failed, and releases them only at FREE
-of their sequences. While it holds eight, a command of any tenant whose table write must evict
-another modified table line completes with AXI_ERROR and leaves no change beyond the exceptions of
-Failed commands. Software should therefore free a sequence with a table fault soon.
+The engine keeps at most one table line per tenant whose write-back failed, and releases it only at
+FREE of its sequence. While a tenant has such a line, a command of that tenant whose table write
+must evict a modified table line may complete with AXI_ERROR, and leaves no change beyond the
+exceptions of Failed commands. A failed write-back never makes a command of another tenant fail.
+More precisely, a command completes with AXI_ERROR because of a table write that was refused only
+while a sequence of its own tenant has its table-fault flag set and has not completed a FREE.
+Software should therefore free a sequence with a table fault soon.
 
 TREE attention
 --------------

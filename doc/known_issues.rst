@@ -336,12 +336,15 @@ Run time of the checks
 Weaknesses
 ----------
 
-* A table line whose write-back failed stays in the cache's write-back buffer until FREE of its
-  sequence. While all eight entries hold such lines, every table write that must evict a modified
-  line fails its command with AXI_ERROR, whichever tenant issued it. One tenant that never frees
-  a faulted sequence can therefore make other tenants' APPEND and TREE commands fail. The cache
-  unit test and the Murphi model cover this state, but no top-level case fills the buffer with
-  failed lines.
+* The block-table cache gives each tenant one write-back buffer entry, so a tenant has one table
+  write-back open at a time. A second eviction of its modified lines waits for the first B
+  (about one write latency), and every miss of the cache waits behind it, because the cache keeps
+  one miss at a time. Evictions of table lines are rare beside the stream, and no figure of
+  ``make perf`` was measured with and without this rule.
+* While a tenant holds a failed table line, its modified lines stay in the cache. A set full of
+  them is of no use to other tenants, whose writes there go around the cache and whose reads
+  there are not installed. Software is expected to free a faulted sequence soon. The cache unit
+  test and the Murphi model cover this state, but no top-level case arranges it.
 * APPEND copies rows at about 43 cycles per token at 500 cycles of latency, because its copy
   buffer holds 256 beats.
 * A command that fails at decode while another command on its sequence is finishing can report

@@ -64,11 +64,11 @@ These results were measured on the 8-core build machine while other jobs shared 
      - 837,560
      - 2 s
      - an update is lost
-   * - ``bt_cache`` with ``ORDER_WRITEBACKS_PER_LINE`` false
-     - 27,687
-     - 94,599
-     - under 1 s
-     - an update is lost
+   * - ``bt_cache`` with ``WRITE_AROUND`` false
+     - @WA_STATES@
+     - @WA_RULES@
+     - @WA_TIME@
+     - an update fails for another tenant's failed line
    * - ``bt_cache`` with ``KEEP_FAILED_WRITEBACKS`` false
      - 208
      - 564
@@ -195,8 +195,9 @@ the walk engine. Each firing of the clock rule is one cycle of the cache port. I
 to install goes first. Otherwise one of the walk's merges, a FREE probe and the two clients
 takes the port, in any order, which covers the round-robin arbitration. A client that misses
 takes the miss register, picks any victim outside the walked sequence and moves a dirty victim
-into an empty buffer slot. A miss whose line is in the buffer is filled from the newest entry at
-once. A second miss waits in its client register.
+into its tenant's buffer entry. A miss whose line is in the buffer is filled from the newest
+entry at once. A second miss waits in its client register. Each sequence belongs to one of two
+tenants, chosen at SEQ_NEW, and a FORK child belongs to its parent's tenant.
 
 Memory and the commands run between clock edges in any order. A buffered write lands in memory
 at one step and its B arrives at a later one, so a read issued while a write is outstanding
@@ -208,9 +209,11 @@ write has completed. A FREE walk is followed by one invalidation probe per line 
 release of the sequence.
 
 A write-back may also fail, in which case memory keeps its line. The newest copy of a line that
-failed stays in the buffer as a failed line until an invalidation probe drops it or a newer copy
-is evicted. A lookup whose install finds every victim dirty and every slot taken is answered
-without installing, and an update in that state is refused while every slot holds a failed line.
+failed stays in its tenant's entry as a failed line until an invalidation probe drops it. A
+dirty way whose tenant's entry is in use is stuck. A miss may meet any stuck way, as the cache's
+replacement pointer may name it. A lookup that meets one is answered without installing. An
+update that meets one goes around the cache into its own tenant's entry when that entry is free,
+is refused when that entry holds a failed line, and waits otherwise.
 
 Data is one bit per copy of a line (cache way, buffer entry, memory, fill and walk beat). A copy
 is fresh when it holds every entry written to its line since the sequence was created. An update
@@ -226,8 +229,8 @@ sequence fresh, because the leftovers of the old sequence lie beyond its length.
      - 2, 2
    * - Cache
      - 1 set of 2 ways
-   * - Write-back buffer
-     - 2 entries
+   * - Tenants, write-back buffer
+     - 2, one entry per tenant
    * - Clients, miss register, walk engine
      - 2, 1, 1
 
@@ -236,21 +239,26 @@ The model checks these properties:
 * A lookup, an update and a walk merge each get a fresh line (error statements).
 * No update is lost. For every live sequence and line, the cache copy if there is one, else the
   newest buffer entry, else memory, is fresh.
-* A line is held by at most one way, and a buffered line has at most one newest entry.
+* A line is held by at most one way, and a tenant's entry holds only a line of its own
+  sequences.
+* An update is refused only while its own tenant's entry holds a failed line (error statement).
 * The same hold after failed write-backs, through the walk of FREE that follows them.
 * From every state, every request, walk and FREE can still complete.
 
 Cover points make sure that a FORK merges a parent line from the buffer before its B, that a
 walk reads a beat while a write-back of its line is outstanding, that a B arrives during a walk
-of its sequence, that a line is evicted again while its older copy awaits its B, that FREE waits
-for a write-back, that fills are served from the buffer, that a failed write-back is kept and
-merged by a FREE walk, that a lookup is answered past a full buffer and that an update is refused
-while every slot holds a failed line.
+of its sequence, that FREE waits for a write-back, that fills are served from the buffer, that a
+failed write-back is kept and merged by a FREE walk, that a lookup is answered past a stuck
+victim, that an update goes around the cache past a failed line and that an update is refused
+for its own tenant's failed line.
 
 The model leaves out the following.
 
-* The 64-set, 4-way geometry, the 8-entry buffer, the two-cycle lookup pipeline and the set
-  index hash. Every tag meets in one set here, which is the worst case for evictions.
+* The 64-set, 4-way geometry, 16 tenants, the two-cycle lookup pipeline and the set index hash.
+  Every tag meets in one set here, which is the worst case for evictions.
+* The fill of a line that goes around the cache, or of a lookup past a stuck victim, is read in
+  the step that decides it. No write-back of that line can be open then, because it would sit in
+  the entry of the same tenant.
 * AXI errors on fills and walks, the table-fault flag (updates of a faulted sequence go on in the
   model), the no-fill allocation, reset and the client response handshakes.
 * A child table write lands and returns its B in one step.
@@ -299,9 +307,9 @@ Block-table cache
    has merged its last beat (R2-1).
 8. FREE completes, and releases its sequence number and table slot, only when no write-back of
    that sequence is buffered or awaiting its B (R2-2).
-9. A line evicted again while an older copy of it is in the buffer becomes the newest copy. Its
-   write is sent only after the older copy's B, because two writes to one address on different
-   IDs may complete in either order.
+9. Each tenant has one write-back buffer entry, and a dirty line leaves the cache only through
+   its own tenant's entry. Two copies of one line are therefore never in the buffer together,
+   and two writes to one address never overlap.
 10. A walk merge takes the cache line, else the newest buffer entry (one held after its B
     included), else the memory beat. A fill of a buffered line takes the newest entry in the
     same way.
@@ -310,12 +318,15 @@ Block-table cache
     An early version of the model let a probe run while a lookup of the sequence still waited
     at its client port. That lookup was answered after a FORK had reused the slot, with the old
     line.
-12. A write-back that fails leaves memory with an older line, so the newest copy stays in the
-    buffer as a failed line until the invalidation of a FREE drops it or a newer copy is
-    evicted. With ``KEEP_FAILED_WRITEBACKS`` false the entry leaves at its error B and the model
-    finds a lost update. Failed lines can fill the buffer, and they leave only at a FREE that may
-    wait for a command still writing, so a write that finds the buffer full of failed lines is
-    refused, and a lookup that finds the buffer full is answered without installing its line.
+12. A write-back that fails leaves memory with an older line, so the newest copy stays in its
+    tenant's entry as a failed line until the invalidation of a FREE drops it. With
+    ``KEEP_FAILED_WRITEBACKS`` false the entry leaves at its error B and the model finds a lost
+    update. A failed line leaves only at a FREE that may wait for a command still writing, so a
+    write must not wait for it. A lookup that meets a stuck victim is answered without
+    installing its line. An update that meets one goes around the cache through its own
+    tenant's entry, and is refused only when that entry holds a failed line. With
+    ``WRITE_AROUND`` false an update is refused whenever its victim's entry holds a failed line,
+    and the model finds one tenant's failed line failing another tenant's update.
 
 Counterexamples
 ---------------
@@ -395,17 +406,21 @@ the newest buffered copy of a line of the new table.
 Case ``slot_reuse`` reuses the slot under a new number, which covers the late write. Reusing the
 number as in step 3 also covers the fill from the old entry.
 
-Two write-backs of one line in the wrong order
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Update refused for another tenant's failed line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With ``ORDER_WRITEBACKS_PER_LINE`` false the newer copy lands and leaves first, and the older
-copy is left as the only copy outside the cache.
+With ``WRITE_AROUND`` false an update of one tenant is refused because a modified line of
+another tenant cannot leave the cache.
 
-1. ``SEQ_NEW seq=5`` and an ``APPEND`` so that its table line 0 is dirty, then
-   ``mem write=300..500 reorder=on`` and an eviction of the line as in the R2-1 case.
-2. Another ``APPEND seq=5`` within the write latency. Its fill is served from the buffer, and the
-   line is dirty again.
-3. Evict the line again, so that two write-backs of one line are open.
-4. ``wait`` and ``check``, then a ``TREE`` on sequence 5. Memory must end with the newer copy.
+1. ``SEQ_NEW ten=1`` for sequences 5, 69, 133 and 197 and ``SEQ_NEW ten=2 seq=261``. Line 0 of
+   each table falls in one set, because the sequence numbers are equal modulo 64.
+2. A write error on the table slot of sequence 5, and an ``APPEND`` that allocates a page on each
+   of the four sequences of tenant 1, so that their line 0 is modified.
+3. APPENDs of tenant 1 on further sequences of that set, until the write-back of line 0 of
+   sequence 5 has failed and the set again holds only modified lines of tenant 1. The engine
+   picks the victims, so the number of APPENDs is not fixed.
+4. ``APPEND seq=261`` that allocates a page. It must complete with OK, while an ``APPEND`` of
+   tenant 1 that allocates a page in that set completes with AXI_ERROR.
 
-The ``bt_cache`` unit test covers this as its second-copy case. No top-level case covers it yet.
+The ``bt_cache`` unit test covers this as its case of failed lines of eight tenants. No top-level
+case covers it yet.

@@ -4,7 +4,7 @@ const
   SEQS: 2;
   LINES: 2;
   WAYS: 2;
-  WB_SLOTS: 2;
+  TENANTS: 2;
   CLIENTS: 2;
 
   -- Keep every write-back entry of a walked sequence until the walk has
@@ -15,9 +15,10 @@ const
   -- or awaiting B. With false FREE completes right after its probes.
   FREE_WAITS_FOR_WRITEBACKS: true;
 
-  -- Send the write of a line's newer copy only after the older copy's B.
-  -- With false two writes of one line may land in either order.
-  ORDER_WRITEBACKS_PER_LINE: true;
+  -- Let an update whose victim cannot leave write its own line around the
+  -- cache through its tenant's entry. With false it is refused when the
+  -- victim's entry holds a failed line.
+  WRITE_AROUND: true;
 
   -- Keep the newest copy of a line whose write-back failed until FREE
   -- invalidates the line. With false the entry leaves at its error B.
@@ -26,7 +27,7 @@ const
 type
   seq_t: scalarset(SEQS);
   way_t: scalarset(WAYS);
-  slot_t: scalarset(WB_SLOTS);
+  tenant_t: scalarset(TENANTS);
   client_t: 0..CLIENTS-1;
   line_t: 0..LINES-1;
   nline_t: 0..LINES;
@@ -84,9 +85,10 @@ type
 
 var
   cache: array[way_t] of way_rec;
-  wb: array[slot_t] of slot_rec;
+  wb: array[tenant_t] of slot_rec;
   mem: array[seq_t] of array[line_t] of boolean;
   seqs: array[seq_t] of seq_state_t;
+  owner: array[seq_t] of tenant_t;
   client: array[client_t] of req_rec;
   miss: miss_rec;
   walk: walk_rec;
@@ -98,31 +100,36 @@ begin
   return cache[w].valid & cache[w].seq = q & cache[w].line = i;
 end;
 
-function buffers_line(k: slot_t; q: seq_t; i: line_t): boolean;
+function buffers_line(k: tenant_t; q: seq_t; i: line_t): boolean;
 begin
   return !isundefined(wb[k].state) & wb[k].seq = q & wb[k].line = i;
 end;
 
-function newest_entry(k: slot_t; q: seq_t; i: line_t): boolean;
+function newest_entry(k: tenant_t; q: seq_t; i: line_t): boolean;
 begin
   return buffers_line(k, q, i) & wb[k].newest & !wb[k].dropped;
 end;
 
-function failed(k: slot_t): boolean;
+function failed(k: tenant_t): boolean;
 begin
   return !isundefined(wb[k].state) & wb[k].state = WB_FAILED;
 end;
 
--- An install is blocked when every victim is dirty and no slot is empty
-function install_blocked(): boolean;
+-- Each tenant has one write-back entry. A dirty line is stuck while its
+-- tenant's entry is in use.
+function entry_free(t: tenant_t): boolean;
 begin
-  return forall v: way_t do cache[v].valid & cache[v].dirty end
-         & forall s: slot_t do !isundefined(wb[s].state) end;
+  return isundefined(wb[t].state);
+end;
+
+function stuck(v: way_t): boolean;
+begin
+  return cache[v].valid & cache[v].dirty & !entry_free(owner[cache[v].seq]);
 end;
 
 function buffers_seq(q: seq_t): boolean;
 begin
-  return exists k: slot_t do !isundefined(wb[k].state) & wb[k].seq = q end;
+  return exists k: tenant_t do !isundefined(wb[k].state) & wb[k].seq = q end;
 end;
 
 function cached(q: seq_t; i: line_t): boolean;
@@ -132,7 +139,7 @@ end;
 
 function buffered(q: seq_t; i: line_t): boolean;
 begin
-  return exists k: slot_t do buffers_line(k, q, i) end;
+  return exists k: tenant_t do buffers_line(k, q, i) end;
 end;
 
 function walking(): boolean;
@@ -195,23 +202,19 @@ begin
   return cached(client[c].seq, client[c].line);
 end;
 
--- A victim is any way outside the walked sequence. A dirty victim needs an
--- empty write-back slot.
-function victim_ok(v: way_t; s: slot_t): boolean;
+-- A victim is any way outside the walked sequence. A dirty victim needs its
+-- tenant's entry to be free.
+function victim_ok(v: way_t): boolean;
 begin
   if walking() & cache[v].valid & cache[v].seq = walk.seq then
     return false;
   end;
-  if !cache[v].valid | !cache[v].dirty then
-    return true;
-  end;
-  return isundefined(wb[s].state);
+  return !stuck(v);
 end;
 
 function miss_possible(): boolean;
 begin
-  return isundefined(miss.client)
-         & exists v: way_t do exists s: slot_t do victim_ok(v, s) end end;
+  return isundefined(miss.client) & exists v: way_t do victim_ok(v) end;
 end;
 
 -- Take the newest buffer entry of a line, else any entry left, else memory.
@@ -219,12 +222,12 @@ function outside_copy(q: seq_t; i: line_t): boolean;
 var fresh: boolean;
 begin
   fresh := mem[q][i];
-  for k: slot_t do
+  for k: tenant_t do
     if buffers_line(k, q, i) then
       fresh := wb[k].fresh;
     end;
   end;
-  for k: slot_t do
+  for k: tenant_t do
     if newest_entry(k, q, i) then
       fresh := wb[k].fresh;
     end;
@@ -237,7 +240,7 @@ end;
 procedure make_others_stale(q: seq_t; i: line_t);
 begin
   mem[q][i] := false;
-  for k: slot_t do
+  for k: tenant_t do
     if buffers_line(k, q, i) then
       wb[k].fresh := false;
     end;
@@ -249,7 +252,7 @@ begin
   for i: line_t do
     mem[q][i] := true;
   end;
-  for k: slot_t do
+  for k: tenant_t do
     if !isundefined(wb[k].state) & wb[k].seq = q then
       wb[k].fresh := true;
     end;
@@ -269,7 +272,7 @@ end;
 
 procedure release_held(q: seq_t);
 begin
-  for k: slot_t do
+  for k: tenant_t do
     if !isundefined(wb[k].state) & wb[k].seq = q & wb[k].state = WB_HELD then
       undefine wb[k];
     end;
@@ -317,9 +320,9 @@ begin
   elsif buffered(q, i) then
     cover "a FORK merges a parent line from the write-back buffer before its B"
       walk.kind = W_FORK
-      & exists k: slot_t do newest_entry(k, q, i) & wb[k].state != WB_HELD end;
+      & exists k: tenant_t do newest_entry(k, q, i) & wb[k].state != WB_HELD end;
     cover "a FREE merges a line whose write-back failed"
-      walk.kind = W_FREE & exists k: slot_t do newest_entry(k, q, i) & failed(k) end;
+      walk.kind = W_FREE & exists k: tenant_t do newest_entry(k, q, i) & failed(k) end;
     fresh := outside_copy(q, i);
   else
     fresh := walk.beat[i];
@@ -367,7 +370,7 @@ begin
       clear_way(w);
     end;
   end;
-  for k: slot_t do
+  for k: tenant_t do
     if buffers_line(k, walk.seq, walk.probed) then
       if failed(k) then
         undefine wb[k];
@@ -389,27 +392,16 @@ begin
   end;
 end;
 
-procedure take_miss(c: client_t; v: way_t; s: slot_t);
+procedure take_miss(c: client_t; v: way_t);
 var q: seq_t;
 var i: line_t;
+var s: tenant_t;
 begin
   q := client[c].seq;
   i := client[c].line;
   if cache[v].valid & cache[v].dirty then
     cover "a dirty line is evicted while a walk is running" walking();
-    cover "a line is evicted again while its older copy awaits its B"
-      exists k: slot_t do
-        buffers_line(k, cache[v].seq, cache[v].line) & wb[k].state != WB_HELD
-      end;
-    for k: slot_t do
-      if buffers_line(k, cache[v].seq, cache[v].line) then
-        if failed(k) then
-          undefine wb[k];
-        else
-          wb[k].newest := false;
-        end;
-      end;
-    end;
+    s := owner[cache[v].seq];
     wb[s].state := WB_QUEUED;
     wb[s].seq := cache[v].seq;
     wb[s].line := cache[v].line;
@@ -444,6 +436,7 @@ begin
         seqs[walk.seq] := S_DRAIN;
       else
         seqs[walk.seq] := S_FREE;
+        undefine owner[walk.seq];
       end;
       undefine walk;
     end;
@@ -452,6 +445,7 @@ begin
   for q: seq_t do
     if seqs[q] = S_DRAIN & !buffers_seq(q) then
       seqs[q] := S_FREE;
+      undefine owner[q];
     end;
   end;
 end;
@@ -500,46 +494,73 @@ ruleset turn: turn_t do
   end;
 end;
 
-ruleset turn: turn_t; v: way_t; s: slot_t do
+ruleset turn: turn_t; v: way_t do
   rule "cycle with a miss"
-    takes_miss(turn) & victim_ok(v, s)
+    takes_miss(turn) & victim_ok(v)
   ==>
   begin
-    take_miss(client_of(turn), v, s);
+    take_miss(client_of(turn), v);
     finish_cycle();
   end;
 end;
 
--- A lookup whose install is blocked is answered from the fill without
--- installing. An update is refused while every slot holds a failed line.
-rule "cycle with a lookup past a full buffer"
-  takes_miss(T_STREAM) & install_blocked()
-==>
-begin
-  cover "a lookup is answered past a full buffer" true;
-  answer(0, outside_copy(client[0].seq, client[0].line));
-  finish_cycle();
-end;
+-- The victim is whichever way the cache picks, so any stuck way may meet a
+-- miss. The fill is read at once here. No write-back of the line can be
+-- open then, because it would sit in the same tenant's entry.
+ruleset v: way_t do
+  rule "cycle with a lookup past a stuck victim"
+    takes_miss(T_STREAM) & stuck(v)
+  ==>
+  begin
+    cover "a lookup is answered past a stuck victim" true;
+    answer(0, outside_copy(client[0].seq, client[0].line));
+    finish_cycle();
+  end;
 
-rule "cycle with a refused update"
-  takes_miss(T_UPDATE) & install_blocked() & forall s: slot_t do failed(s) end
-==>
-begin
-  cover "an update is refused while every slot holds a failed line" true;
-  undefine client[1];
-  finish_cycle();
+  rule "cycle with an update around the cache"
+    WRITE_AROUND & takes_miss(T_UPDATE) & stuck(v) & entry_free(owner[client[1].seq])
+  ==>
+  var q: seq_t;
+  var i: line_t;
+  var t: tenant_t;
+  begin
+    q := client[1].seq;
+    i := client[1].line;
+    t := owner[q];
+    cover "an update goes around the cache past a failed line" failed(owner[cache[v].seq]);
+    if !outside_copy(q, i) then
+      error "an update merges into an old table line";
+    end;
+    make_others_stale(q, i);
+    wb[t].state := WB_QUEUED;
+    wb[t].seq := q;
+    wb[t].line := i;
+    wb[t].fresh := true;
+    wb[t].newest := true;
+    wb[t].dropped := false;
+    undefine client[1];
+    finish_cycle();
+  end;
+
+  rule "cycle with a refused update"
+    takes_miss(T_UPDATE) & stuck(v)
+    & (failed(owner[client[1].seq]) | (!WRITE_AROUND & failed(owner[cache[v].seq])))
+  ==>
+  begin
+    if !failed(owner[client[1].seq]) then
+      error "an update fails for another tenant's failed line";
+    end;
+    cover "an update is refused for its own tenant's failed line" true;
+    undefine client[1];
+    finish_cycle();
+  end;
 end;
 
 -- Serve memory
 
-ruleset k: slot_t do
+ruleset k: tenant_t do
   rule "write-back lands"
     !isundefined(wb[k].state) & wb[k].state = WB_QUEUED
-    & !(ORDER_WRITEBACKS_PER_LINE
-        & exists j: slot_t do
-            j != k & buffers_line(j, wb[k].seq, wb[k].line) & !wb[j].newest
-            & wb[j].state != WB_HELD
-          end)
   ==>
   begin
     mem[wb[k].seq][wb[k].line] := wb[k].fresh;
@@ -548,11 +569,6 @@ ruleset k: slot_t do
 
   rule "write-back fails"
     !isundefined(wb[k].state) & wb[k].state = WB_QUEUED
-    & !(ORDER_WRITEBACKS_PER_LINE
-        & exists j: slot_t do
-            j != k & buffers_line(j, wb[k].seq, wb[k].line) & !wb[j].newest
-            & wb[j].state != WB_HELD
-          end)
   ==>
   begin
     if KEEP_FAILED_WRITEBACKS & wb[k].newest & !wb[k].dropped then
@@ -591,7 +607,7 @@ rule "walk beat is read"
 ==>
 begin
   cover "a walk beat is read while a write-back of its line is outstanding"
-    exists k: slot_t do
+    exists k: tenant_t do
       buffers_line(k, walk.seq, walk.sampled) & wb[k].state = WB_QUEUED
     end;
   walk.beat[walk.sampled] := mem[walk.seq][walk.sampled];
@@ -634,15 +650,18 @@ ruleset q: seq_t; i: line_t do
   end;
 end;
 
-ruleset q: seq_t do
+ruleset q: seq_t; t: tenant_t do
   rule "SEQ_NEW"
     seqs[q] = S_FREE
   ==>
   begin
     seqs[q] := S_LIVE;
+    owner[q] := t;
     start_generation(q);
   end;
+end;
 
+ruleset q: seq_t do
   rule "FREE"
     seqs[q] = S_LIVE & isundefined(walk.kind) & !client_on(1, q)
   ==>
@@ -666,6 +685,7 @@ ruleset q: seq_t; n: seq_t do
       buffers_seq(q);
     seqs[q] := S_FORKING;
     seqs[n] := S_CHILD;
+    owner[n] := owner[q];
     start_generation(n);
     walk.kind := W_FORK;
     walk.seq := q;
@@ -690,6 +710,7 @@ begin
   undefine client;
   undefine miss;
   undefine walk;
+  undefine owner;
 end;
 
 -- Check order
@@ -705,12 +726,9 @@ invariant "a line is held by at most one way"
     end
   end;
 
-invariant "a buffered line has at most one newest entry"
-  forall k: slot_t do
-    forall j: slot_t do
-      (k != j & !isundefined(wb[k].state) & wb[k].newest)
-      -> !newest_entry(j, wb[k].seq, wb[k].line)
-    end
+invariant "a tenant's entry holds only a line of its own sequences"
+  forall k: tenant_t do
+    !isundefined(wb[k].state) -> (!isundefined(owner[wb[k].seq]) & owner[wb[k].seq] = k)
   end;
 
 invariant "no update is lost"

@@ -10,8 +10,9 @@ module yr_bt_cache
     input logic clk_i,
     input logic rst_ni,
 
-    // Settings
-    input addr_t table_base_i,
+    // Settings and the tenant of every sequence
+    input addr_t                    table_base_i,
+    input tenant_t [NUM_SEQS-1:0] seq_tenant_i,
 
     // Entry reads and writes, one in flight per client
     input  logic    [NUM_CLIENTS-1:0] req_valid_i,
@@ -61,8 +62,8 @@ module yr_bt_cache
   localparam int unsigned EntryW = $clog2(BT_LINE_ENTRIES);
   localparam int unsigned LineAddrW = $clog2(BT_LINES);
   localparam int unsigned OffsetW = $clog2(BEAT_BYTES);
-  localparam int unsigned WbDepth = 8;
-  localparam int unsigned WbIndexW = $clog2(WbDepth);
+  localparam int unsigned WbDepth = NUM_TENANTS;
+  localparam int unsigned WbIndexW = TENANT_W;
 
   typedef logic [BT_LINE_IDX_W-1:0] line_t;
   typedef logic [BT_SET_W-1:0] set_t;
@@ -92,9 +93,10 @@ module yr_bt_cache
   } op_t;
 
   typedef struct packed {
-    seq_t  seq;
-    logic  line_high;
-    slot_t slot;
+    seq_t    seq;
+    logic    line_high;
+    slot_t   slot;
+    tenant_t tenant;
   } tag_t;
 
   // What the lookup decided, carried through the RAM stages
@@ -109,6 +111,7 @@ module yr_bt_cache
     logic      drop;
     logic      drop_buffer;
     logic      evict;
+    logic      around;
     wb_index_t evict_index;
     tag_t      victim_tag;
     logic      respond;
@@ -135,6 +138,7 @@ module yr_bt_cache
     logic      ram_read;
     logic      ram_write;
     logic      evict;
+    logic      around;
     wb_index_t evict_index;
     logic      respond;
     logic      probe;
@@ -187,6 +191,7 @@ module yr_bt_cache
   line_data_t miss_data_q;
   logic miss_err_q;
   logic miss_cancel_q;
+  tenant_t miss_tenant_q;
   addr_t fill_addr_q;
 
   // Track the clients
@@ -305,6 +310,7 @@ module yr_bt_cache
       .victim_seq_o        (victim_tag.seq),
       .victim_line_high_o  (victim_tag.line_high),
       .victim_slot_o       (victim_tag.slot),
+      .victim_tenant_o     (victim_tag.tenant),
       .update_i            (c_valid_q),
       .update_set_i        (c_q.set),
       .update_way_i        (c_q.way),
@@ -315,20 +321,38 @@ module yr_bt_cache
       .allocate_seq_i      (c_q.op.seq),
       .allocate_line_high_i(c_q.op.line[BT_LINE_IDX_W-1]),
       .allocate_slot_i     (c_q.op.slot),
+      .allocate_tenant_i   (miss_tenant_q),
       .update_line_valid_o (c_line_valid)
   );
 
   assign c_index = {c_q.set, c_q.way};
+
+  // Give an evicted line, or a written line that goes around the cache, to its tenant's entry
+  seq_t  alloc_seq;
+  line_t alloc_line;
+  slot_t alloc_slot;
+
+  always_comb begin
+    if (c_q.around) begin
+      alloc_seq  = c_q.op.seq;
+      alloc_line = c_q.op.line;
+      alloc_slot = c_q.op.slot;
+    end else begin
+      alloc_seq  = c_q.victim_tag.seq;
+      alloc_line = {c_q.victim_tag.line_high, c_q.set ^ c_q.victim_tag.seq[BT_SET_W-1:0]};
+      alloc_slot = c_q.victim_tag.slot;
+    end
+  end
 
   // Search the write-back buffer
   logic buffer_hit;
   wb_index_t buffer_index;
   line_data_t buffer_probe_data;
   line_data_t buffer_copy_data;
-  logic buffer_free_any;
-  wb_index_t buffer_free_index;
-  logic buffer_all_failed;
+  logic [WbDepth-1:0] buffer_busy;
+  logic [WbDepth-1:0] buffer_failed;
   line_data_t ram_rdata;
+  line_data_t line_new;
 
   yr_bt_cache_wb #(
       .DEPTH(WbDepth)
@@ -344,17 +368,16 @@ module yr_bt_cache
       .probe_data_o   (buffer_probe_data),
       .copy_index_i   (c_q.buffer_index),
       .copy_data_o    (buffer_copy_data),
-      .free_any_o     (buffer_free_any),
-      .free_index_o   (buffer_free_index),
-      .all_failed_o   (buffer_all_failed),
-      .alloc_valid_i  (c_valid_q && c_q.evict),
+      .busy_o         (buffer_busy),
+      .failed_o       (buffer_failed),
+      .alloc_valid_i  (c_valid_q && (c_q.evict || c_q.around)),
       .alloc_index_i  (c_q.evict_index),
-      .alloc_seq_i    (c_q.victim_tag.seq),
-      .alloc_line_i   ({c_q.victim_tag.line_high, c_q.set ^ c_q.victim_tag.seq[BT_SET_W-1:0]}),
-      .alloc_slot_i   (c_q.victim_tag.slot),
-      .load_valid_i   (d_valid_q && d_q.evict),
+      .alloc_seq_i    (alloc_seq),
+      .alloc_line_i   (alloc_line),
+      .alloc_slot_i   (alloc_slot),
+      .load_valid_i   (d_valid_q && (d_q.evict || d_q.around)),
       .load_index_i   (d_q.evict_index),
-      .load_data_i    (ram_rdata),
+      .load_data_i    (d_q.around ? line_new : ram_rdata),
       .drop_valid_i   (c_valid_q && c_q.drop_buffer),
       .drop_index_i   (c_q.buffer_index),
       .walk_active_i  (walk_active_i),
@@ -375,6 +398,10 @@ module yr_bt_cache
 
   // Decide what the operation does
   action_t action;
+  logic victim_stuck;
+
+  // A dirty victim can leave only through its own tenant's entry
+  assign victim_stuck = victim_dirty && buffer_busy[victim_tag.tenant];
 
   always_comb begin
     action = '0;
@@ -382,7 +409,7 @@ module yr_bt_cache
     action.set = b_set_q;
     action.way = hit_way;
     action.buffer_index = buffer_index;
-    action.evict_index = buffer_free_index;
+    action.evict_index = victim_tag.tenant;
     action.victim_tag = victim_tag;
     if (b_op_q.kind == KIND_PROBE) begin
       action.probe = 1'b1;
@@ -408,18 +435,26 @@ module yr_bt_cache
         action.respond = 1'b1;
         action.from_miss = 1'b1;
         action.install_done = 1'b1;
-      end else if (victim_dirty && !buffer_free_any && !b_op_q.write) begin
+      end else if (victim_stuck && !b_op_q.write) begin
         action.respond = 1'b1;
         action.from_miss = 1'b1;
         action.install_done = 1'b1;
-      end else if (victim_dirty && !buffer_free_any && buffer_all_failed) begin
-        // Refuse the write rather than wait, because failed lines leave only at a FREE that may
+      end else if (victim_stuck && buffer_failed[miss_tenant_q]) begin
+        // Refuse the write rather than wait, because a failed line leaves only at a FREE that may
         // itself wait for this command
         action.respond = 1'b1;
         action.from_miss = 1'b1;
         action.refuse = 1'b1;
         action.install_done = 1'b1;
-      end else if (victim_dirty && !buffer_free_any) begin
+      end else if (victim_stuck && !buffer_busy[miss_tenant_q]) begin
+        // Write the line around the cache through the writer's own entry, so that another
+        // tenant's line in the buffer never holds up this write
+        action.respond = 1'b1;
+        action.from_miss = 1'b1;
+        action.around = 1'b1;
+        action.evict_index = miss_tenant_q;
+        action.install_done = 1'b1;
+      end else if (victim_stuck) begin
         action.install_blocked = 1'b1;
       end else begin
         action.way = victim_way;
@@ -462,6 +497,7 @@ module yr_bt_cache
           ram_read: c_q.ram_read,
           ram_write: c_q.ram_write,
           evict: c_q.evict,
+          around: c_q.around,
           evict_index: c_q.evict_index,
           respond: c_q.respond,
           probe: c_q.probe,
@@ -476,7 +512,6 @@ module yr_bt_cache
 
   // Read line data after the lookup and write it one stage later
   line_data_t line_base;
-  line_data_t line_new;
   logic ram_req;
   logic ram_write;
   logic [LineAddrW-1:0] ram_addr;
@@ -543,7 +578,11 @@ module yr_bt_cache
             miss_state_q <= MISS_IDLE;
           end
         end
-        MISS_BLOCKED: if (buffer_free_any || buffer_all_failed) miss_state_q <= MISS_READY;
+        MISS_BLOCKED: begin
+          if (!buffer_busy[miss_tenant_q] || buffer_failed[miss_tenant_q]) begin
+            miss_state_q <= MISS_READY;
+          end
+        end
         default: miss_state_q <= MISS_IDLE;
       endcase
 
@@ -559,6 +598,7 @@ module yr_bt_cache
   always_ff @(posedge clk_i) begin
     if ((miss_state_q == MISS_IDLE) && c_valid_q && c_q.start_miss) begin
       miss_op_q   <= c_q.op;
+      miss_tenant_q <= seq_tenant_i[c_q.op.seq];
       fill_addr_q <= table_base_i + addr_t'({c_q.op.slot, c_q.op.line, OffsetW'(0)});
       if (c_q.from_buffer) begin
         miss_data_q <= buffer_copy_data;
@@ -683,6 +723,7 @@ module yr_bt_cache
   `YR_ASSERT_NEVER(a_issue_spacing, b_valid_q && issue)
   `YR_ASSERT_NEVER(a_ram_port, ram_write && c_valid_q && c_q.ram_read)
   `YR_ASSERT_NEVER(a_read_valid_line, c_valid_q && c_q.ram_read && !c_line_valid)
+  `YR_ASSERT_NEVER(a_around_write, c_valid_q && c_q.around && !c_q.op.write)
   `YR_ASSERT_NEVER(a_install_hit, b_valid_q && (b_op_q.kind == KIND_INSTALL) && hit)
   `YR_ASSERT_NEVER(a_fill_word_expected, fill_word_valid_i && (miss_state_q != MISS_WAIT))
   `YR_ASSERT_NEVER(a_fill_one_beat, fill_word_valid_i && (fill_word_i.beats_m1 != '0))

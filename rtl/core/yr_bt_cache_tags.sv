@@ -21,6 +21,7 @@ module yr_bt_cache_tags
     output seq_t                 victim_seq_o,
     output logic                 victim_line_high_o,
     output slot_t                victim_slot_o,
+    output tenant_t              victim_tenant_o,
 
     // Update of one line
     input  logic                 update_i,
@@ -33,6 +34,7 @@ module yr_bt_cache_tags
     input  seq_t                 allocate_seq_i,
     input  logic                 allocate_line_high_i,
     input  slot_t                allocate_slot_i,
+    input  tenant_t              allocate_tenant_i,
     output logic                 update_line_valid_o
 );
 
@@ -42,9 +44,10 @@ module yr_bt_cache_tags
 
   // The low line bits of a cached line follow from its set
   typedef struct packed {
-    seq_t  seq;
-    logic  line_high;
-    slot_t slot;
+    seq_t    seq;
+    logic    line_high;
+    slot_t   slot;
+    tenant_t tenant;
   } tag_t;
 
   logic [BT_LINES-1:0] line_valid_q;
@@ -69,7 +72,8 @@ module yr_bt_cache_tags
         tag_q[update_set_i] <= '{
             seq: allocate_seq_i,
             line_high: allocate_line_high_i,
-            slot: allocate_slot_i
+            slot: allocate_slot_i,
+            tenant: allocate_tenant_i
         };
       end
     end
@@ -122,6 +126,7 @@ module yr_bt_cache_tags
   assign victim_seq_o = way_tag[victim_way_o].seq;
   assign victim_line_high_o = way_tag[victim_way_o].line_high;
   assign victim_slot_o = way_tag[victim_way_o].slot;
+  assign victim_tenant_o = way_tag[victim_way_o].tenant;
 
   // Update the line chosen by the lookup
   logic [LineAddrW-1:0] update_index;

@@ -5,7 +5,7 @@
 module yr_bt_cache_wb
   import yr_pkg::*;
 #(
-    parameter  int unsigned DEPTH  = 8,
+    parameter  int unsigned DEPTH  = NUM_TENANTS,
     localparam int unsigned IndexW = $clog2(DEPTH)
 ) (
     input logic clk_i,
@@ -25,10 +25,9 @@ module yr_bt_cache_wb
     input  logic [      IndexW-1:0] copy_index_i,
     output logic [BT_LINE_BITS-1:0] copy_data_o,
 
-    // Evicted lines, tag first and data one cycle later
-    output logic                      free_any_o,
-    output logic  [       IndexW-1:0] free_index_o,
-    output logic                      all_failed_o,
+    // Entry of each tenant, taken by its evicted lines, tag first and data one cycle later
+    output logic  [        DEPTH-1:0] busy_o,
+    output logic  [        DEPTH-1:0] failed_o,
     input  logic                      alloc_valid_i,
     input  logic  [       IndexW-1:0] alloc_index_i,
     input  seq_t                      alloc_seq_i,
@@ -85,8 +84,6 @@ module yr_bt_cache_wb
 
   entry_state_e [DEPTH-1:0] state_q;
   logic [DEPTH-1:0] newest_q;
-  logic [DEPTH-1:0] blocked_q;
-  index_t [DEPTH-1:0] blocker_q;
   seq_t [DEPTH-1:0] seq_q;
   line_t [DEPTH-1:0] line_q;
   slot_t [DEPTH-1:0] slot_q;
@@ -114,64 +111,44 @@ module yr_bt_cache_wb
       walk_owned[i] = walk_active_i && (seq_q[i] == walk_seq_i);
       search_match[i] = used[i] && newest_q[i] && (seq_q[i] == search_seq_i) &&
                         (line_q[i] == search_line_i);
-      alloc_match[i] = used[i] && newest_q[i] && (seq_q[i] == alloc_seq_i) &&
+      alloc_match[i] = used[i] && (seq_q[i] == alloc_seq_i) &&
                        (line_q[i] == alloc_line_i);
-      sendable[i] = (state_q[i] == ENTRY_WAIT) && !blocked_q[i];
+      sendable[i] = (state_q[i] == ENTRY_WAIT);
       responded[i] = wb_rsp_valid_i && (rsp_index == index_t'(i));
       query_match[i] = used[i] && (seq_q[i] == query_seq_i);
     end
   end
 
-  // Find the newest copy, a free entry and the next entry to send
+  // Find the newest copy and the next entry to send
   logic   send_any;
   index_t send_pick;
-  logic   alloc_pred_any;
-  index_t alloc_pred;
 
   always_comb begin
     search_hit_o = 1'b0;
     search_index_o = '0;
-    free_any_o = 1'b0;
-    free_index_o = '0;
     send_any = 1'b0;
     send_pick = '0;
-    alloc_pred_any = 1'b0;
-    alloc_pred = '0;
     for (int i = DEPTH - 1; i >= 0; i--) begin
       if (search_match[i]) begin
         search_hit_o   = 1'b1;
         search_index_o = index_t'(i);
       end
-      if (!used[i]) begin
-        free_any_o   = 1'b1;
-        free_index_o = index_t'(i);
-      end
       if (sendable[i]) begin
         send_any  = 1'b1;
         send_pick = index_t'(i);
-      end
-      if (alloc_match[i]) begin
-        alloc_pred_any = 1'b1;
-        alloc_pred = index_t'(i);
       end
     end
   end
 
   always_comb begin
-    all_failed_o = 1'b1;
     for (int i = 0; i < DEPTH; i++) begin
-      if (state_q[i] != ENTRY_FAILED) all_failed_o = 1'b0;
+      busy_o[i]   = used[i];
+      failed_o[i] = (state_q[i] == ENTRY_FAILED);
     end
   end
 
   assign probe_data_o = data_q[probe_index_i];
   assign copy_data_o  = data_q[copy_index_i];
-
-  // A new copy of a line is written only after the B of the copy before it, because two
-  // writes to one address on different IDs may complete in either order.
-  logic alloc_blocked;
-  assign alloc_blocked = alloc_pred_any && (state_q[alloc_pred] != ENTRY_HELD) &&
-                         (state_q[alloc_pred] != ENTRY_FAILED) && !responded[alloc_pred];
 
   logic send_start;
   assign send_start = (send_state_q == SEND_IDLE) && send_any;
@@ -179,20 +156,15 @@ module yr_bt_cache_wb
   // Advance entry states
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= '{default: ENTRY_FREE};
-      newest_q  <= '0;
-      blocked_q <= '0;
-      blocker_q <= '0;
+      state_q  <= '{default: ENTRY_FREE};
+      newest_q <= '0;
     end else begin
       for (int i = 0; i < DEPTH; i++) begin
         if (alloc_valid_i && (alloc_index_i == index_t'(i))) begin
-          state_q[i]   <= ENTRY_LOAD;
-          newest_q[i]  <= 1'b1;
-          blocked_q[i] <= alloc_blocked;
-          blocker_q[i] <= alloc_pred;
+          state_q[i]  <= ENTRY_LOAD;
+          newest_q[i] <= 1'b1;
         end else begin
-          if ((alloc_valid_i && alloc_match[i]) ||
-              (drop_valid_i && (drop_index_i == index_t'(i)))) begin
+          if (drop_valid_i && (drop_index_i == index_t'(i))) begin
             newest_q[i] <= 1'b0;
           end
           if (load_valid_i && (load_index_i == index_t'(i))) begin
@@ -202,9 +174,8 @@ module yr_bt_cache_wb
             state_q[i] <= ENTRY_SEND;
           end
 
-          // Keep the newest copy of a line whose write failed, because memory now holds an older
-          // table line and FREE must still walk this one. It leaves when its line is invalidated
-          // or written again.
+          // Keep a line whose write failed, because memory now holds an older table line and FREE
+          // must still walk this one. It leaves when FREE invalidates its line.
           if (responded[i]) begin
             if (wb_rsp_i.err && newest_q[i] &&
                 !(drop_valid_i && (drop_index_i == index_t'(i)))) begin
@@ -218,9 +189,6 @@ module yr_bt_cache_wb
           end
           if ((state_q[i] == ENTRY_FAILED) && !newest_q[i]) begin
             state_q[i] <= ENTRY_FREE;
-          end
-          if (wb_rsp_valid_i && blocked_q[i] && (blocker_q[i] == rsp_index)) begin
-            blocked_q[i] <= 1'b0;
           end
         end
       end
@@ -311,13 +279,13 @@ module yr_bt_cache_wb
   end
 
   `YR_ASSERT_NEVER(a_alloc_free, alloc_valid_i && used[alloc_index_i])
+  `YR_ASSERT_NEVER(a_one_copy, alloc_valid_i && (|alloc_match))
   `YR_ASSERT_NEVER(a_load_allocated, load_valid_i && (state_q[load_index_i] != ENTRY_LOAD))
   `YR_ASSERT_NEVER(a_rsp_sent, wb_rsp_valid_i && (state_q[rsp_index] != ENTRY_SEND))
   `YR_ASSERT_NEVER(a_rsp_after_beat,
                    wb_rsp_valid_i && (send_state_q != SEND_IDLE) && (send_index_q == rsp_index))
   `YR_ASSERT_NEVER(a_rsp_cookie, wb_rsp_valid_i && (wb_rsp_i.cookie >= WR_COOKIE_W'(DEPTH)))
   `YR_ASSERT(a_one_newest, $onehot0(search_match))
-  `YR_ASSERT(a_one_newest_alloc, $onehot0(alloc_match))
   `YR_ASSERT_NEVER(a_held_kept, |(protected_q & ~used))
   `YR_ASSERT_STABLE(a_req_stable, wb_req_valid_o, wb_req_ready_i, wb_req_o)
   `YR_ASSERT_STABLE(a_beat_stable, wb_beat_valid_o, wb_beat_ready_i, wb_beat_o)

@@ -219,6 +219,7 @@ module yr_seq_table
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .table_base_i     (table_base_i),
+      .seq_tenant_i     (tenant_q),
       .req_valid_i      (bt_req_valid_i),
       .req_i            (bt_req_i),
       .req_ready_o      (bt_req_ready_o),

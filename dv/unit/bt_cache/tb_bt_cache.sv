@@ -23,6 +23,11 @@ module tb_bt_cache;
   localparam int unsigned DirectedWait = 3000;
   localparam int unsigned SlotGuard = 48;
   localparam addr_t TableBase = 40'h20_0000_0000;
+  localparam int unsigned FailedTenants = 8;
+  localparam int unsigned FailedSeqBase = 40;
+  localparam int unsigned FailedSlotBase = 140;
+  localparam int HealthySeq = 48;
+  localparam int SecondFailedSeq = 49;
 
   typedef logic [BT_LINE_BITS-1:0] line_data_t;
 
@@ -54,6 +59,7 @@ module tb_bt_cache;
   logic clk_i = 1'b0;
   logic rst_ni = 1'b1;
   longint unsigned cycle = 0;
+  tenant_t [NUM_SEQS-1:0] seq_tenant = '0;
   int unsigned errors = 0;
 
   // Ports of the cache
@@ -93,7 +99,7 @@ module tb_bt_cache;
   logic awready;
   logic wready;
   logic bvalid;
-  logic [AXI_WID_W-1:0] bid;
+  logic [TENANT_W-1:0] bid;
   logic [1:0] bresp;
   logic arready;
   logic rvalid;
@@ -110,6 +116,7 @@ module tb_bt_cache;
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .table_base_i     (TableBase),
+      .seq_tenant_i     (seq_tenant),
       .req_valid_i      (req_valid),
       .req_i            (req),
       .req_ready_o      (req_ready),
@@ -145,13 +152,13 @@ module tb_bt_cache;
 
   yr_axi_mem #(
       .ARID_W(AXI_RID_W),
-      .AWID_W(AXI_WID_W)
+      .AWID_W(TENANT_W)
   ) u_mem (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .m_axi_awvalid_i(wb_req_valid),
       .m_axi_awready_o(awready),
-      .m_axi_awid_i(wb_req.cookie[AXI_WID_W-1:0]),
+      .m_axi_awid_i(wb_req.cookie[TENANT_W-1:0]),
       .m_axi_awaddr_i(wb_req.addr),
       .m_axi_awlen_i(AXI_LEN_W'(wb_req.beats_m1)),
       .m_axi_awsize_i(AXI_SIZE_32B),
@@ -180,7 +187,7 @@ module tb_bt_cache;
       .m_axi_rlast_o(rlast)
   );
 
-  // The write port hands back the B with the cookie as the AXI ID
+  // The write port hands back the B with the cookie, here used as the AXI ID
   assign wb_req_ready = awready;
   assign wb_beat_ready = wready;
   assign wb_rsp_valid = bvalid;
@@ -198,6 +205,8 @@ module tb_bt_cache;
   bit write_lock[int];
   bit access_lock[int];
   bit faulted[int];
+  int tenant_of[int];
+  int failed_fills[int];
   int recent_writes[$];
 
   // Client state
@@ -229,7 +238,8 @@ module tb_bt_cache;
   int unsigned probe_hits = 0;
   int unsigned walks_done = 0;
   int unsigned faulted_walks = 0;
-  int unsigned refusals_allowed = 0;
+  int unsigned refusals = 0;
+  int unsigned arounds = 0;
   int unsigned frees_done = 0;
   int unsigned drops_seen = 0;
   int unsigned lines_checked = 0;
@@ -237,10 +247,9 @@ module tb_bt_cache;
   int unsigned faults_seen = 0;
   int unsigned held_events = 0;
   int unsigned blocked_installs = 0;
-  int unsigned full_cycles = 0;
+  int unsigned stuck_reads = 0;
   int unsigned parks = 0;
   int unsigned under_miss = 0;
-  int unsigned ordered_copies = 0;
   int unsigned max_probe_latency = 0;
   int unsigned min_rsp_latency = 1000;
   int unsigned resets_done = 0;
@@ -287,8 +296,39 @@ module tb_bt_cache;
     end
   endfunction
 
-  // Sequences and their table slots
+  // Tenants of the directed sequences, chosen so that cases which need two tenants get them
+  function automatic int directed_tenant(int seq);
+    if (seq >= FillerSeqBase) return 0;
+    if ((seq >= FailedSeqBase) && (seq < FailedSeqBase + FailedTenants)) begin
+      return NUM_TENANTS - FailedTenants + (seq - FailedSeqBase);
+    end
+    case (seq)
+      10: return 1;
+      11: return 2;
+      12: return 3;
+      13: return 4;
+      14: return 5;
+      15: return 6;
+      16: return 7;
+      HealthySeq: return 3;
+      SecondFailedSeq: return NUM_TENANTS - FailedTenants;
+      default: return 7;
+    endcase
+  endfunction
+
+  function automatic bit tenant_faulted(int tenant);
+    foreach (faulted[q]) begin
+      if (tenant_of.exists(q) && (tenant_of[q] == tenant)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Sequences, their tenants and their table slots
   function automatic void adopt_seq(int seq, int slot, bit random_traffic);
+    if (!tenant_of.exists(seq)) begin
+      tenant_of[seq] = random_traffic ? $urandom_range(NUM_TENANTS - 1) : directed_tenant(seq);
+    end
+    seq_tenant[seq] = tenant_t'(tenant_of[seq]);
     slot_of[seq] = slot;
     owner_of_slot[slot] = seq;
     slot_freed_at.delete(slot);
@@ -341,6 +381,7 @@ module tb_bt_cache;
     write_lock.delete(seq);
     access_lock.delete(seq);
     faulted.delete(seq);
+    tenant_of.delete(seq);
   endfunction
 
   // Drop everything the engine forgets in a reset and start from fresh tables
@@ -370,8 +411,8 @@ module tb_bt_cache;
     foreach (directed_q[c]) directed_q[c].delete();
     aw_open.delete();
     expected_faults.delete();
-    error_fills   = 0;
-    err_responses = 0;
+    failed_fills.delete();
+    fill_keys.delete();
   endfunction
 
   // Client requests
@@ -451,10 +492,16 @@ module tb_bt_cache;
     if (cycle - a.start < min_rsp_latency) min_rsp_latency = int'(cycle - a.start);
     key = entry_key(a.seq, a.block);
     if (r.err) begin
+      int line;
+      line = line_key(a.seq, a.block / BT_LINE_ENTRIES);
       err_responses++;
-      if (err_responses > error_fills + refusals_allowed) begin
-        $error("client %0d: error response for seq %0d block %0d without a failed fill", c, a.seq,
-               a.block);
+      if (failed_fills.exists(line) && (failed_fills[line] != 0)) begin
+        failed_fills[line]--;
+      end else if (a.write && tenant_faulted(tenant_of[a.seq])) begin
+        refusals++;
+      end else begin
+        $error("client %0d: %s of seq %0d block %0d (tenant %0d) failed with no failed fill and no failed line of its tenant",
+               c, a.write ? "write" : "read", a.seq, a.block, tenant_of[a.seq]);
         errors++;
       end
     end else if (a.write) begin
@@ -542,20 +589,35 @@ module tb_bt_cache;
     answer = last_rsp[c];
   endtask
 
-  // Feed fill reads back as read-path words
+  // Feed fill reads back as read-path words, remembering the line of each
   rd_word_t fill_queue[$];
+  int fill_keys[$];
 
   initial begin
     forever begin
       @(posedge clk_i);
       if (!rst_ni) begin
         fill_queue.delete();
+        fill_keys.delete();
         fill_word_valid <= 1'b0;
         continue;
       end
+      if (fill_req_valid && fill_req_ready) begin
+        int slot;
+        slot = int'((fill_req.addr - TableBase) >> 12);
+        fill_keys.push_back(owner_of_slot.exists(slot) ?
+                            line_key(owner_of_slot[slot], int'(fill_req.addr[11:5])) : -1);
+      end
       if (fill_word_valid && fill_word_ready) begin
-        if (fill_queue[0].err) error_fills++;
+        if (fill_queue[0].err) begin
+          error_fills++;
+          if (fill_keys[0] >= 0) begin
+            if (!failed_fills.exists(fill_keys[0])) failed_fills[fill_keys[0]] = 0;
+            failed_fills[fill_keys[0]]++;
+          end
+        end
         void'(fill_queue.pop_front());
+        void'(fill_keys.pop_front());
       end
       if (rvalid) begin
         rd_word_t word;
@@ -668,8 +730,10 @@ module tb_bt_cache;
 
       if (u_dut.c_valid_q && u_dut.c_q.install_blocked) blocked_installs++;
       if (u_dut.c_valid_q && u_dut.c_q.park) parks++;
-      if (!u_dut.buffer_free_any) full_cycles++;
-      if (u_dut.u_wb.alloc_valid_i && u_dut.u_wb.alloc_blocked) ordered_copies++;
+      if (u_dut.c_valid_q && u_dut.c_q.around) arounds++;
+      if (u_dut.b_valid_q && (u_dut.b_op_q.kind == u_dut.KIND_INSTALL) && !u_dut.b_op_q.write &&
+          !u_dut.miss_err_q && !u_dut.miss_cancel_q && u_dut.victim_stuck)
+        stuck_reads++;
     end
   end
 
@@ -1130,8 +1194,8 @@ module tb_bt_cache;
     $display("PASS tb_bt_cache: slot reuse");
   endtask
 
-  // Directed case: dirty evictions fill the buffer, the next one waits, hits go on
-  task automatic test_full_buffer();
+  // Directed case: a tenant's second dirty eviction waits for its first, hits go on
+  task automatic test_own_entry();
     int set;
     int seqs[$];
     int lines[$];
@@ -1149,18 +1213,18 @@ module tb_bt_cache;
     set = 41;
     other_seq = FillerSeqBase;
     other_line = 3;
-    $display("tb_bt_cache: full write-back buffer");
+    $display("tb_bt_cache: own entry, the second eviction of one tenant waits");
     access (1, 1'b1, 1'b1, other_seq, other_line * BT_LINE_ENTRIES, page_t'($urandom), answer);
     u_mem.set_backpressure(0, 100, 0);
-    for (int k = 0; k < BT_WAYS + 8; k++) begin
+    for (int k = 0; k < BT_WAYS + 1; k++) begin
       next_filler(set, fseq, fline);
       seqs.push_back(fseq);
       lines.push_back(fline);
       access (0, 1'b1, 1'b1, fseq, fline * BT_LINE_ENTRIES + 1, page_t'($urandom), answer);
     end
     idle(4);
-    if (u_dut.buffer_free_any) begin
-      $error("full buffer: eight dirty evictions left an entry free");
+    if (!u_dut.buffer_busy[0] || ($countones(u_dut.buffer_busy) != 1)) begin
+      $error("own entry: buffer entries %b after one dirty eviction of tenant 0", u_dut.buffer_busy);
       errors++;
     end
     next_filler(set, fseq, fline);
@@ -1172,14 +1236,14 @@ module tb_bt_cache;
       access (1, 1'b0, 1'b0, other_seq, other_line * BT_LINE_ENTRIES, '0, answer);
     end
     probe_line(1'b0, other_seq, other_line, hit, data, latency, ok);
-    check_line("full buffer probe", other_seq, other_line, data);
+    check_line("own entry probe", other_seq, other_line, data);
     idle(200);
     if (completed_tag[0] == tag) begin
-      $error("full buffer: a dirty eviction went ahead with the buffer full");
+      $error("own entry: a second dirty eviction of tenant 0 went ahead before the first B");
       errors++;
     end
     if (responses - hits_before != 20) begin
-      $error("full buffer: hits of the other client stalled behind the waiting miss");
+      $error("own entry: hits of the other client stalled behind the waiting miss");
       errors++;
     end
     u_mem.set_backpressure(0, 0, 0);
@@ -1187,7 +1251,71 @@ module tb_bt_cache;
     foreach (seqs[k]) begin
       access (1, 1'b0, 1'b0, seqs[k], lines[k] * BT_LINE_ENTRIES + 1, '0, answer);
     end
-    $display("PASS tb_bt_cache: full buffer");
+    drain_write_backs();
+    $display("PASS tb_bt_cache: own entry");
+  endtask
+
+  // Directed case: a write whose victim's tenant has its entry in use goes around the cache
+  task automatic test_write_around();
+    int set;
+    int seq;
+    int line;
+    int fseq;
+    int fline;
+    int arounds_before;
+    int tag;
+    page_t value;
+    bit hit;
+    bit ok;
+    line_data_t data;
+    int latency;
+    bt_rsp_t answer;
+    set = 42;
+    seq = 18;
+    $display("tb_bt_cache: write around the cache past another tenant's entry");
+    adopt_seq(seq, 108, 1'b0);
+    u_mem.set_backpressure(0, 100, 0);
+    for (int k = 0; k < BT_WAYS + 1; k++) begin
+      next_filler(set, fseq, fline);
+      access (0, 1'b1, 1'b1, fseq, fline * BT_LINE_ENTRIES + 2, page_t'($urandom), answer);
+    end
+    idle(4);
+    if (!u_dut.buffer_busy[0]) begin
+      $error("write around: tenant 0 has no write-back open");
+      errors++;
+    end
+
+    // Write a line of another tenant in the same set: answered at once, not installed
+    line = (set ^ seq) & SetMask;
+    value = page_t'($urandom);
+    arounds_before = arounds;
+    tag = queue_access(1, 1'b1, 1'b1, seq, line * BT_LINE_ENTRIES + 9, value);
+    for (int i = 0; (i < DirectedWait) && (completed_tag[1] != tag); i++) idle(1);
+    if (completed_tag[1] != tag) begin
+      $error("write around: the write waited for another tenant's write-back");
+      errors++;
+      u_mem.set_backpressure(0, 0, 0);
+      wait (completed_tag[1] == tag);
+    end else if (last_rsp[1].err || (arounds == arounds_before)) begin
+      $error("write around: err %0d, %0d writes around the cache", last_rsp[1].err,
+             arounds - arounds_before);
+      errors++;
+    end
+    probe_line(1'b0, seq, line, hit, data, latency, ok);
+    if (!hit) begin
+      $error("write around: the written line is neither cached nor buffered");
+      errors++;
+    end
+    check_line("write around, probe", seq, line, data);
+    access (0, 1'b0, 1'b0, seq, line * BT_LINE_ENTRIES + 9, '0, answer);
+    if (answer.err || (answer.page !== value)) begin
+      $error("write around: read back %h, err %0d, wrote %h", answer.page, answer.err, value);
+      errors++;
+    end
+    u_mem.set_backpressure(0, 0, 0);
+    drain_write_backs();
+    check_line("write around, memory", seq, line, memory_line(seq, line));
+    $display("PASS tb_bt_cache: write around the cache");
   endtask
 
   // Directed case: failed write-back sets the fault, failed fill answers with an error
@@ -1281,84 +1409,135 @@ module tb_bt_cache;
     $display("PASS tb_bt_cache: write-back and fill errors");
   endtask
 
-  // Directed case: every buffer entry holds a failed line
-  task automatic test_failed_buffer();
-    int seq;
-    int slot;
+  // Directed case: failed lines of eight tenants, each in its own entry, fail no other tenant
+  task automatic test_failed_lines();
     int set;
-    int fseq;
-    int fline;
-    int dirty_seqs[$];
-    int dirty_lines[$];
+    int seq;
+    int line;
+    int victim_seqs[$];
+    int victim_lines[$];
     bit ok;
+    bit hit;
+    line_data_t data;
+    int latency;
     bt_rsp_t answer;
     line_data_t expected;
-    seq  = 17;
-    slot = 107;
-    set  = 40;
-    $display("tb_bt_cache: write-back buffer full of failed lines");
-    adopt_seq(seq, slot, 1'b0);
+    int failed_line[int];
+    set = 40;
+    $display("tb_bt_cache: failed lines of %0d tenants", FailedTenants);
+    for (int k = 0; k < FailedTenants; k++) begin
+      adopt_seq(FailedSeqBase + k, FailedSlotBase + k, 1'b0);
+    end
+    adopt_seq(HealthySeq, FailedSlotBase + FailedTenants, 1'b0);
+    adopt_seq(SecondFailedSeq, FailedSlotBase + FailedTenants + 1, 1'b0);
 
-    // Fill one set with dirty lines while the buffer has room
-    for (int w = 0; w < BT_WAYS; w++) begin
-      next_filler(set, fseq, fline);
-      access (0, 1'b1, 1'b1, fseq, fline * BT_LINE_ENTRIES, page_t'($urandom), answer);
-      dirty_seqs.push_back(fseq);
-      dirty_lines.push_back(fline);
+    // Fill one set with dirty lines of four of the tenants while their writes still succeed
+    for (int k = 0; k < BT_WAYS; k++) begin
+      seq  = FailedSeqBase + k;
+      line = (set ^ seq) & SetMask;
+      access (0, 1'b1, 1'b1, seq, line * BT_LINE_ENTRIES, page_t'($urandom), answer);
+      victim_seqs.push_back(seq);
+      victim_lines.push_back(line);
     end
 
-    // Fail eight write-backs of one table
-    u_mem.add_error_range(line_addr(slot, 0), line_addr(slot, Lines) - 1, AXI_RESP_SLVERR, 1'b0,
-                          1'b1);
-    for (int k = 0; k < 8; k++) begin
-      dirty_line(seq, 10 + k);
-      evict(seq, 10 + k, 1);
+    // Fail one write-back of every one of the eight tables
+    for (int k = 0; k < FailedTenants; k++) begin
+      seq = FailedSeqBase + k;
+      u_mem.add_error_range(line_addr(slot_of[seq], 0), line_addr(slot_of[seq], Lines) - 1,
+                            AXI_RESP_SLVERR, 1'b0, 1'b1);
+      line = 70 + k;
+      if (set_of(seq, line) == set) line++;
+      failed_line[seq] = line;
+      dirty_line(seq, line);
+      evict(seq, line, 1);
     end
     idle(200);
-    if (!u_dut.buffer_all_failed) begin
-      $error("failed buffer: eight failed write-backs did not fill the buffer");
-      errors++;
+    for (int k = 0; k < FailedTenants; k++) begin
+      if (!faulted.exists(FailedSeqBase + k)) begin
+        $error("failed lines: no fault for seq %0d", FailedSeqBase + k);
+        errors++;
+      end
     end
 
-    // Refuse a write that needs an entry, answer a read without installing it
-    next_filler(set, fseq, fline);
-    refusals_allowed++;
-    access (0, 1'b1, 1'b1, fseq, fline * BT_LINE_ENTRIES + 3, page_t'($urandom), answer);
-    if (!answer.err) begin
-      $error("failed buffer: a write that needs a buffer entry was not refused");
+    // Another tenant writes a line whose victim cannot leave: it goes around, not refused
+    line = (set ^ HealthySeq) & SetMask;
+    access (0, 1'b1, 1'b1, HealthySeq, line * BT_LINE_ENTRIES + 3, page_t'($urandom), answer);
+    if (answer.err) begin
+      $error("failed lines: a write of a tenant with no failed line was refused");
       errors++;
     end
-    next_filler(set, fseq, fline);
-    expected = memory_line(fseq, fline);
-    access (1, 1'b0, 1'b0, fseq, fline * BT_LINE_ENTRIES + 6, '0, answer);
+    line = ((set ^ HealthySeq) & SetMask) | BT_SETS;
+    expected = memory_line(HealthySeq, line);
+    access (1, 1'b0, 1'b0, HealthySeq, line * BT_LINE_ENTRIES + 6, '0, answer);
     if (answer.err || (answer.page !== expected[6*PAGE_W+:PAGE_W])) begin
-      $error("failed buffer: a read behind the full buffer gave %h, err %0d", answer.page,
+      $error("failed lines: a read past the stuck victims gave %h, err %0d", answer.page,
              answer.err);
       errors++;
     end
-    foreach (dirty_seqs[k]) begin
-      access (1, 1'b0, 1'b0, dirty_seqs[k], dirty_lines[k] * BT_LINE_ENTRIES, '0, answer);
-      check_line("failed buffer, dirty line", dirty_seqs[k], dirty_lines[k],
-                 {BT_LINE_ENTRIES{answer.page}});
+
+    // A tenant over its allowance has its own evicting write refused
+    line = (set ^ SecondFailedSeq) & SetMask;
+    access (0, 1'b1, 1'b1, SecondFailedSeq, line * BT_LINE_ENTRIES + 3, page_t'($urandom), answer);
+    if (!answer.err) begin
+      $error("failed lines: an evicting write of a tenant with a failed line was not refused");
+      errors++;
     end
 
-    // Walk and free the faulted table, then the write goes ahead
-    walk(seq, Lines, ok);
-    free_seq(seq, ok);
-    if (!ok) begin
-      $error("failed buffer: FREE of the faulted table did not finish");
+    // The failed lines still serve probes and fills, and the stuck dirty lines are intact
+    for (int k = 0; k < FailedTenants; k++) begin
+      seq = FailedSeqBase + k;
+      probe_line(1'b0, seq, failed_line[seq], hit, data, latency, ok);
+      if (!hit) begin
+        $error("failed lines: the failed line of seq %0d is gone", seq);
+        errors++;
+      end
+      check_line("failed lines, probe", seq, failed_line[seq], data);
+    end
+    seq = FailedSeqBase + FailedTenants - 1;
+    access (1, 1'b0, 1'b0, seq, failed_line[seq] * BT_LINE_ENTRIES + 5, '0, answer);
+    if (answer.err ||
+        (answer.page !== model_page[entry_key(seq, failed_line[seq] * BT_LINE_ENTRIES + 5)])) begin
+      $error("failed lines: a fill of a failed line gave %h, err %0d", answer.page, answer.err);
       errors++;
+    end
+    foreach (victim_seqs[k]) begin
+      access (1, 1'b0, 1'b0, victim_seqs[k], victim_lines[k] * BT_LINE_ENTRIES, '0, answer);
+      if (answer.page !== model_page[entry_key(victim_seqs[k], victim_lines[k] * BT_LINE_ENTRIES)])
+      begin
+        $error("failed lines: dirty line of seq %0d gave %h", victim_seqs[k], answer.page);
+        errors++;
+      end
+    end
+
+    // Walk and free the faulted table of that tenant, then its write goes ahead
+    walk(FailedSeqBase, Lines, ok);
+    free_seq(FailedSeqBase, ok);
+    if (!ok) begin
+      $error("failed lines: FREE of a faulted table did not finish");
+      errors++;
+    end
+    line = (set ^ SecondFailedSeq) & SetMask;
+    access (0, 1'b1, 1'b1, SecondFailedSeq, line * BT_LINE_ENTRIES + 3, page_t'($urandom), answer);
+    if (answer.err) begin
+      $error("failed lines: a write after the FREE of its tenant's faulted table was refused");
+      errors++;
+    end
+
+    // Free the other faulted tables
+    for (int k = 1; k < FailedTenants; k++) begin
+      walk(FailedSeqBase + k, Lines, ok);
+      free_seq(FailedSeqBase + k, ok);
+      if (!ok) begin
+        $error("failed lines: FREE of seq %0d did not finish", FailedSeqBase + k);
+        errors++;
+      end
     end
     u_mem.clear_errors();
-    access (0, 1'b1, 1'b0, fseq, fline * BT_LINE_ENTRIES + 3, page_t'($urandom), answer);
-    if (answer.err) begin
-      $error("failed buffer: a write after the FREE was refused");
-      errors++;
-    end
-    $display("PASS tb_bt_cache: write-back buffer full of failed lines");
+    drain_write_backs();
+    $display("PASS tb_bt_cache: failed lines of %0d tenants", FailedTenants);
   endtask
 
-  // Directed case: a line evicted again while its first write-back waits for the B
+  // Directed case: a line written again while its first write-back waits stays until that B
   task automatic test_second_copy();
     int seq;
     int line;
@@ -1384,6 +1563,7 @@ module tb_bt_cache;
       errors++;
     end
     wait_count(1'b1, line_key(seq, line), 0, "first B");
+    evict(seq, line, 1);
     wait_count(1'b1, line_key(seq, line), 1, "second B");
     check_line("second copy, memory", seq, line, memory_line(seq, line));
     drain_write_backs();
@@ -1571,17 +1751,20 @@ module tb_bt_cache;
     $display("tb_bt_cache: %0d write-backs, %0d faults, %0d held by a walk, %0d lines checked",
              write_backs, faults_seen, held_events, lines_checked);
     $display(
-        "tb_bt_cache: %0d blocked installs, %0d full-buffer cycles, %0d parked, %0d answered under a miss",
-        blocked_installs, full_cycles, parks, under_miss);
-    $display("tb_bt_cache: %0d second copies of a line queued behind the first", ordered_copies);
-    $display("tb_bt_cache: %0d walks of a table with a failed write-back", faulted_walks);
+        "tb_bt_cache: %0d blocked installs, %0d reads past a stuck victim, %0d parked, %0d answered under a miss",
+        blocked_installs, stuck_reads, parks, under_miss);
+    $display("tb_bt_cache: %0d writes around the cache, %0d writes refused for their own tenant",
+             arounds, refusals);
+    $display("tb_bt_cache: %0d walks of a table with a failed write-back, %0d failed fills",
+             faulted_walks, error_fills);
     if (u_mem.protocol_errors != 0) begin
       $display("FAIL tb_bt_cache: memory model saw %0d protocol errors", u_mem.protocol_errors);
       errors++;
     end
     if ((checked_reads < 1000) || (walks_done < 10) || (frees_done < 5) || (faults_seen < 2) ||
         (held_events < 1) || (blocked_installs < 1) || (parks < 1) || (under_miss < 100) ||
-        (drops_seen < 10) || (resets_done < 2) || (ordered_copies < 1) || (faulted_walks < 2)) begin
+        (drops_seen < 10) || (resets_done < 2) || (arounds < 2) || (refusals < 1) ||
+        (stuck_reads < 1) || (faulted_walks < 2)) begin
       $display("FAIL tb_bt_cache: traffic too thin to cover the cache");
       errors++;
     end
@@ -1608,9 +1791,10 @@ module tb_bt_cache;
     test_dr10();
     test_walk_hold();
     test_slot_reuse();
-    test_full_buffer();
+    test_own_entry();
+    test_write_around();
     test_errors();
-    test_failed_buffer();
+    test_failed_lines();
     test_invalidate_fill();
     test_second_copy();
     idle(50);
