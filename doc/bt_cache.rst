@@ -358,19 +358,21 @@ gave these figures.
    * - Figure
      - Seed 1
    * - Client responses (reads checked against the model)
-     - 8,110 (3,118)
+     - 7,662 (2,918)
    * - Shortest client response
      - 4 cycles
    * - Probes (hits), longest probe answer
-     - 13,059 (1,271), 3 cycles
+     - 15,188 (1,242), 3 cycles
    * - Walks (of a table with a failed write-back), frees, lines dropped by invalidation
-     - 77 (8), 22, 312
+     - 88 (8), 26, 295
    * - Write-backs, faults, B responses during a walk of their sequence
-     - 572, 18, 25
-   * - Installs that waited for a full buffer, cycles with the buffer full
-     - 9, 2,875
+     - 555, 17, 17
+   * - Installs that waited for their own tenant's entry, reads answered past a stuck victim
+     - 13, 73
+   * - Writes around the cache, writes refused for their own tenant's failed line
+     - 48, 2
    * - Requests parked behind a miss, responses given while another client's miss was out
-     - 686, 2,476
+     - 688, 2,440
 
 To check that the testbench finds faults, 27 one-line changes of the RTL were each run on seeds
 1 and 2: no hold, ``wb_pending_o`` that ignores sent or held entries, probes or fills that ignore
@@ -379,6 +381,10 @@ entry, victim line or fill address, missing fault pulses, held entries never rel
 entry held during any walk, no cancel of a fill on invalidation, and others. The testbench or an
 assertion failed on every one of them. Those changes were made before failed lines were kept and
 have not been repeated since. The checks of failed lines were seen to fail on the cache without
-them (a walk and a read of a faulted table returned the old line). No formal proof or coverage
+them (a walk and a read of a faulted table returned the old line). After each tenant got its own
+entry, four more changes were run on seed 1 in four states, and each failed the testbench: a
+write refused because another tenant's entry held a failed line, every tag naming tenant 0,
+failed lines not kept, and a write around the cache that buffers the RAM's data instead of the
+written line. No formal proof or coverage
 measurement has been run on the cache yet. The Murphi model of the cache, with failed lines, is
 described in the Protocol models document.

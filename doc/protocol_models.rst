@@ -24,7 +24,9 @@ of time. Each log, with its error trace, is kept beside the verifier.
 ``model/run.sh broken`` (or ``BROKEN=1 model/run.sh``) builds one copy of a model per rejected
 rule, with that constant set to false, and passes only if every copy finds a counterexample.
 
-These results were measured on the 8-core build machine while other jobs shared it.
+These results were measured on the 8-core build machine while other jobs shared it. The
+``bt_cache`` rows come from a run with the verifiers held to two cores, after each tenant got its
+own write-back entry.
 
 .. list-table::
    :header-rows: 1
@@ -40,9 +42,9 @@ These results were measured on the 8-core build machine while other jobs shared 
      - 94 s to 181 s
      - no error, every cover point reached
    * - ``bt_cache``
-     - 822,722
-     - 4,674,670
-     - 99 s to 257 s
+     - 617,269
+     - 3,300,533
+     - 131 s
      - no error, every cover point reached
    * - ``page_share`` with ``KEEP_COMMITTED_COW`` false
      - 26,781
@@ -55,23 +57,23 @@ These results were measured on the 8-core build machine while other jobs shared 
      - under 1 s
      - counts no longer equal references
    * - ``bt_cache`` with ``HOLD_WALKED_WRITEBACKS`` false
-     - 8,517
-     - 27,379
-     - under 1 s
+     - 7,070
+     - 18,732
+     - 1 s
      - a walk merges an old table line
    * - ``bt_cache`` with ``FREE_WAITS_FOR_WRITEBACKS`` false
-     - 190,420
-     - 837,560
-     - 2 s
-     - an update is lost
+     - 23,908
+     - 71,006
+     - 1 s
+     - a tenant's entry holds a line of a sequence that a FREE released
    * - ``bt_cache`` with ``WRITE_AROUND`` false
-     - @WA_STATES@
-     - @WA_RULES@
-     - @WA_TIME@
+     - 21,267
+     - 62,745
+     - 1 s
      - an update fails for another tenant's failed line
    * - ``bt_cache`` with ``KEEP_FAILED_WRITEBACKS`` false
-     - 208
-     - 564
+     - 587
+     - 1,412
      - under 1 s
      - an update is lost
 
