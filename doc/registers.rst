@@ -149,6 +149,13 @@ address bits 39 to 32 in its bits 7 to 0.
      - ``0x100``
      - [15:0] array cycles added to a tenant's deficit per unit of ``WEIGHT`` on each visit,
        1 to 65,535.
+   * - ``0x038``
+     - ``STINT``
+     - RW
+     - ``0x600``
+     - [15:0] least array cycles of a visit that needed a fill, 0 to 65,535. Cycles taken
+       beyond the tenant's deficit are carried as a negative deficit. 0 gives visits of one
+       quantum.
    * - ``0x040``
      - ``FAULT_COUNT``
      - RO

@@ -19,6 +19,7 @@
 #define YR_TABLE_SLOTS             0x028u
 #define YR_SOFTMAX_SCALE           0x030u
 #define YR_QUANTUM                 0x034u
+#define YR_STINT                   0x038u
 #define YR_FAULT_COUNT             0x040u
 #define YR_CMD_COUNT               0x044u
 #define YR_ERROR_COUNT             0x048u
@@ -88,6 +89,7 @@
 #define YR_TABLE_SLOTS_RESET       0x00000000u
 #define YR_SOFTMAX_SCALE_RESET     0x3DB504F3u
 #define YR_QUANTUM_RESET           0x00000100u
+#define YR_STINT_RESET             0x00000600u
 #define YR_FAULT_COUNT_RESET       0x00000000u
 #define YR_CMD_COUNT_RESET         0x00000000u
 #define YR_ERROR_COUNT_RESET       0x00000000u
@@ -141,6 +143,7 @@
 #define YR_TABLE_SLOTS_MASK        0x000007FFu
 #define YR_SOFTMAX_SCALE_MASK      0xFFFFFFFFu
 #define YR_QUANTUM_MASK            0x0000FFFFu
+#define YR_STINT_MASK              0x0000FFFFu
 #define YR_FAULT_COUNT_MASK        0xFFFFFFFFu
 #define YR_CMD_COUNT_MASK          0xFFFFFFFFu
 #define YR_ERROR_COUNT_MASK        0xFFFFFFFFu
@@ -208,6 +211,7 @@
 #define YR_RING_SIZE_MAX           4096u
 #define YR_WEIGHT_MAX              255u
 #define YR_QUANTUM_MAX             65535u
+#define YR_STINT_MAX               65535u
 #define YR_LIMIT_MAX               65536u
 #define YR_POOL_BASE_ALIGN         8192u
 #define YR_TABLE_BASE_ALIGN        4096u

@@ -43,6 +43,7 @@ const std::map<std::string, uint32_t> kGlobal = {
     {"TABLE_SLOTS", YR_TABLE_SLOTS},
     {"SOFTMAX_SCALE", YR_SOFTMAX_SCALE},
     {"QUANTUM", YR_QUANTUM},
+    {"STINT", YR_STINT},
     {"FAULT_COUNT", YR_FAULT_COUNT},
     {"CMD_COUNT", YR_CMD_COUNT},
     {"ERROR_COUNT", YR_ERROR_COUNT},

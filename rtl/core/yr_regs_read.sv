@@ -156,6 +156,7 @@ module yr_regs_read
       REG_TABLE_SLOTS: rdata_d = word_t'(cfg_i.table_slots);
       REG_SOFTMAX_SCALE: rdata_d = cfg_i.softmax_scale;
       REG_QUANTUM: rdata_d = word_t'(cfg_i.quantum);
+      REG_STINT: rdata_d = word_t'(cfg_i.stint);
       REG_FAULT_COUNT: rdata_d = counter_q[CNT_FAULT];
       REG_CMD_COUNT: rdata_d = counter_q[CNT_CMD];
       REG_ERROR_COUNT: rdata_d = counter_q[CNT_ERROR];

@@ -206,6 +206,7 @@ module yr_regs_write
       REG_TABLE_SLOTS: wr_legal_d = !locked && value <= MAX_SLOTS;
       REG_SOFTMAX_SCALE: wr_legal_d = value[SCALE_EXP_LSB+:SCALE_EXP_W] != '1;
       REG_QUANTUM: wr_legal_d = value[AXIL_DATA_W-1:QUANTUM_W] == '0 && value != '0;
+      REG_STINT: wr_legal_d = value[AXIL_DATA_W-1:STINT_W] == '0;
       REG_DBG_PAGE: begin
         wr_legal_d = dbg_state_q == DBG_IDLE && value < word_t'(cfg_q.pool_pages);
       end
@@ -305,6 +306,7 @@ module yr_regs_write
         REG_TABLE_SLOTS: cfg_d.table_slots = value[TABLE_SLOTS_W-1:0];
         REG_SOFTMAX_SCALE: cfg_d.softmax_scale = value;
         REG_QUANTUM: cfg_d.quantum = value[QUANTUM_W-1:0];
+        REG_STINT: cfg_d.stint = value[STINT_W-1:0];
         REG_DBG_PAGE: begin
           dbg_page_d  = value[PAGE_W-1:0];
           dbg_count_d = '0;

@@ -10,6 +10,10 @@ module yr_sched
 
     // Settings
     input logic  [  QUANTUM_W-1:0]               quantum_i,
+    // Visit floor after a fill, taken up by the visit logic
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic  [    STINT_W-1:0]               stint_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic  [NUM_TENANTS-1:0][WEIGHT_W-1:0] weight_i,
     input addr_t [NUM_TENANTS-1:0]               save_base_i,
 

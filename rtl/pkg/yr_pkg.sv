@@ -458,6 +458,7 @@ package yr_pkg;
   localparam int unsigned RING_SIZE_W = RING_IDX_W + 1;
   localparam int unsigned WEIGHT_W = 8;
   localparam int unsigned QUANTUM_W = 16;
+  localparam int unsigned STINT_W = 16;
 
   typedef logic [POOL_PAGES_W-1:0] page_count_t;
   typedef logic [RING_SIZE_W-1:0] ring_size_t;
@@ -470,6 +471,7 @@ package yr_pkg;
     logic [TABLE_SLOTS_W-1:0] table_slots;
     logic [FP32_W-1:0]        softmax_scale;
     logic [QUANTUM_W-1:0]     quantum;
+    logic [STINT_W-1:0]       stint;
   } regs_cfg_t;
 
   typedef struct packed {

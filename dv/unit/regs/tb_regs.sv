@@ -232,6 +232,7 @@ module tb_regs;
       add("TABLE_SLOTS", SCOPE_GLOBAL, 'h028, 0, 'h7ff, ACCESS_RW);
       add("SOFTMAX_SCALE", SCOPE_GLOBAL, 'h030, 'h3db5_04f3, 'hffff_ffff, ACCESS_RW);
       add("QUANTUM", SCOPE_GLOBAL, 'h034, 256, 'hffff, ACCESS_RW);
+      add("STINT", SCOPE_GLOBAL, 'h038, 1536, 'hffff, ACCESS_RW);
       add("FAULT_COUNT", SCOPE_GLOBAL, 'h040, 0, 'hffff_ffff, ACCESS_RO);
       add("CMD_COUNT", SCOPE_GLOBAL, 'h044, 0, 'hffff_ffff, ACCESS_RO);
       add("ERROR_COUNT", SCOPE_GLOBAL, 'h048, 0, 'hffff_ffff, ACCESS_RO);
@@ -392,6 +393,7 @@ module tb_regs;
         "TABLE_SLOTS": ok = !enabled && data <= 1024;
         "SOFTMAX_SCALE": ok = ((data >> 23) & 'hff) != 'hff;
         "QUANTUM": ok = data >= 1 && data <= 65535;
+        "STINT": ok = data <= 65535;
         "DBG_PAGE": ok = !dbg_pending && data < get("POOL_PAGES");
         "SQ_BASE_LO": ok = !ring_on && data % 64 == 0;
         "SQ_BASE_HI": ok = !ring_on && data <= 255;
@@ -506,6 +508,7 @@ module tb_regs;
       c.table_slots = TABLE_SLOTS_W'(get("TABLE_SLOTS"));
       c.softmax_scale = get("SOFTMAX_SCALE");
       c.quantum = QUANTUM_W'(get("QUANTUM"));
+      c.stint = STINT_W'(get("STINT"));
       return c;
     endfunction
 
@@ -579,6 +582,7 @@ module tb_regs;
         "TABLE_SLOTS": return pick(0, 1024);
         "SOFTMAX_SCALE": return ((data >> 23) & 'hff) == 'hff ? data & ~32'h4000_0000 : data;
         "QUANTUM": return pick(1, 65535);
+        "STINT": return pick(0, 65535);
         "DBG_PAGE": return pick(0, get("POOL_PAGES") - 1);
         "SQ_SIZE", "CQ_SIZE": return $urandom_range(0, 5) == 0 ? 0 : 1 << pick(1, 12);
         "WEIGHT": return pick(1, 255);
@@ -1118,6 +1122,7 @@ module tb_regs;
             "RING_SIZE_MAX",
             "WEIGHT_MAX",
             "QUANTUM_MAX",
+            "STINT_MAX",
             "LIMIT_MAX",
             "POOL_BASE_ALIGN",
             "TABLE_BASE_ALIGN",
@@ -1147,6 +1152,7 @@ module tb_regs;
             2,
             4096,
             255,
+            65535,
             65535,
             65536,
             8192,
@@ -1195,7 +1201,6 @@ module tb_regs;
       int unsigned holes[$] = '{
           'h01c,
           'h02c,
-          'h038,
           'h03c,
           'h058,
           'h05c,
@@ -1354,6 +1359,9 @@ module tb_regs;
       expect_write("QUANTUM", 0, 0, 1'b0);
       expect_write("QUANTUM", 0, 65536, 1'b0);
       expect_write("QUANTUM", 0, 65535, 1'b1);
+      expect_write("STINT", 0, 65536, 1'b0);
+      expect_write("STINT", 0, 0, 1'b1);
+      expect_write("STINT", 0, 65535, 1'b1);
       expect_write("SOFTMAX_SCALE", 0, 32'h7f80_0000, 1'b0);
       expect_write("SOFTMAX_SCALE", 0, 32'h7fc0_0000, 1'b0);
       expect_write("SOFTMAX_SCALE", 0, 32'hff80_0001, 1'b0);

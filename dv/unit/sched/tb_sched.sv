@@ -293,6 +293,7 @@ module tb_sched;
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .quantum_i              (quantum),
+      .stint_i                (16'd1536),
       .weight_i               (weight),
       .save_base_i            (save_base),
       .cmd_valid_i            (cmd_valid),
