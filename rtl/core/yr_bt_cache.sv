@@ -11,7 +11,7 @@ module yr_bt_cache
     input logic rst_ni,
 
     // Settings and the tenant of every sequence
-    input addr_t                    table_base_i,
+    input addr_t                  table_base_i,
     input tenant_t [NUM_SEQS-1:0] seq_tenant_i,
 
     // Entry reads and writes, one in flight per client
@@ -597,7 +597,7 @@ module yr_bt_cache
 
   always_ff @(posedge clk_i) begin
     if ((miss_state_q == MISS_IDLE) && c_valid_q && c_q.start_miss) begin
-      miss_op_q   <= c_q.op;
+      miss_op_q <= c_q.op;
       miss_tenant_q <= seq_tenant_i[c_q.op.seq];
       fill_addr_q <= table_base_i + addr_t'({c_q.op.slot, c_q.op.line, OffsetW'(0)});
       if (c_q.from_buffer) begin

@@ -111,8 +111,7 @@ module yr_bt_cache_wb
       walk_owned[i] = walk_active_i && (seq_q[i] == walk_seq_i);
       search_match[i] = used[i] && newest_q[i] && (seq_q[i] == search_seq_i) &&
                         (line_q[i] == search_line_i);
-      alloc_match[i] = used[i] && (seq_q[i] == alloc_seq_i) &&
-                       (line_q[i] == alloc_line_i);
+      alloc_match[i] = used[i] && (seq_q[i] == alloc_seq_i) && (line_q[i] == alloc_line_i);
       sendable[i] = (state_q[i] == ENTRY_WAIT);
       responded[i] = wb_rsp_valid_i && (rsp_index == index_t'(i));
       query_match[i] = used[i] && (seq_q[i] == query_seq_i);

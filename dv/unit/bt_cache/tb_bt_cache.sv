@@ -500,8 +500,9 @@ module tb_bt_cache;
       end else if (a.write && tenant_faulted(tenant_of[a.seq])) begin
         refusals++;
       end else begin
-        $error("client %0d: %s of seq %0d block %0d (tenant %0d) failed with no failed fill and no failed line of its tenant",
-               c, a.write ? "write" : "read", a.seq, a.block, tenant_of[a.seq]);
+        $error(
+            "client %0d: %s of seq %0d block %0d (tenant %0d) failed with no failed fill and no failed line of its tenant",
+            c, a.write ? "write" : "read", a.seq, a.block, tenant_of[a.seq]);
         errors++;
       end
     end else if (a.write) begin
@@ -605,8 +606,8 @@ module tb_bt_cache;
       if (fill_req_valid && fill_req_ready) begin
         int slot;
         slot = int'((fill_req.addr - TableBase) >> 12);
-        fill_keys.push_back(owner_of_slot.exists(slot) ?
-                            line_key(owner_of_slot[slot], int'(fill_req.addr[11:5])) : -1);
+        fill_keys.push_back(owner_of_slot.exists(slot) ? line_key(
+                            owner_of_slot[slot], int'(fill_req.addr[11:5])) : -1);
       end
       if (fill_word_valid && fill_word_ready) begin
         if (fill_queue[0].err) begin
@@ -1224,7 +1225,8 @@ module tb_bt_cache;
     end
     idle(4);
     if (!u_dut.buffer_busy[0] || ($countones(u_dut.buffer_busy) != 1)) begin
-      $error("own entry: buffer entries %b after one dirty eviction of tenant 0", u_dut.buffer_busy);
+      $error("own entry: buffer entries %b after one dirty eviction of tenant 0",
+             u_dut.buffer_busy);
       errors++;
     end
     next_filler(set, fseq, fline);
@@ -1495,15 +1497,17 @@ module tb_bt_cache;
     end
     seq = FailedSeqBase + FailedTenants - 1;
     access (1, 1'b0, 1'b0, seq, failed_line[seq] * BT_LINE_ENTRIES + 5, '0, answer);
-    if (answer.err ||
-        (answer.page !== model_page[entry_key(seq, failed_line[seq] * BT_LINE_ENTRIES + 5)])) begin
+    if (answer.err || (answer.page !== model_page[entry_key(
+            seq, failed_line[seq]*BT_LINE_ENTRIES+5
+        )])) begin
       $error("failed lines: a fill of a failed line gave %h, err %0d", answer.page, answer.err);
       errors++;
     end
     foreach (victim_seqs[k]) begin
       access (1, 1'b0, 1'b0, victim_seqs[k], victim_lines[k] * BT_LINE_ENTRIES, '0, answer);
-      if (answer.page !== model_page[entry_key(victim_seqs[k], victim_lines[k] * BT_LINE_ENTRIES)])
-      begin
+      if (answer.page !== model_page[entry_key(
+              victim_seqs[k], victim_lines[k]*BT_LINE_ENTRIES
+          )]) begin
         $error("failed lines: dirty line of seq %0d gave %h", victim_seqs[k], answer.page);
         errors++;
       end
