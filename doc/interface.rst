@@ -29,9 +29,9 @@ The block has one clock and one reset. Every other port belongs to one of the tw
      - 1
      - Asynchronous reset, active low, synchronized on deassertion inside the block
    * - ``m_axi_aw{valid,ready}``, ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen``,
-       ``m_axi_awsize``, ``m_axi_awburst``
+       ``m_axi_awsize``, ``m_axi_awburst``, ``m_axi_awprot``, ``m_axi_awcache``, ``m_axi_awqos``
      - out (ready in)
-     - 3, 40, 8, 3, 2
+     - 3, 40, 8, 3, 2, 3, 4, 4
      - AXI4 write address
    * - ``m_axi_w{valid,ready}``, ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``
      - out (ready in)
@@ -42,9 +42,9 @@ The block has one clock and one reset. Every other port belongs to one of the tw
      - 3, 2
      - AXI4 write response
    * - ``m_axi_ar{valid,ready}``, ``m_axi_arid``, ``m_axi_araddr``, ``m_axi_arlen``,
-       ``m_axi_arsize``, ``m_axi_arburst``
+       ``m_axi_arsize``, ``m_axi_arburst``, ``m_axi_arprot``, ``m_axi_arcache``, ``m_axi_arqos``
      - out (ready in)
-     - 4, 40, 8, 3, 2
+     - 4, 40, 8, 3, 2, 3, 4, 4
      - AXI4 read address
    * - ``m_axi_r{valid,ready}``, ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``
      - in (ready out)
@@ -79,6 +79,55 @@ that never cross a 4 KiB boundary. Reads use 16 IDs and writes 8 IDs. A read ID 
 reused only after its last R beat or its B response. R beats of different IDs may interleave.
 ``m_axi_rready_o`` and ``m_axi_bready_o`` are held high outside reset, so the memory must accept
 that its responses are never back-pressured. Write data follows the order of the write addresses.
+
+Access attributes
+~~~~~~~~~~~~~~~~~
+
+Every burst on the manager port carries protection, cache and QoS attributes on ``awprot``,
+``awcache`` and ``awqos`` or ``arprot``, ``arcache`` and ``arqos``. They are part of the address
+payload and are stable while its valid is high. The engine sorts its accesses into five classes,
+and each class takes its attributes from a register of its own, so that a memory firewall or an
+interconnect can tell them apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Class
+     - Register
+     - Accesses
+   * - OPERAND
+     - ``ATTR_OPERAND``
+     - Tenant operands and KV pages: APPEND ``k`` and ``v`` reads, page row writes and
+       copy-on-write copies, ACCEPT row moves, TREE ``par`` and ``q`` reads at setup and at a
+       fill, ``kn`` and ``vn`` reads for draft rows and for the stream's tree tokens, the
+       stream's prefix page reads, and ``out`` writes
+   * - TABLE
+     - ``ATTR_TABLE``
+     - Block-table cache fills and write-backs, FORK and FREE table walk reads, FORK child table
+       writes
+   * - SAVE
+     - ``ATTR_SAVE``
+     - Spill writes and the fill's reads of the save area
+   * - RING
+     - ``ATTR_RING``
+     - Descriptor reads
+   * - CPL
+     - ``ATTR_CPL``
+     - Completion writes and MSI writes
+
+A burst carries the PROT and CACHE fields of its class. It carries the QOS field of its class as
+well, except for three kinds of read, which carry the QOS field of ``ATTR_URGENT``: FORK table
+walk reads, FREE table walk reads, and the ``par`` and ``q`` reads of a new job's setup. The
+``par`` and ``q`` reads of a fill are not urgent. The reset values give table walks and job setup
+a higher QoS than the stream, mark the engine's own structures privileged and tenant operands
+unprivileged, and mark every access non-secure, data, bufferable and modifiable.
+
+A burst takes the register values that are in effect in the first cycle of its address valid, and
+keeps them until its handshake. A burst whose address valid rises before the AW handshake of an
+AXI4-Lite write to one of these registers carries the old value, and one whose address valid
+rises after that write's B response carries the new value. For a burst in between, either value
+may appear. The registers can be written at any time.
 
 The AXI4-Lite port serves the host driver and the tenants. Bit 0 of ``s_axil_awprot_i`` and
 ``s_axil_arprot_i`` marks a privileged access. The global block and the tenant blocks take only

@@ -337,10 +337,11 @@ Weaknesses
 ----------
 
 * The block-table cache gives each tenant one write-back buffer entry, so a tenant has one table
-  write-back open at a time. A second eviction of its modified lines waits for the first B
-  (about one write latency), and every miss of the cache waits behind it, because the cache keeps
-  one miss at a time. Evictions of table lines are rare beside the stream, and no figure of
-  ``make perf`` was measured with and without this rule.
+  write-back open at a time. A second write of the tenant that must evict one of its modified
+  lines waits for the first B (about one write latency), or until the walk ends while a FORK or
+  FREE walks the sequence of that entry. Every miss of the cache, also another tenant's, waits
+  behind it, because the cache keeps one miss at a time. Evictions of table lines are rare beside
+  the stream, and no figure of ``make perf`` was measured with and without this rule.
 * While a tenant holds a failed table line, its modified lines stay in the cache. A set full of
   them is of no use to other tenants, whose writes there go around the cache and whose reads
   there are not installed. Software is expected to free a faulted sequence soon. The cache unit
@@ -361,10 +362,6 @@ Weaknesses
   walk and release its own draft pages when the walk fails, but that has not been built.
   ``free_walk_tree_abort`` shows this outcome at the ports, with the walk's failure before the
   job's and with both about together, and the reference model follows it.
-* The manager port has no AxPROT or AxCACHE outputs, and the Interface specification gives no
-  values for them, so the interconnect must tie them to constants. Every access then carries the
-  same attributes, tenant operands and the engine's own block tables and save areas alike, and a
-  memory firewall cannot tell them apart. This follows from the port list and was not probed.
 
 Verification not done yet
 -------------------------

@@ -57,14 +57,15 @@ Units and files
      - Job table, contexts, DRR, spill and fill, page requests, setup and finalization
    * - KV fetch
      - ``yr_kv_fetch``, ``yr_rd_path``
-     - Page gather, owner check, page tickets, all AXI reads and the reorder buffer
+     - Page gather, owner check, page tickets, all AXI reads, their access attributes and the
+       reorder buffer
    * - Arrays
      - ``yr_qk_array``, ``yr_softmax``, ``yr_pv_array``
      - Scores, online softmax, accumulation, normalization, output rows, and the per-context Q,
        mask, statistics and accumulator storage
    * - AXI write port
      - ``yr_axi_wr``
-     - Write tags, priority among write clients, B routing
+     - Write tags, priority among write clients, B routing, access attributes of AW
 
 Interfaces
 ----------

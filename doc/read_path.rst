@@ -37,6 +37,10 @@ Ports
      - in
      - 6 x ``rd_req_t``
      - Burst address and length in beats minus one
+   * - ``req_sel_i``
+     - in
+     - 6 x ``access_sel_t``
+     - Access class of the request and its urgent flag, held with ``req_i``
    * - ``word_o``
      - out
      - ``rd_word_t``
@@ -57,10 +61,14 @@ Ports
      - out
      - 5
      - Tags held by the stream
+   * - ``attr_cfg_i``
+     - in
+     - ``axi_attr_cfg_t``
+     - PROT, CACHE and QOS of each access class, and the urgent QOS, from the registers
    * - ``m_axi_ar*``
      - out (ready in)
-     - 4, 40, 8, 3, 2
-     - AR channel: ID, address, length, size (32 bytes), burst (INCR)
+     - 4, 40, 8, 3, 2, 3, 4, 4
+     - AR channel: ID, address, length, size (32 bytes), burst (INCR), prot, cache, QoS
    * - ``m_axi_r*``
      - in (ready out)
      - 4, 256, 2, 1
@@ -75,6 +83,13 @@ a 4 KiB boundary, and assertions check both rules. A request is accepted in a cy
 the next cycle if the AR channel is free. At most one request is accepted per cycle. The AR outputs
 come straight from flops with a skid register behind them, so ARREADY never reaches
 ``req_ready_o`` combinationally.
+
+Each request names its access class and whether it is urgent in ``req_sel_i``. The KV fetch unit
+names the stream's own requests OPERAND and not urgent, and the engine names the class of the
+other clients, taking the loader's from its own output. The AR register carries the class to the
+bus. ``yr_axi_attr`` looks the class up in ``attr_cfg_i`` in the first cycle of ARVALID, replaces
+the QOS field with the urgent QOS for an urgent request, and holds the result until the
+handshake, because a register write may land while the address waits.
 
 The stream client (``RD_STREAM``) must issue its bursts in pairs: a K burst followed by a V burst
 of the same length. A pair covers up to 8 token rows (64 beats each).
@@ -314,7 +329,11 @@ spread over 300 to 700 cycles, with interleaved beats and with whole bursts in r
 watchdog ends the run after 20,000 cycles without progress, and the random phases must reach each
 of these cases at least once: the stream at 12 tags, the stream at 9 tags under hold, a stream
 grant by turn, all 16 tags busy, a word with an error, interleaved beats and the stream held back
-by its credit.
+by its credit. Every request also gets a random class and urgent flag, and the attribute settings
+change every 1 to 60 cycles. In every cycle of ARVALID the testbench compares PROT, CACHE and QOS
+with its own lookup of the request's class in the settings of the burst's first ARVALID cycle.
+The random phases must change the settings at least once under a waiting AR and issue an urgent
+burst.
 
 Assertions in the RTL check request and output handshakes, that only free tags are granted and only
 busy tags freed, that every R beat names an outstanding tag, that RLAST comes exactly on the

@@ -199,6 +199,42 @@ address bits 39 to 32 in its bits 7 to 0.
      - RO
      - 0
      - [7:0] ``COUNT``, [11:8] ``OWNER`` and [31] ``DONE`` of the last ``DBG_PAGE`` read.
+   * - ``0x070``
+     - ``ATTR_OPERAND``
+     - RW
+     - ``0x32``
+     - [2:0] ``PROT``, [7:4] ``CACHE`` and [11:8] ``QOS`` of every access to tenant operands
+       and KV pages. The reset value marks them unprivileged, non-secure data, with CACHE 0011
+       and QOS 0.
+   * - ``0x074``
+     - ``ATTR_TABLE``
+     - RW
+     - ``0x33``
+     - Fields as ``ATTR_OPERAND``, for block-table cache fills and write-backs, FORK and FREE
+       table walk reads and FORK child table writes. The reset value marks them privileged,
+       non-secure data, with CACHE 0011 and QOS 0.
+   * - ``0x078``
+     - ``ATTR_SAVE``
+     - RW
+     - ``0x33``
+     - Fields as ``ATTR_OPERAND``, for spill writes and fill reads of the save areas. Reset as
+       ``ATTR_TABLE``.
+   * - ``0x07C``
+     - ``ATTR_RING``
+     - RW
+     - ``0x33``
+     - Fields as ``ATTR_OPERAND``, for descriptor reads. Reset as ``ATTR_TABLE``.
+   * - ``0x080``
+     - ``ATTR_CPL``
+     - RW
+     - ``0x33``
+     - Fields as ``ATTR_OPERAND``, for completion and MSI writes. Reset as ``ATTR_TABLE``.
+   * - ``0x084``
+     - ``ATTR_URGENT``
+     - RW
+     - ``0x400``
+     - [11:8] ``QOS`` of FORK and FREE table walk reads and of the ``par`` and ``q`` reads of a
+       new job's setup, in place of their class's QOS. The reset value is 4.
 
 The six counters are 32 bits wide, count up by one per event and wrap from ``0xFFFF_FFFF`` to 0.
 Events that meet in one cycle are all counted in that cycle, so two faults in one cycle raise
@@ -211,6 +247,9 @@ sampled the event.
 To read a page's count, write its ID to ``DBG_PAGE`` and poll ``DBG_PAGE_INFO`` until ``DONE`` is
 1. The write clears ``DBG_PAGE_INFO`` to 0, and ``COUNT`` and ``OWNER`` are valid once ``DONE`` is
 set. The value is a snapshot and may be out of date as soon as it is read while the engine runs.
+
+You can write the six ``ATTR`` registers at any time, also while the engine runs. The Access
+attributes section of the Interface specification says which bursts take a new value.
 
 Tenant blocks
 ~~~~~~~~~~~~~

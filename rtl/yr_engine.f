@@ -34,6 +34,7 @@ rtl/fp/yr_fp_exp2_table.sv
 rtl/fp/yr_fp_recip.sv
 rtl/fp/yr_fp_recip_table.sv
 rtl/core/yr_adder_tree.sv
+rtl/core/yr_axi_attr.sv
 rtl/core/yr_axi_wr.sv
 rtl/core/yr_bt_cache.sv
 rtl/core/yr_bt_cache_tags.sv

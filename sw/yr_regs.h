@@ -28,6 +28,12 @@
 #define YR_FILL_COUNT              0x054u
 #define YR_DBG_PAGE                0x060u
 #define YR_DBG_PAGE_INFO           0x064u
+#define YR_ATTR_OPERAND            0x070u
+#define YR_ATTR_TABLE              0x074u
+#define YR_ATTR_SAVE               0x078u
+#define YR_ATTR_RING               0x07Cu
+#define YR_ATTR_CPL                0x080u
+#define YR_ATTR_URGENT             0x084u
 
 /* Tenant blocks, offsets from YR_TENANT(t) */
 #define YR_NUM_TENANTS             16u
@@ -98,6 +104,12 @@
 #define YR_FILL_COUNT_RESET        0x00000000u
 #define YR_DBG_PAGE_RESET          0x00000000u
 #define YR_DBG_PAGE_INFO_RESET     0x00000000u
+#define YR_ATTR_OPERAND_RESET      0x00000032u
+#define YR_ATTR_TABLE_RESET        0x00000033u
+#define YR_ATTR_SAVE_RESET         0x00000033u
+#define YR_ATTR_RING_RESET         0x00000033u
+#define YR_ATTR_CPL_RESET          0x00000033u
+#define YR_ATTR_URGENT_RESET       0x00000400u
 
 #define YR_SQ_BASE_LO_RESET        0x00000000u
 #define YR_SQ_BASE_HI_RESET        0x00000000u
@@ -152,6 +164,12 @@
 #define YR_FILL_COUNT_MASK         0xFFFFFFFFu
 #define YR_DBG_PAGE_MASK           0x0000FFFFu
 #define YR_DBG_PAGE_INFO_MASK      0x80000FFFu
+#define YR_ATTR_OPERAND_MASK       0x00000F77u
+#define YR_ATTR_TABLE_MASK         0x00000F77u
+#define YR_ATTR_SAVE_MASK          0x00000F77u
+#define YR_ATTR_RING_MASK          0x00000F77u
+#define YR_ATTR_CPL_MASK           0x00000F77u
+#define YR_ATTR_URGENT_MASK        0x00000F00u
 
 #define YR_SQ_BASE_LO_MASK         0xFFFFFFC0u
 #define YR_SQ_BASE_HI_MASK         0x000000FFu
@@ -195,6 +213,12 @@
 #define YR_DBG_PAGE_INFO_OWNER_SHIFT 8u
 #define YR_DBG_PAGE_INFO_OWNER_MASK  0x00000F00u
 #define YR_DBG_PAGE_INFO_DONE        0x80000000u
+#define YR_ATTR_PROT_SHIFT         0u
+#define YR_ATTR_PROT_MASK          0x00000007u
+#define YR_ATTR_CACHE_SHIFT        4u
+#define YR_ATTR_CACHE_MASK         0x000000F0u
+#define YR_ATTR_QOS_SHIFT          8u
+#define YR_ATTR_QOS_MASK           0x00000F00u
 #define YR_RING_CTRL_ENABLE        0x00000001u
 #define YR_RING_CTRL_CLEAR_HALT    0x00000002u
 #define YR_RING_STATUS_HALTED      0x00000001u

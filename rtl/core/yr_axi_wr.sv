@@ -8,22 +8,28 @@ module yr_axi_wr
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic     [NUM_WR_CLIENTS-1:0] req_valid_i,
-    input  wr_req_t                       req_i       [NUM_WR_CLIENTS],
-    output logic     [NUM_WR_CLIENTS-1:0] req_ready_o,
-    input  logic     [NUM_WR_CLIENTS-1:0] beat_valid_i,
-    input  wr_beat_t                      beat_i      [NUM_WR_CLIENTS],
-    output logic     [NUM_WR_CLIENTS-1:0] beat_ready_o,
-    output logic     [NUM_WR_CLIENTS-1:0] rsp_valid_o,
-    output wr_rsp_t                       rsp_o,
+    input  logic        [NUM_WR_CLIENTS-1:0] req_valid_i,
+    input  wr_req_t                          req_i       [NUM_WR_CLIENTS],
+    input  access_sel_t [NUM_WR_CLIENTS-1:0] req_sel_i,
+    output logic        [NUM_WR_CLIENTS-1:0] req_ready_o,
+    input  logic        [NUM_WR_CLIENTS-1:0] beat_valid_i,
+    input  wr_beat_t                         beat_i      [NUM_WR_CLIENTS],
+    output logic        [NUM_WR_CLIENTS-1:0] beat_ready_o,
+    output logic        [NUM_WR_CLIENTS-1:0] rsp_valid_o,
+    output wr_rsp_t                          rsp_o,
 
-    output logic                  m_axi_awvalid_o,
-    input  logic                  m_axi_awready_i,
-    output logic [ AXI_WID_W-1:0] m_axi_awid_o,
-    output logic [AXI_ADDR_W-1:0] m_axi_awaddr_o,
-    output logic [ AXI_LEN_W-1:0] m_axi_awlen_o,
-    output logic [           2:0] m_axi_awsize_o,
-    output logic [           1:0] m_axi_awburst_o,
+    input axi_attr_cfg_t attr_cfg_i,
+
+    output logic                   m_axi_awvalid_o,
+    input  logic                   m_axi_awready_i,
+    output logic [  AXI_WID_W-1:0] m_axi_awid_o,
+    output logic [ AXI_ADDR_W-1:0] m_axi_awaddr_o,
+    output logic [  AXI_LEN_W-1:0] m_axi_awlen_o,
+    output logic [            2:0] m_axi_awsize_o,
+    output logic [            1:0] m_axi_awburst_o,
+    output logic [ AXI_PROT_W-1:0] m_axi_awprot_o,
+    output logic [AXI_CACHE_W-1:0] m_axi_awcache_o,
+    output logic [  AXI_QOS_W-1:0] m_axi_awqos_o,
 
     output logic                  m_axi_wvalid_o,
     input  logic                  m_axi_wready_i,
@@ -50,6 +56,7 @@ module yr_axi_wr
     tag_t                 id;
     addr_t                addr;
     logic [AXI_LEN_W-1:0] len;
+    access_sel_t          sel;
   } aw_t;
 
   typedef struct packed {
@@ -98,6 +105,7 @@ module yr_axi_wr
   logic [ClientW-1:0] unused_client_idx;
   logic client_any;
   wr_req_t granted_req;
+  access_sel_t granted_sel;
   logic grant;
   logic aw_ready;
   logic order_ready;
@@ -115,9 +123,11 @@ module yr_axi_wr
 
   always_comb begin
     granted_req = '0;
+    granted_sel = '0;
     for (int c = 0; c < NUM_WR_CLIENTS; c++) begin
       if (client_gnt[c]) begin
         granted_req = granted_req | req_i[c];
+        granted_sel = granted_sel | req_sel_i[c];
       end
     end
   end
@@ -132,6 +142,7 @@ module yr_axi_wr
   assign aw_in.id   = free_tag;
   assign aw_in.addr = granted_req.addr;
   assign aw_in.len  = AXI_LEN_W'(granted_req.beats_m1);
+  assign aw_in.sel  = granted_sel;
 
   yr_skid #(
       .T(aw_t)
@@ -151,6 +162,18 @@ module yr_axi_wr
   assign m_axi_awlen_o = aw_out.len;
   assign m_axi_awsize_o = AXI_SIZE_32B;
   assign m_axi_awburst_o = AXI_BURST_INCR;
+
+  yr_axi_attr u_attr (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .cfg_i  (attr_cfg_i),
+      .valid_i(m_axi_awvalid_o),
+      .ready_i(m_axi_awready_i),
+      .sel_i  (aw_out.sel),
+      .prot_o (m_axi_awprot_o),
+      .cache_o(m_axi_awcache_o),
+      .qos_o  (m_axi_awqos_o)
+  );
 
   // Queue the W bursts in AW order
   order_t order_in;
@@ -342,7 +365,7 @@ module yr_axi_wr
     assign req_flat[c]  = req_i[c];
     assign beat_flat[c] = beat_i[c];
 
-    `YR_ASSERT_STABLE(req_stable_a, req_valid_i[c], req_ready_o[c], req_flat[c])
+    `YR_ASSERT_STABLE(req_stable_a, req_valid_i[c], req_ready_o[c], {req_flat[c], req_sel_i[c]})
     `YR_ASSERT_STABLE(beat_stable_a, beat_valid_i[c], beat_ready_o[c], beat_flat[c])
     `YR_ASSERT(beats_after_grant_a, (owed_q[c] != '0) |-> beat_valid_i[c])
     `YR_ASSERT(burst_in_page_a,
@@ -360,8 +383,9 @@ module yr_axi_wr
   `YR_ASSERT(grant_onehot_a, $onehot0(req_ready_o))
   `YR_ASSERT_NEVER(order_full_on_grant_a,
                    client_any && run_q && tag_available && aw_ready && !order_ready)
-  `YR_ASSERT_STABLE(aw_stable_a, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awid_o, m_axi_awaddr_o,
-                                                                    m_axi_awlen_o})
+  `YR_ASSERT_STABLE(aw_stable_a, m_axi_awvalid_o, m_axi_awready_i, {
+                    m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awprot_o, m_axi_awcache_o,
+                    m_axi_awqos_o})
   `YR_ASSERT_STABLE(w_stable_a, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wstrb_o,
                                                                  m_axi_wlast_o})
   `YR_ASSERT(b_id_outstanding_a, m_axi_bvalid_i |-> tag_outstanding[m_axi_bid_i])

@@ -16,6 +16,9 @@ module yr_engine
     output logic [ AXI_LEN_W-1:0] m_axi_awlen_o,
     output logic [           2:0] m_axi_awsize_o,
     output logic [           1:0] m_axi_awburst_o,
+    output logic [           2:0] m_axi_awprot_o,
+    output logic [           3:0] m_axi_awcache_o,
+    output logic [           3:0] m_axi_awqos_o,
     output logic                  m_axi_wvalid_o,
     input  logic                  m_axi_wready_i,
     output logic [AXI_DATA_W-1:0] m_axi_wdata_o,
@@ -32,6 +35,9 @@ module yr_engine
     output logic [ AXI_LEN_W-1:0] m_axi_arlen_o,
     output logic [           2:0] m_axi_arsize_o,
     output logic [           1:0] m_axi_arburst_o,
+    output logic [           2:0] m_axi_arprot_o,
+    output logic [           3:0] m_axi_arcache_o,
+    output logic [           3:0] m_axi_arqos_o,
     input  logic                  m_axi_rvalid_i,
     output logic                  m_axi_rready_o,
     input  logic [ AXI_RID_W-1:0] m_axi_rid_i,
@@ -201,6 +207,9 @@ module yr_engine
   logic [NUM_RD_CLIENTS-1:0] rd_word_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_RD_CLIENTS-1:0] rd_word_ready;
+  access_sel_t [NUM_RD_CLIENTS-1:0] rd_req_sel;
+  access_sel_t sched_rd_sel;
+  access_sel_t [NUM_WR_CLIENTS-1:0] wr_req_sel;
 
   // Write clients
   logic [NUM_WR_CLIENTS-1:0] wr_req_valid;
@@ -211,6 +220,24 @@ module yr_engine
   logic [NUM_WR_CLIENTS-1:0] wr_beat_ready;
   logic [NUM_WR_CLIENTS-1:0] wr_rsp_valid;
   wr_rsp_t wr_rsp;
+
+  // Name the access class of each client; the loader names its own
+  always_comb begin
+    rd_req_sel = '0;
+    rd_req_sel[RD_STREAM] = '{kind: ACCESS_OPERAND, urgent: 1'b0};
+    rd_req_sel[RD_SETUP] = sched_rd_sel;
+    rd_req_sel[RD_DESC] = '{kind: ACCESS_RING, urgent: 1'b0};
+    rd_req_sel[RD_CFILL] = '{kind: ACCESS_TABLE, urgent: 1'b0};
+    rd_req_sel[RD_WALK] = '{kind: ACCESS_TABLE, urgent: 1'b1};
+    rd_req_sel[RD_KVW] = '{kind: ACCESS_OPERAND, urgent: 1'b0};
+    wr_req_sel = '0;
+    wr_req_sel[WR_CPL] = '{kind: ACCESS_CPL, urgent: 1'b0};
+    wr_req_sel[WR_SPILL] = '{kind: ACCESS_SAVE, urgent: 1'b0};
+    wr_req_sel[WR_OUT] = '{kind: ACCESS_OPERAND, urgent: 1'b0};
+    wr_req_sel[WR_WB] = '{kind: ACCESS_TABLE, urgent: 1'b0};
+    wr_req_sel[WR_WALK] = '{kind: ACCESS_TABLE, urgent: 1'b0};
+    wr_req_sel[WR_KVW] = '{kind: ACCESS_OPERAND, urgent: 1'b0};
+  end
 
   // Command outcomes
   logic [NUM_DONE-1:0] done_valid;
@@ -775,6 +802,7 @@ module yr_engine
       .upd_ready_i            (upd_ready[UPD_SCHED]),
       .rd_req_valid_o         (rd_req_valid[RD_SETUP]),
       .rd_req_o               (rd_req[RD_SETUP]),
+      .rd_req_sel_o           (sched_rd_sel),
       .rd_req_ready_i         (rd_req_ready[RD_SETUP]),
       .rd_word_valid_i        (rd_word_valid[RD_SETUP]),
       .rd_word_i              (rd_word),
@@ -864,6 +892,7 @@ module yr_engine
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .pool_base_i      (cfg.pool_base),
+      .attr_cfg_i       (cfg.attr),
       .page_valid_i     (page_valid),
       .page_i           (page),
       .page_ready_o     (page_ready),
@@ -892,6 +921,7 @@ module yr_engine
       .cnt_rsp_ready_o  (single_cnt_rsp_ready[SINGLE_FETCH]),
       .rd_req_valid_i   (rd_req_valid),
       .rd_req_i         (rd_req),
+      .rd_req_sel_i     (rd_req_sel),
       .rd_req_ready_o   (rd_req_ready),
       .rd_word_o        (rd_word),
       .rd_word_valid_o  (rd_word_valid),
@@ -903,6 +933,9 @@ module yr_engine
       .m_axi_arlen_o    (m_axi_arlen_o),
       .m_axi_arsize_o   (m_axi_arsize_o),
       .m_axi_arburst_o  (m_axi_arburst_o),
+      .m_axi_arprot_o   (m_axi_arprot_o),
+      .m_axi_arcache_o  (m_axi_arcache_o),
+      .m_axi_arqos_o    (m_axi_arqos_o),
       .m_axi_rvalid_i   (m_axi_rvalid_i),
       .m_axi_rready_o   (m_axi_rready_o),
       .m_axi_rid_i      (m_axi_rid_i),
@@ -1021,12 +1054,14 @@ module yr_engine
       .rst_ni         (rst_n),
       .req_valid_i    (wr_req_valid),
       .req_i          (wr_req),
+      .req_sel_i      (wr_req_sel),
       .req_ready_o    (wr_req_ready),
       .beat_valid_i   (wr_beat_valid),
       .beat_i         (wr_beat),
       .beat_ready_o   (wr_beat_ready),
       .rsp_valid_o    (wr_rsp_valid),
       .rsp_o          (wr_rsp),
+      .attr_cfg_i     (cfg.attr),
       .m_axi_awvalid_o(m_axi_awvalid_o),
       .m_axi_awready_i(m_axi_awready_i),
       .m_axi_awid_o   (m_axi_awid_o),
@@ -1034,6 +1069,9 @@ module yr_engine
       .m_axi_awlen_o  (m_axi_awlen_o),
       .m_axi_awsize_o (m_axi_awsize_o),
       .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_awprot_o (m_axi_awprot_o),
+      .m_axi_awcache_o(m_axi_awcache_o),
+      .m_axi_awqos_o  (m_axi_awqos_o),
       .m_axi_wvalid_o (m_axi_wvalid_o),
       .m_axi_wready_i (m_axi_wready_i),
       .m_axi_wdata_o  (m_axi_wdata_o),

@@ -11,7 +11,8 @@ module yr_kv_fetch
     input logic rst_ni,
 
     // Settings
-    input addr_t pool_base_i,
+    input addr_t         pool_base_i,
+    input axi_attr_cfg_t attr_cfg_i,
 
     // Stream pages from the scheduler
     input  logic                                   page_valid_i,
@@ -51,27 +52,31 @@ module yr_kv_fetch
     output logic       cnt_rsp_ready_o,
 
     // Other read clients, indexed by rd_client_e (the stream entry is unused)
-    input  logic     [NUM_RD_CLIENTS-1:0] rd_req_valid_i,
-    input  rd_req_t  [NUM_RD_CLIENTS-1:0] rd_req_i,
-    output logic     [NUM_RD_CLIENTS-1:0] rd_req_ready_o,
-    output rd_word_t                      rd_word_o,
-    output logic     [NUM_RD_CLIENTS-1:0] rd_word_valid_o,
-    input  logic     [NUM_RD_CLIENTS-1:0] rd_word_ready_i,
+    input  logic        [NUM_RD_CLIENTS-1:0] rd_req_valid_i,
+    input  rd_req_t     [NUM_RD_CLIENTS-1:0] rd_req_i,
+    input  access_sel_t [NUM_RD_CLIENTS-1:0] rd_req_sel_i,
+    output logic        [NUM_RD_CLIENTS-1:0] rd_req_ready_o,
+    output rd_word_t                         rd_word_o,
+    output logic        [NUM_RD_CLIENTS-1:0] rd_word_valid_o,
+    input  logic        [NUM_RD_CLIENTS-1:0] rd_word_ready_i,
 
     // AXI4 read channels
-    output logic                  m_axi_arvalid_o,
-    input  logic                  m_axi_arready_i,
-    output logic [ AXI_RID_W-1:0] m_axi_arid_o,
-    output logic [AXI_ADDR_W-1:0] m_axi_araddr_o,
-    output logic [ AXI_LEN_W-1:0] m_axi_arlen_o,
-    output logic [           2:0] m_axi_arsize_o,
-    output logic [           1:0] m_axi_arburst_o,
-    input  logic                  m_axi_rvalid_i,
-    output logic                  m_axi_rready_o,
-    input  logic [ AXI_RID_W-1:0] m_axi_rid_i,
-    input  logic [AXI_DATA_W-1:0] m_axi_rdata_i,
-    input  logic [           1:0] m_axi_rresp_i,
-    input  logic                  m_axi_rlast_i
+    output logic                   m_axi_arvalid_o,
+    input  logic                   m_axi_arready_i,
+    output logic [  AXI_RID_W-1:0] m_axi_arid_o,
+    output logic [ AXI_ADDR_W-1:0] m_axi_araddr_o,
+    output logic [  AXI_LEN_W-1:0] m_axi_arlen_o,
+    output logic [            2:0] m_axi_arsize_o,
+    output logic [            1:0] m_axi_arburst_o,
+    output logic [ AXI_PROT_W-1:0] m_axi_arprot_o,
+    output logic [AXI_CACHE_W-1:0] m_axi_arcache_o,
+    output logic [  AXI_QOS_W-1:0] m_axi_arqos_o,
+    input  logic                   m_axi_rvalid_i,
+    output logic                   m_axi_rready_o,
+    input  logic [  AXI_RID_W-1:0] m_axi_rid_i,
+    input  logic [ AXI_DATA_W-1:0] m_axi_rdata_i,
+    input  logic [            1:0] m_axi_rresp_i,
+    input  logic                   m_axi_rlast_i
 );
 
   localparam int unsigned TOKENS_PER_BURST = MAX_BURST_BEATS / (ROW_BYTES / BEAT_BYTES);
@@ -279,6 +284,7 @@ module yr_kv_fetch
   // Read path for every client
   logic [NUM_RD_CLIENTS-1:0] path_req_valid;
   rd_req_t [NUM_RD_CLIENTS-1:0] path_req;
+  access_sel_t [NUM_RD_CLIENTS-1:0] path_sel;
   logic [NUM_RD_CLIENTS-1:0] path_req_ready;
   logic [NUM_RD_CLIENTS-1:0] path_word_valid;
   logic [NUM_RD_CLIENTS-1:0] path_word_ready;
@@ -290,6 +296,8 @@ module yr_kv_fetch
     path_req = rd_req_i;
     path_req_valid[RD_STREAM] = stream_valid;
     path_req[RD_STREAM] = stream_req;
+    path_sel = rd_req_sel_i;
+    path_sel[RD_STREAM] = '{kind: ACCESS_OPERAND, urgent: 1'b0};
     path_word_ready = rd_word_ready_i;
     path_word_ready[RD_STREAM] = word_ready_i;
   end
@@ -301,6 +309,7 @@ module yr_kv_fetch
       .rst_ni         (rst_ni),
       .req_valid_i    (path_req_valid),
       .req_i          (path_req),
+      .req_sel_i      (path_sel),
       .req_ready_o    (path_req_ready),
       .word_o         (path_word),
       .stream_is_v_o  (path_is_v),
@@ -308,6 +317,7 @@ module yr_kv_fetch
       .word_ready_i   (path_word_ready),
       .hold_i         (hold_i),
       .stream_tags_o  (stream_tags_o),
+      .attr_cfg_i     (attr_cfg_i),
       .m_axi_arvalid_o(m_axi_arvalid_o),
       .m_axi_arready_i(m_axi_arready_i),
       .m_axi_arid_o   (m_axi_arid_o),
@@ -315,6 +325,9 @@ module yr_kv_fetch
       .m_axi_arlen_o  (m_axi_arlen_o),
       .m_axi_arsize_o (m_axi_arsize_o),
       .m_axi_arburst_o(m_axi_arburst_o),
+      .m_axi_arprot_o (m_axi_arprot_o),
+      .m_axi_arcache_o(m_axi_arcache_o),
+      .m_axi_arqos_o  (m_axi_arqos_o),
       .m_axi_rvalid_i (m_axi_rvalid_i),
       .m_axi_rready_o (m_axi_rready_o),
       .m_axi_rid_i    (m_axi_rid_i),

@@ -12,6 +12,7 @@ module yr_rd_path
 
     input  logic    [NUM_RD_CLIENTS-1:0] req_valid_i,
     input  rd_req_t [NUM_RD_CLIENTS-1:0] req_i,
+    input  access_sel_t [NUM_RD_CLIENTS-1:0] req_sel_i,
     output logic    [NUM_RD_CLIENTS-1:0] req_ready_o,
 
     output rd_word_t                      word_o,
@@ -22,19 +23,24 @@ module yr_rd_path
     input  logic                 hold_i,
     output logic [TagCountW-1:0] stream_tags_o,
 
-    output logic                  m_axi_arvalid_o,
-    input  logic                  m_axi_arready_i,
-    output logic [ AXI_RID_W-1:0] m_axi_arid_o,
-    output logic [AXI_ADDR_W-1:0] m_axi_araddr_o,
-    output logic [ AXI_LEN_W-1:0] m_axi_arlen_o,
-    output logic [           2:0] m_axi_arsize_o,
-    output logic [           1:0] m_axi_arburst_o,
-    input  logic                  m_axi_rvalid_i,
-    output logic                  m_axi_rready_o,
-    input  logic [ AXI_RID_W-1:0] m_axi_rid_i,
-    input  logic [AXI_DATA_W-1:0] m_axi_rdata_i,
-    input  logic [           1:0] m_axi_rresp_i,
-    input  logic                  m_axi_rlast_i
+    input axi_attr_cfg_t attr_cfg_i,
+
+    output logic                   m_axi_arvalid_o,
+    input  logic                   m_axi_arready_i,
+    output logic [  AXI_RID_W-1:0] m_axi_arid_o,
+    output logic [ AXI_ADDR_W-1:0] m_axi_araddr_o,
+    output logic [  AXI_LEN_W-1:0] m_axi_arlen_o,
+    output logic [            2:0] m_axi_arsize_o,
+    output logic [            1:0] m_axi_arburst_o,
+    output logic [ AXI_PROT_W-1:0] m_axi_arprot_o,
+    output logic [AXI_CACHE_W-1:0] m_axi_arcache_o,
+    output logic [  AXI_QOS_W-1:0] m_axi_arqos_o,
+    input  logic                   m_axi_rvalid_i,
+    output logic                   m_axi_rready_o,
+    input  logic [  AXI_RID_W-1:0] m_axi_rid_i,
+    input  logic [ AXI_DATA_W-1:0] m_axi_rdata_i,
+    input  logic [            1:0] m_axi_rresp_i,
+    input  logic                   m_axi_rlast_i
 );
   `include "yr_assert.svh"
 
@@ -68,8 +74,10 @@ module yr_rd_path
       .rst_ni         (rst_ni),
       .req_valid_i    (req_valid_i),
       .req_i          (req_i),
+      .req_sel_i      (req_sel_i),
       .req_ready_o    (req_ready_o),
       .hold_i         (hold_i),
+      .attr_cfg_i     (attr_cfg_i),
       .stream_tags_o  (stream_tags_o),
       .grant_valid_o  (grant_valid),
       .grant_tag_o    (grant_tag),
@@ -84,7 +92,10 @@ module yr_rd_path
       .m_axi_araddr_o (m_axi_araddr_o),
       .m_axi_arlen_o  (m_axi_arlen_o),
       .m_axi_arsize_o (m_axi_arsize_o),
-      .m_axi_arburst_o(m_axi_arburst_o)
+      .m_axi_arburst_o(m_axi_arburst_o),
+      .m_axi_arprot_o (m_axi_arprot_o),
+      .m_axi_arcache_o(m_axi_arcache_o),
+      .m_axi_arqos_o  (m_axi_arqos_o)
   );
 
   yr_rd_path_gather u_gather (

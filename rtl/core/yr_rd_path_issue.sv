@@ -12,11 +12,13 @@ module yr_rd_path_issue
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic    [NUM_RD_CLIENTS-1:0] req_valid_i,
-    input  rd_req_t [NUM_RD_CLIENTS-1:0] req_i,
-    output logic    [NUM_RD_CLIENTS-1:0] req_ready_o,
-    input  logic                         hold_i,
-    output logic    [     TagCountW-1:0] stream_tags_o,
+    input  logic          [NUM_RD_CLIENTS-1:0] req_valid_i,
+    input  rd_req_t       [NUM_RD_CLIENTS-1:0] req_i,
+    input  access_sel_t   [NUM_RD_CLIENTS-1:0] req_sel_i,
+    output logic          [NUM_RD_CLIENTS-1:0] req_ready_o,
+    input  logic                               hold_i,
+    input  axi_attr_cfg_t                      attr_cfg_i,
+    output logic          [     TagCountW-1:0] stream_tags_o,
 
     output logic                   grant_valid_o,
     output logic [       TagW-1:0] grant_tag_o,
@@ -27,13 +29,16 @@ module yr_rd_path_issue
     input logic            free_valid_i,
     input logic [TagW-1:0] free_tag_i,
 
-    output logic                  m_axi_arvalid_o,
-    input  logic                  m_axi_arready_i,
-    output logic [ AXI_RID_W-1:0] m_axi_arid_o,
-    output logic [AXI_ADDR_W-1:0] m_axi_araddr_o,
-    output logic [ AXI_LEN_W-1:0] m_axi_arlen_o,
-    output logic [           2:0] m_axi_arsize_o,
-    output logic [           1:0] m_axi_arburst_o
+    output logic                   m_axi_arvalid_o,
+    input  logic                   m_axi_arready_i,
+    output logic [  AXI_RID_W-1:0] m_axi_arid_o,
+    output logic [ AXI_ADDR_W-1:0] m_axi_araddr_o,
+    output logic [  AXI_LEN_W-1:0] m_axi_arlen_o,
+    output logic [            2:0] m_axi_arsize_o,
+    output logic [            1:0] m_axi_arburst_o,
+    output logic [ AXI_PROT_W-1:0] m_axi_arprot_o,
+    output logic [AXI_CACHE_W-1:0] m_axi_arcache_o,
+    output logic [  AXI_QOS_W-1:0] m_axi_arqos_o
 );
   `include "yr_assert.svh"
 
@@ -47,6 +52,7 @@ module yr_rd_path_issue
     logic [TagW-1:0]    tag;
     addr_t              addr;
     logic [BEATS_W-1:0] beats_m1;
+    access_sel_t        sel;
   } ar_t;
 
   logic active_q;
@@ -77,6 +83,7 @@ module yr_rd_path_issue
   logic granted;
   logic [ClientW-1:0] grant_client;
   rd_req_t grant_req;
+  access_sel_t grant_sel;
   ar_t new_ar;
   logic out_free;
 
@@ -120,9 +127,11 @@ module yr_rd_path_issue
   always_comb begin
     grant_client = '0;
     grant_req = '0;
+    grant_sel = '0;
     for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
       grant_client |= grant[c] ? ClientW'(c) : '0;
       grant_req |= grant[c] ? req_i[c] : '0;
+      grant_sel |= grant[c] ? req_sel_i[c] : '0;
     end
   end
 
@@ -183,6 +192,7 @@ module yr_rd_path_issue
   assign new_ar.tag = new_tag;
   assign new_ar.addr = grant_req.addr;
   assign new_ar.beats_m1 = grant_req.beats_m1;
+  assign new_ar.sel = grant_sel;
   assign out_free = !ar_valid_q || m_axi_arready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -212,6 +222,18 @@ module yr_rd_path_issue
   assign m_axi_arsize_o = AXI_SIZE_32B;
   assign m_axi_arburst_o = AXI_BURST_INCR;
 
+  yr_axi_attr u_attr (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .cfg_i  (attr_cfg_i),
+      .valid_i(ar_valid_q),
+      .ready_i(m_axi_arready_i),
+      .sel_i  (ar_q.sel),
+      .prot_o (m_axi_arprot_o),
+      .cache_o(m_axi_arcache_o),
+      .qos_o  (m_axi_arqos_o)
+  );
+
   assign grant_valid_o = granted;
   assign grant_tag_o = new_tag;
   assign grant_client_o = grant_client;
@@ -227,7 +249,7 @@ module yr_rd_path_issue
   // Requests
   for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_req_check
     `YR_ASSERT_KNOWN(req_valid_known_a, req_valid_i[c])
-    `YR_ASSERT_STABLE(req_stable_a, req_valid_i[c], req_ready_o[c], req_i[c])
+    `YR_ASSERT_STABLE(req_stable_a, req_valid_i[c], req_ready_o[c], {req_i[c], req_sel_i[c]})
     `YR_ASSERT(req_aligned_a, req_valid_i[c] |-> req_i[c].addr[BeatShift-1:0] == '0)
     `YR_ASSERT(req_boundary_a,
                req_valid_i[c] |-> within_boundary(req_i[c].addr[BoundaryW-1:0], req_i[c].beats_m1))
@@ -265,8 +287,9 @@ module yr_rd_path_issue
   `YR_ASSERT(one_grant_a, $onehot0(grant))
 
   // AR channel
-  `YR_ASSERT_STABLE(ar_stable_a, m_axi_arvalid_o, m_axi_arready_i, {m_axi_arid_o, m_axi_araddr_o,
-                                                                    m_axi_arlen_o})
+  `YR_ASSERT_STABLE(ar_stable_a, m_axi_arvalid_o, m_axi_arready_i, {
+                    m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_arprot_o, m_axi_arcache_o,
+                    m_axi_arqos_o})
   `YR_ASSERT(ar_boundary_a, m_axi_arvalid_o |-> within_boundary(ar_q.addr[BoundaryW-1:0],
                                                                 ar_q.beats_m1))
   `YR_ASSERT(ar_tag_busy_a, m_axi_arvalid_o |-> !free_q[ar_q.tag])

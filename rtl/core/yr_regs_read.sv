@@ -157,6 +157,12 @@ module yr_regs_read
       REG_SOFTMAX_SCALE: rdata_d = cfg_i.softmax_scale;
       REG_QUANTUM: rdata_d = word_t'(cfg_i.quantum);
       REG_STINT: rdata_d = word_t'(cfg_i.stint);
+      REG_ATTR_OPERAND: rdata_d = word_of_attr(cfg_i.attr.kind[ACCESS_OPERAND]);
+      REG_ATTR_TABLE: rdata_d = word_of_attr(cfg_i.attr.kind[ACCESS_TABLE]);
+      REG_ATTR_SAVE: rdata_d = word_of_attr(cfg_i.attr.kind[ACCESS_SAVE]);
+      REG_ATTR_RING: rdata_d = word_of_attr(cfg_i.attr.kind[ACCESS_RING]);
+      REG_ATTR_CPL: rdata_d = word_of_attr(cfg_i.attr.kind[ACCESS_CPL]);
+      REG_ATTR_URGENT: rdata_d = word_t'(cfg_i.attr.urgent_qos) << ATTR_QOS_LSB;
       REG_FAULT_COUNT: rdata_d = counter_q[CNT_FAULT];
       REG_CMD_COUNT: rdata_d = counter_q[CNT_CMD];
       REG_ERROR_COUNT: rdata_d = counter_q[CNT_ERROR];

@@ -207,6 +207,10 @@ module yr_regs_write
       REG_SOFTMAX_SCALE: wr_legal_d = value[SCALE_EXP_LSB+:SCALE_EXP_W] != '1;
       REG_QUANTUM: wr_legal_d = value[AXIL_DATA_W-1:QUANTUM_W] == '0 && value != '0;
       REG_STINT: wr_legal_d = value[AXIL_DATA_W-1:STINT_W] == '0;
+      REG_ATTR_OPERAND, REG_ATTR_TABLE, REG_ATTR_SAVE, REG_ATTR_RING, REG_ATTR_CPL: begin
+        wr_legal_d = (value & ~ATTR_MASK) == '0;
+      end
+      REG_ATTR_URGENT: wr_legal_d = (value & ~ATTR_URGENT_MASK) == '0;
       REG_DBG_PAGE: begin
         wr_legal_d = dbg_state_q == DBG_IDLE && value < word_t'(cfg_q.pool_pages);
       end
@@ -307,6 +311,12 @@ module yr_regs_write
         REG_SOFTMAX_SCALE: cfg_d.softmax_scale = value;
         REG_QUANTUM: cfg_d.quantum = value[QUANTUM_W-1:0];
         REG_STINT: cfg_d.stint = value[STINT_W-1:0];
+        REG_ATTR_OPERAND: cfg_d.attr.kind[ACCESS_OPERAND] = attr_of_word(value);
+        REG_ATTR_TABLE: cfg_d.attr.kind[ACCESS_TABLE] = attr_of_word(value);
+        REG_ATTR_SAVE: cfg_d.attr.kind[ACCESS_SAVE] = attr_of_word(value);
+        REG_ATTR_RING: cfg_d.attr.kind[ACCESS_RING] = attr_of_word(value);
+        REG_ATTR_CPL: cfg_d.attr.kind[ACCESS_CPL] = attr_of_word(value);
+        REG_ATTR_URGENT: cfg_d.attr.urgent_qos = value[ATTR_QOS_LSB+:AXI_QOS_W];
         REG_DBG_PAGE: begin
           dbg_page_d  = value[PAGE_W-1:0];
           dbg_count_d = '0;

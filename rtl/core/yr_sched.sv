@@ -46,6 +46,9 @@ module yr_sched
     input  rd_word_t rd_word_i,
     output logic     rd_word_ready_o,
 
+    // Access class of the setup read
+    output access_sel_t rd_req_sel_o,
+
     // Tree-mask generator
     output logic                          tm_valid_o,
     output logic    [NODE_CNT_W-1:0]      tm_nodes_o,
@@ -344,6 +347,7 @@ module yr_sched
       .spill_owner_o     (spill_owner_q),
       .rd_req_valid_o    (rd_req_valid_o),
       .rd_req_o          (rd_req_o),
+      .rd_req_sel_o      (rd_req_sel_o),
       .rd_req_ready_i    (rd_req_ready_i),
       .rd_word_valid_i   (rd_word_valid_i),
       .rd_word_i         (rd_word_i),

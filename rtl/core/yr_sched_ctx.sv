@@ -67,6 +67,9 @@ module yr_sched_ctx
     input  rd_word_t rd_word_i,
     output logic     rd_word_ready_o,
 
+    // Access class of the setup or fill read
+    output access_sel_t rd_req_sel_o,
+
     // Tree-mask generator
     output logic                          tm_valid_o,
     output logic    [NODE_CNT_W-1:0]      tm_nodes_o,
@@ -213,6 +216,7 @@ module yr_sched_ctx
       .status_o        (load_status_o),
       .rd_req_valid_o  (rd_req_valid_o),
       .rd_req_o        (rd_req_o),
+      .rd_req_sel_o    (rd_req_sel_o),
       .rd_req_ready_i  (rd_req_ready_i),
       .rd_word_valid_i (rd_word_valid_i),
       .rd_word_i       (rd_word_i),

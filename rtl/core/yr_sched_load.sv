@@ -31,6 +31,9 @@ module yr_sched_load
     input  rd_word_t rd_word_i,
     output logic     rd_word_ready_o,
 
+    // Access class of the read request
+    output access_sel_t rd_req_sel_o,
+
     // Tree-mask generator
     output logic                          tm_valid_o,
     output logic    [NODE_CNT_W-1:0]      tm_nodes_o,
@@ -78,6 +81,20 @@ module yr_sched_load
   assign rd_req_valid_o = setup_req_valid || fill_req_valid;
   assign rd_req_o = setup_req_valid ? setup_req : fill_req;
   assign rd_word_ready_o = to_setup ? setup_word_ready : fill_word_ready;
+
+  // Mark the setup reads of a new job urgent and the fill's reads as save-area reads
+  logic new_job_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_job_q <= 1'b0;
+    end else if (start_i) begin
+      new_job_q <= !resume_i;
+    end
+  end
+
+  assign rd_req_sel_o.kind   = setup_req_valid ? ACCESS_OPERAND : ACCESS_SAVE;
+  assign rd_req_sel_o.urgent = setup_req_valid && new_job_q;
 
   yr_sched_setup u_setup (
       .clk_i           (clk_i),

@@ -72,6 +72,35 @@ package yr_pkg;
   localparam int unsigned STREAM_TAGS_MAX = 12;
   localparam int unsigned STREAM_TAGS_HELD = 9;
   localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int unsigned AXI_PROT_W = 3;
+  localparam int unsigned AXI_CACHE_W = 4;
+  localparam int unsigned AXI_QOS_W = 4;
+
+  // Access classes, each with its own PROT, CACHE and QOS
+  typedef enum logic [2:0] {
+    ACCESS_OPERAND = 3'd0,
+    ACCESS_TABLE   = 3'd1,
+    ACCESS_SAVE    = 3'd2,
+    ACCESS_RING    = 3'd3,
+    ACCESS_CPL     = 3'd4
+  } access_kind_e;
+  localparam int unsigned NUM_ACCESS_KINDS = 5;
+
+  typedef struct packed {
+    access_kind_e kind;
+    logic         urgent;
+  } access_sel_t;
+
+  typedef struct packed {
+    logic [AXI_PROT_W-1:0]  prot;
+    logic [AXI_CACHE_W-1:0] cache;
+    logic [AXI_QOS_W-1:0]   qos;
+  } axi_attr_t;
+
+  typedef struct packed {
+    axi_attr_t [NUM_ACCESS_KINDS-1:0] kind;
+    logic [AXI_QOS_W-1:0]             urgent_qos;
+  } axi_attr_cfg_t;
 
   // Reorder buffer
   localparam int unsigned ROB_WORD_W = 1024;
@@ -472,6 +501,7 @@ package yr_pkg;
     logic [FP32_W-1:0]        softmax_scale;
     logic [QUANTUM_W-1:0]     quantum;
     logic [STINT_W-1:0]       stint;
+    axi_attr_cfg_t            attr;
   } regs_cfg_t;
 
   typedef struct packed {

@@ -35,6 +35,12 @@ package yr_regs_pkg;
   localparam logic [PAGE_OFFSET_W-1:0] OFF_FILL_COUNT = 12'h054;
   localparam logic [PAGE_OFFSET_W-1:0] OFF_DBG_PAGE = 12'h060;
   localparam logic [PAGE_OFFSET_W-1:0] OFF_DBG_PAGE_INFO = 12'h064;
+  localparam logic [PAGE_OFFSET_W-1:0] OFF_ATTR_OPERAND = 12'h070;
+  localparam logic [PAGE_OFFSET_W-1:0] OFF_ATTR_TABLE = 12'h074;
+  localparam logic [PAGE_OFFSET_W-1:0] OFF_ATTR_SAVE = 12'h078;
+  localparam logic [PAGE_OFFSET_W-1:0] OFF_ATTR_RING = 12'h07c;
+  localparam logic [PAGE_OFFSET_W-1:0] OFF_ATTR_CPL = 12'h080;
+  localparam logic [PAGE_OFFSET_W-1:0] OFF_ATTR_URGENT = 12'h084;
 
   localparam logic [TENANT_OFFSET_W-1:0] OFF_SQ_BASE_LO = 8'h00;
   localparam logic [TENANT_OFFSET_W-1:0] OFF_SQ_BASE_HI = 8'h04;
@@ -104,6 +110,47 @@ package yr_regs_pkg;
   localparam int unsigned CNT_SPILL = 4;
   localparam int unsigned CNT_FILL = 5;
 
+  // Access attributes: PROT, CACHE and QOS fields of the ATTR registers
+  localparam int unsigned ATTR_PROT_LSB = 0;
+  localparam int unsigned ATTR_CACHE_LSB = 4;
+  localparam int unsigned ATTR_QOS_LSB = 8;
+  localparam word_t ATTR_MASK = 32'h0000_0f77;
+  localparam word_t ATTR_URGENT_MASK = 32'h0000_0f00;
+  localparam word_t ATTR_OPERAND_RESET = 32'h0000_0032;
+  localparam word_t ATTR_ENGINE_RESET = 32'h0000_0033;
+  localparam word_t ATTR_URGENT_RESET = 32'h0000_0400;
+
+  // A write that sets a reserved bit is refused, so those bits are never taken
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic axi_attr_t attr_of_word(input word_t value);
+    axi_attr_t attr;
+    attr.prot  = value[ATTR_PROT_LSB+:AXI_PROT_W];
+    attr.cache = value[ATTR_CACHE_LSB+:AXI_CACHE_W];
+    attr.qos   = value[ATTR_QOS_LSB+:AXI_QOS_W];
+    return attr;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic word_t word_of_attr(input axi_attr_t attr);
+    word_t value;
+    value = '0;
+    value[ATTR_PROT_LSB+:AXI_PROT_W] = attr.prot;
+    value[ATTR_CACHE_LSB+:AXI_CACHE_W] = attr.cache;
+    value[ATTR_QOS_LSB+:AXI_QOS_W] = attr.qos;
+    return value;
+  endfunction
+
+  // Tenant operands are unprivileged, the engine's own structures privileged
+  function automatic axi_attr_cfg_t attr_cfg_reset();
+    axi_attr_cfg_t cfg;
+    for (int k = 0; k < NUM_ACCESS_KINDS; k++) begin
+      cfg.kind[k] = attr_of_word(ATTR_ENGINE_RESET);
+    end
+    cfg.kind[ACCESS_OPERAND] = attr_of_word(ATTR_OPERAND_RESET);
+    cfg.urgent_qos = ATTR_URGENT_RESET[ATTR_QOS_LSB+:AXI_QOS_W];
+    return cfg;
+  endfunction
+
   localparam regs_cfg_t CFG_RESET = '{
       enable: 1'b0,
       pool_base: '0,
@@ -112,7 +159,8 @@ package yr_regs_pkg;
       table_slots: '0,
       softmax_scale: SOFTMAX_SCALE_RESET,
       quantum: QUANTUM_RESET[QUANTUM_W-1:0],
-      stint: STINT_RESET[STINT_W-1:0]
+      stint: STINT_RESET[STINT_W-1:0],
+      attr: attr_cfg_reset()
   };
 
   localparam tenant_cfg_t TENANT_RESET = '{
@@ -156,6 +204,12 @@ package yr_regs_pkg;
     REG_FILL_COUNT,
     REG_DBG_PAGE,
     REG_DBG_PAGE_INFO,
+    REG_ATTR_OPERAND,
+    REG_ATTR_TABLE,
+    REG_ATTR_SAVE,
+    REG_ATTR_RING,
+    REG_ATTR_CPL,
+    REG_ATTR_URGENT,
     REG_SQ_BASE_LO,
     REG_SQ_BASE_HI,
     REG_SQ_SIZE,
@@ -236,6 +290,12 @@ package yr_regs_pkg;
         OFF_FILL_COUNT: sel.id = REG_FILL_COUNT;
         OFF_DBG_PAGE: sel.id = REG_DBG_PAGE;
         OFF_DBG_PAGE_INFO: sel.id = REG_DBG_PAGE_INFO;
+        OFF_ATTR_OPERAND: sel.id = REG_ATTR_OPERAND;
+        OFF_ATTR_TABLE: sel.id = REG_ATTR_TABLE;
+        OFF_ATTR_SAVE: sel.id = REG_ATTR_SAVE;
+        OFF_ATTR_RING: sel.id = REG_ATTR_RING;
+        OFF_ATTR_CPL: sel.id = REG_ATTR_CPL;
+        OFF_ATTR_URGENT: sel.id = REG_ATTR_URGENT;
         default: sel.id = REG_NONE;
       endcase
     end else if (region == REGION_TENANTS) begin

@@ -27,6 +27,7 @@ module tb_axi_wr;
     int unsigned beats;
     logic [WR_COOKIE_W-1:0] cookie;
     bit err;
+    access_sel_t sel;
     word_t data[$];
     strb_t strb[$];
   } burst_t;
@@ -57,6 +58,11 @@ module tb_axi_wr;
   logic [NUM_WR_CLIENTS-1:0] beat_ready;
   logic [NUM_WR_CLIENTS-1:0] rsp_valid;
   wr_rsp_t rsp;
+  access_sel_t [NUM_WR_CLIENTS-1:0] req_sel = '0;
+  axi_attr_cfg_t attr_cfg = '0;
+  access_sel_t sel_of[addr_t];
+  int unsigned attrs_checked = 0;
+  int unsigned attr_changes_waiting = 0;
 
   logic awvalid;
   logic awready;
@@ -65,6 +71,9 @@ module tb_axi_wr;
   logic [AXI_LEN_W-1:0] awlen;
   logic [2:0] awsize;
   logic [1:0] awburst;
+  logic [AXI_PROT_W-1:0] awprot;
+  logic [AXI_CACHE_W-1:0] awcache;
+  logic [AXI_QOS_W-1:0] awqos;
   logic wvalid;
   logic wready;
   word_t wdata;
@@ -88,12 +97,14 @@ module tb_axi_wr;
       .rst_ni(rst_ni),
       .req_valid_i(req_valid),
       .req_i(req),
+      .req_sel_i(req_sel),
       .req_ready_o(req_ready),
       .beat_valid_i(beat_valid),
       .beat_i(beat),
       .beat_ready_o(beat_ready),
       .rsp_valid_o(rsp_valid),
       .rsp_o(rsp),
+      .attr_cfg_i(attr_cfg),
       .m_axi_awvalid_o(awvalid),
       .m_axi_awready_i(awready),
       .m_axi_awid_o(awid),
@@ -101,6 +112,9 @@ module tb_axi_wr;
       .m_axi_awlen_o(awlen),
       .m_axi_awsize_o(awsize),
       .m_axi_awburst_o(awburst),
+      .m_axi_awprot_o(awprot),
+      .m_axi_awcache_o(awcache),
+      .m_axi_awqos_o(awqos),
       .m_axi_wvalid_o(wvalid),
       .m_axi_wready_i(wready),
       .m_axi_wdata_o(wdata),
@@ -223,6 +237,20 @@ module tb_axi_wr;
     end
   endfunction
 
+  // Give the attributes of a class from the settings, written apart from the design
+  function automatic axi_attr_t expected_attr(axi_attr_cfg_t cfg, access_sel_t sel);
+    axi_attr_t attr;
+    case (sel.kind)
+      ACCESS_OPERAND: attr = cfg.kind[0];
+      ACCESS_TABLE:   attr = cfg.kind[1];
+      ACCESS_SAVE:    attr = cfg.kind[2];
+      ACCESS_RING:    attr = cfg.kind[3];
+      default:        attr = cfg.kind[4];
+    endcase
+    if (sel.urgent) attr.qos = cfg.urgent_qos;
+    return attr;
+  endfunction
+
   // Run, reset twice in mid-traffic, drain and judge
   initial begin
     $display("tb_axi_wr: seed %0d", plusarg_seed());
@@ -278,6 +306,13 @@ module tb_axi_wr;
     end
     $display("tb_axi_wr: %0d bursts, %0d beats, %0d error responses, %0d words swept", bursts_done,
              beats_done, errors_seen, checked);
+    $display(
+        "tb_axi_wr: %0d AW cycles checked for attributes, %0d setting changes under a waiting AW",
+        attrs_checked, attr_changes_waiting);
+    if (attr_changes_waiting == 0) begin
+      $display("FAIL tb_axi_wr: no setting changed while an AW waited");
+      errors++;
+    end
     if (u_mem.protocol_errors != 0) begin
       $display("FAIL tb_axi_wr: memory model saw %0d protocol errors", u_mem.protocol_errors);
       errors++;
@@ -329,6 +364,11 @@ module tb_axi_wr;
     int unsigned fast_cycles;
     int unsigned fast_beats;
     int unsigned run_cycles;
+    bit aw_shown;
+    axi_attr_t aw_attr;
+    int unsigned attr_timer;
+    aw_shown = 1'b0;
+    attr_timer = 0;
     outstanding = 0;
     run_cycles = 0;
     max_outstanding = 0;
@@ -345,9 +385,44 @@ module tb_axi_wr;
           errors++;
         end
         run_cycles = 0;
+        aw_shown   = 1'b0;
         continue;
       end
       run_cycles++;
+
+      // Check the attributes of the AW shown against the settings of its first cycle
+      if (awvalid) begin
+        axi_attr_t shown;
+        shown = '{prot: awprot, cache: awcache, qos: awqos};
+        if (!aw_shown) begin
+          if (!sel_of.exists(awaddr)) begin
+            $error("AW at 0x%0h matches no request", awaddr);
+            errors++;
+          end else begin
+            aw_attr = expected_attr(attr_cfg, sel_of[awaddr]);
+          end
+        end
+        if (shown !== aw_attr) begin
+          $error("AW at 0x%0h: prot %0h cache %0h qos %0h, expected %0h %0h %0h", awaddr, awprot,
+                 awcache, awqos, aw_attr.prot, aw_attr.cache, aw_attr.qos);
+          errors++;
+        end
+        attrs_checked++;
+      end
+      aw_shown = awvalid && !awready;
+
+      // Change the settings now and then, also while an AW waits
+      if (attr_timer == 0) begin
+        axi_attr_cfg_t next;
+        for (int k = 0; k < NUM_ACCESS_KINDS; k++) next.kind[k] = axi_attr_t'($urandom);
+        next.urgent_qos = AXI_QOS_W'($urandom);
+        attr_cfg <= next;
+        attr_timer = $urandom_range(60, 1);
+        if (awvalid && !awready) attr_changes_waiting++;
+      end else begin
+        attr_timer--;
+      end
+
       if ((run_cycles > 1) && !bready) begin
         $error("BREADY low out of reset");
         errors++;
@@ -447,6 +522,8 @@ module tb_axi_wr;
       burst.cookie = WR_COOKIE_W'(cookie);
       burst.addr = region_base(c) + addr_t'((page * PageBeats + first) * BEAT_BYTES);
       burst.err = page_errors(burst.addr);
+      burst.sel.kind = access_kind_e'($urandom_range(NUM_ACCESS_KINDS - 1));
+      burst.sel.urgent = ($urandom_range(3) == 0);
       burst.data.delete();
       burst.strb.delete();
       for (int i = 0; i < burst.beats; i++) begin
@@ -490,6 +567,7 @@ module tb_axi_wr;
         end
 
         if (req_valid[c] && req_ready[c]) begin
+          sel_of[pending.addr] = pending.sel;
           owed[pending.cookie] = pending;
           owed_total++;
           for (int i = 0; i < pending.beats; i++) begin
@@ -540,6 +618,7 @@ module tb_axi_wr;
           req[c].addr <= pending.addr;
           req[c].beats_m1 <= BEATS_W'(pending.beats - 1);
           req[c].cookie <= pending.cookie;
+          req_sel[c] <= pending.sel;
         end
         beat_valid[c] <= (beats.size() != 0);
         if (beats.size() != 0) begin

@@ -13,6 +13,7 @@ rtl/common/yr_ram_1p_macro.sv
 rtl/common/yr_ram_1p.sv
 rtl/common/yr_fifo.sv
 rtl/common/yr_arb_rr.sv
+rtl/core/yr_axi_attr.sv
 rtl/core/yr_rd_path_issue.sv
 rtl/core/yr_rd_path_gather.sv
 rtl/core/yr_rd_path_deliver.sv

@@ -6,6 +6,7 @@ module tb_kv_fetch;
   localparam int unsigned CLIENTS = NUM_RD_CLIENTS;
   localparam int STREAM = int'(RD_STREAM);
   localparam int unsigned CLIENT_PAGE = 4096;
+  localparam access_sel_t StreamSel = '{kind: ACCESS_OPERAND, urgent: 1'b0};
   localparam int unsigned STALL_LIMIT = 20000;
   localparam int unsigned ROW_BEATS = ROW_BYTES / BEAT_BYTES;
   localparam int unsigned PAIR_TOKENS = MAX_BURST_BEATS / ROW_BEATS;
@@ -40,6 +41,7 @@ module tb_kv_fetch;
   typedef struct {
     addr_t addr;
     int unsigned beats;
+    access_sel_t sel;
   } burst_t;
 
   logic clk_i;
@@ -76,6 +78,10 @@ module tb_kv_fetch;
   count_rsp_t cnt_rsp_next;
   logic [CLIENTS-1:0] rd_req_valid_next;
   rd_req_t [CLIENTS-1:0] rd_req_next;
+  access_sel_t [CLIENTS-1:0] rd_req_sel;
+  access_sel_t [CLIENTS-1:0] rd_req_sel_next;
+  axi_attr_cfg_t attr_cfg;
+  axi_attr_cfg_t attr_cfg_next;
   logic [CLIENTS-1:0] rd_word_ready_next;
 
   // Outputs of the unit
@@ -105,6 +111,14 @@ module tb_kv_fetch;
   logic [AXI_LEN_W-1:0] arlen;
   logic [2:0] arsize;
   logic [1:0] arburst;
+  bit ar_shown;
+  axi_attr_t ar_attr;
+  int unsigned attr_timer;
+  longint unsigned attrs_checked;
+  int unsigned seen_attr_change;
+  logic [AXI_PROT_W-1:0] arprot;
+  logic [AXI_CACHE_W-1:0] arcache;
+  logic [AXI_QOS_W-1:0] arqos;
   logic rvalid;
   logic rready;
   logic [AXI_RID_W-1:0] rid;
@@ -121,6 +135,7 @@ module tb_kv_fetch;
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .pool_base_i      (pool_base),
+      .attr_cfg_i       (attr_cfg),
       .page_valid_i     (page_valid),
       .page_i           (page),
       .page_ready_o     (page_ready),
@@ -149,6 +164,7 @@ module tb_kv_fetch;
       .cnt_rsp_ready_o  (cnt_rsp_ready),
       .rd_req_valid_i   (rd_req_valid),
       .rd_req_i         (rd_req),
+      .rd_req_sel_i     (rd_req_sel),
       .rd_req_ready_o   (rd_req_ready),
       .rd_word_o        (rd_word),
       .rd_word_valid_o  (rd_word_valid),
@@ -160,6 +176,9 @@ module tb_kv_fetch;
       .m_axi_arlen_o    (arlen),
       .m_axi_arsize_o   (arsize),
       .m_axi_arburst_o  (arburst),
+      .m_axi_arprot_o   (arprot),
+      .m_axi_arcache_o  (arcache),
+      .m_axi_arqos_o    (arqos),
       .m_axi_rvalid_i   (rvalid),
       .m_axi_rready_o   (rready),
       .m_axi_rid_i      (rid),
@@ -375,8 +394,8 @@ module tb_kv_fetch;
       addr_t key_addr = key_base + addr_t'(row * ROW_BYTES);
       addr_t value_addr = value_base + addr_t'(row * ROW_BYTES);
       if (rows < PAIR_TOKENS) seen_short_pair++;
-      stream_bursts.push_back('{addr: key_addr, beats: rows * ROW_BEATS});
-      stream_bursts.push_back('{addr: value_addr, beats: rows * ROW_BEATS});
+      stream_bursts.push_back('{addr: key_addr, beats: rows * ROW_BEATS, sel: StreamSel});
+      stream_bursts.push_back('{addr: value_addr, beats: rows * ROW_BEATS, sel: StreamSel});
       for (int unsigned chunk = 0; chunk < words; chunk += CHUNK_WORDS) begin
         for (int is_v = 0; is_v < 2; is_v++) begin
           for (int unsigned w = chunk; w < words && w < chunk + CHUNK_WORDS; w++) begin
@@ -624,6 +643,8 @@ module tb_kv_fetch;
     requests_left[c]--;
     rd_req_next[c].addr = addr;
     rd_req_next[c].beats_m1 = BEATS_W'(beats - 1);
+    rd_req_sel_next[c].kind = access_kind_e'(pick(0, NUM_ACCESS_KINDS - 1));
+    rd_req_sel_next[c].urgent = chance(30);
     rd_req_valid_next[c] = 1'b1;
   endfunction
 
@@ -647,6 +668,7 @@ module tb_kv_fetch;
         int unsigned words = (beats + ROB_BEATS_PER_WORD - 1) / ROB_BEATS_PER_WORD;
         burst.addr  = rd_req[c].addr;
         burst.beats = beats;
+        burst.sel   = rd_req_sel[c];
         client_bursts[c].push_back(burst);
         for (int unsigned w = 0; w < words; w++) begin
           word_exp_t exp;
@@ -669,7 +691,64 @@ module tb_kv_fetch;
     // The stream entry is unused, so give it noise
     rd_req_valid_next[STREAM] = chance(50);
     rd_req_next[STREAM] = {$urandom, $urandom};
+    rd_req_sel_next[STREAM] = access_sel_t'($urandom);
     rd_word_ready_next[STREAM] = chance(50);
+  endfunction
+
+  // Give the attributes of a class from the settings, written apart from the design
+  function automatic axi_attr_t expected_attr(axi_attr_cfg_t cfg, access_sel_t sel);
+    axi_attr_t attr;
+    case (sel.kind)
+      ACCESS_OPERAND: attr = cfg.kind[0];
+      ACCESS_TABLE:   attr = cfg.kind[1];
+      ACCESS_SAVE:    attr = cfg.kind[2];
+      ACCESS_RING:    attr = cfg.kind[3];
+      default:        attr = cfg.kind[4];
+    endcase
+    if (sel.urgent) attr.qos = cfg.urgent_qos;
+    return attr;
+  endfunction
+
+  // Check the attributes of the AR shown, taken from the settings of its first cycle. Stream
+  // bursts are operand reads that are never urgent.
+  function automatic void watch_attr();
+    if (arvalid) begin
+      axi_attr_t shown = '{prot: arprot, cache: arcache, qos: arqos};
+      if (!ar_shown) begin
+        access_sel_t sel = StreamSel;
+        if (araddr < STREAM_FLOOR) begin
+          int c = int'(araddr >> 34);
+          if (c > STREAM && c < CLIENTS && client_bursts[c].size() != 0) begin
+            sel = client_bursts[c][0].sel;
+          end
+        end
+        ar_attr = expected_attr(attr_cfg, sel);
+      end
+      if (shown !== ar_attr) begin
+        fail($sformatf(
+             "AR at 0x%0h: prot %0h cache %0h qos %0h, expected %0h %0h %0h",
+             araddr,
+             arprot,
+             arcache,
+             arqos,
+             ar_attr.prot,
+             ar_attr.cache,
+             ar_attr.qos
+             ));
+      end
+      attrs_checked++;
+    end
+    ar_shown = arvalid && !arready;
+
+    // Change the settings now and then, also while an AR waits
+    if (attr_timer == 0) begin
+      for (int k = 0; k < NUM_ACCESS_KINDS; k++) attr_cfg_next.kind[k] = axi_attr_t'($urandom);
+      attr_cfg_next.urgent_qos = AXI_QOS_W'($urandom);
+      attr_timer = pick(1, 60);
+      if (arvalid && !arready) seen_attr_change++;
+    end else begin
+      attr_timer--;
+    end
   endfunction
 
   // Match every AR to the next burst of its client, the stream by its address range
@@ -720,6 +799,7 @@ module tb_kv_fetch;
 
   task automatic drive();
     check_known();
+    watch_attr();
     watch_bus();
     if (page_valid && !page_ready) seen_page_wait++;
     if (page_valid && page_ready) accept_page();
@@ -769,6 +849,8 @@ module tb_kv_fetch;
     cnt_rsp       <= cnt_rsp_next;
     rd_req_valid  <= rd_req_valid_next;
     rd_req        <= rd_req_next;
+    rd_req_sel    <= rd_req_sel_next;
+    attr_cfg      <= attr_cfg_next;
     rd_word_ready <= rd_word_ready_next;
   endtask
 
@@ -840,6 +922,7 @@ module tb_kv_fetch;
     cnt_rsp_valid_next = 1'b0;
     rd_req_valid_next = '0;
     hold_next = 1'b0;
+    ar_shown = 1'b0;
   endtask
 
   // Pick a pool base, 8 KiB aligned, while nothing is in flight
@@ -985,11 +1068,13 @@ module tb_kv_fetch;
              seen_client_words);
     $display("scenarios: ticket queue full %0d, resolved-page queue full %0d", seen_tickets_full,
              seen_pages_full);
+    $display("attributes: %0d AR cycles checked, %0d setting changes under a waiting AR",
+             attrs_checked, seen_attr_change);
     if (seen_table_err == 0 || seen_foreign == 0 || seen_owner_ok == 0 || seen_tree == 0 ||
         seen_short_pair == 0 || seen_cnt_refused == 0 || seen_bt_refused == 0 ||
         seen_ticket_stall == 0 || seen_page_wait == 0 || seen_word_err == 0 ||
         seen_tags_max == 0 || seen_client_words == 0 || seen_tickets_full == 0 ||
-        seen_pages_full == 0) begin
+        seen_pages_full == 0 || seen_attr_change == 0) begin
       fail("the phases missed a scenario");
     end
   endtask
@@ -1030,6 +1115,12 @@ module tb_kv_fetch;
     cnt_ready_next = 1'b0;
     cnt_rsp_next = '0;
     rd_req_next = '0;
+    rd_req_sel_next = '0;
+    attr_cfg_next = '0;
+    ar_shown = 1'b0;
+    attr_timer = 0;
+    attrs_checked = 0;
+    seen_attr_change = 0;
     rd_word_ready_next = '0;
     words_after_ticket = 1'b1;
     hold_toggle = 1'b0;

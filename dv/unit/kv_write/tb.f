@@ -20,6 +20,7 @@ rtl/common/yr_fifo.sv
 rtl/common/yr_skid.sv
 rtl/common/yr_arb_rr.sv
 rtl/common/yr_arb_prio.sv
+rtl/core/yr_axi_attr.sv
 rtl/core/yr_rd_path_issue.sv
 rtl/core/yr_rd_path_gather.sv
 rtl/core/yr_rd_path_deliver.sv

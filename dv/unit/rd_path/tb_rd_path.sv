@@ -44,6 +44,10 @@ module tb_rd_path;
   logic [CLIENTS-1:0] word_ready_next;
   logic hold_next;
   logic [4:0] stream_tags;
+  access_sel_t [CLIENTS-1:0] req_sel;
+  access_sel_t [CLIENTS-1:0] req_sel_next;
+  axi_attr_cfg_t attr_cfg;
+  axi_attr_cfg_t attr_cfg_next;
 
   logic arvalid;
   logic arready;
@@ -52,6 +56,9 @@ module tb_rd_path;
   logic [AXI_LEN_W-1:0] arlen;
   logic [2:0] arsize;
   logic [1:0] arburst;
+  logic [AXI_PROT_W-1:0] arprot;
+  logic [AXI_CACHE_W-1:0] arcache;
+  logic [AXI_QOS_W-1:0] arqos;
   logic rvalid;
   logic rready;
   logic [AXI_RID_W-1:0] rid;
@@ -69,6 +76,7 @@ module tb_rd_path;
       .rst_ni         (rst_ni),
       .req_valid_i    (req_valid),
       .req_i          (req),
+      .req_sel_i      (req_sel),
       .req_ready_o    (req_ready),
       .word_o         (word),
       .stream_is_v_o  (stream_is_v),
@@ -76,6 +84,7 @@ module tb_rd_path;
       .word_ready_i   (word_ready),
       .hold_i         (hold),
       .stream_tags_o  (stream_tags),
+      .attr_cfg_i     (attr_cfg),
       .m_axi_arvalid_o(arvalid),
       .m_axi_arready_i(arready),
       .m_axi_arid_o   (arid),
@@ -83,6 +92,9 @@ module tb_rd_path;
       .m_axi_arlen_o  (arlen),
       .m_axi_arsize_o (arsize),
       .m_axi_arburst_o(arburst),
+      .m_axi_arprot_o (arprot),
+      .m_axi_arcache_o(arcache),
+      .m_axi_arqos_o  (arqos),
       .m_axi_rvalid_i (rvalid),
       .m_axi_rready_o (rready),
       .m_axi_rid_i    (rid),
@@ -155,6 +167,15 @@ module tb_rd_path;
   logic [AXI_RID_W-1:0] last_rid;
   bit last_rid_mid;
 
+  // Access attributes: the class of each request by address, and the settings an AR showed first
+  access_sel_t sel_of[addr_t];
+  bit ar_shown;
+  axi_attr_t ar_attr;
+  int unsigned attr_timer;
+  longint unsigned attrs_checked;
+  int unsigned seen_attr_change;
+  int unsigned seen_urgent;
+
   function automatic int unsigned pick(int unsigned lo, int unsigned hi);
     return lo + ($urandom % (hi - lo + 1));
   endfunction
@@ -166,6 +187,27 @@ module tb_rd_path;
   function automatic void fail(string what);
     errors++;
     $error("cycle %0d: %s", cycle, what);
+  endfunction
+
+  // Give the attributes of a class from the settings, written apart from the design
+  function automatic axi_attr_t expected_attr(axi_attr_cfg_t cfg, access_sel_t sel);
+    axi_attr_t attr;
+    case (sel.kind)
+      ACCESS_OPERAND: attr = cfg.kind[0];
+      ACCESS_TABLE:   attr = cfg.kind[1];
+      ACCESS_SAVE:    attr = cfg.kind[2];
+      ACCESS_RING:    attr = cfg.kind[3];
+      default:        attr = cfg.kind[4];
+    endcase
+    if (sel.urgent) attr.qos = cfg.urgent_qos;
+    return attr;
+  endfunction
+
+  function automatic access_sel_t random_sel();
+    access_sel_t sel;
+    sel.kind   = access_kind_e'(pick(0, NUM_ACCESS_KINDS - 1));
+    sel.urgent = chance(30);
+    return sel;
   endfunction
 
   // Place every request in a 4 KiB page of its own, so addresses name requests
@@ -248,6 +290,7 @@ module tb_rd_path;
     end
     req_next[c].addr = burst.addr;
     req_next[c].beats_m1 = BEATS_W'(burst.beats - 1);
+    req_sel_next[c] = random_sel();
     req_valid_next[c] = 1'b1;
   endfunction
 
@@ -339,6 +382,31 @@ module tb_rd_path;
 
   // Mirror the memory's injected errors and check tag use on the bus
   function automatic void watch_bus();
+    if (arvalid) begin
+      axi_attr_t shown = '{prot: arprot, cache: arcache, qos: arqos};
+      if (!ar_shown) begin
+        if (!sel_of.exists(araddr)) begin
+          fail($sformatf("AR at 0x%0h matches no request", araddr));
+        end else begin
+          ar_attr = expected_attr(attr_cfg, sel_of[araddr]);
+          if (sel_of[araddr].urgent) seen_urgent++;
+        end
+      end
+      if (shown !== ar_attr) begin
+        fail($sformatf(
+             "AR at 0x%0h: prot %0h cache %0h qos %0h, expected %0h %0h %0h",
+             araddr,
+             arprot,
+             arcache,
+             arqos,
+             ar_attr.prot,
+             ar_attr.cache,
+             ar_attr.qos
+             ));
+      end
+      attrs_checked++;
+    end
+    ar_shown = arvalid && !arready;
     if (arvalid && arready) begin
       if (tag_open[arid]) fail($sformatf("ARID %0d issued while outstanding", arid));
       tag_open[arid] = 1'b1;
@@ -362,8 +430,9 @@ module tb_rd_path;
 
   task automatic accept_request(int c);
     burst_t burst;
-    burst.addr  = req[c].addr;
+    burst.addr = req[c].addr;
     burst.beats = int'(req[c].beats_m1) + 1;
+    sel_of[burst.addr] = req_sel[c];
     bursts_issued++;
     if (c == STREAM) begin
       expect_stream(burst, stream_k_open);
@@ -403,6 +472,18 @@ module tb_rd_path;
       word_ready_next[c] = chance(ready_pct[c]);
     end
 
+    // Change the attribute settings now and then, also while an AR waits
+    if (attr_timer == 0) begin
+      for (int k = 0; k < NUM_ACCESS_KINDS; k++) begin
+        attr_cfg_next.kind[k] = axi_attr_t'($urandom);
+      end
+      attr_cfg_next.urgent_qos = AXI_QOS_W'($urandom);
+      attr_timer = pick(1, 60);
+      if (arvalid && !arready) seen_attr_change++;
+    end else begin
+      attr_timer--;
+    end
+
     // Toggle the stream hold now and then
     if (hold_toggle) begin
       if (hold_timer == 0) begin
@@ -428,6 +509,8 @@ module tb_rd_path;
   task automatic apply_inputs();
     req_valid  <= req_valid_next;
     req        <= req_next;
+    req_sel    <= req_sel_next;
+    attr_cfg   <= attr_cfg_next;
     word_ready <= word_ready_next;
     hold       <= hold_next;
   endtask
@@ -466,6 +549,7 @@ module tb_rd_path;
     stream_owed = 1'b0;
     credit = CREDIT_MAX;
     req_valid_next = '0;
+    ar_shown = 1'b0;
   endtask
 
   task automatic set_traffic(int unsigned bursts, int unsigned beats, int unsigned valid_lo,
@@ -611,6 +695,11 @@ module tb_rd_path;
 
   task automatic check_scenarios();
     $display(
+        "attributes: %0d AR cycles checked, %0d urgent bursts, %0d setting changes under a waiting AR",
+        attrs_checked, seen_urgent, seen_attr_change);
+    if (seen_urgent == 0 || seen_attr_change == 0)
+      fail("the random phases missed an attribute case");
+    $display(
         "scenarios: stream at 12 tags %0d, at 9 under hold %0d, stream turns %0d, all tags busy %0d, error words %0d, interleaved beats %0d, stream paced %0d",
         seen_stream_full, seen_stream_held, seen_stream_turn, seen_tags_exhausted,
         seen_error_words, seen_interleave, seen_stream_paced);
@@ -643,6 +732,15 @@ module tb_rd_path;
     seen_stream_paced = 0;
     last_rid = '0;
     last_rid_mid = 1'b0;
+    ar_shown = 1'b0;
+    attr_timer = 0;
+    attrs_checked = 0;
+    seen_attr_change = 0;
+    seen_urgent = 0;
+    req_sel_next = '0;
+    req_sel = '0;
+    attr_cfg_next = '0;
+    attr_cfg = '0;
     for (int c = 0; c < CLIENTS; c++) page_next[c] = 0;
     req_valid_next = '0;
     req_next = '0;

@@ -241,6 +241,12 @@ module tb_regs;
       add("FILL_COUNT", SCOPE_GLOBAL, 'h054, 0, 'hffff_ffff, ACCESS_RO);
       add("DBG_PAGE", SCOPE_GLOBAL, 'h060, 0, 'hffff, ACCESS_RW);
       add("DBG_PAGE_INFO", SCOPE_GLOBAL, 'h064, 0, 'h8000_0fff, ACCESS_RO);
+      add("ATTR_OPERAND", SCOPE_GLOBAL, 'h070, 'h32, 'hf77, ACCESS_RW);
+      add("ATTR_TABLE", SCOPE_GLOBAL, 'h074, 'h33, 'hf77, ACCESS_RW);
+      add("ATTR_SAVE", SCOPE_GLOBAL, 'h078, 'h33, 'hf77, ACCESS_RW);
+      add("ATTR_RING", SCOPE_GLOBAL, 'h07c, 'h33, 'hf77, ACCESS_RW);
+      add("ATTR_CPL", SCOPE_GLOBAL, 'h080, 'h33, 'hf77, ACCESS_RW);
+      add("ATTR_URGENT", SCOPE_GLOBAL, 'h084, 'h400, 'hf00, ACCESS_RW);
       add("SQ_BASE_LO", SCOPE_TENANT, 'h00, 0, 'hffff_ffc0, ACCESS_RW);
       add("SQ_BASE_HI", SCOPE_TENANT, 'h04, 0, 'hff, ACCESS_RW);
       add("SQ_SIZE", SCOPE_TENANT, 'h08, 0, 'h1fff, ACCESS_RW);
@@ -394,6 +400,10 @@ module tb_regs;
         "SOFTMAX_SCALE": ok = ((data >> 23) & 'hff) != 'hff;
         "QUANTUM": ok = data >= 1 && data <= 65535;
         "STINT": ok = data <= 65535;
+        "ATTR_OPERAND", "ATTR_TABLE", "ATTR_SAVE", "ATTR_RING", "ATTR_CPL": begin
+          ok = (data & ~32'h0000_0f77) == 0;
+        end
+        "ATTR_URGENT": ok = (data & ~32'h0000_0f00) == 0;
         "DBG_PAGE": ok = !dbg_pending && data < get("POOL_PAGES");
         "SQ_BASE_LO": ok = !ring_on && data % 64 == 0;
         "SQ_BASE_HI": ok = !ring_on && data <= 255;
@@ -509,7 +519,22 @@ module tb_regs;
       c.softmax_scale = get("SOFTMAX_SCALE");
       c.quantum = QUANTUM_W'(get("QUANTUM"));
       c.stint = STINT_W'(get("STINT"));
+      c.attr.kind[ACCESS_OPERAND] = attr_fields(get("ATTR_OPERAND"));
+      c.attr.kind[ACCESS_TABLE] = attr_fields(get("ATTR_TABLE"));
+      c.attr.kind[ACCESS_SAVE] = attr_fields(get("ATTR_SAVE"));
+      c.attr.kind[ACCESS_RING] = attr_fields(get("ATTR_RING"));
+      c.attr.kind[ACCESS_CPL] = attr_fields(get("ATTR_CPL"));
+      c.attr.urgent_qos = AXI_QOS_W'(get("ATTR_URGENT") >> 8);
       return c;
+    endfunction
+
+    // PROT in bits 2:0, CACHE in bits 7:4, QOS in bits 11:8
+    function axi_attr_t attr_fields(int unsigned data);
+      axi_attr_t a;
+      a.prot  = AXI_PROT_W'(data);
+      a.cache = AXI_CACHE_W'(data >> 4);
+      a.qos   = AXI_QOS_W'(data >> 8);
+      return a;
     endfunction
 
     function tenant_cfg_t tenant(int t);
@@ -583,6 +608,8 @@ module tb_regs;
         "SOFTMAX_SCALE": return ((data >> 23) & 'hff) == 'hff ? data & ~32'h4000_0000 : data;
         "QUANTUM": return pick(1, 65535);
         "STINT": return pick(0, 65535);
+        "ATTR_OPERAND", "ATTR_TABLE", "ATTR_SAVE", "ATTR_RING", "ATTR_CPL": return data & 'hf77;
+        "ATTR_URGENT": return data & 'hf00;
         "DBG_PAGE": return pick(0, get("POOL_PAGES") - 1);
         "SQ_SIZE", "CQ_SIZE": return $urandom_range(0, 5) == 0 ? 0 : 1 << pick(1, 12);
         "WEIGHT": return pick(1, 255);
@@ -1205,6 +1232,8 @@ module tb_regs;
           'h058,
           'h05c,
           'h068,
+          'h06c,
+          'h088,
           'h0fc,
           'h100,
           'hffc,
@@ -1359,6 +1388,13 @@ module tb_regs;
       expect_write("QUANTUM", 0, 0, 1'b0);
       expect_write("QUANTUM", 0, 65536, 1'b0);
       expect_write("QUANTUM", 0, 65535, 1'b1);
+      expect_write("ATTR_OPERAND", 0, 32'h0000_0008, 1'b0);
+      expect_write("ATTR_TABLE", 0, 32'h0000_1000, 1'b0);
+      expect_write("ATTR_SAVE", 0, 32'h8000_0000, 1'b0);
+      expect_write("ATTR_RING", 0, 32'h0000_0f77, 1'b1);
+      expect_write("ATTR_CPL", 0, 32'h0000_0000, 1'b1);
+      expect_write("ATTR_URGENT", 0, 32'h0000_0477, 1'b0);
+      expect_write("ATTR_URGENT", 0, 32'h0000_0f00, 1'b1);
       expect_write("STINT", 0, 65536, 1'b0);
       expect_write("STINT", 0, 0, 1'b1);
       expect_write("STINT", 0, 65535, 1'b1);
