@@ -366,6 +366,11 @@ Weaknesses
 Verification not done yet
 -------------------------
 
+* No testbench checks the access class that the engine names for each read and write client, or
+  that the scheduler's loader marks a new job's setup reads urgent and its fill reads SAVE. The
+  read path, KV fetch and write port testbenches drive classes of their own and check only that
+  each burst carries the attributes of its request's class. The top-level checks of the
+  attributes have not been written yet.
 * The reference model follows a TREE that aborts while FREE of its READING sequence is pending
   only when that FREE's descriptor was read before the job aborted. A FREE still waiting for a
   BUSY sequence at that time would find S = 0, and the model would report the draft pages as
