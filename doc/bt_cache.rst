@@ -225,8 +225,8 @@ the buffer only when an invalidation drops its line, and it counts as pending in
 error-free B does.
 
 While a tenant's entry holds a failed line, its dirty lines are stuck in the cache. Writes of other
-tenants that meet them go around the cache, and the tenant's own writes that meet them are
-refused. You should therefore free a sequence with a table fault soon. Until then every command of
+tenants that meet them go around the cache, or wait for the writer's own entry, and the tenant's
+own writes that meet them are refused. You should therefore free a sequence with a table fault soon. Until then every command of
 the tenant that writes a table entry may fail with AXI_ERROR, and no command of another tenant
 fails because of it.
 
