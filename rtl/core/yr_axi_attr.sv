@@ -1,7 +1,5 @@
 // AXI access attributes
 
-// The assertions sample rst_ni synchronously in their disable clause
-/* verilator lint_off SYNCASYNCNET */
 module yr_axi_attr
   import yr_pkg::*;
 (
@@ -19,7 +17,7 @@ module yr_axi_attr
 );
   `include "yr_assert.svh"
 
-axi_attr_t fresh;
+  axi_attr_t fresh;
   axi_attr_t attr;
   logic shown_q;
   axi_attr_t held_q;
