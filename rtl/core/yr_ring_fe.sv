@@ -80,9 +80,10 @@ module yr_ring_fe
   localparam int unsigned PENDING_W = RING_IDX_W + 1;
   localparam int unsigned RANGE_W = AXI_ADDR_W + 1;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     PICK,
     READ,
+    TAKE,
     CHECK,
     LOOKUP,
     WAIT_LOOKUP,
@@ -563,7 +564,8 @@ module yr_ring_fe
             state_q  <= READ;
           end
         end
-        READ: state_q <= CHECK;
+        READ: state_q <= TAKE;
+        TAKE: state_q <= CHECK;
         CHECK: state_q <= LOOKUP;
         LOOKUP: begin
           if (lookup_ready_i) begin

@@ -165,9 +165,12 @@ module yr_ring_fetch
   assign fetch_error_tenant_o = pending_out.tenant;
 
   // Descriptor buffer, four entries per ring
+  // The read data is registered, because the front end's checks missed the clock when they
+  // started at the macro's output.
   yr_ram_1r1w #(
-      .WIDTH(DESC_W),
-      .DEPTH(BUF_WORDS)
+      .WIDTH  (DESC_W),
+      .DEPTH  (BUF_WORDS),
+      .LATENCY(2)
   ) u_buffer (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
