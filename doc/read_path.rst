@@ -13,7 +13,11 @@ words ``16t`` to ``16t + 15``, and beat ``b`` of its burst lands in lane ``b mod
 word is complete on its fourth beat or on the last beat of the burst. It then moves to a staging
 register and is written in the next cycle. Writes take priority over reads, and at most one beat
 arrives per cycle, so the staging register always drains before the next word completes. Reads for
-delivery use the remaining cycles.
+delivery use the remaining cycles. Every command reaches the buffer through a register, so a read
+that is picked in one cycle drives the RAM in the next, and its word is ready one cycle after
+that. Writes pass the same register, so the rule that a read never meets a write still holds at
+the RAM. The output queue holds two words, and a read is picked only while the words in it and the
+two reads in flight leave a place for it.
 
 Ports
 -----
@@ -278,7 +282,7 @@ Implementation
    * - Module
      - Contents
    * - ``yr_rd_path``
-     - Top level and the reorder buffer (``yr_ram_1p``, 256 x 1,024 bits)
+     - Top level, the reorder buffer (``yr_ram_1p``, 256 x 1,024 bits) and its command register
    * - ``yr_rd_path_issue``
      - Grant rule, tag pool, stream tag count, AR registers
    * - ``yr_rd_path_gather``
@@ -291,9 +295,8 @@ The block holds about 16,900 flops, three quarters of them in the gather registe
 the block alone at the ASAP7 slow corner meets the 2.222 ns clock, by an
 estimate of the layout. Every client's candidate looks up its own error flag and last-word beat
 count by its tag, and the read pick only selects among them. The queue counts and pointers are
-formed in the same way, the pick selecting among sums formed ahead of it. The longest path by
-ideal clocks then runs from a client's queue pointer through the candidate word and the read pick
-to the address of the reorder buffer, which the pick drives directly. The issue credit was added
+formed in the same way, the pick selecting among sums formed ahead of it. The read pick ends at
+the command register of the reorder buffer, not at the address pins of its four macros. The issue credit was added
 later. The issue stage alone was then synthesized again at the ASAP7 slow corner with 0.444 ns of
 delay at every port, and meets 2.222 ns with about 0.46 ns to spare by the layout estimate, as it
 did without the credit. The whole block has not been synthesized again.

@@ -62,6 +62,10 @@ module yr_rd_path
   logic [ROB_WORD_W-1:0] ram_rdata;
   logic ram_req;
   logic [RobAddrW-1:0] ram_addr;
+  logic ram_req_q;
+  logic ram_write_q;
+  logic [RobAddrW-1:0] ram_addr_q;
+  logic [ROB_WORD_W-1:0] ram_wdata_q;
 
   yr_rd_path_issue u_issue (
       .clk_i          (clk_i),
@@ -133,16 +137,38 @@ module yr_rd_path
   assign ram_req  = write_valid || read_valid;
   assign ram_addr = write_valid ? {write_tag, write_word} : read_addr;
 
+  // Drive the buffer from flops
+  // The command is registered because the read pick into the address pins of the four macros
+  // missed the clock. Writes pass the same register, so a read still never meets a write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_req_q   <= 1'b0;
+      ram_write_q <= 1'b0;
+    end else begin
+      ram_req_q   <= ram_req;
+      ram_write_q <= write_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_req) begin
+      ram_addr_q <= ram_addr;
+    end
+    if (write_valid) begin
+      ram_wdata_q <= write_data;
+    end
+  end
+
   yr_ram_1p #(
       .WIDTH(ROB_WORD_W),
       .DEPTH(ROB_WORDS)
   ) u_rob (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (ram_req),
-      .write_i(write_valid),
-      .addr_i (ram_addr),
-      .wdata_i(write_data),
+      .req_i  (ram_req_q),
+      .write_i(ram_write_q),
+      .addr_i (ram_addr_q),
+      .wdata_i(ram_wdata_q),
       .rdata_o(ram_rdata)
   );
 

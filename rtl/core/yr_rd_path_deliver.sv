@@ -81,6 +81,8 @@ module yr_rd_path_deliver
   logic [ChunkW-1:0] chunk_word_q;
 
   // Read pipeline and output buffer
+  logic issued_q;
+  meta_t issued_meta_q;
   logic pending_q;
   meta_t pending_meta_q;
   out_t out_q[OutDepth];
@@ -157,7 +159,8 @@ module yr_rd_path_deliver
 
   // Read first for clients that were ready last cycle. A word that waits at the shared output
   // blocks every client, so the others are read only when none of those has a word.
-  assign can_read = !write_valid_i && (out_count_q + 2'(pending_q) < 2'(OutDepth));
+  assign can_read = !write_valid_i &&
+      (3'(out_count_q) + 3'(issued_q) + 3'(pending_q) < 3'(OutDepth));
   assign eligible = can_read ? cand_valid : '0;
   assign preferred = eligible & ready_hint_q;
 
@@ -290,17 +293,20 @@ module yr_rd_path_deliver
     end
   end
 
-  // Carry the read through the buffer's one-cycle latency
+  // Carry the read through the command register and the buffer's one-cycle latency
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      issued_q  <= 1'b0;
       pending_q <= 1'b0;
     end else begin
-      pending_q <= picked;
+      issued_q  <= picked;
+      pending_q <= issued_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (picked) pending_meta_q <= pick_meta;
+    if (picked) issued_meta_q <= pick_meta;
+    if (issued_q) pending_meta_q <= issued_meta_q;
   end
 
   // Hold up to two words for the shared output
