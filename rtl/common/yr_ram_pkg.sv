@@ -72,7 +72,8 @@ package yr_ram_pkg;
     return one * longint'(tile_count(shape.width, shape.depth, width, depth));
   endfunction
 
-  // Take the smallest footprint, then the fewest macros
+  // Take the fewest macros, then the smallest footprint. Deep arrays go to the deepest macro even
+  // where its unused columns cost area, because a floorplan cannot place hundreds of small tiles.
   function automatic ram_macro_e pick_ram(int unsigned width, int unsigned depth);
     ram_macro_e best;
     longint unsigned best_area;
@@ -87,7 +88,7 @@ package yr_ram_pkg;
       shape = ram_shape(ram_macro_e'(k));
       area  = tile_footprint(shape, width, depth);
       count = tile_count(shape.width, shape.depth, width, depth);
-      if ((area < best_area) || ((area == best_area) && (count < best_count))) begin
+      if ((count < best_count) || ((count == best_count) && (area < best_area))) begin
         best = ram_macro_e'(k);
         best_area = area;
         best_count = count;

@@ -2,7 +2,7 @@
 
 module tb_common_ram;
 
-  localparam int unsigned NumChecks = 8;
+  localparam int unsigned NumChecks = 9;
   localparam int unsigned Cycles = 20000;
   localparam int unsigned Watchdog = Cycles + 1000;
   localparam int unsigned ResetAt = 12007;
@@ -20,7 +20,8 @@ module tb_common_ram;
       "1r1w 64x16 flops",
       "1r1w 200x70 tiled",
       "1r1w 300x100 tiled latency 2",
-      "1r1w 128x64 tiled one row"
+      "1r1w 128x64 tiled one row",
+      "1p 4096x12 tiled in rows"
   };
 
   always #5 clk_i = ~clk_i;
@@ -120,6 +121,18 @@ module tb_common_ram;
       .rst_ni(rst_ni),
       .errors_o(errors[7]),
       .reads_o(reads[7])
+  );
+
+  // Two macros deep, as the free lists' link RAMs
+  ram_1p_check #(
+      .WIDTH  (12),
+      .DEPTH  (4096),
+      .LATENCY(1)
+  ) u_1p_rows (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .errors_o(errors[8]),
+      .reads_o(reads[8])
   );
 
   // Run, reset once in mid-traffic, and judge
