@@ -57,6 +57,8 @@ module yr_pv_array
   localparam int unsigned AddDone = T.add_start + FP32_ADD_LAT;
   localparam int unsigned DimsPerWord = ROB_WORD_W / BF16_W;
   localparam int unsigned DimShift = $clog2(DimsPerWord);
+  localparam int unsigned ScaleGroups = 8;
+  localparam int unsigned GroupLanes = HEAD_DIM / ScaleGroups;
 
   typedef struct packed {
     row_tag_t                 tag;
@@ -87,6 +89,8 @@ module yr_pv_array
   logic [HEAD_DIM-1:0] out_valid;
   logic write_valid;
   logic [GROUP_TOKENS-1:0] mul_valid;
+  fp32_t [ScaleGroups-1:0] group_alpha;
+  logic [ScaleGroups-1:0] group_scale_valid;
 
   // Carry the row down the pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -134,6 +138,29 @@ module yr_pv_array
     end
   end
 
+  // Copy alpha and its valid for each group of lanes
+  // Each copy is kept apart from its equals, so that no flop drives the rescale multipliers of all
+  // 128 lanes, which missed the clock.
+  for (genvar g = 0; g < ScaleGroups; g++) begin : g_scale
+    (* keep *) logic scale_valid_q;
+    (* keep *) fp32_t alpha_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        scale_valid_q <= 1'b0;
+      end else begin
+        scale_valid_q <= valid_q[T.acc_ready-1];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      alpha_q <= stage_q[T.acc_ready-1].alpha;
+    end
+
+    assign group_scale_valid[g] = scale_valid_q;
+    assign group_alpha[g] = alpha_q;
+  end
+
   // Add the weighted V rows to the rescaled accumulator, one lane per dimension
   for (genvar d = 0; d < HEAD_DIM; d++) begin : g_dim
     bf16_t [GROUP_TOKENS-1:0] v;
@@ -150,9 +177,9 @@ module yr_pv_array
         .v_i           (v),
         .sum_valid_i   (valid_q[ProdDone]),
         .keep_i        (stage_q[ProdDone].visible),
-        .scale_valid_i (valid_q[T.acc_ready]),
+        .scale_valid_i (group_scale_valid[d/GroupLanes]),
         .acc_i         (acc_old_q[d]),
-        .alpha_i       (stage_q[T.acc_ready].alpha),
+        .alpha_i       (group_alpha[d/GroupLanes]),
         .add_valid_i   (valid_q[T.add_start]),
         .round_valid_i (valid_q[AddDone] && stage_q[AddDone].tag.fin),
         .sum_valid_o   (sum_valid[d]),
@@ -263,6 +290,7 @@ module yr_pv_array
   `YR_ASSERT_KNOWN(prob_valid_known_a, prob_valid_i)
   `YR_ASSERT_KNOWN(v_word_valid_known_a, v_word_valid_i)
   `YR_ASSERT(sum_timing_a, sum_valid == {HEAD_DIM{valid_q[T.sum_done]}})
+  `YR_ASSERT(scale_copies_a, group_scale_valid == {ScaleGroups{valid_q[T.acc_ready]}})
   `YR_ASSERT(scaled_timing_a, scaled_valid == {HEAD_DIM{valid_q[ScaledDone]}})
   `YR_ASSERT(new_timing_a, new_valid == {HEAD_DIM{valid_q[AddDone]}})
   `YR_ASSERT(out_timing_a, out_valid == {HEAD_DIM{valid_q[T.out] && stage_q[T.out].tag.fin}})
