@@ -70,6 +70,9 @@ module yr_page_alloc_list
   logic [EntryW-1:0] defer_tail_d[NUM_TENANTS];
   logic [FreshW-1:0] defer_length_q[NUM_TENANTS];
   logic [FreshW-1:0] defer_length_d[NUM_TENANTS];
+  logic [EntryW-1:0] splice_head_q;
+  logic [EntryW-1:0] splice_tail_q;
+  logic [FreshW-1:0] splice_length_q;
 
   // Release queue
   release_t queue_q[QueueDepth];
@@ -146,7 +149,21 @@ module yr_page_alloc_list
   assign next_entry = next_valid_q ? next_q : link_rdata;
   assign after_entry = after_valid_q ? after_q : link_rdata;
 
-  assign splice_length = defer_length_q[splice_tenant_i];
+  // Take the splicing tenant's deferred list a cycle ahead, from the tenant accepted for the next
+  // cycle, so that the splice length no longer follows a 16-way select in the length add
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      splice_head_q   <= '0;
+      splice_tail_q   <= '0;
+      splice_length_q <= '0;
+    end else begin
+      splice_head_q   <= defer_head_d[splice_next_tenant_i];
+      splice_tail_q   <= defer_tail_d[splice_next_tenant_i];
+      splice_length_q <= defer_length_d[splice_next_tenant_i];
+    end
+  end
+
+  assign splice_length = splice_length_q;
   assign splice_now = splice_valid_i && (splice_length != '0);
 
   // Form the new length's small compares without the take in the adder, since the take arrives
@@ -183,7 +200,7 @@ module yr_page_alloc_list
         (defer_length_q[queue_head.tenant] != '0) : (length_q != '0));
     link_req_now = splice_write_now || prefetch_q || push_write_now;
     link_write_now = splice_write_now || (!prefetch_q && push_write_now);
-    link_wdata_now = splice_write_now ? defer_head_q[splice_tenant_i] : queue_head.entry;
+    link_wdata_now = splice_write_now ? splice_head_q : queue_head.entry;
     if (splice_write_now) begin
       link_addr_now = tail_q;
     end else if (prefetch_q) begin
@@ -247,13 +264,13 @@ module yr_page_alloc_list
     end
 
     if (splice_now) begin
-      tail_d   = defer_tail_q[splice_tenant_i];
+      tail_d   = splice_tail_q;
       if (length_q == '0) begin
-        head_d = defer_head_q[splice_tenant_i];
+        head_d = splice_head_q;
         next_valid_d = 1'b0;
         after_valid_d = 1'b0;
       end else if (length_q == LenOne) begin
-        next_d = defer_head_q[splice_tenant_i];
+        next_d = splice_head_q;
         next_valid_d = 1'b1;
       end
     end
@@ -401,6 +418,10 @@ module yr_page_alloc_list
 
   `YR_ASSERT_NEVER(pop_unready_a, pop_linked_i && !linked_ready_o)
   `YR_ASSERT_NEVER(pop_in_splice_a, pop_linked_i && splice_valid_i)
+  `YR_ASSERT(splice_ahead_a,
+             splice_valid_i |-> (splice_length_q == defer_length_q[splice_tenant_i]) &&
+                 (splice_head_q == defer_head_q[splice_tenant_i]) &&
+                 (splice_tail_q == defer_tail_q[splice_tenant_i]))
   `YR_ASSERT_NEVER(pop_both_a, pop_linked_i && pop_fresh_i)
   `YR_ASSERT_NEVER(fresh_empty_a, pop_fresh_i && !fresh_left_q)
   `YR_ASSERT_NEVER(queue_overflow_a, release_valid_i && (queue_count_q == 3'(QueueDepth)))
