@@ -75,7 +75,7 @@ rather than the numbers below, because the depths can change.
      - ``a_i``, ``b_i`` (FP32)
      - ``product_o`` (FP32)
      - ``FP32_MUL_LAT``
-     - 4
+     - 5
    * - ``yr_fp32_max``
      - ``a_i``, ``b_i`` (FP32)
      - ``max_o`` (FP32)
@@ -106,9 +106,12 @@ clock and met it. None has been placed and routed on its own.
 The adder aligns in its first stage. Both operands are shifted, each by its own
 exponent difference, beside the magnitude compare, and the compare then keeps
 the smaller one. The second stage holds only the 28-bit add or subtract, the
-third normalizes and the fourth rounds. The FP32 by BF16 multiplier normalizes
-by one bit and decides the rounding in its third stage and adds the rounding
-increment and packs in its fourth.
+third normalizes and the fourth rounds. Both multipliers round in two stages of
+their own. The first normalizes by one bit and decides the rounding, and the
+second adds the rounding increment and packs. In the FP32 multiplier these are
+the fourth and fifth stages, after the slice products and the two sums that
+assemble the 48-bit product. In the FP32 by BF16 multiplier they are the third
+and fourth.
 
 Rounding
 --------
@@ -221,7 +224,8 @@ remaining 20 bits f3, so that
 Two tables of 64 entries give 2^f1 with 30 fraction bits and 2^f2 - 1 with 30
 fraction bits. Because f3 is below 2^-12, the series ln(2) f3 + (ln(2) f3)^2 / 2
 gives 2^f3 - 1 with a truncation error below 2^-40. The two products are formed in 12-bit
-and 10-bit slices. The result is rounded to 23 fraction bits, and a carry to 2.0
+and 10-bit slices. The linear term ln(2) f3 is registered as two slice products, by the upper
+and the lower 12 bits of ln(2), and the stage after adds them up with the square term. The result is rounded to 23 fraction bits, and a carry to 2.0
 adds one to the exponent.
 
 Reciprocal

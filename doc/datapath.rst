@@ -66,7 +66,7 @@ cycles with no empty cycle between groups, pages or tickets, as long as the word
 That is 16 cycles per token.
 
 The accumulator of each context is split into an even-row bank and an odd-row bank, each a
-single-port RAM. A row is read 7 cycles after it enters the PV array and written 11 cycles after
+single-port RAM. A row is read 6 cycles after it enters the PV array and written 11 cycles after
 the read. Because every row is issued on a cycle whose parity is that of the row number and the
 read-to-write distance is odd, the read of one row and the write of an earlier row always fall in
 different banks. ``pv_timing()`` inserts one register when the floating-point latencies would
@@ -103,7 +103,7 @@ latencies, so the figures move when the primitives change.
      - 32
    * - QK
      - Masked scores leave
-     - 37
+     - 38
    * - Softmax
      - Statistics read
      - 0
@@ -124,13 +124,13 @@ latencies, so the figures move when the primitives change.
      - 1
    * - PV
      - Accumulator read
-     - 7
+     - 6
    * - PV
      - Sum of four products and rescaled accumulator meet
      - 13
    * - PV
      - Accumulator written, page retired one cycle later
-     - 18
+     - 17
    * - PV
      - BF16 output row to the writer
      - 18
@@ -193,8 +193,12 @@ therefore never read an old accumulator.
 
 The accumulator of each context is 64 rows of 4,096 bits, in two banks of 32 rows. After the
 last row of a page's last group has been written, ``ticket_done_valid_o`` is asserted for one
-cycle with the context and the page's error flag. The statistics of that row are written 5
+cycle with the context and the page's error flag. The statistics of that row are written 4
 cycles earlier, so a retired page has updated both.
+
+The lanes take ``alpha`` and its valid from eight registered copies, one for each group of 16
+lanes. The copies carry the ``keep`` attribute, so that synthesis does not merge them back into
+one flop that drives the rescale multipliers of all 128 lanes.
 
 Finalize
 --------

@@ -86,17 +86,31 @@ module yr_fp32_mul
     end
   end
 
-  // Normalize by one bit, round to nearest even, pack
+  // Normalize by one bit and decide the rounding
+  logic valid_s4_q;
+  fp_class_e class_s4_q;
+  logic sign_s4_q;
+  fp32_round_t round_s4_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_s3_q) begin
+      class_s4_q <= class_s3_q;
+      sign_s4_q  <= sign_s3_q;
+      round_s4_q <= fp32_round_decide(class_s3_q, exp_s3_q, prod_s3_q);
+    end
+  end
+
+  // Round to nearest even and pack
   fp32_t product_d, product_q;
   fp32_t rounded;
 
-  assign rounded   = fp32_round_product(class_s3_q, sign_s3_q, exp_s3_q, prod_s3_q);
-  assign product_d = SATURATE ? fp32_saturate(rounded, class_s3_q) : rounded;
+  assign rounded   = fp32_round_pack(round_s4_q, sign_s4_q);
+  assign product_d = SATURATE ? fp32_saturate(rounded, class_s4_q) : rounded;
 
   logic valid_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid_s3_q) begin
+    if (valid_s4_q) begin
       product_q <= product_d;
     end
   end
@@ -106,12 +120,14 @@ module yr_fp32_mul
       valid_s1_q <= 1'b0;
       valid_s2_q <= 1'b0;
       valid_s3_q <= 1'b0;
+      valid_s4_q <= 1'b0;
       valid_q    <= 1'b0;
     end else begin
       valid_s1_q <= valid_i;
       valid_s2_q <= valid_s1_q;
       valid_s3_q <= valid_s2_q;
-      valid_q    <= valid_s3_q;
+      valid_s4_q <= valid_s3_q;
+      valid_q    <= valid_s4_q;
     end
   end
 

@@ -10,7 +10,7 @@ package yr_fp_pkg;
   localparam int unsigned BF16_MUL_LAT = 2;
   localparam int unsigned FP32_BF16_MUL_LAT = 4;
   localparam int unsigned FP32_ADD_LAT = 4;
-  localparam int unsigned FP32_MUL_LAT = 4;
+  localparam int unsigned FP32_MUL_LAT = 5;
   localparam int unsigned FP32_MAX_LAT = 1;
   localparam int unsigned EXP2_LAT = 8;
   localparam int unsigned RECIP_LAT = 10;
@@ -146,13 +146,6 @@ package yr_fp_pkg;
     if (value.cls != FP_NORMAL) return fp32_special(value.cls, sign);
     if (exp_round >= $signed(FP32_PROD_EXP_W'(FP32_EXP_MAX))) return fp32_special(FP_INF, sign);
     return {sign, exp_round[FP32_EXP_W-1:0], rounded[FP32_MAN_W-1:0]};
-  endfunction
-
-  // Normalize by one bit, round to nearest even, pack
-  function automatic fp32_t fp32_round_product(fp_class_e cls, logic sign,
-                                               logic signed [FP32_PROD_EXP_W-1:0] exp,
-                                               logic [FP32_PROD_W-1:0] prod);
-    return fp32_round_pack(fp32_round_decide(cls, exp, prod), sign);
   endfunction
 
 endpackage
