@@ -28,6 +28,7 @@ module yr_fp_exp2
   localparam int unsigned SliceW = 12;
   localparam int unsigned PartW = 2 * SliceW;
   localparam int unsigned LinearW = 24;
+  localparam int unsigned LinearSliceW = 12;
   localparam int unsigned SquareInW = 10;
   localparam int unsigned SquareW = 2 * SquareInW;
   localparam int unsigned PolyW = 24;
@@ -107,7 +108,7 @@ module yr_fp_exp2
   logic [CoarseW-1:0] coarse;
   logic [FineW-1:0] fine;
   logic [RestW-1:0] rest;
-  logic [RestW+$bits(Ln2)-1:0] linear_full;
+  logic [RestW+LinearSliceW-1:0] linear_high, linear_low;
 
   yr_fp_exp2_table table_rom (
       .coarse_index_i(frac_s2_q[FracW-1-:IndexW]),
@@ -117,35 +118,45 @@ module yr_fp_exp2
   );
 
   assign rest = frac_s2_q[RestW-1:0];
-  assign linear_full = rest * Ln2;
+  assign linear_high = rest * Ln2[$bits(Ln2)-1-:LinearSliceW];
+  assign linear_low = rest * Ln2[LinearSliceW-1:0];
 
   logic valid_s3_q;
   fp_class_e class_s3_q;
   logic signed [IntW-1:0] int_s3_q;
   logic [CoarseW-1:0] coarse_s3_q;
   logic [PartW-1:0] fine_s3_q;
-  logic [LinearW-1:0] linear_s3_q;
+  logic [RestW+LinearSliceW-1:0] linear_high_s3_q, linear_low_s3_q;
   logic [SquareW-1:0] square_s3_q;
 
-  // The linear term keeps 36 fraction bits, and the square of the top of f3 has 44
+  // Register the linear term as two slice products, which the next stage adds up, because the
+  // whole 20 by 24 product missed the clock. The square of the top of f3 has 44 fraction bits.
   always_ff @(posedge clk_i) begin
     if (valid_s2_q) begin
-      class_s3_q  <= class_s2_q;
-      int_s3_q    <= int_s2_q;
-      coarse_s3_q <= coarse;
-      fine_s3_q   <= fine;
-      linear_s3_q <= LinearW'(linear_full >> 20);
-      square_s3_q <= rest[RestW-1-:SquareInW] * rest[RestW-1-:SquareInW];
+      class_s3_q       <= class_s2_q;
+      int_s3_q         <= int_s2_q;
+      coarse_s3_q      <= coarse;
+      fine_s3_q        <= fine;
+      linear_high_s3_q <= linear_high;
+      linear_low_s3_q  <= linear_low;
+      square_s3_q      <= rest[RestW-1-:SquareInW] * rest[RestW-1-:SquareInW];
     end
   end
 
   // Multiply 2^f1 by 2^f2 - 1 in slices, and finish the series 2^f3 - 1
   logic [PartW-1:0] coarse_top, fine_top;
+  logic [RestW+$bits(Ln2)-1:0] linear_full;
+  logic [LinearW-1:0] linear;
   logic [SquareW+$bits(HalfLn2Squared)-1:0] square_term;
 
   assign coarse_top = coarse_s3_q[CoarseW-1-:PartW];
   assign fine_top = fine_s3_q;
   assign square_term = square_s3_q * HalfLn2Squared;
+
+  // The linear term keeps 36 fraction bits
+  assign linear_full = ((RestW + $bits(Ln2))'(linear_high_s3_q) << LinearSliceW) +
+      (RestW + $bits(Ln2))'(linear_low_s3_q);
+  assign linear = LinearW'(linear_full >> 20);
 
   logic valid_s4_q;
   fp_class_e class_s4_q;
@@ -163,7 +174,7 @@ module yr_fp_exp2
       high_low_s4_q  <= coarse_top[PartW-1-:SliceW] * fine_top[SliceW-1:0];
       low_high_s4_q  <= coarse_top[SliceW-1:0] * fine_top[PartW-1-:SliceW];
       low_low_s4_q   <= coarse_top[SliceW-1:0] * fine_top[SliceW-1:0];
-      poly_s4_q      <= linear_s3_q + PolyW'(square_term >> 20);
+      poly_s4_q      <= linear + PolyW'(square_term >> 20);
     end
   end
 
