@@ -202,123 +202,29 @@ Targets not fully measured
 Synthesis
 ---------
 
-The last run of ``make synth``, on the design after the third and fourth timing passes and the
-parent-array copy, misses 2.222 ns at the ASAP7 slow corner by 56 ps by the estimate of the
-layout (3,135,865 cells, 535,588 flops, 757 RAM macros, 799,586 um\ :sup:`2`, eight minutes on
-six threads). The worst path runs from the output of the ring front end's descriptor buffer
-through the operand-window check, a ripple of full adders, into ``format_bad_q``. The same path
-had 111 ps to spare in the run before. A run of the same design with the front end's table
-settings taken back out of flops missed by 80 ps on that path, so the change comes from how
-synthesis builds the check, not from that edit. Registering the descriptor buffer's output
-before the checks, at one cycle more per command decode, would take the macro's access time
-out of the path, and was not tried. With ideal clocks and unbuffered nets the worst path is
--474 ps, in ``u_sched`` from a job state flop of ``u_job`` into the fill's address, through two
-nets that drive 28 and 102 loads unbuffered. The run with the table settings reverted gave
--138 ps for the same ``u_sched`` path, so this figure, too, moves by hundreds of picoseconds
-between runs. Instances that miss with ideal clocks in the last run: ``u_sched`` -474.2,
-``u_pv_array`` -146.3 (a lane's rescale multiplier), ``u_softmax`` -55.7 (an exp2 pipeline),
-``u_ring_fe`` -16.1 and ``u_qk_array`` -13.1 (``make synth``). The table below is from the run
-before. These points remain.
+``make synth`` meets 2.222 ns at the ASAP7 slow corner by the estimate of the layout. The worse
+of the last two designs had 20 ps to spare, on the page allocator's splice path, which was then
+shortened. The design as it stands has 306 ps to spare in two runs. Timed with ideal clocks,
+every instance meets the clock but ``u_sched``, which misses by 83.4 ps (234.1 ps on the earlier
+design) on paths from a job state flop of ``u_job``. Those paths belong to the scheduler and are
+not changed here. These points remain.
 
-* ``make synth`` needs about 10 GB of memory (9.7 GB at its peak in the last run). On the shared
-  machine two earlier full-size runs were stopped for lack of memory, one while it wrote the unit
-  paths and one while mapping. Run it where 10 GB are free.
-* The clock is met by an estimate of the layout that counts buffer trees on nets of high fan-out.
-  Timed with ideal clocks and no such buffers, the netlist misses the clock in eight instances, by
-  up to 212 ps (``make synth``). Layout has to confirm each of them. The figures below predate the
-  changes to the sequence table, the ring front end, the page allocator, the read path and the
-  floating-point primitives that the table names. ``make synth`` has not been run since, so those
-  units are measured alone only (``make synth-units``, figures in the Synthesis section of the
-  Results document):
-
-  .. list-table::
-     :header-rows: 1
-
-     * - Instance
-       - Slack (ps)
-       - Start and end
-       - Suggested change
-     * - ``u_pv_array``
-       - -211.9
-       - ``prod_s2_q[31]`` to ``product_q[1]`` of a ``yr_fp32_bf16_mul`` in a lane, the stage that
-         normalizes, rounds and packs the product
-       - done since: the rounding has a stage of its own, and ``FP32_BF16_MUL_LAT`` is 4. In
-         ``yr_pv_array`` alone no endpoint of a ``yr_fp32_bf16_mul`` rounding stage is among the
-         5,000 worst, which all lie below +104.9 ps
-     * - ``u_qk_array``
-       - -187.5
-       - ``diff_s1_q[1]`` to ``sum_s2_q[27]`` of an adder in a ``g_token[0]`` tree
-       - done since: ``yr_fp32_add`` aligns both operands in its first stage, each by its own
-         exponent difference, and keeps the smaller one by the magnitude compare. Alone the
-         unit's adder trees miss by 100.5 ps in the second stage, which now holds only a 28-bit
-         add that synthesis builds as a ripple of full adders (``subtract_s1_q`` to
-         ``sum_s2_q[27]``), and their first stage has 287.7 ps to spare
-     * - ``u_ring_fe``
-       - -159.3
-       - ``cmd_q[320]`` to ``pending_q[206]``, through the dispatch decision, 42 cells
-       - done since: the count of a consumed command reaches ``pending_q`` one cycle later, from
-         a flop, and the ring picker adds it back meanwhile. Alone the unit's ``pending_q``
-         endpoints went from +53.1 to +619.7 ps. ``TABLE_BASE`` and ``TABLE_SLOTS`` are now taken
-         into flops with the operand window, and ``format_bad_q`` went from -6.4 to +72.6 ps alone.
-         The unit's worst path alone by ideal clocks is now -7.7 ps, from the input ``sq_mask_i``
-         into ``u_fetch.req_q``, which was not changed
-     * - ``u_seq_table``
-       - -136.8
-       - ``u_ring_fe.cmd_q[330]`` to the write enable of the ``u_fields`` RAM, through the update
-         arbiter and the drop decision, 46 cells
-       - done since: each updater's request is dropped or kept before the arbiter. Alone the unit's
-         path into that write enable went from +107.4 to +616.2 ps
-     * - ``u_page_alloc``
-       - -124.8
-       - ``g_list[5].u_list.queue_read_q[0]`` to the address pins of that list's link RAM, which
-         one cell drives in 16 tiles
-       - done since: every list drives its link RAM from flops that it sets a cycle ahead from
-         its next state, and reads ahead whether or not a take pops the head. The count banks
-         decide each update a cycle before they read, which adds a cycle to a count response.
-         Alone the unit went from -190.5 to +0.9 ps by ideal clocks, and its worst RAM pin is now
-         at +462.6 ps. Moving the pop to the last select of the address had made the unit alone
-         worse (-363 ps) and was not kept
-     * - ``u_softmax``
-       - -121.2
-       - the same adder stage in ``u_prob_sum``
-       - done since, as for ``u_qk_array``. Alone the unit's adders have 248.3 ps to spare
-     * - ``u_sched``
-       - -71.9
-       - ``ctx_owner_q[8]`` to ``ctx_busy_q[0]``, 41 cells
-       - not examined
-     * - ``u_kv_fetch``
-       - -15.6
-       - ``u_rd_path.u_deliver.head_q[3][0]`` to ``u_rd_path.u_deliver.pending_meta_q[0]``
-       - done since: each candidate looks up its error flag and beat count before the read pick.
-         Alone ``pending_meta_q`` went from -82.7 to +39.0 ps, but the unit's worst path by ideal
-         clocks is now -17.0 ps, from a queue pointer through the read pick into the address pins
-         of the reorder buffer. Registering that address would add a cycle to every read of the
-         buffer, and has not been tried
-
-* ``yr_pv_array`` alone meets the estimate of the layout by only 4 ps (``make synth-units``). It
-  missed by 7 ps before the adders and the multipliers of the lanes were changed, on the path from
-  a bit of ``stage_q`` that carries ``alpha`` to all 128 lanes. That path is no longer among the
-  unit's 5,000 worst by ideal clocks. A copy of ``alpha`` for each group of lanes, kept apart in
-  the synthesis script, would shorten it further, and has not been built.
-* By ideal clocks, with each unit alone (``make synth-units``), the rounding stage of
-  ``yr_fp32_mul`` (``prod_s3_q`` to ``product_q``) is now the worst path of ``yr_pv_array``
-  (-212.8 ps, in a lane's ``u_rescale``) and of ``yr_qk_array`` (-203.6 ps, in a scale
-  multiplier). In
-  ``yr_softmax`` alone the worst path (-108.5 ps) is in an exp2 pipeline. The same split as in
-  ``yr_fp32_bf16_mul`` would add a cycle to ``FP32_MUL_LAT`` and to every unit that uses it. It
-  has not been tried.
-* ``yr_page_alloc`` alone meets the clock by ideal clocks with +0.9 ps (``make synth-units``), on
-  the path from ``u_count.port_done_q`` through the room check of a lane's response FIFO and the
-  sub-bank arbiter into the request slot. Its estimate of the layout is met with 7 ps to spare,
-  against 25 ps before the change, on the path from ``retire_tenant_q`` through the splice length
-  into a list's ``link_addr_q``. A run of synthesis can move such small margins either way.
+* ``make synth`` needs about 8.3 GB of memory at its peak and took 12 to 16 minutes on three
+  threads. Two earlier full-size runs were stopped for lack of memory on the shared machine, so
+  run it where 10 GB are free.
+* Synthesis aims at 92% of the period, which leaves about 178 ps of every path unused by the
+  estimate. Without the aim, a build only just meets the estimate and then misses by up to 90 ps
+  with ideal clocks (``yr_softmax`` alone, -90.0 ps into a maximum unit and -26.9 ps in an exp2
+  pipeline). Layout has not confirmed either figure.
+* The design holds 302 RAM macros, 65 of them ``fakeram7_2048x39`` and 164
+  ``fakeram7_64x256``. The deep macros cost 128,565 um\ :sup:`2` of macro area over the 520
+  small tiles they replace, because only 12 or 16 of their 39 columns are used. A floorplan for
+  the 302 macros has not been tried. The layout settings in ``syn/config.mk`` still list
+  ``fakeram_512x8`` and not ``fakeram7_2048x39`` among the macros.
 * ``make elab`` warns that a read of the page allocator's five-entry response FIFOs can pass the
   end of their storage, since a 3-bit pointer can name eight entries. The pointers wrap after the
   fifth entry, so the read never passes it. A FIFO of eight entries would silence the warning at
   the cost of about 470 flops, and was not tried.
-* The design holds 745 RAM macros, 520 of them ``fakeram_512x8`` (512 in the page allocator's
-  free lists) and 164 ``fakeram7_64x256``. A floorplan for that many macros has not been tried,
-  and a layout of the whole block will need one.
 
 Run time of the checks
 ----------------------

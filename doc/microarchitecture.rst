@@ -140,7 +140,8 @@ whose head command waits on a sequence lock. Commands for the KV write unit and 
 engine pass through queues of four, so a long APPEND does not hold a later FORK of the same
 tenant. The front end finishes SEQ_NEW and every command that fails its checks itself. The window
 and table checks use ``WIN_BASE``, ``WIN_SIZE``, ``TABLE_BASE`` and ``TABLE_SLOTS`` as they stood
-when the descriptor was read from the buffer, one cycle before the checks.
+when the descriptor was read from the buffer, two cycles before the checks. The buffer's read data
+is registered before the checks, so that they start from flops and not from the macro's output.
 
 Sequence state
 --------------

@@ -182,156 +182,218 @@ Unit figures
 Synthesis
 ---------
 
-The full-size ``yr_engine`` was synthesized for ASAP7 with the RVT cells of the slow corner and
-timed there at 2.222 ns (450 MHz), with the constraints in ``syn/yr_engine.sdc``. ``make synth``,
-with its default limit of 4,096 bits on arrays built from flops, took 23 minutes of wall time on
-three threads and 9.7 GB of memory, and passed. The table below is from that run.
-
-A later run, on the design after the third and fourth passes below and the parent-array copy of
-the scheduler, failed. It missed the clock by 56 ps by the estimate of the layout, on the path
-into ``format_bad_q`` of ``yr_ring_fe`` from its descriptor buffer, which had 111 ps to spare
-before, and by 474 ps with ideal clocks, in ``u_sched``. It counted 3,135,865 cells, 535,588 of
-them flops, 757 RAM macros (twelve ``fakeregfile_32x46`` for the parent words are new) and
-799,586 um\ :sup:`2`, and took eight minutes on six threads. The known issues give its figures
-per instance and what was tried.
+The full-size ``yr_engine`` is synthesized for ASAP7 with the RVT cells of the slow corner and
+timed there at 2.222 ns (450 MHz), with the constraints in ``syn/yr_engine.sdc``. Synthesis aims
+at 92% of that period. A build that only just meets the estimate of the layout misses by up to
+about 150 ps in the slice multipliers when you time it with ideal clocks, and the aim covers
+that. The period in the constraints is unchanged, and every slack below is against 2.222 ns.
 
 Synthesis times each path twice. The estimate of the layout counts the buffer trees that layout
 builds on nets of high fan-out, wire loads and the clock tree, and is the figure that ``make
 synth`` passes or fails on. The timing with ideal clocks takes every net as the netlist drives it,
 before any buffering.
 
+``make synth`` was run three times after the fifth pass below. Run 1 was made before the page
+allocator took the splice list a cycle ahead, and runs 2 and 3 on the design as it stands. Runs
+2 and 3 gave the same figures in every report, since synthesis writes the same netlist for the
+same inputs. A small change of the design moves the figures by about 100 ps, so the worse of runs
+1 and 2 is the one to quote: 20 ps to spare by the estimate.
+
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Value
+     - Runs 2 and 3, design as it stands
+     - Run 1
      - Target that measured it
    * - Worst setup slack, estimate of the layout
-     - +111 ps, met (into ``format_bad_q`` of ``yr_ring_fe``, from its descriptor buffer)
+     - +306 ps, met (a copy of ``alpha`` in the PV array into a lane's rescale multiplier)
+     - +20 ps, met (``retire_tenant_q`` of the page allocator through a free list's splice length
+       into its ``link_addr_q``)
      - ``make synth``
    * - Worst setup slack, ideal clocks and unbuffered nets
-     - -212 ps, total -260,361 ps
+     - -83.4 ps in ``u_sched`` (``u_job.state_q`` to the fill's ``addr_q``), total -478.9 ps.
+       Every other instance meets the clock
+     - -234.1 ps in ``u_sched`` (``u_job.state_q`` to ``ctx_busy_q``), total -876.3 ps. Every
+       other instance meets the clock
      - ``make synth``
    * - Cells
-     - 3,045,455, of them 510,385 flops
+     - 3,154,011, of them 538,991 flops
+     - 3,144,521, of them 538,399 flops
+     - ``make synth``
+   * - RAM macros
+     - 302
+     - 302
      - ``make synth``
    * - Area
-     - 783,101 um\ :sup:`2` (macros 365,260, flops 151,721, other cells 266,120)
+     - 931,465 um\ :sup:`2` (macros 494,814, flops 160,747, other cells 275,905)
+     - 930,107 um\ :sup:`2` (macros 494,814, flops 160,538, other cells 274,755)
+     - ``make synth``
+   * - Wall time and peak memory, three threads
+     - 12 minutes 19 seconds and 15 minutes 17 seconds, 7.6 GB
+     - 15 minutes 52 seconds, 8.3 GB
      - ``make synth``
 
+The run before the fifth pass, with 757 RAM macros, missed the clock by 56 ps by the estimate of
+the layout, on the path from the ring front end's descriptor buffer into ``format_bad_q``, and by
+474 ps with ideal clocks, in ``u_sched``. It counted 3,135,865 cells, 535,588 of them flops, in
+799,586 um\ :sup:`2`. The run before that met the clock with 111 ps to spare (3,045,455 cells,
+783,101 um\ :sup:`2`).
+
 The worst endpoint of each instance of the top level, timed by synthesis with ideal clocks and
-unbuffered nets, is listed below. By the estimate of the layout every one of them meets the clock.
-Most negative figures come from the FP32 units, whose carry chains synthesis builds as ripples of
-full adders where the estimate shows time to spare, and from the address and enable pins of the
-RAM macros, which one small cell drives in 16 tiles.
+unbuffered nets:
 
 .. list-table::
    :header-rows: 1
 
    * - Instance
-     - Slack (ps)
-     - Endpoint
-     - Cells on the path
+     - Run 1 (ps)
+     - Runs 2 and 3 (ps)
+     - Endpoint in runs 2 and 3
    * - (top level)
-     - +631.9
-     - ``fault_seq_q[29]``
-     - 19
+     - +678.8
+     - +660.4
+     - ``fault_seq_q[20]``
    * - ``u_axi_wr``
-     - +968.2
-     - ``u_aw_slice.out_q[1]``
-     - 14
+     - +895.9
+     - +1039.9
+     - ``u_axi_wr.u_aw_slice.out_q[3]``
    * - ``u_count_share``
-     - +613.7
-     - ``g_lane[0].g_shared.u_owner.count_q[3]``
-     - 18
+     - +794.0
+     - +762.7
+     - ``u_count_share.g_lane[1].g_shared.u_owner.count_q[3]``
    * - ``u_cpl``
-     - +108.8
-     - ``req_q[53]``
-     - 39
+     - +302.6
+     - +301.9
+     - ``u_cpl.req_q[44]``
    * - ``u_fork_cow``
-     - +227.0
-     - ``raised_q[0]``
-     - 12
+     - +320.3
+     - +452.4
+     - ``u_fork_cow.counts_out_q[6]``
    * - ``u_fork_queue``
-     - +259.8
-     - ``storage_q[1][0]``
-     - 31
+     - +411.7
+     - +616.2
+     - ``u_fork_queue.count_q[2]``
    * - ``u_kv_fetch``
-     - -15.6
-     - ``u_rd_path.u_deliver.pending_meta_q[0]``, from ``u_rd_path.u_deliver.head_q[3][0]``
-     - 40
+     - +110.1
+     - +209.7
+     - ``u_kv_fetch.u_rd_path.u_deliver.count_q[4][4]``
    * - ``u_kv_write``
-     - +198.4
-     - ``u_cmd_ctx.value_q[39]``
-     - 37
+     - +154.6
+     - +286.8
+     - ``u_kv_write.u_draft.job_q[158]``
    * - ``u_kvw_queue``
-     - +458.4
-     - ``storage_q[1][219]``
-     - 30
+     - +632.5
+     - +522.4
+     - ``u_kvw_queue.storage_q[3][44]``
    * - ``u_page_alloc``
-     - -124.8
-     - address of the link RAM of the ``g_list[5]`` free list, from its ``queue_read_q[0]``
-     - 20
+     - +59.0
+     - +277.0
+     - ``u_page_alloc.g_list[9].u_list.link_addr_q[4]``
    * - ``u_pv_array``
-     - -211.9
-     - ``product_q[1]`` of a multiplier in ``g_dim[67]``, from its ``prod_s2_q[31]``
-     - 34
+     - +39.7
+     - +86.4
+     - ``u_pv_array.g_dim[100].u_lane.u_rescale.high_high_s1_q[22]``
    * - ``u_qk_array``
-     - -187.5
-     - ``sum_s2_q[27]`` of an adder in a ``g_token[0]`` tree, from its ``diff_s1_q[1]``
-     - 38
+     - +72.8
+     - +45.9
+     - ``u_qk_array.g_dim[15].u_lane.g_token[0].u_mul.prod_s1_q[15]``
    * - ``u_regs``
-     - +247.0
-     - ``u_write.reserve_next_q[20]``
-     - 32
+     - +210.5
+     - +353.0
+     - ``u_regs.u_write.reserve_room_q[20]``
    * - ``u_ring_fe``
-     - -159.3
-     - ``pending_q[206]``, from ``cmd_q[320]``
-     - 42
+     - +131.4
+     - +90.8
+     - ``u_ring_fe.u_fetch.valid_q[58]``
    * - ``u_rst_sync``
      - +1793.4
-     - ``stage_q[0]`` (reset pin)
-     - 0
+     - +1793.4
+     - ``u_rst_sync.stage_q[0]`` (reset pin)
    * - ``u_sched``
-     - -71.9
-     - ``ctx_busy_q[0]``, from ``ctx_owner_q[8]``
-     - 41
+     - -234.1
+     - -83.4
+     - ``u_sched.u_ctx.u_load.u_fill.addr_q[34]``
    * - ``u_seq_table``
-     - -136.8
-     - write enable of the ``u_fields`` RAM, from ``u_ring_fe.cmd_q[330]``
-     - 46
+     - +270.9
+     - +223.1
+     - ``u_seq_table.tenant_q[452]``
    * - ``u_softmax``
-     - -121.2
-     - ``u_prob_sum`` adder ``sum_s2_q[27]``, from its ``diff_s1_q[1]``
-     - 35
+     - +71.5
+     - +153.6
+     - ``u_softmax.g_power[3].u_exp2.linear_high_s3_q[31]``
    * - ``u_tree_mask``
-     - +371.2
-     - ``ancestors_q[3146]``
-     - 24
+     - +723.8
+     - +640.9
+     - ``u_tree_mask.ancestors_q[115]``
 
-The RAM wrappers place 745 macros:
+RAM macros
+~~~~~~~~~~
+
+The wrappers map every array over 4,096 bits to the macro that needs the fewest tiles, and among
+those to the one with the smallest outline with its halo. Before the fifth pass they took the
+smallest outline first, which put 520 tiles of ``fakeram_512x8`` into the page allocator and the
+KV writer. Each macro needs its halo, its power connections and a channel for its pins, so a
+floorplan of several hundred small tiles was not expected to place, and the deepest macro is
+now taken even where two thirds of its columns stay unused.
 
 .. list-table::
    :header-rows: 1
 
    * - Macro
-     - Instances
-     - Units
+     - Before
+     - After
+     - Units, after
+     - Reason
+   * - ``fakeram7_2048x39``
+     - 0
+     - 65
+     - ``yr_page_alloc`` (64), ``yr_kv_write`` (1)
+     - The only macro deeper than 512 words. The page allocator's 16 link RAMs and 16 count
+       banks (4,096 x 12 each) take two tiles each instead of 16, and the KV writer's page list
+       (2,048 x 16) one instead of eight. 12 or 16 of the 39 columns are used
    * - ``fakeram_512x8``
      - 520
-     - ``yr_page_alloc`` (512), ``yr_kv_write`` (8)
+     - 0
+     - none
+     - Replaced by ``fakeram7_2048x39``
    * - ``fakeram7_64x256``
      - 164
+     - 164
      - ``yr_pv_array`` (128), ``yr_qk_array`` (32), ``yr_kv_write`` (4)
+     - Arrays of 32 or 64 rows, which a deeper macro would tile with as many macros
    * - ``fakeram7_256x256``
      - 5
+     - 5
      - ``yr_kv_fetch`` (4), ``yr_seq_table`` (1)
+     - Arrays of 256 rows, one row of tiles
    * - ``fakeregfile_64x64``
      - 48
+     - 48
      - ``yr_pv_array`` (32), ``yr_ring_fe`` (8), ``yr_softmax`` (8)
+     - Two-port arrays of 64 rows
    * - ``fakeregfile_128x64``
      - 8
+     - 8
      - ``yr_fork_cow`` (4), ``yr_seq_table`` (4)
+     - Two-port arrays of 128 rows or more
+   * - ``fakeregfile_32x46``
+     - 12
+     - 12
+     - ``yr_sched`` (12)
+     - Two-port parent words of 16 rows
+   * - All
+     - 757
+     - 302
+     -
+     -
+
+By the Liberty areas the macros take 494,814 um\ :sup:`2` against 366,249 before, 128,565
+um\ :sup:`2` more. With the 2 um halo of the layout settings on every side their outlines cover
+621,741 um\ :sup:`2` against 547,612 before, since the small tiles were mostly halo. The whole
+design grew from 799,586 um\ :sup:`2` in the run before the fifth pass to 930,107 um\ :sup:`2` in
+run 1. The logic outside the macros grew by 1,956 um\ :sup:`2` (0.45%), which includes the aim at
+92% of the period, the flops of the fifth pass and every other change since that run.
 
 The paths that missed the clock by most in the earlier runs were shortened in the RTL. No unit's
 cycle behaviour changed, except that the ring front end now samples the operand window one cycle
@@ -380,8 +442,8 @@ ideal clocks, from ``make synth-units`` before and after the changes.
      - -2.6
      - ``u_fetch.head_q`` to ``u_fetch.req_q``
 
-A second pass changed two of the units after the full-size run, so the full-size figures above
-predate it:
+A second pass changed two of the units after the full-size run that met the clock with 111 ps to
+spare, so that run predates it:
 
 * The sequence table decides the drop of each updater's request from that sequence's own lock
   beside the update arbiter, and enables the write of ``u_fields`` by an AND-OR of the grant with
@@ -432,7 +494,7 @@ to ``u_cache.fill_addr_q``, and the front end's is ``table_base_i`` to ``format_
 was changed, and both moved only because synthesis builds a unit anew once any part of it
 changes.
 
-A third pass changed three units after the full-size run. ``make synth`` has not been run since.
+A third pass changed three units after that full-size run.
 
 * The page allocator drives the address, enable and data pins of its link and count RAMs from
   flops. Each free list decides its RAM command a cycle ahead from its next state, keeps two
@@ -549,8 +611,56 @@ subtrahend in the first stage gave ``yr_pv_array`` alone +45 ps by the estimate 
 ideal clocks, but made the first stage of the adder trees in ``yr_qk_array`` miss by 299.8 ps,
 and was not kept.
 
-In the table below the rows of ``yr_softmax``, ``yr_qk_array`` and ``yr_pv_array`` come from
-the runs after this fourth pass.
+A fifth pass shortened the paths that the run with 757 macros and the units alone showed, and
+added the aim of synthesis at 92% of the period:
+
+* ``yr_fp32_mul`` rounds in two stages of its own, so ``FP32_MUL_LAT`` is 5. The QK scale
+  multipliers, the softmax's rescale of ``l`` and the PV lanes' rescale of the accumulator take
+  their stages from it, and the group spacing stays 30 cycles.
+* The PV array gives each group of 16 lanes its own kept copy of ``alpha`` and of the rescale
+  valid.
+* ``yr_fp_exp2`` registers its linear term as two slice products, and its latency stays 8.
+* The ring front end registers the descriptor buffer's read data before its checks, which adds
+  a cycle to every command decode.
+* The read path drives the reorder buffer from a command register, so a read reaches the RAM a
+  cycle after the pick.
+* The page allocator's free lists take the splicing tenant's deferred list into flops a cycle
+  ahead.
+* Deep arrays take ``fakeram7_2048x39``, as the table of RAM macros above gives.
+
+Results are the same as before, bit for bit. ``make test-rd_path`` gives a read-beat share of
+89.69% with bursts in order and 90.35% with beats interleaved at 500 cycles of latency, within
+the range of the earlier runs. ``yr_softmax`` and ``yr_page_alloc`` were synthesized alone after
+the change with ``make synth SYNTH_TOP=...`` (two threads):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Slack by the estimate
+     - Worst slack, ideal clocks (ps)
+     - Worst path, ideal clocks
+   * - ``yr_softmax``, aimed at the full period
+     - +6 ps
+     - -90.0
+     - from the input ``score_i`` into a ``yr_fp32_max``, and -26.9 in an exp2 pipeline
+   * - ``yr_softmax``, aimed at 96% of the period
+     - +93 ps
+     - -80.0
+     - the slice products of an exp2 pipeline (``fine_s3_q`` to ``high_low_s4_q``)
+   * - ``yr_softmax``, aimed at 92% of the period
+     - +179 ps
+     - +28.5
+     - the same stage of an exp2 pipeline
+   * - ``yr_page_alloc``, aimed at 92% of the period
+     - +193 ps
+     - +44.6
+     - ``queue_read_q`` of a free list into its ``link_addr_q``
+
+In the table below the rows of ``yr_softmax`` and ``yr_page_alloc`` come from the runs after
+this fifth pass, aimed at 92% of the period, and those of ``yr_qk_array`` and ``yr_pv_array``
+from the runs after the fourth pass. The page allocator's area now holds 64 macros of
+``fakeram7_2048x39``.
 
 The latest run of each unit alone:
 
@@ -583,10 +693,10 @@ The latest run of each unit alone:
      - 12,264
      - +47 ps
    * - ``yr_page_alloc``
-     - 88,373
-     - 17,474
-     - 101,442
-     - +7 ps
+     - 82,439
+     - 18,002
+     - 227,526
+     - +193 ps
    * - ``yr_count_share``
      - 479
      - 42
@@ -628,10 +738,10 @@ The latest run of each unit alone:
      - 429,015
      - +4 ps
    * - ``yr_softmax``
-     - 47,894
-     - 8,406
-     - 8,548
-     - +7 ps
+     - 48,388
+     - 8,542
+     - 8,637
+     - +179 ps
    * - ``yr_axi_wr``
      - 4,663
      - 940
