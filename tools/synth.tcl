@@ -37,8 +37,8 @@ read_rtl -top $top -include rtl/include -ignore_assertions $sources
 read_sdc $sdc_file
 
 # Aim at 92% of the period. Timed with ideal clocks and wires by fan-out, the slice multipliers
-# come out about 150 ps later than by the estimate of the layout, and a build that only just
-# meets the estimate misses by that much there.
+# come out 100 to 170 ps later than by the estimate of the layout, so a build that only just
+# meets the estimate misses there.
 set_layout_estimate -figures {aim 0.92}
 
 # Build
