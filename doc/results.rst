@@ -184,9 +184,10 @@ Synthesis
 
 The full-size ``yr_engine`` is synthesized for ASAP7 with the RVT cells of the slow corner and
 timed there at 2.222 ns (450 MHz), with the constraints in ``syn/yr_engine.sdc``. Synthesis aims
-at 92% of that period. A build that only just meets the estimate of the layout misses by up to
-about 150 ps in the slice multipliers when you time it with ideal clocks, and the aim covers
-that. The period in the constraints is unchanged, and every slack below is against 2.222 ns.
+at 92% of that period. Timed with ideal clocks, the slice multipliers come out 100 to 170 ps
+later than by the estimate of the layout, so a build that only just meets the estimate misses
+there, and the aim covers that. The period in the constraints is unchanged, and every slack below
+is against 2.222 ns.
 
 Synthesis times each path twice. The estimate of the layout counts the buffer trees that layout
 builds on nets of high fan-out, wire loads and the clock tree, and is the figure that ``make
