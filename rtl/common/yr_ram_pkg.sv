@@ -73,7 +73,7 @@ package yr_ram_pkg;
   endfunction
 
   // Take the fewest macros, then the smallest footprint. Deep arrays go to the deepest macro even
-  // where its unused columns cost area, because a floorplan cannot place hundreds of small tiles.
+  // where its unused columns cost area, because hundreds of small tiles would crowd the floorplan.
   function automatic ram_macro_e pick_ram(int unsigned width, int unsigned depth);
     ram_macro_e best;
     longint unsigned best_area;

@@ -129,8 +129,8 @@ module yr_fp_exp2
   logic [RestW+LinearSliceW-1:0] linear_high_s3_q, linear_low_s3_q;
   logic [SquareW-1:0] square_s3_q;
 
-  // Register the linear term as two slice products, which the next stage adds up, because the
-  // whole 20 by 24 product missed the clock. The square of the top of f3 has 44 fraction bits.
+  // Register the linear term as two slice products, which the next stage adds up, so that no
+  // stage holds a whole 20 by 24 bit product. The square of the top of f3 has 44 fraction bits.
   always_ff @(posedge clk_i) begin
     if (valid_s2_q) begin
       class_s3_q       <= class_s2_q;
