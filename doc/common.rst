@@ -106,25 +106,28 @@ the output multiplexer.
 
 Set ``LATENCY`` to 2 when the row multiplexer is deep or its rows are placed far
 apart. The extra register sits after the multiplexer. At the slow corner,
-synthesis estimates that a 65,536 x 16 array (128 rows of ``fakeram_512x8``)
-meets the 2.222 ns clock at latency 1 with about 1.2 ns to spare. That estimate
-is made before placement, so check the routed timing of large arrays.
+synthesis estimated that a 65,536 x 16 array, when it was built from 128 rows
+of ``fakeram_512x8``, meets the 2.222 ns clock at latency 1 with about 1.2 ns
+to spare. That estimate is made before placement, so check the routed timing of
+large arrays.
 
 Macro choice
 ~~~~~~~~~~~~
 
-The wrapper takes the macro type with the smallest total footprint, counting
-each macro's outline from the PDK LEF plus a 2 um placement halo on every side.
-Among equal footprints it takes the one with fewer macros. The halo keeps wide,
-shallow macros from being replaced by many small ones. ``yr_ram_1p`` chooses
-among these one-port macros:
+``yr_ram_1p`` takes the macro type that needs the fewest macros, and among
+those the one with the smallest total footprint, counting each macro's outline
+from the PDK LEF plus a 2 um placement halo on every side. Deep arrays
+therefore take ``fakeram7_2048x39`` even where most of its columns stay unused,
+because several hundred small tiles would crowd the floorplan. It chooses among
+these one-port macros:
 
 ``fakeram7_2048x39``, ``fakeram7_256x256``, ``fakeram7_64x256``,
 ``fakeram_256x128``, ``fakeram_256x64``, ``fakeram7_256x32``,
 ``fakeram7_128x64`` and ``fakeram_512x8``.
 
 ``yr_ram_1r1w`` chooses among ``fakeregfile_128x64``, ``fakeregfile_64x64`` and
-``fakeregfile_32x46``, whose write mask is tied high. The rule is coded in
+``fakeregfile_32x46``, whose write mask is tied high. It takes the smallest
+footprint first, and the fewest macros among equal footprints. The rule is coded in
 ``yr_ram_pkg``, and the table below shows what it gives for the sizes in the
 design and in the unit test.
 
@@ -157,20 +160,24 @@ design and in the unit test.
      - 1 x 2
    * - 1p
      - 1,024 x 64
-     - ``fakeram_256x64``
-     - 1 x 4
+     - ``fakeram7_2048x39``
+     - 2 x 1
    * - 1p
      - 600 x 72
-     - ``fakeram7_256x32``
-     - 3 x 3
+     - ``fakeram7_2048x39``
+     - 2 x 1
    * - 1p
-     - 4,096 x 12 or 4,096 x 16
-     - ``fakeram_512x8``
-     - 2 x 8
+     - 2,048 x 16
+     - ``fakeram7_2048x39``
+     - 1 x 1
+   * - 1p
+     - 4,096 x 12
+     - ``fakeram7_2048x39``
+     - 1 x 2
    * - 1p
      - 65,536 x 16
-     - ``fakeram_512x8``
-     - 2 x 128
+     - ``fakeram7_2048x39``
+     - 1 x 32
    * - 1r1w
      - 128 x 64
      - ``fakeregfile_128x64``
@@ -205,4 +212,6 @@ Tests
 The unit testbenches ``common_fifo``, ``common_skid``, ``common_arb``,
 ``common_ram`` and ``common_rst`` in ``dv/unit`` check these modules against
 models in the testbench, with random traffic and a reset in mid-traffic.
-``common_ram`` covers both wrappers in flops and tiled, at both latencies.
+``common_ram`` covers both wrappers in flops and tiled, at both latencies, and a
+one-port array two macros deep (4,096 x 12), whose row select the other tiled
+sizes no longer reach.
