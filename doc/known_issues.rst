@@ -216,6 +216,11 @@ not changed here. These points remain.
   estimate. Without the aim, a build only just meets the estimate and then misses by up to 90 ps
   with ideal clocks (``yr_softmax`` alone, -90.0 ps into a maximum unit and -26.9 ps in an exp2
   pipeline). Layout has not confirmed either figure.
+* The reorder buffer's command register delays every read by a cycle, which holds each tag a
+  cycle longer. In ``target_read_beats`` the read beats fill 87.3% of the cycles against 87.4%
+  without the register (the target is 85%). Freeing a tag when its last word is picked, before
+  the word is delivered, would win the cycle back, but changes what ``stream_tags_o`` counts,
+  and both the read path and the KV fetch testbenches failed on it. It was not kept.
 * The design holds 302 RAM macros, 65 of them ``fakeram7_2048x39`` and 164
   ``fakeram7_64x256``. The deep macros cost 128,565 um\ :sup:`2` of macro area over the 520
   small tiles they replace, because only 12 or 16 of their 39 columns are used. A floorplan for

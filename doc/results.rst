@@ -631,7 +631,11 @@ added the aim of synthesis at 92% of the period:
 
 Results are the same as before, bit for bit. ``make test-rd_path`` gives a read-beat share of
 89.69% with bursts in order and 90.35% with beats interleaved at 500 cycles of latency, within
-the range of the earlier runs. ``yr_softmax`` and ``yr_page_alloc`` were synthesized alone after
+the range of the earlier runs. The top-level cases ``serving_step``, ``tree_prefix_8192``,
+``several_tenants`` and ``target_read_beats`` pass (``JOBS=2 bash dv/scripts/run_top.sh``). In
+``target_read_beats`` the read beats fill 87.3% of the cycles from doorbell to completion (153,023
+cycles). A copy of the same design without the reorder buffer's command register gave 87.4%
+(152,843 cycles), so the register costs 0.1 point, and the target of 85% is still met. ``yr_softmax`` and ``yr_page_alloc`` were synthesized alone after
 the change with ``make synth SYNTH_TOP=...`` (two threads):
 
 .. list-table::
