@@ -142,8 +142,8 @@ module yr_pv_array
   // Each copy is kept apart from its equals, so that no flop drives the rescale multipliers of all
   // 128 lanes, which missed the clock.
   for (genvar g = 0; g < ScaleGroups; g++) begin : g_scale
-    (* keep *) logic scale_valid_q;
-    (* keep *) fp32_t alpha_q;
+    (* keep *)logic  scale_valid_q;
+    (* keep *)fp32_t alpha_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -45,6 +45,7 @@ module yr_fp_exp2
   // ln(2) with 24 fraction bits, and ln(2)^2/2 with 12
   localparam logic [23:0] Ln2 = 24'hb1_7218;
   localparam logic [9:0] HalfLn2Squared = 10'd984;
+  localparam int unsigned LinearFullW = RestW + $bits(Ln2);
 
   // Classify, check range, shift x to fixed point
   fp_class_e x_class, class_d;
@@ -106,8 +107,8 @@ module yr_fp_exp2
 
   // Look up 2^f1 and 2^f2 - 1, and start the series for the remainder f3
   logic [CoarseW-1:0] coarse;
-  logic [FineW-1:0] fine;
-  logic [RestW-1:0] rest;
+  logic [  FineW-1:0] fine;
+  logic [  RestW-1:0] rest;
   logic [RestW+LinearSliceW-1:0] linear_high, linear_low;
 
   yr_fp_exp2_table table_rom (
@@ -145,7 +146,7 @@ module yr_fp_exp2
 
   // Multiply 2^f1 by 2^f2 - 1 in slices, and finish the series 2^f3 - 1
   logic [PartW-1:0] coarse_top, fine_top;
-  logic [RestW+$bits(Ln2)-1:0] linear_full;
+  logic [LinearFullW-1:0] linear_full;
   logic [LinearW-1:0] linear;
   logic [SquareW+$bits(HalfLn2Squared)-1:0] square_term;
 
@@ -154,8 +155,8 @@ module yr_fp_exp2
   assign square_term = square_s3_q * HalfLn2Squared;
 
   // The linear term keeps 36 fraction bits
-  assign linear_full = ((RestW + $bits(Ln2))'(linear_high_s3_q) << LinearSliceW) +
-      (RestW + $bits(Ln2))'(linear_low_s3_q);
+  assign linear_full = (LinearFullW'(linear_high_s3_q) << LinearSliceW) +
+      LinearFullW'(linear_low_s3_q);
   assign linear = LinearW'(linear_full >> 20);
 
   logic valid_s4_q;
