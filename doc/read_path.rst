@@ -296,10 +296,12 @@ the block alone at the ASAP7 slow corner meets the 2.222 ns clock, by an
 estimate of the layout. Every client's candidate looks up its own error flag and last-word beat
 count by its tag, and the read pick only selects among them. The queue counts and pointers are
 formed in the same way, the pick selecting among sums formed ahead of it. The read pick ends at
-the command register of the reorder buffer, not at the address pins of its four macros. The issue credit was added
-later. The issue stage alone was then synthesized again at the ASAP7 slow corner with 0.444 ns of
-delay at every port, and meets 2.222 ns with about 0.46 ns to spare by the layout estimate, as it
-did without the credit. The whole block has not been synthesized again.
+the command register of the reorder buffer, not at the address pins of its four macros. The issue
+credit was added later. The issue stage alone was then synthesized again at the ASAP7 slow corner
+with 0.444 ns of delay at every port, and meets 2.222 ns with about 0.46 ns to spare by the layout
+estimate, as it did without the credit. The block alone has not been synthesized again. In the
+full-size synthesis with the command register, the worst endpoint of the KV fetch unit, which
+holds the read path, has 209.7 ps to spare with ideal clocks (``make synth``).
 
 Verification
 ------------
