@@ -204,12 +204,12 @@ Synthesis
 
 ``make synth`` meets 2.222 ns at the ASAP7 slow corner by the estimate of the layout. The worse
 of the last two designs had 20 ps to spare, on the page allocator's splice path, which was then
-shortened. The design as it stands has 306 ps to spare in two runs. Timed with ideal clocks,
+shortened. The design as it stands has 306 ps to spare in three runs. Timed with ideal clocks,
 every instance meets the clock but ``u_sched``, which misses by 83.4 ps (234.1 ps on the earlier
 design) on paths from a job state flop of ``u_job``. Those paths belong to the scheduler and are
 not changed here. These points remain.
 
-* ``make synth`` needs about 8.3 GB of memory at its peak and took 12 to 16 minutes on three
+* ``make synth`` needs about 8.3 GB of memory at its peak and took 6 to 16 minutes on three
   threads. Two earlier full-size runs were stopped for lack of memory on the shared machine, so
   run it where 10 GB are free.
 * Synthesis aims at 92% of the period, which leaves about 178 ps of every path unused by the

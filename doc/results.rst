@@ -194,17 +194,18 @@ builds on nets of high fan-out, wire loads and the clock tree, and is the figure
 synth`` passes or fails on. The timing with ideal clocks takes every net as the netlist drives it,
 before any buffering.
 
-``make synth`` was run three times after the fifth pass below. Run 1 was made before the page
-allocator took the splice list a cycle ahead, and runs 2 and 3 on the design as it stands. Runs
-2 and 3 gave the same figures in every report, since synthesis writes the same netlist for the
-same inputs. A small change of the design moves the figures by about 100 ps, so the worse of runs
-1 and 2 is the one to quote: 20 ps to spare by the estimate.
+``make synth`` was run four times after the fifth pass below. Run 1 was made before the page
+allocator took the splice list a cycle ahead, runs 2 and 3 after it, and run 4 after the last
+edits of comments and formatting. Runs 2 to 4 gave the same figures in every report, since
+synthesis writes the same netlist for the same design. A small change of the design moves the
+figures by about 100 ps, so the worse of runs 1 and 2 is the one to quote: 20 ps to spare by the
+estimate.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Runs 2 and 3, design as it stands
+     - Runs 2 to 4, design as it stands
      - Run 1
      - Target that measured it
    * - Worst setup slack, estimate of the layout
@@ -231,7 +232,7 @@ same inputs. A small change of the design moves the figures by about 100 ps, so 
      - 930,107 um\ :sup:`2` (macros 494,814, flops 160,538, other cells 274,755)
      - ``make synth``
    * - Wall time and peak memory, three threads
-     - 12 minutes 19 seconds and 15 minutes 17 seconds, 7.6 GB
+     - 6 minutes 16 seconds to 15 minutes 17 seconds on the shared machine, 7.6 GB
      - 15 minutes 52 seconds, 8.3 GB
      - ``make synth``
 
@@ -249,8 +250,8 @@ unbuffered nets:
 
    * - Instance
      - Run 1 (ps)
-     - Runs 2 and 3 (ps)
-     - Endpoint in runs 2 and 3
+     - Runs 2 to 4 (ps)
+     - Endpoint in runs 2 to 4
    * - (top level)
      - +678.8
      - +660.4
