@@ -1,7 +1,7 @@
 # Synthesis of one module for ASAP7 at the slow corner
 
 # Take the arguments
-lassign $argv top file_list sdc_file out_dir threads memory_bits
+lassign $argv top file_list sdc_file out_dir threads memory_bits defines
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
 
@@ -33,14 +33,18 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_thread_count $threads
 set_memory_limit $memory_bits
 set_design_rules -same_polarity
-read_rtl -top $top -include rtl/include -ignore_assertions $sources
+set define_args [list]
+foreach define $defines {
+  lappend define_args -define $define
+}
+read_rtl -top $top -include rtl/include -ignore_assertions {*}$define_args $sources
 read_sdc $sdc_file
 
-# Build
-synthesize -profile
+# Build, keeping the stage files that guide the equivalence check
+file mkdir $out_dir
+synthesize -profile -stages $out_dir/stages
 
 # Write the netlist and the reports
-file mkdir $out_dir
 write_netlist $out_dir/$top.v
 report_results > $out_dir/results.rpt
 report_design_area > $out_dir/area.rpt
