@@ -114,7 +114,7 @@ SYNTH_UNITS ?= yr_regs yr_ring_fe yr_cpl yr_seq_table yr_page_alloc yr_count_sha
 synth:
 	@mkdir -p $(BUILD)/syn/$(SYNTH_TOP)
 	@echo "synth: $(SYNTH_TOP), $(SYNTH_THREADS) threads"
-	@$(call SYN_RUN,$(SYNTH_TOP),$(RTL_F),$(SYNTH_SDC),$(BUILD)/syn/$(SYNTH_TOP),$(SYNTH_THREADS),$(SYNTH_ARRAY_BITS)) \
+	@$(call SYN_RUN,$(SYNTH_TOP),$(RTL_F),$(SYNTH_SDC),$(BUILD)/syn/$(SYNTH_TOP),$(SYNTH_THREADS),$(SYNTH_ARRAY_BITS),$(SYNTH_DEFINES)) \
 	  > $(BUILD)/syn/$(SYNTH_TOP)/synth.log 2>&1 \
 	  || { tail -20 $(BUILD)/syn/$(SYNTH_TOP)/synth.log; echo "synth: FAIL"; exit 1; }
 	@$(call SYN_SUMMARY,$(BUILD)/syn/$(SYNTH_TOP)) | tee $(BUILD)/syn/$(SYNTH_TOP)/summary.txt
@@ -124,3 +124,33 @@ synth-units:
 	@status=0; for unit in $(SYNTH_UNITS); do \
 	  $(MAKE) --no-print-directory synth SYNTH_TOP=$$unit || status=1; \
 	done; exit $$status
+
+# Layout for ASAP7, outside CI: synthesis, place and route, the report check and equivalence of the
+# routed netlist, one unit at a time
+PNR_UNITS ?= yr_cpl yr_axi_wr yr_count_share yr_tree_mask yr_kv_write yr_ring_fe yr_regs yr_fork_cow
+PNR_TOP ?= yr_cpl
+PNR_CORES ?= 2
+PNR_DIR = $(BUILD)/pnr/$(PNR_TOP)
+
+.PHONY: pnr pnr-unit
+
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_TOP=$$unit || status=1; \
+	done; \
+	echo "pnr: all units"; \
+	python3 syn/check_layout.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) || status=1; \
+	if [ $$status -eq 0 ]; then echo "pnr: PASS"; else echo "pnr: FAIL"; fi; exit $$status
+
+pnr-unit:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME names no flow"; exit 1; }
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(PNR_TOP) SYNTH_THREADS=$(PNR_CORES)
+	@rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_DIR)
+	@echo "pnr: $(PNR_TOP), place and route on $(PNR_CORES) cores"
+	@$(call PNR_RUN,$(CURDIR)/syn/config.mk,$(abspath $(PNR_DIR)),$(PNR_TOP),$(abspath $(BUILD)/syn/$(PNR_TOP)/$(PNR_TOP).v),$(PNR_CORES)) \
+	  > $(PNR_DIR)/flow.log 2>&1 || { tail -20 $(PNR_DIR)/flow.log; echo "pnr: $(PNR_TOP): FAIL"; exit 1; }
+	@echo "pnr: $(PNR_TOP), report check"
+	@status=0; python3 syn/check_layout.py $(PNR_DIR) || status=1; \
+	$(call EQUIV_RUN,$(PNR_TOP),$(RTL_F),$(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v,$(BUILD)/syn/$(PNR_TOP)/stages,$(PNR_DIR)/equiv,$(SYNTH_DEFINES)) \
+	  || status=1; exit $$status

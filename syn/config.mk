@@ -1,14 +1,17 @@
-# Layout settings of yr_engine for ASAP7
+# Layout settings of yr_engine and its units for ASAP7
 
 SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 PROJECT_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 
-export DESIGN_NAME = yr_engine
-export DESIGN_NICKNAME = yr_engine
+# Top module of this layout, yr_engine or one of its units
+YR_TOP ?= yr_engine
+
+export DESIGN_NAME = $(YR_TOP)
+export DESIGN_NICKNAME = $(YR_TOP)
 export PLATFORM = asap7
 
 # Netlist of make synth, and the constraints it was built for
-export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/syn/yr_engine/yr_engine.v
+export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/syn/$(YR_TOP)/$(YR_TOP).v
 export SDC_FILE = $(SYN_DIR)/yr_engine.sdc
 
 # RAM macros that the wrappers place
@@ -18,6 +21,16 @@ export ADDITIONAL_LEFS = $(foreach m,$(YR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(YR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan. Most units have far more port bits than their cells need perimeter for, so their
+# utilization is set low enough for the pin placer to find a slot for every bit.
+UTILIZATION_yr_cpl = 12
+UTILIZATION_yr_axi_wr = 13
+UTILIZATION_yr_count_share = 25
+UTILIZATION_yr_ring_fe = 6
+UTILIZATION_yr_regs = 10
+export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(YR_TOP)),40)
+export PLACE_DENSITY ?= 0.60
 
 # Slow corner for setup, fast corner for hold
 export CORNER = WC
@@ -29,3 +42,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)/data_pins_only.tcl
 export PRE_MACRO_PLACE_TCL = $(SYN_DIR)/data_pins_only.tcl
 export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/data_pins_only.tcl
+
+# Figures of the finished layout at each corner
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/report_layout.tcl

@@ -1,0 +1,62 @@
+# Layout figures by corner
+
+set report_file $::env(REPORTS_DIR)/6_layout.rpt
+set channel [open $report_file w]
+set block [ord::get_db_block]
+
+# Count cells and macros, leaving out fill, tap and end cells
+set cells 0
+set macros 0
+set macro_area 0.0
+set cell_area 0.0
+set dbu [$block getDbUnitsPerMicron]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set type [$master getType]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } elseif {$type eq "CORE"} {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+puts $channel "design $::env(DESIGN_NAME)"
+puts $channel "cells $cells"
+puts $channel "macros $macros"
+puts $channel [format "cell_area %.1f" $cell_area]
+puts $channel [format "macro_area %.1f" $macro_area]
+
+# Find signal nets with two or more pins and no wire
+set nets 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ne "SIGNAL"} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL" || [$net getWire] eq ""} {
+    incr unrouted
+  }
+}
+puts $channel "signal_nets $nets"
+puts $channel "unrouted_nets $unrouted"
+
+# Report the worst setup and hold slack at each corner
+foreach corner $::env(CORNERS) {
+  foreach kind {max min} name {setup hold} {
+    set path [lindex [find_timing_paths -corner $corner -path_delay $kind -group_path_count 1] 0]
+    if {$path eq ""} {
+      puts $channel "${name}_slack $corner none"
+    } else {
+      puts $channel [format "${name}_slack %s %.1f" $corner [get_property $path slack]]
+    }
+  }
+}
+close $channel
+puts "layout figures written to $report_file"
