@@ -20,9 +20,13 @@ SYN_RUN = TMPDIR=/tmp gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5) $(6) "$(7
 # $(1) output folder of one run
 SYN_SUMMARY = bash tools/synth_summary.sh $(1)
 
-# $(1) layout config, $(2) work folder, $(3) top, $(4) netlist, $(5) cores
+# $(1) file list with cell models, $(2) top, $(3) seed. Four states with the cells' specify blocks off
+GATE_SIM_RUN = poppy sim -nospecify -f $(1) --top $(2) --seed $(3) --stop-after-errors 50
+
+# $(1) layout config, $(2) work folder, $(3) top, $(4) netlist, $(5) cores. The virtual clock of the
+# port delays follows the arrival of the clock tree at the registers.
 PNR_RUN = MAKEFLAGS= OPENROAD_EXE=/usr/local/bin/laypnr make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) \
-  WORK_HOME=$(2) YR_TOP=$(3) SYNTH_NETLIST_FILES=$(4) NUM_CORES=$(5)
+  WORK_HOME=$(2) YR_TOP=$(3) SYNTH_NETLIST_FILES=$(4) NUM_CORES=$(5) POST_FLOORPLAN_TCL=$(CURDIR)/tools/follow_clocks.tcl
 
 # $(1) top, $(2) file list, $(3) netlist, $(4) synthesis stage files, $(5) work folder, $(6) defines
 EQUIV_RUN = FLOW_HOME=$(FLOW_HOME) bash tools/equiv.sh $(1) $(2) $(3) $(4) $(5) "$(6)" 2
