@@ -106,18 +106,19 @@ SYNTH_TOP ?= yr_engine
 SYNTH_THREADS ?= 3
 SYNTH_ARRAY_BITS ?= 4096
 SYNTH_SDC := syn/yr_engine.sdc
+SYNTH_DIR ?= $(BUILD)/syn/$(SYNTH_TOP)
 SYNTH_UNITS ?= yr_regs yr_ring_fe yr_cpl yr_seq_table yr_page_alloc yr_count_share yr_fork_cow \
   yr_kv_write yr_tree_mask yr_sched yr_kv_fetch yr_qk_array yr_softmax yr_pv_array yr_axi_wr
 
 .PHONY: synth synth-units
 
 synth:
-	@mkdir -p $(BUILD)/syn/$(SYNTH_TOP)
+	@mkdir -p $(SYNTH_DIR)
 	@echo "synth: $(SYNTH_TOP), $(SYNTH_THREADS) threads"
-	@$(call SYN_RUN,$(SYNTH_TOP),$(RTL_F),$(SYNTH_SDC),$(BUILD)/syn/$(SYNTH_TOP),$(SYNTH_THREADS),$(SYNTH_ARRAY_BITS),$(SYNTH_DEFINES)) \
-	  > $(BUILD)/syn/$(SYNTH_TOP)/synth.log 2>&1 \
-	  || { tail -20 $(BUILD)/syn/$(SYNTH_TOP)/synth.log; echo "synth: FAIL"; exit 1; }
-	@$(call SYN_SUMMARY,$(BUILD)/syn/$(SYNTH_TOP)) | tee $(BUILD)/syn/$(SYNTH_TOP)/summary.txt
+	@$(call SYN_RUN,$(SYNTH_TOP),$(RTL_F),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_THREADS),$(SYNTH_ARRAY_BITS),$(SYNTH_DEFINES)) \
+	  > $(SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -20 $(SYNTH_DIR)/synth.log; echo "synth: FAIL"; exit 1; }
+	@$(call SYN_SUMMARY,$(SYNTH_DIR)) | tee $(SYNTH_DIR)/summary.txt
 
 # Each unit of the top level alone, from the same script and constraints
 synth-units:
@@ -126,13 +127,18 @@ synth-units:
 	done; exit $$status
 
 # Layout for ASAP7, outside CI: synthesis, place and route, the report check and equivalence of the
-# routed netlist, one unit at a time
-PNR_UNITS ?= yr_cpl yr_axi_wr yr_count_share yr_tree_mask yr_kv_write yr_ring_fe yr_regs yr_fork_cow
+# routed netlist, one unit at a time. The units in PNR_REDUCED_UNITS are built at the reduced sizes
+# of yr_pkg (define YR_REDUCED), the others at full size.
+PNR_UNITS ?= yr_cpl yr_axi_wr yr_count_share yr_tree_mask yr_kv_write yr_ring_fe yr_regs yr_fork_cow \
+  yr_seq_table yr_page_alloc yr_sched
+PNR_REDUCED_UNITS := yr_seq_table yr_page_alloc yr_sched
 PNR_TOP ?= yr_cpl
 PNR_CORES ?= 2
 PNR_DIR = $(BUILD)/pnr/$(PNR_TOP)
+PNR_FINAL = $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v
+PNR_DEFINES = $(if $(filter $(PNR_TOP),$(PNR_REDUCED_UNITS)),YR_REDUCED)
 
-.PHONY: pnr pnr-unit
+.PHONY: pnr pnr-unit pnr-x-start test-reduced
 
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
@@ -144,13 +150,50 @@ pnr:
 
 pnr-unit:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME names no flow"; exit 1; }
-	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(PNR_TOP) SYNTH_THREADS=$(PNR_CORES)
 	@rm -rf $(PNR_DIR)
 	@mkdir -p $(PNR_DIR)
+	@echo "pnr: $(PNR_TOP), $(if $(PNR_DEFINES),reduced,full) sizes"
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(PNR_TOP) SYNTH_THREADS=$(PNR_CORES) \
+	  SYNTH_DIR=$(PNR_DIR)/syn SYNTH_DEFINES="$(PNR_DEFINES)"
 	@echo "pnr: $(PNR_TOP), place and route on $(PNR_CORES) cores"
-	@$(call PNR_RUN,$(CURDIR)/syn/config.mk,$(abspath $(PNR_DIR)),$(PNR_TOP),$(abspath $(BUILD)/syn/$(PNR_TOP)/$(PNR_TOP).v),$(PNR_CORES)) \
+	@$(call PNR_RUN,$(CURDIR)/syn/config.mk,$(abspath $(PNR_DIR)),$(PNR_TOP),$(abspath $(PNR_DIR)/syn/$(PNR_TOP).v),$(PNR_CORES)) \
 	  > $(PNR_DIR)/flow.log 2>&1 || { tail -20 $(PNR_DIR)/flow.log; echo "pnr: $(PNR_TOP): FAIL"; exit 1; }
 	@echo "pnr: $(PNR_TOP), report check"
 	@status=0; python3 syn/check_layout.py $(PNR_DIR) || status=1; \
-	$(call EQUIV_RUN,$(PNR_TOP),$(RTL_F),$(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v,$(BUILD)/syn/$(PNR_TOP)/stages,$(PNR_DIR)/equiv,$(SYNTH_DEFINES)) \
-	  || status=1; exit $$status
+	$(call EQUIV_RUN,$(PNR_TOP),$(RTL_F),$(PNR_FINAL),$(PNR_DIR)/syn/stages,$(PNR_DIR)/equiv,$(PNR_DEFINES)) \
+	  || status=1; \
+	$(MAKE) --no-print-directory pnr-x-start PNR_TOP=$(PNR_TOP) || status=1; \
+	exit $$status
+
+# Routed netlist from unknown values: every valid, ready and interrupt output known after reset
+pnr-x-start:
+	@mkdir -p $(PNR_DIR)/x_start
+	@python3 syn/x_start_tb.py $(PNR_FINAL) $(PNR_TOP) $(PNR_DIR)/x_start/tb_x_start.sv
+	@{ ls $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v; \
+	  echo $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v; \
+	  grep '^rtl/macros/' $(RTL_F); \
+	  echo $(PNR_FINAL); \
+	  echo $(PNR_DIR)/x_start/tb_x_start.sv; } > $(PNR_DIR)/x_start/files.f
+	@$(call GATE_SIM_RUN,$(PNR_DIR)/x_start/files.f,tb_x_start,1) > $(PNR_DIR)/x_start/sim.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/x_start/sim.log; echo "x_start: $(PNR_TOP): FAIL"; exit 1; }
+	@grep "x_start:" $(PNR_DIR)/x_start/sim.log
+
+# Unit testbenches of the reduced units at the reduced sizes, in the simulator
+REDUCED_TESTS := seq_table page_alloc sched
+
+test-reduced:
+	@for unit in $(REDUCED_TESTS); do \
+	  mkdir -p $(BUILD)/reduced/$$unit; \
+	  { echo "+define+YR_REDUCED"; cat dv/unit/$$unit/tb.f; } > $(BUILD)/reduced/$$unit/tb.f; \
+	done
+	@for unit in $(REDUCED_TESTS); do \
+	  for seed in 1 2 3; do \
+	    echo "reduced $$unit: simulator, four-state, seed $$seed"; \
+	    $(call SIM_RUN,$(BUILD)/reduced/$$unit/tb.f,,tb_$$unit,$$seed) > $(BUILD)/reduced/$$unit/sim4_$$seed.log 2>&1 \
+	      || { tail -20 $(BUILD)/reduced/$$unit/sim4_$$seed.log; echo "reduced $$unit: FAIL"; exit 1; }; \
+	    echo "reduced $$unit: simulator, random start, seed $$seed"; \
+	    $(call SIM_RUN_RANDOM,$(BUILD)/reduced/$$unit/tb.f,,tb_$$unit,$$seed,yr_$$unit) > $(BUILD)/reduced/$$unit/sim2_$$seed.log 2>&1 \
+	      || { tail -20 $(BUILD)/reduced/$$unit/sim2_$$seed.log; echo "reduced $$unit: FAIL"; exit 1; }; \
+	  done; \
+	done
+	@echo "reduced: PASS"

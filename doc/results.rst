@@ -3,7 +3,8 @@ Measured results
 
 Every figure below was printed by the make target named beside it. The simulation figures were
 taken on the RTL with the macro simulation models, and the synthesis figures on the netlist of
-``make synth``. Targets are the specification's. Nothing has been placed or routed.
+``make synth``. Targets are the specification's. The layout figures are those of ``make pnr``,
+on units laid out alone.
 
 Targets
 -------
@@ -637,6 +638,167 @@ The latest run of each unit alone:
      - 940
      - 635
      - +515 ps
+
+Layout
+------
+
+Each unit was placed and routed alone for ASAP7 with ``make pnr``, on two cores, from
+``syn/config.mk`` and ``syn/yr_engine.sdc`` at 2.222 ns (450 MHz). The README says which units
+are laid out at which sizes. Slack is taken after the final extraction, at the slow corner (WC)
+and the fast corner (BC), over the paths between registers and those to and from the ports.
+Cells after layout count the standard cells of LEF class ``CORE``, which leaves out fill, tap,
+tie and end cells, and include the buffers of timing and hold repair. The area is that of those
+cells and the macros. DRC gives the router's violations after detailed routing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Sizes
+     - Cells by synthesis
+     - Cells after layout
+     - Area (um\ :sup:`2`)
+     - Macros
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Target
+   * - ``yr_cpl``
+     - full
+     - 4,719
+     - 7,581
+     - 944.3
+     - 0
+     - +486.5
+     - +46.3
+     - +970.9
+     - +37.7
+     - 0
+     - ``make pnr``
+   * - ``yr_axi_wr``
+     - full
+     - 4,663
+     - 7,307
+     - 835.1
+     - 0
+     - +986.6
+     - +69.7
+     - +1133.0
+     - +34.2
+     - 0
+     - ``make pnr``
+   * - ``yr_count_share``
+     - full
+     - 479
+     - 385
+     - 44.0
+     - 0
+     - +1094.4
+     - +90.3
+     - +1210.1
+     - +41.9
+     - 0
+     - ``make pnr``
+   * - ``yr_tree_mask``
+     - full
+     - 16,404
+     - 17,920
+     - 2,595.8
+     - 0
+     - +541.5
+     - +55.8
+     - +1196.6
+     - +33.5
+     - 0
+     - ``make pnr``
+   * - ``yr_kv_write``
+     - full
+     - 26,674
+     - 30,976
+     - 11,928.1
+     - 12
+     - +326.4
+     - +23.8
+     - +930.8
+     - +4.3
+     - 0
+     - ``make pnr``
+   * - ``yr_ring_fe``
+     - full
+     - 22,620
+     - 38,619
+     - 6,358.4
+     - 8
+     - +216.4
+     - +23.3
+     - +719.8
+     - +34.0
+     - 0
+     - ``make pnr``
+   * - ``yr_regs``
+     - full
+     - 27,545
+     - 37,680
+     - 5,306.7
+     - 0
+     - +594.1
+     - +41.4
+     - +1358.0
+     - +32.1
+     - 0
+     - ``make pnr``
+   * - ``yr_fork_cow``
+     - full
+     - 38,675
+     - 43,138
+     - 7,276.9
+     - 4
+     - +504.5
+     - +37.1
+     - +1017.3
+     - +15.2
+     - 0
+     - ``make pnr``
+   * - ``yr_seq_table``
+     - reduced
+     - 43,853
+     - 47,928
+     - 9,602.5
+     - 1
+     - +332.6
+     - +55.7
+     - +984.1
+     - +23.3
+     - 0
+     - ``make pnr``
+   * - ``yr_page_alloc``
+     - reduced
+     - 75,799
+     - 87,134
+     - 34,961.4
+     - 128
+     - +449.5
+     - +40.6
+     - +1004.6
+     - +13.9
+     - 0
+     - ``make pnr``
+
+Two settings came from failed first attempts. The ports are timed against a virtual clock that
+follows the arrival of the clock tree, because against the clock port itself ``yr_kv_write``
+failed hold by 85.3 ps at WC and 23.8 ps at BC, from inputs whose 111 ps hold budget stood
+against a tree of about 300 ps. ``yr_fork_cow`` is placed at 25% utilization with a 6 um halo
+around its macros, because at 40% and 2 um the router ended with 693 violations along the pin
+edges of its register-file macros. ``yr_sched`` needs a die sized for its 14,637 port bits, and
+its first run stopped in pin placement.
+
+Every routed netlist above was proved equal to its RTL at the same sizes by the equivalence
+check of ``make pnr``. Each was also simulated from unknown values with the cell models, every
+data input at 0 and the reset held for eight cycles. Every routed netlist drove known values on
+all of its valid, ready, doorbell, halt and event outputs during reset and for 32 cycles after it
+(``make pnr``). The units have no interrupt wire, because completions are signalled by writes.
 
 Run time of the checks
 ----------------------

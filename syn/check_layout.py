@@ -76,6 +76,14 @@ def count_violations(path):
     return violations
 
 
+def read_flow_worst_setup(path):
+    for line in read_report(path):
+        match = re.match(rf"worst slack max {NUMBER}$", line.strip())
+        if match:
+            return float(match.group(1))
+    raise ReportError(f"{path}: missing section worst slack max")
+
+
 def check_layout(work):
     design = work.name
     reports = work / "reports" / "asap7" / design / "base"
@@ -83,6 +91,12 @@ def check_layout(work):
     if figures["design"] != design:
         raise ReportError(f"{reports / '6_layout.rpt'}: design {figures['design']}, expected {design}")
     figures["drc"] = count_violations(reports / "5_route_drc.rpt")
+
+    # Cross-check the worst setup slack with the flow's own final report
+    flow_setup = read_flow_worst_setup(reports / "6_finish.rpt")
+    own_setup = min(figures[f"setup_{corner}"] for corner in CORNERS)
+    if abs(flow_setup - own_setup) > 0.1:
+        raise ReportError(f"worst setup slack {own_setup} disagrees with {flow_setup} of 6_finish.rpt")
 
     # Judge the layout
     faults = []

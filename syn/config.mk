@@ -19,7 +19,7 @@ YR_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_512x8 fakeregfile_128x64 fa
   fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach m,$(YR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(YR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(HALO_$(YR_TOP)),2 2)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan. Most units have far more port bits than their cells need perimeter for, so their
@@ -29,8 +29,15 @@ UTILIZATION_yr_axi_wr = 13
 UTILIZATION_yr_count_share = 25
 UTILIZATION_yr_ring_fe = 6
 UTILIZATION_yr_regs = 10
+UTILIZATION_yr_sched = 14
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(YR_TOP)),40)
 export PLACE_DENSITY ?= 0.60
+
+# Give the pin edges of the register-file macros of yr_fork_cow more room. At 40% and a 2 um halo
+# the router ended with 693 violations on M4 along those edges, many of them on the nets of the
+# tie cells that drive constant macro pins.
+UTILIZATION_yr_fork_cow = 25
+HALO_yr_fork_cow = 6 6
 
 # Slow corner for setup, fast corner for hold
 export CORNER = WC

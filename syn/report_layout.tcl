@@ -47,14 +47,20 @@ foreach net [$block getNets] {
 puts $channel "signal_nets $nets"
 puts $channel "unrouted_nets $unrouted"
 
-# Report the worst setup and hold slack at each corner
+# Report the worst setup and hold slack at each corner, over every path group
 foreach corner $::env(CORNERS) {
   foreach kind {max min} name {setup hold} {
-    set path [lindex [find_timing_paths -corner $corner -path_delay $kind -group_path_count 1] 0]
-    if {$path eq ""} {
+    set worst ""
+    foreach path [find_timing_paths -corner $corner -path_delay $kind -group_path_count 1] {
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    if {$worst eq ""} {
       puts $channel "${name}_slack $corner none"
     } else {
-      puts $channel [format "${name}_slack %s %.1f" $corner [get_property $path slack]]
+      puts $channel [format "${name}_slack %s %.1f" $corner $worst]
     }
   }
 }

@@ -7,6 +7,12 @@ set reset_port rst_ni
 
 create_clock -name core_clock -period $clock_period [get_ports $clock_port]
 
+# Time the ports against a virtual clock of the same period. The layout flow gives it the arrival
+# of the clock tree at the registers as source latency, as for a neighbour with a tree like this
+# one. Against the clock port itself the 5% hold budget of an input falls far short of the tree's
+# insertion delay, and hold repair fills the unit with buffers.
+create_clock -name io_clock -period $clock_period
+
 # Port budgets as shares of the period
 set input_max [expr {0.20 * $clock_period}]
 set input_min [expr {0.05 * $clock_period}]
@@ -20,10 +26,10 @@ foreach port [all_inputs] {
   }
 }
 
-set_input_delay -clock core_clock -max $input_max $data_inputs
-set_input_delay -clock core_clock -min $input_min $data_inputs
-set_output_delay -clock core_clock -max $output_max [all_outputs]
-set_output_delay -clock core_clock -min $output_min [all_outputs]
+set_input_delay -clock io_clock -max $input_max $data_inputs
+set_input_delay -clock io_clock -min $input_min $data_inputs
+set_output_delay -clock io_clock -max $output_max [all_outputs]
+set_output_delay -clock io_clock -min $output_min [all_outputs]
 
 # Time data pins only. The reset net has no buffer tree before placement, so recovery and removal
 # are checked from placement on, and config.mk repeats this setting in the steps before it.

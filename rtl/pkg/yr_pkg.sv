@@ -5,11 +5,16 @@ package yr_pkg;
   // Tenants, sequences and pages
   localparam int unsigned NUM_TENANTS = 16;
   localparam int unsigned TENANT_W = 4;
+`ifdef YR_REDUCED
+  localparam int unsigned NUM_SEQS = 64;
+  localparam int unsigned NUM_PAGES = 16384;
+`else
   localparam int unsigned NUM_SEQS = 512;
-  localparam int unsigned SEQ_W = 9;
   localparam int unsigned NUM_PAGES = 65536;
-  localparam int unsigned PAGE_W = 16;
-  localparam int unsigned POOL_PAGES_W = 17;
+`endif
+  localparam int unsigned SEQ_W = $clog2(NUM_SEQS);
+  localparam int unsigned PAGE_W = $clog2(NUM_PAGES);
+  localparam int unsigned POOL_PAGES_W = PAGE_W + 1;
   localparam int unsigned PAGE_TOKENS = 16;
   localparam int unsigned SLOT_IN_PAGE_W = 4;
   localparam int unsigned MAX_TOKENS = 32768;
