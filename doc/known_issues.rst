@@ -343,6 +343,14 @@ Layout
 * At the BC corner the router passes by the ``A`` to ``Y`` arcs of ``XNOR2x1``, ``XNOR2x2`` and
   ``XOR2x2`` in the platform's fast library, which the linked cells lack. Hold at BC may therefore
   not be timed through those arcs. This was not looked into further.
+* ``yr_sched`` grew from 116,402 cells by synthesis to 174,794 after layout, mostly by 33,614
+  hold buffers, and ``yr_kv_write`` took 946. In ``yr_sched`` the worst endpoint during hold
+  repair was first the ``valid_o`` flop of a job port and later bits of the wide output ports
+  (``q_wr_o``, ``acc_wr_o``). The port clock follows the tree with one latency for both corners,
+  while the tree differs by corner, and the router warns that port checks then read worse than
+  they are. Some of these buffers may therefore guard against a pessimism of the constraints
+  rather than of the design. How many was not measured, and timing each corner against its own
+  latency was not tried.
 * Units with many port bits have dies sized by their pins, not by their cells (``yr_ring_fe`` at
   6% utilization, ``yr_regs`` at 10%). Their layouts say little about the wire lengths inside the
   block, where these ports are short nets to neighbouring units.

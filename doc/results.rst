@@ -760,7 +760,7 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1017.3
      - +15.2
      - 0
-     - ``make pnr``
+     - ``make pnr-unit PNR_TOP=yr_fork_cow``
    * - ``yr_seq_table``
      - reduced
      - 43,853
@@ -785,8 +785,23 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +13.9
      - 0
      - ``make pnr``
+   * - ``yr_sched``
+     - reduced
+     - 116,402
+     - 174,794
+     - 23,389.1
+     - 12
+     - +262.6
+     - +15.6
+     - +898.5
+     - +15.2
+     - 0
+     - ``make pnr-unit PNR_TOP=yr_sched``
 
-Two settings came from failed first attempts. The ports are timed against a virtual clock that
+The testbenches of the three reduced units pass at the reduced sizes with ``make
+test-reduced``, seeds 1 to 3, each in four states and from a random two-state start.
+
+Three settings came from failed first attempts. The ports are timed against a virtual clock that
 follows the arrival of the clock tree, because against the clock port itself ``yr_kv_write``
 failed hold by 85.3 ps at WC and 23.8 ps at BC, from inputs whose 111 ps hold budget stood
 against a tree of about 300 ps. ``yr_fork_cow`` is placed at 25% utilization with a 6 um halo
