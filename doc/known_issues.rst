@@ -323,25 +323,26 @@ before. These points remain.
 Layout
 ------
 
-* ``yr_kv_fetch`` (64,652 cells at full size), ``yr_softmax`` (47,894), ``yr_qk_array``
-  (947,898) and ``yr_pv_array`` (1,661,646) are not laid out, and neither is the whole
-  ``yr_engine``. Each is past 40,000 cells, and the reduced size set changes only their page and
-  sequence widths. The arrays and the softmax are sized by the 128 dimensions and the four tokens
+* ``yr_kv_fetch`` (64,652 cells at full size by ``make synth-units``), ``yr_softmax``
+  (47,894), ``yr_qk_array`` (947,898) and ``yr_pv_array`` (1,661,646) are not laid out, nor is
+  the whole ``yr_engine``. Each is past 40,000 cells, and the reduced size set changes only their
+  page and sequence widths. The arrays and the softmax are sized by the 128 dimensions and the four tokens
   of a group, which are tied to the row format (256-byte rows, 1,024-bit reorder words), so a
   reduced set for them needs changes to the read path and the arrays beyond a choice of package
   constants.
 * The synthesized ``yr_engine`` at reduced sizes was not simulated on a top-level case, and was
   not started from unknown values. The reduced set leaves the arrays at full size, so that netlist
   would still hold their 2.6 million cells, and it was not synthesized. The top-level testbench
-  and the reference model also take the product's sizes. The reset check from unknown values was run
-  instead on the routed netlist of every laid-out unit (``make pnr``).
+  and the reference model also take the product's sizes. The reset check from unknown values was
+  run instead on the routed netlist of every laid-out unit (``make pnr``).
 * The reduced sizes keep every path of the three reduced units, but the wide selects over the
   sequences have three levels fewer (64 ways instead of 512), and page counts and identifiers are
   two bits narrower. The full-size depth of those paths is timed by synthesis only.
 * The reduced build packs 14-bit page identifiers into block-table lines, so its memory format is
   not that of the interface. It serves layout and the unit testbenches, not a product build.
-* At the BC corner the router passes by the ``A`` to ``Y`` arcs of ``XNOR2x1``, ``XNOR2x2`` and
-  ``XOR2x2`` in the platform's fast library, which the linked cells lack. Hold at BC may therefore
+* At the BC corner the router's timer passes by the ``A`` to ``Y`` arcs of ``XNOR2x1``,
+  ``XNOR2x2``, ``XOR2x1`` and ``XOR2x2`` in the platform's fast library, which the linked cells
+  lack. Hold at BC may therefore
   not be timed through those arcs. This was not looked into further.
 * ``yr_sched`` grew from 116,402 cells by synthesis to 174,794 after layout, mostly by 33,614
   hold buffers, and ``yr_kv_write`` took 946. In ``yr_sched`` the worst endpoint during hold
