@@ -740,8 +740,8 @@ module tb_kv_fetch;
     end
     ar_shown = arvalid && !arready;
 
-    // Change the settings now and then, also while an AR waits
-    if (attr_timer == 0) begin
+    // Change the settings now and then, and under the first few waiting ARs
+    if (attr_timer == 0 || (arvalid && !arready && seen_attr_change < 8)) begin
       for (int k = 0; k < NUM_ACCESS_KINDS; k++) attr_cfg_next.kind[k] = axi_attr_t'($urandom);
       attr_cfg_next.urgent_qos = AXI_QOS_W'($urandom);
       attr_timer = pick(1, 60);
