@@ -15,7 +15,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 
 include $(wildcard dv/unit/*/unit.mk)
 
-.PHONY: all lint elab test test-units test-top mutants perf model clean
+.PHONY: all lint elab test test-units test-top mutants perf model formal clean
 
 all: lint elab test
 
@@ -97,6 +97,13 @@ perf:
 
 model:
 	@bash model/run.sh
+
+# Proofs of the unit properties with SymbiYosys, each under its own time limit
+FORMAL_JOBS ?= 4
+FORMAL_LIMIT ?= 420
+
+formal:
+	@python3 formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --limit $(FORMAL_LIMIT)
 
 clean:
 	rm -rf $(BUILD)
