@@ -352,6 +352,36 @@ module yr_axi_wr
     `YR_ASSERT(burst_aligned_a, req_valid_i[c] |-> (req_i[c].addr[AddrLsbW-1:0] == '0))
     `YR_ASSERT(last_flag_a, (beat_valid_i[c] && beat_ready_o[c]) |-> (beat_i[c].last == w_last))
   end
+
+  // Follow the open W burst and the writes between grant and B
+  localparam int unsigned WritesW = $clog2(NUM_WR_TAGS + 2);
+
+  logic w_open_q;
+  logic [WritesW-1:0] writes_q;
+  logic [NUM_WR_TAGS-1:0] aw_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_open_q  <= 1'b0;
+      writes_q  <= '0;
+      aw_open_q <= '0;
+    end else begin
+      if (m_axi_wvalid_o && m_axi_wready_i) begin
+        w_open_q <= !m_axi_wlast_o;
+      end
+      writes_q <= writes_q + WritesW'(grant) - WritesW'(m_axi_bvalid_i && m_axi_bready_o);
+      aw_open_q <= (aw_open_q & ~((m_axi_bvalid_i && m_axi_bready_o)
+                                  ? (NUM_WR_TAGS'(1) << m_axi_bid_i) : '0))
+          | ((m_axi_awvalid_o && m_axi_awready_i) ? (NUM_WR_TAGS'(1) << m_axi_awid_o) : '0);
+    end
+  end
+
+  `YR_ASSERT(w_no_stall_in_burst_a, w_open_q |-> m_axi_wvalid_o)
+  `YR_ASSERT(aw_in_4k_a,
+             m_axi_awvalid_o |-> (({1'b0, m_axi_awaddr_o[AddrLsbW+:PageBeatW]}
+                                   + (PageBeatW + 1)'(m_axi_awlen_o)) < (PageBeatW + 1)'(1 << PageBeatW)))
+  `YR_ASSERT(writes_outstanding_a, writes_q <= WritesW'(NUM_WR_TAGS))
+  `YR_ASSERT(aw_tag_not_open_a, m_axi_awvalid_o |-> !aw_open_q[m_axi_awid_o])
 `endif
 
   `YR_ASSERT_KNOWN(req_valid_known_a, req_valid_i)
