@@ -287,4 +287,44 @@ module yr_cpl
   `YR_ASSERT(a_rsp_once, (wr_rsp_valid_i && !rsp_is_msi) |-> !slots_q[rsp_slot].acked)
   `YR_ASSERT(a_entry_only_when_msi_empty, take_entry |-> !msi_valid)
 
+`ifndef SYNTHESIS
+  // Count each ring's taken and published entries, and note the write responses per slot
+  ring_idx_t [NUM_TENANTS-1:0] taken_q;
+  ring_idx_t [NUM_TENANTS-1:0] published_q;
+  logic [SLOTS-1:0] rsp_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+      published_q <= '0;
+      rsp_seen_q <= '0;
+    end else begin
+      if (take_entry) begin
+        taken_q[new_tenant] <= taken_q[new_tenant] + 1'b1;
+        rsp_seen_q[issue_ptr_q] <= 1'b0;
+      end
+      if (retire_now) begin
+        published_q[retire_slot.tenant] <= published_q[retire_slot.tenant] + 1'b1;
+      end
+      if (wr_rsp_valid_i && !rsp_is_msi) begin
+        rsp_seen_q[rsp_slot] <= 1'b1;
+      end
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (cq_mask_i[t] != mask_q[t]) begin
+          taken_q[t] <= '0;
+          published_q[t] <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_ring_order
+    `YR_ASSERT(a_entry_in_ring_order,
+               (cq_mask_i[t] == mask_q[t]) |-> (alloc_tail_q[t] == (taken_q[t] & mask_q[t])))
+    `YR_ASSERT(a_tail_in_ring_order,
+               (cq_mask_i[t] == mask_q[t]) |-> (pub_tail_q[t] == (published_q[t] & mask_q[t])))
+  end
+  `YR_ASSERT(a_published_after_write, retire_now |-> rsp_seen_q[retire_ptr_q])
+`endif
+
 endmodule

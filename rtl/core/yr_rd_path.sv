@@ -150,4 +150,69 @@ module yr_rd_path
   `YR_ASSERT_KNOWN(ar_valid_known_a, m_axi_arvalid_o)
   `YR_ASSERT_KNOWN(req_ready_known_a, req_ready_o)
 
+`ifndef SYNTHESIS
+  // Keep each client's granted bursts in issue order, the stream's K and V bursts apart, and
+  // check every delivered word against the oldest burst
+  localparam int unsigned NumQueues = NUM_RD_CLIENTS + 1;
+
+  int unsigned burst_beats_q[NumQueues][$];
+  int unsigned beats_seen_q[NumQueues];
+  logic stream_v_next_q;
+  logic [NUM_RD_TAGS-1:0] ar_open_q;
+  int unsigned word_queue;
+  int unsigned word_head_beats;
+  int unsigned word_seen;
+  logic word_fire;
+
+  assign word_fire = (word_valid_o & word_ready_i) != '0;
+
+  always_comb begin
+    word_queue = 0;
+    for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
+      if (word_valid_o[c]) word_queue = c;
+    end
+    if (word_valid_o[RD_STREAM] && stream_is_v_o) word_queue = NUM_RD_CLIENTS;
+    word_head_beats = (burst_beats_q[word_queue].size() != 0) ? burst_beats_q[word_queue][0] : 0;
+    word_seen = beats_seen_q[word_queue] + int'(word_o.beats_m1) + 1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int q = 0; q < NumQueues; q++) begin
+        burst_beats_q[q].delete();
+        beats_seen_q[q] <= 0;
+      end
+      stream_v_next_q <= 1'b0;
+      ar_open_q <= '0;
+    end else begin
+      if (grant_valid) begin
+        if (grant_client == ClientW'(RD_STREAM) && stream_v_next_q) begin
+          burst_beats_q[NUM_RD_CLIENTS].push_back(int'(req_i[grant_client].beats_m1) + 1);
+        end else begin
+          burst_beats_q[grant_client].push_back(int'(req_i[grant_client].beats_m1) + 1);
+        end
+        if (grant_client == ClientW'(RD_STREAM)) stream_v_next_q <= !stream_v_next_q;
+      end
+      if (word_fire) begin
+        if (word_o.last) begin
+          beats_seen_q[word_queue] <= 0;
+          if (burst_beats_q[word_queue].size() != 0) void'(burst_beats_q[word_queue].pop_front());
+        end else begin
+          beats_seen_q[word_queue] <= word_seen;
+        end
+      end
+      ar_open_q <= (ar_open_q
+          & ~((m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i)
+              ? (NUM_RD_TAGS'(1) << m_axi_rid_i) : '0))
+          | ((m_axi_arvalid_o && m_axi_arready_i) ? (NUM_RD_TAGS'(1) << m_axi_arid_o) : '0);
+    end
+  end
+
+  `YR_ASSERT(a_word_of_issued_burst, word_fire |-> (word_head_beats != 0))
+  `YR_ASSERT(a_burst_beats_in_order,
+             word_fire |-> (word_o.last ? (word_seen == word_head_beats)
+                                        : (word_seen < word_head_beats)))
+  `YR_ASSERT(a_ar_tag_not_open, m_axi_arvalid_o |-> !ar_open_q[m_axi_arid_o])
+`endif
+
 endmodule

@@ -692,4 +692,14 @@ module yr_ring_fe
   `YR_ASSERT(a_slot_release_used, slot_release_valid_i |-> slot_used_q[slot_release_i])
   `YR_ASSERT_KNOWN(a_state_known, state_q)
 
+`ifndef SYNTHESIS
+  // Recheck the room of the ring at consume, which follows the pick by several cycles
+  logic [PENDING_W:0] consume_room;
+
+  assign consume_room = (PENDING_W + 1)'(cq_mask_i[tenant_q] -
+                                         ((cq_tail_i[tenant_q] - cq_head_i[tenant_q]) & cq_mask_i[tenant_q]));
+
+  `YR_ASSERT(a_consume_within_room, consume |-> (consume_room > pending[tenant_q]))
+`endif
+
 endmodule
