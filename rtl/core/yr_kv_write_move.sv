@@ -422,4 +422,36 @@ module yr_kv_write_move
   `YR_ASSERT(a_rsp_owned, wr_rsp_valid_i |-> (outstanding_q[rsp_source] != '0))
   `YR_ASSERT_NEVER(a_read_past_chunk, prefetch_q && (w_state_q != W_STREAM))
 
+`ifndef SYNTHESIS
+  // Note the word count at the end of each accepted chunk, so that a write burst is seen to start
+  // only after its own words and those of every earlier chunk have arrived
+  longint unsigned words_accepted_q;
+  longint unsigned words_arrived_q;
+  longint unsigned chunk_end_q[$];
+  longint unsigned head_end;
+  logic head_known;
+
+  always_comb begin
+    head_known = chunk_end_q.size() != 0;
+    head_end = head_known ? chunk_end_q[0] : 0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      words_accepted_q <= 0;
+      words_arrived_q <= 0;
+      chunk_end_q.delete();
+    end else begin
+      if (chunk_take) begin
+        words_accepted_q <= words_accepted_q + longint'(chunk_words);
+        chunk_end_q.push_back(words_accepted_q + longint'(chunk_words));
+      end
+      if (word_take) words_arrived_q <= words_arrived_q + 1;
+      if (head_pop && head_known) void'(chunk_end_q.pop_front());
+    end
+  end
+
+  `YR_ASSERT(a_write_after_read, w_start |-> (head_known && words_arrived_q >= head_end))
+`endif
+
 endmodule
