@@ -154,12 +154,13 @@ module yr_rd_path
   // Keep each client's granted bursts in issue order, the stream's K and V bursts apart, and
   // check every delivered word against the oldest burst
   localparam int unsigned NumQueues = NUM_RD_CLIENTS + 1;
+  localparam int unsigned QueueW = $clog2(NumQueues);
 
   int unsigned burst_beats_q[NumQueues][$];
   int unsigned beats_seen_q[NumQueues];
   logic stream_v_next_q;
   logic [NUM_RD_TAGS-1:0] ar_open_q;
-  int unsigned word_queue;
+  logic [QueueW-1:0] word_queue;
   int unsigned word_head_beats;
   int unsigned word_seen;
   logic word_fire;
@@ -167,11 +168,11 @@ module yr_rd_path
   assign word_fire = (word_valid_o & word_ready_i) != '0;
 
   always_comb begin
-    word_queue = 0;
+    word_queue = '0;
     for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
-      if (word_valid_o[c]) word_queue = c;
+      if (word_valid_o[c]) word_queue = QueueW'(c);
     end
-    if (word_valid_o[RD_STREAM] && stream_is_v_o) word_queue = NUM_RD_CLIENTS;
+    if (word_valid_o[RD_STREAM] && stream_is_v_o) word_queue = QueueW'(NUM_RD_CLIENTS);
     word_head_beats = (burst_beats_q[word_queue].size() != 0) ? burst_beats_q[word_queue][0] : 0;
     word_seen = beats_seen_q[word_queue] + int'(word_o.beats_m1) + 1;
   end

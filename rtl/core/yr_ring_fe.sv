@@ -694,10 +694,13 @@ module yr_ring_fe
 
 `ifndef SYNTHESIS
   // Recheck the room of the ring at consume, which follows the pick by several cycles
+  ring_idx_t consume_used;
+  ring_idx_t consume_free;
   logic [PENDING_W:0] consume_room;
 
-  assign consume_room = (PENDING_W + 1)'(cq_mask_i[tenant_q] -
-                                         ((cq_tail_i[tenant_q] - cq_head_i[tenant_q]) & cq_mask_i[tenant_q]));
+  assign consume_used = (cq_tail_i[tenant_q] - cq_head_i[tenant_q]) & cq_mask_i[tenant_q];
+  assign consume_free = cq_mask_i[tenant_q] - consume_used;
+  assign consume_room = (PENDING_W + 1)'(consume_free);
 
   `YR_ASSERT(a_consume_within_room, consume |-> (consume_room > pending[tenant_q]))
 `endif
