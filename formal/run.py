@@ -88,7 +88,12 @@ def prepare(sby, build):
 
 def run_proof(sby, build, limit):
     name = sby.stem
-    task, kind, sizes = prepare(sby, build)
+    try:
+        task, kind, sizes = prepare(sby, build)
+    except (OSError, ValueError) as error:
+        print(f"formal: {name}: {error}", flush=True)
+        return name, "not run", {}, "ERROR", 0.0
+    print(f"formal: start {name}", flush=True)
     workdir = build / name
     log = build / f"{name}.log"
     start = time.monotonic()
