@@ -100,7 +100,7 @@ model:
 
 # Proofs of the unit properties with SymbiYosys, each under its own time limit
 FORMAL_JOBS ?= 4
-FORMAL_LIMIT ?= 420
+FORMAL_LIMIT ?= 520
 
 formal:
 	@python3 formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --limit $(FORMAL_LIMIT)

@@ -391,6 +391,11 @@ Verification not done yet
   once the stream held more read tags.
 * When two running TREEs share an ``out`` range, a write there is charged to neither, so the
   check that a failed TREE leaves ``out`` untouched does not cover that case.
+* ``make formal`` proves the properties of the AXI write port, the tree-mask generator, the
+  completion writer, the ring front end's completion room, the KV write mover and the page
+  allocator's charges without a bound, and those of the reorder buffer only to a depth of 14
+  cycles (the Formal proofs section of the Top-level verification document). The page allocator's free
+  lists and reference counts, the scheduler and the block-table cache have no proof.
 * Line and branch coverage, formal proofs and layout have not been run on the whole design. The
   synthesized netlist has not been proved equal to the RTL, has not been simulated, and its hold
   times have not been checked, because synthesis does not time hold.

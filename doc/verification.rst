@@ -1195,3 +1195,218 @@ whether the engine finalized or spilled it. A job that fails while spilled (a dr
 that fails before the job is filled again) is not arranged by any case, because the scratch pages
 are chosen by the engine. The free-list choice (block ``i`` from list ``(i + offset) mod 16``) is
 not visible at the ports.
+
+Formal proofs
+-------------
+
+The unit properties below are proved with SymbiYosys. Each proof reads the RTL of one unit with
+Yosys's ``read_slang`` front end, together with a wrapper in ``formal/<unit>/``. The wrapper holds
+reset in the first cycle, constrains the unit's inputs to what its neighbours may do, keeps shadow
+state (counts of issued, delivered and retired items, and one beat, entry or chunk chosen freely
+by the solver and followed through the unit) and states each property as an immediate assertion.
+Yosys takes only immediate assertions or a clocked ``assert property`` of one expression, so every
+property is written a second time as a concurrent assertion in the unit, which runs in the
+simulator and in Verilator in ``make test``. The wrappers also assert helper invariants that tie
+the shadow state to the unit's registers, so that k-induction closes.
+
+You run the proofs with::
+
+   make formal
+
+It runs every ``formal/*/*.sby`` file, four at a time (``FORMAL_JOBS``), each under a wall-clock
+limit of 520 s (``FORMAL_LIMIT``, with SymbiYosys's own limit at 500 s), and prints one line per proof with PASS or FAIL, its kind and
+its run time. A counterexample, an undecided induction, an error or a time-out is a FAIL, and any
+FAIL makes the target exit with 1. The logs and traces are placed in ``build/formal/<proof>/``.
+
+An unbounded proof uses k-induction (``mode prove`` with the ``smtbmc`` engine). A bounded proof
+(``mode bmc``) states its depth in its ``.sby`` file and only shows that no counterexample exists
+within that many cycles from reset.
+
+Sizes
+~~~~~
+
+A proof that needs smaller sizes lists them in a ``[sizes]`` section of its ``.sby`` file.
+``formal/run.py`` then writes a copy of ``yr_pkg`` with those constants into the build folder and
+compiles it in place of the package. The product's package is not changed, and every unit reads
+its sizes from the package, so the proved logic is the product's logic at the smaller size. Module
+parameters (the number of sources of ``yr_cpl`` and ``yr_kv_write_move``, and the queue depth of
+the mover) are set by the wrapper. Wrappers also tie off payload bits that a unit only passes
+through (AXI data above one bit, address bits above 4 KiB, write cookies).
+
+Proved properties
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Property
+     - Kind
+     - Sizes
+   * - ``axi_wr``
+     - ``yr_axi_wr``
+     - W never stalls inside a burst. No AW crosses 4 KiB. At most 8 writes are outstanding
+       from grant to B, and no AW names a tag whose B is still due.
+     - unbounded
+     - full size (6 clients, 8 tags)
+   * - ``rd_path``
+     - ``yr_rd_path``
+     - Each client's words are delivered in issue order, the stream's K and V bursts in pair
+       order. A freely chosen beat of a chosen burst arrives exactly once, at its position, and
+       no other word carries it. The last word of a burst has the burst's length. No grant or AR
+       uses a tag whose burst is still in flight or undelivered.
+     - bounded, depth 14
+     - 4 tags, 2 clients, 8-bit beats, 32-bit words, 64 words
+   * - ``tree_mask``
+     - ``yr_tree_mask``
+     - For a tree well formed up to the current node, the bitmap equals the set reached by
+       following parent links. Every row kept for later nodes is right. The verdict is
+       ``MALFORMED_TREE`` exactly when some node of the tree has a bad parent.
+     - unbounded
+     - 8 nodes
+   * - ``cpl``
+     - ``yr_cpl``
+     - Each ring's entries are written at consecutive positions with the right phase. The
+       published tail counts the retired entries, and an entry is published only after its
+       write response.
+     - unbounded
+     - 2 tenants, 8-entry rings, 2 sources
+   * - ``ring_fe``
+     - ``yr_ring_fe``
+     - The entries used in a completion ring plus the commands in flight never exceed the
+       ring's room, and a picked command keeps its room until it is consumed.
+     - unbounded
+     - 2 tenants, 8-entry rings, 16 sequences, 4 table slots
+   * - ``kv_move``
+     - ``yr_kv_write_move``
+     - A chunk's write burst is requested only after every word of that chunk and of every
+       earlier chunk has arrived, and it has the chunk's length.
+     - unbounded
+     - 2 sources, queue of 4 chunks
+   * - ``page_quota``
+     - ``yr_page_alloc_quota``
+     - Each tenant's charge equals its unused reserve plus its taken and deferred pages, no
+       grant takes a tenant past its limit, and no charge counter wraps.
+     - unbounded
+     - 4 tenants, 5-bit page counts
+
+The proofs rest on these input constraints, each of which the neighbouring unit keeps and most of
+which the unit checks with its own assertions: requests hold their payload until taken, clients
+offer their write beats once granted, bursts are beat aligned and stay within 4 KiB, the memory
+returns a burst's beats in order with ``RLAST`` on the last and answers only open tags, ring sizes
+are powers of two and do not change, retires come only for commands in flight, the host moves the
+head of a completion ring only up to its tail, the read path returns a client's words in issue
+order, and the page allocator's other parts take pages only against a reservation and free only
+taken pages.
+
+The ACCEPT argument of the KV write document combines the ``kv_move`` property with the rule that
+rows move down in ascending order, which is a property of the command context and is not proved
+here.
+
+Concurrent assertions
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Assertions
+     - Testbench
+   * - ``yr_axi_wr``
+     - ``w_no_stall_in_burst_a``, ``aw_in_4k_a``, ``writes_outstanding_a``,
+       ``aw_tag_not_open_a``
+     - ``make test-axi_wr``
+   * - ``yr_rd_path``
+     - ``a_word_of_issued_burst``, ``a_burst_beats_in_order``, ``a_ar_tag_not_open``
+     - ``make test-rd_path``
+   * - ``yr_tree_mask``
+     - ``a_bitmap_is_closure``, ``a_malformed_refused``
+     - ``make test-sched`` and the top-level cases
+   * - ``yr_cpl``
+     - ``a_entry_in_ring_order``, ``a_tail_in_ring_order``, ``a_published_after_write``
+     - ``make test-cpl``
+   * - ``yr_ring_fe``
+     - ``a_consume_within_room``
+     - ``make test-ring_fe``
+   * - ``yr_kv_write_move``
+     - ``a_write_after_read``
+     - ``make test-kv_write``
+
+Results
+~~~~~~~
+
+The figures below are from one run of ``make formal`` with four jobs on a machine of eight cores
+that other builds were also using. The whole target took 4 minutes 48 seconds. Run alone, the
+``axi_wr`` proof took 46 s, so the times can grow more than sixfold with the load, and the limit
+leaves room for that.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Kind
+     - Engine
+     - Time
+   * - ``axi_wr``
+     - PASS
+     - unbounded, k-induction of depth 10
+     - smtbmc, Yices
+     - 288 s
+   * - ``cpl``
+     - PASS
+     - unbounded, k-induction of depth 4
+     - smtbmc, Bitwuzla
+     - 40 s
+   * - ``kv_move``
+     - PASS
+     - unbounded, k-induction of depth 2
+     - smtbmc, Bitwuzla
+     - 284 s
+   * - ``page_quota``
+     - PASS
+     - unbounded, k-induction of depth 3
+     - smtbmc, Bitwuzla
+     - 198 s
+   * - ``rd_path``
+     - PASS
+     - bounded, depth 14
+     - ABC ``bmc3``
+     - 68 s
+   * - ``ring_fe``
+     - PASS
+     - unbounded, k-induction of depth 6
+     - smtbmc, Bitwuzla
+     - 13 s
+   * - ``tree_mask``
+     - PASS
+     - unbounded, k-induction of depth 12
+     - smtbmc, Yices
+     - 78 s
+
+Three of the proofs were also run against a planted fault in a copy of the tree, to see that they
+can fail. A stall inserted two beats before the end of every W burst made ``axi_wr`` fail with a
+counterexample at step 7, a room check of ``>=`` in place of ``>`` made ``ring_fe`` fail its
+induction, and a mover that starts a write one word early made ``kv_move`` fail its induction.
+The other proofs were not tried against planted faults.
+
+Not proved
+~~~~~~~~~~
+
+These properties have no proof yet, and only their unit and top-level testbenches check them:
+
+* Page allocator: that the free lists, the deferred lists and the allocated pages always make up
+  the pool, so that no page is lost or handed out twice, and that no reference count wraps. The
+  ``page_quota`` proof covers the charge counters only, with the free lists, the count banks and
+  the take path left as constraints on its inputs.
+* Scheduler: one owner per context, no context with tickets in flight spilled, filled or
+  finalized, and service of every backlogged tenant with a positive weight within a stated
+  bound. The scheduler was being changed on other branches while these proofs were written, and
+  no proof or added assertion of it was made.
+* Block-table cache: that a modified line is always in the cache, the write-back buffer or
+  memory. The cache was also being changed on another branch, and it has no proof.
+* The ``rd_path`` proof is bounded to 14 cycles from reset, which covers a few short bursts of
+  each client but not the stream's longer bursts or a full buffer. k-induction did not close
+  within the time limit without many more helper invariants, and deeper bounds took several
+  minutes.

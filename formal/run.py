@@ -122,7 +122,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--limit", type=int, default=420,
+    parser.add_argument("--limit", type=int, default=520,
                         help="wall-clock limit of one proof in seconds")
     parser.add_argument("proofs", nargs="*", help="proof names, all when empty")
     args = parser.parse_args()

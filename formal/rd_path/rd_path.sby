@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 14
-timeout 400
+timeout 500
 
 [engines]
 abc bmc3

@@ -1,6 +1,6 @@
 [options]
 mode prove
-timeout 400
+timeout 500
 depth 12
 
 [engines]
