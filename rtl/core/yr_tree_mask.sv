@@ -141,4 +141,43 @@ module yr_tree_mask
   `YR_ASSERT(a_no_later_ancestor, node_valid_o |-> ((ancestors_o >> node_o) == MAX_NODES'(1)))
   `YR_ASSERT_KNOWN(a_state_known, state_q)
 
+`ifndef SYNTHESIS
+  // Walk the parent links of the current node, apart from the row recurrence
+  logic [MAX_NODES-1:0] walk_closure;
+  logic [MAX_NODES-1:0] walk_bad;
+  logic walk_good;
+  logic walk_tree_bad;
+
+  always_comb begin
+    for (int n = 0; n < MAX_NODES; n++) begin
+      walk_bad[n] = (n == 0) ? (parents_q[n] != 8'hff) : (parents_q[n] >= 8'(n));
+    end
+  end
+
+  always_comb begin
+    logic [7:0] at;
+    walk_closure = '0;
+    at = 8'(node_q);
+    for (int step = 0; step < MAX_NODES; step++) begin
+      if (at < 8'(MAX_NODES)) begin
+        walk_closure[at[NODE_W-1:0]] = 1'b1;
+        at = (at == 8'd0) ? 8'hff : parents_q[at[NODE_W-1:0]];
+      end
+    end
+  end
+
+  always_comb begin
+    walk_good = 1'b1;
+    walk_tree_bad = 1'b0;
+    for (int n = 0; n < MAX_NODES; n++) begin
+      if (n <= int'(node_q)) walk_good = walk_good && !walk_bad[n];
+      if (NODE_CNT_W'(n) < nodes_q) walk_tree_bad = walk_tree_bad || walk_bad[n];
+    end
+  end
+
+  `YR_ASSERT(a_bitmap_is_closure, (node_valid_o && walk_good) |-> (ancestors_o == walk_closure))
+  `YR_ASSERT(a_malformed_refused,
+             done_valid_o |-> (done_status_o == (walk_tree_bad ? ST_MALFORMED_TREE : ST_OK)))
+`endif
+
 endmodule
