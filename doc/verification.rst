@@ -1385,11 +1385,36 @@ leaves room for that.
      - smtbmc, Yices
      - 78 s
 
-Three of the proofs were also run against a planted fault in a copy of the tree, to see that they
-can fail. A stall inserted two beats before the end of every W burst made ``axi_wr`` fail with a
-counterexample at step 7, a room check of ``>=`` in place of ``>`` made ``ring_fe`` fail its
-induction, and a mover that starts a write one word early made ``kv_move`` fail its induction.
-The other proofs were not tried against planted faults.
+Every proof was also run once against a planted fault in a copy of the tree, to see that it can
+fail. Each fault made its proof fail:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Planted fault
+     - Outcome
+   * - ``axi_wr``
+     - W input held off two beats before the end of every burst
+     - counterexample at step 7 (``w_never_stalls_in_burst``)
+   * - ``cpl``
+     - an entry published without waiting for its write response
+     - induction fails
+   * - ``kv_move``
+     - a write burst started one word early
+     - induction fails
+   * - ``page_quota``
+     - a grant allowed one page past the limit
+     - induction fails
+   * - ``rd_path``
+     - tag 1 granted even while busy
+     - counterexample at step 5 (``tag_not_reused``)
+   * - ``ring_fe``
+     - room check of ``>=`` in place of ``>``
+     - induction fails
+   * - ``tree_mask``
+     - a parent equal to its own node accepted
+     - counterexample at step 5 (``malformed_refused``)
 
 Not proved
 ~~~~~~~~~~
