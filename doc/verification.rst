@@ -1386,7 +1386,8 @@ leaves room for that.
      - 78 s
 
 Every proof was also run once against a planted fault in a copy of the tree, to see that it can
-fail. Each fault made its proof fail:
+fail. Each fault made its proof fail. Where the induction failed, the base case had found no
+counterexample within its depth, and the proof ended as FAIL because it was undecided.
 
 .. list-table::
    :header-rows: 1
