@@ -99,7 +99,7 @@ module yr_tree_mask_fv
     end
   end
 
-  // A node is checked when it and every node before it are well formed
+  // Check a node only when it and every node before it are well formed
   logic [MAX_NODES-1:0] good_upto;
 
   always_comb begin
