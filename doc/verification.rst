@@ -1337,7 +1337,9 @@ Results
 ~~~~~~~
 
 The figures below are from one run of ``make formal`` with four jobs on a machine of eight cores
-that other builds were also using. The whole target took 4 minutes 48 seconds. Run alone, the
+that other builds were also using. The whole target took 4 minutes 48 seconds. A second run from
+an empty ``build/formal`` on a less loaded machine passed all seven in 2 minutes 34 seconds, the
+longest proof being ``kv_move`` at 153 s. Run alone, the
 ``axi_wr`` proof took 46 s, so the times can grow more than sixfold with the load, and the limit
 leaves room for that.
 
