@@ -48,8 +48,9 @@ def small_package(sizes, out):
     for name, value in sizes.items():
         pattern = re.compile(r"(localparam\s+int\s+unsigned\s+" + name + r"\s*=\s*)[^;]+;")
         text, count = pattern.subn(r"\g<1>" + value + ";", text)
-        if count != 1:
-            raise ValueError(f"package constant {name} found {count} times")
+        # A constant defined in both branches of a size set is replaced in both
+        if count == 0:
+            raise ValueError(f"package constant {name} not found")
     out.parent.mkdir(parents=True, exist_ok=True)
     out.write_text(text)
 

@@ -54,6 +54,8 @@ module yr_axi_wr_fv
   yr_axi_wr u_dut (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .req_sel_i('0),
+      .attr_cfg_i('0),
       .req_valid_i(req_valid_i),
       .req_i(req_array),
       .req_ready_o(req_ready),

@@ -51,6 +51,8 @@ module yr_rd_path_fv
   yr_rd_path u_dut (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .req_sel_i('0),
+      .attr_cfg_i('0),
       .req_valid_i(req_valid_i),
       .req_i(req),
       .req_ready_o(req_ready),
