@@ -753,6 +753,10 @@ module yr_engine
   logic acc_wr_ready;
   logic spill_event;
   logic fill_event;
+  logic [NUM_CONTEXTS-1:0] ctx_loading;
+  ctx_t release_ctx;
+  logic [MAX_ROWS-1:0] release_stat;
+  logic [MAX_ROWS-1:0] release_acc;
 
   yr_sched u_sched (
       .clk_i                  (clk_i),
@@ -846,6 +850,10 @@ module yr_engine
       .done_valid_o           (done_valid[DONE_SCHED]),
       .done_o                 (done[DONE_SCHED]),
       .done_ready_i           (done_ready[DONE_SCHED]),
+      .loading_o              (ctx_loading),
+      .release_ctx_o          (release_ctx),
+      .release_stat_o         (release_stat),
+      .release_acc_o          (release_acc),
       .spill_event_o          (spill_event),
       .fill_event_o           (fill_event)
   );
@@ -935,6 +943,10 @@ module yr_engine
       .ticket_valid_i   (ticket_valid),
       .ticket_i         (ticket),
       .ticket_ready_o   (ticket_ready),
+      .loading_i        (ctx_loading),
+      .release_ctx_i    (release_ctx),
+      .release_stat_i   (release_stat),
+      .release_acc_i    (release_acc),
       .word_valid_i     (stream_word_valid),
       .word_i           (stream_word),
       .word_is_v_i      (stream_word_is_v),

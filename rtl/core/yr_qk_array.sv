@@ -13,6 +13,11 @@ module yr_qk_array
     input  ticket_t ticket_i,
     output logic    ticket_ready_o,
 
+    input logic [NUM_CONTEXTS-1:0] loading_i,
+    input ctx_t                    release_ctx_i,
+    input logic [    MAX_ROWS-1:0] release_stat_i,
+    input logic [    MAX_ROWS-1:0] release_acc_i,
+
     input  logic     word_valid_i,
     input  rd_word_t word_i,
     input  logic     word_is_v_i,
@@ -104,6 +109,10 @@ module yr_qk_array
       .ticket_valid_i   (ticket_valid_i),
       .ticket_i         (ticket_i),
       .ticket_ready_o   (ticket_ready_o),
+      .loading_i        (loading_i),
+      .release_ctx_i    (release_ctx_i),
+      .release_stat_i   (release_stat_i),
+      .release_acc_i    (release_acc_i),
       .word_valid_i     (word_valid_i),
       .word_i           (word_i),
       .word_is_v_i      (word_is_v_i),
@@ -295,6 +304,38 @@ module yr_qk_array
       score_o.score[j] <= visible_q[MaskStage][j] ? scaled[j] : FP32_NEG_INF;
     end
   end
+
+`ifndef SYNTHESIS
+  // Track the query and mask rows written into each context since its last load started
+  logic [NUM_CONTEXTS-1:0] loading_q;
+  logic [NUM_CONTEXTS-1:0][MAX_ROWS-1:0] q_written_q;
+  logic [NUM_CONTEXTS-1:0][MAX_ROWS-1:0] mask_written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loading_q <= '0;
+      q_written_q <= '0;
+      mask_written_q <= '0;
+    end else begin
+      loading_q <= loading_i;
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (loading_i[c] && !loading_q[c]) begin
+          q_written_q[c] <= '0;
+          mask_written_q[c] <= '0;
+        end
+      end
+      if (q_wr_valid_i && q_wr_ready_o) q_written_q[q_wr_i.ctx][q_wr_i.row] <= 1'b1;
+      if (mask_wr_valid_i && mask_wr_ready_o) mask_written_q[mask_wr_i.ctx][mask_wr_i.row] <= 1'b1;
+    end
+  end
+
+  // No row of a job may read a query or mask row that its own load has not written
+  `YR_ASSERT(q_row_written_a,
+             (issue_valid && !issue.tag.fin) |-> q_written_q[issue.tag.ctx][issue.tag.row])
+  `YR_ASSERT(
+      mask_row_written_a,
+      (issue_valid && !issue.tag.fin && issue.tree) |-> mask_written_q[issue.tag.ctx][issue.tag.row])
+`endif
 
   `YR_ASSERT_KNOWN(scale_known_a, scale_i)
   `YR_ASSERT(scale_ready_a, valid_q[MulStage] |-> scale_valid)

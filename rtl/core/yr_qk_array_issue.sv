@@ -13,6 +13,11 @@ module yr_qk_array_issue
     input  ticket_t ticket_i,
     output logic    ticket_ready_o,
 
+    input logic [NUM_CONTEXTS-1:0] loading_i,
+    input ctx_t                    release_ctx_i,
+    input logic [    MAX_ROWS-1:0] release_stat_i,
+    input logic [    MAX_ROWS-1:0] release_acc_i,
+
     input  logic     word_valid_i,
     input  rd_word_t word_i,
     input  logic     word_is_v_i,
@@ -115,8 +120,9 @@ module yr_qk_array_issue
     end
   end
 
-  // Accept tickets and words
-  assign ticket_ready_o = run_q && !page_active_q;
+  // Accept tickets and words. A ticket waits while its context is still being loaded, because
+  // until then the context can hold the query and mask rows of the job it was taken from.
+  assign ticket_ready_o = run_q && !page_active_q && !loading_i[ticket_i.ctx];
   assign ticket_fire = ticket_valid_i && ticket_ready_o;
 
   assign k_ok = (word_q != '0) || !k_busy_q;
@@ -258,25 +264,46 @@ module yr_qk_array_issue
     end
   end
 
+  // Hold each row of a job's first group on a context being spilled until the spill has read
+  // that row's statistics and accumulator row. The softmax and PV updates of the row follow its
+  // issue, so none of them can overwrite what the spill still has to read.
+  logic row_released;
+  logic row_held;
+  logic held_q;
+
+  assign row_released = (cur.ctx != release_ctx_i) ||
+                        (release_stat_i[cur_row] && release_acc_i[cur_row]);
+  assign row_held = (start || pass_active_q) && !cur_fin && cur.first &&
+                    !(row_released && (phase_q == cur_row[0]));
+
   // Issue a finalize row only with an output buffer credit and on the parity of its row
   assign credit_ok = (credit_q != '0) && (phase_q == cur_row[0]);
-  assign issue = (start || pass_active_q) && (!cur_fin || credit_ok);
+  assign issue = (start || pass_active_q) && (cur_fin ? credit_ok : !row_held);
   assign credit_take = issue && cur_fin;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= 1'b0;
       since_q <= SinceFull;
+      held_q <= 1'b0;
       pass_active_q <= 1'b0;
       pass_fin_q <= 1'b0;
       row_q <= '0;
       credit_q <= CreditFull;
     end else begin
       phase_q <= !phase_q;
-      if (start) begin
+
+      // Count the group spacing from the last row of a held pass, so that each row's next update
+      // still comes a whole group after its last one
+      if (start || (issue && held_q)) begin
         since_q <= SinceW'(1);
       end else if (since_q != SinceFull) begin
         since_q <= since_q + 1'b1;
+      end
+      if (start) begin
+        held_q <= row_held;
+      end else if (row_held) begin
+        held_q <= 1'b1;
       end
       if (start) begin
         pass_fin_q <= start_fin;
@@ -352,6 +379,8 @@ module yr_qk_array_issue
   `YR_ASSERT_NEVER(k_copy_idle_a, k_copy_i && !k_busy_q)
   `YR_ASSERT_NEVER(desc_overrun_a, group_done && desc_valid_q && !(start && !start_fin))
   `YR_ASSERT(issue_parity_a, issue |-> (phase_q == cur_row[0]))
+  `YR_ASSERT_NEVER(ticket_loading_a, ticket_fire && loading_i[ticket_i.ctx])
+  `YR_ASSERT_NEVER(row_unreleased_a, issue && !cur_fin && !row_released)
   `YR_ASSERT(busy_row_a, busy_valid_o == (issue_valid_o && !issue_o.tag.fin))
 
 endmodule

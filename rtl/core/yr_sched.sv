@@ -124,6 +124,12 @@ module yr_sched
     output done_t   done_o,
     input  logic    done_ready_i,
 
+    // Context loads and spill reads for the QK array's holds
+    output logic [NUM_CONTEXTS-1:0] loading_o,
+    output ctx_t                    release_ctx_o,
+    output logic [    MAX_ROWS-1:0] release_stat_o,
+    output logic [    MAX_ROWS-1:0] release_acc_o,
+
     // Counted events
     output logic spill_event_o,
     output logic fill_event_o
@@ -338,6 +344,11 @@ module yr_sched
       .spill_done_o      (spill_done),
       .spill_err_o       (spill_err),
       .spill_owner_o     (spill_owner_q),
+      .spill_rows_read_o (),
+      .loading_o         (loading_o),
+      .release_ctx_o     (release_ctx_o),
+      .release_stat_o    (release_stat_o),
+      .release_acc_o     (release_acc_o),
       .rd_req_valid_o    (rd_req_valid_o),
       .rd_req_o          (rd_req_o),
       .rd_req_ready_i    (rd_req_ready_i),

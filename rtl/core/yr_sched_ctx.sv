@@ -58,6 +58,13 @@ module yr_sched_ctx
     output logic    spill_done_o,
     output logic    spill_err_o,
     output tenant_t spill_owner_o,
+    output logic    spill_rows_read_o,
+
+    // Context loads and spill reads for the QK array's holds
+    output logic    [NUM_CONTEXTS-1:0] loading_o,
+    output ctx_t                       release_ctx_o,
+    output logic    [    MAX_ROWS-1:0] release_stat_o,
+    output logic    [    MAX_ROWS-1:0] release_acc_o,
 
     // Setup and fill reads
     output logic     rd_req_valid_o,
@@ -211,6 +218,7 @@ module yr_sched_ctx
       .save_base_i     (save_base_i[claim_tenant_o]),
       .busy_o          (load_busy),
       .status_o        (load_status_o),
+      .loading_o       (loading_o),
       .rd_req_valid_o  (rd_req_valid_o),
       .rd_req_o        (rd_req_o),
       .rd_req_ready_i  (rd_req_ready_i),
@@ -430,6 +438,10 @@ module yr_sched_ctx
       .busy_o          (spill_busy),
       .done_o          (spill_done_o),
       .err_o           (spill_err_o),
+      .release_ctx_o   (release_ctx_o),
+      .release_stat_o  (release_stat_o),
+      .release_acc_o   (release_acc_o),
+      .rows_read_o     (spill_rows_read_o),
       .stat_rd_valid_o (stat_rd_valid_o),
       .stat_rd_o       (stat_rd_o),
       .stat_rd_ready_i (stat_rd_ready_i),

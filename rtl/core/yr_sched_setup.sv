@@ -9,20 +9,21 @@ module yr_sched_setup
     input logic rst_ni,
 
     // Job to set up, or a spilled job to load again from its copy of the parent word
-    input  logic                      start_i,
-    input  logic                      resume_i,
-    input  tenant_t                   job_i,
-    input  ctx_t                      ctx_i,
-    input  logic     [NODE_CNT_W-1:0] nodes_i,
-    input  logic     [NODE_CNT_W-1:0] grp_i,
-    input  row_idx_t                  rows_m1_i,
-    input  addr_t                     par_i,
-    input  addr_t                     q_i,
-    output logic                      busy_o,
-    output logic                      done_o,
-    output status_e                   status_o,
-    output logic                      reqs_done_o,
-    output logic                      words_done_o,
+    input  logic                        start_i,
+    input  logic                        resume_i,
+    input  tenant_t                     job_i,
+    input  ctx_t                        ctx_i,
+    input  logic     [  NODE_CNT_W-1:0] nodes_i,
+    input  logic     [  NODE_CNT_W-1:0] grp_i,
+    input  row_idx_t                    rows_m1_i,
+    input  addr_t                       par_i,
+    input  addr_t                       q_i,
+    output logic                        busy_o,
+    output logic                        done_o,
+    output status_e                     status_o,
+    output logic                        reqs_done_o,
+    output logic                        words_done_o,
+    output logic     [NUM_CONTEXTS-1:0] loading_o,
 
     // Setup read client
     output logic     rd_req_valid_o,
@@ -353,6 +354,27 @@ module yr_sched_setup
       rows_q  <= RowCntW'(rows_m1_i) + RowCntW'(1);
     end
   end
+
+  // Flag the context from the claim until its query and mask rows are all written
+  logic rows_written;
+  logic [NUM_CONTEXTS-1:0] loading_q;
+
+  assign rows_written = rows_in_q == rows_q && !q_wr_valid_o && mask_rows_q == rows_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loading_q <= '0;
+    end else begin
+      loading_q <= '0;
+      if (start_i) begin
+        loading_q[ctx_i] <= 1'b1;
+      end else if (active_q && !rows_written) begin
+        loading_q[ctx_q] <= 1'b1;
+      end
+    end
+  end
+
+  assign loading_o = loading_q;
 
   assign busy_o = active_q;
   assign done_o = finished;

@@ -17,6 +17,12 @@ module yr_sched_spill
     output logic     done_o,
     output logic     err_o,
 
+    // Rows read so far, for a new job that took the context over
+    output ctx_t                release_ctx_o,
+    output logic [MAX_ROWS-1:0] release_stat_o,
+    output logic [MAX_ROWS-1:0] release_acc_o,
+    output logic                rows_read_o,
+
     // Row statistics
     output logic      stat_rd_valid_o,
     output ctx_row_t  stat_rd_o,
@@ -124,6 +130,48 @@ module yr_sched_spill
   assign row_last_beat = beat_fire && in_acc_q && (row_beat_q == AccBeatW'(AccBeats - 1));
   assign row_load = acc_rsp_valid_i && (!row_valid_q || row_last_beat);
   assign acc_rsp_ready_o = row_load;
+
+  // Release each row once the spill has taken its statistics and its accumulator row. Rows at or
+  // above the victim's R hold nothing of it and start released, and every row is released again
+  // when the spill ends or is reset, so that a new job never waits for a read that does not come.
+  logic [ RowCntW-1:0] acc_in_q;
+  logic [MAX_ROWS-1:0] release_stat_q;
+  logic [MAX_ROWS-1:0] release_acc_q;
+  logic [MAX_ROWS-1:0] above_victim;
+
+  always_comb begin
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      above_victim[r] = (RowCntW'(r) > RowCntW'(rows_m1_i));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_in_q <= '0;
+      release_stat_q <= '1;
+      release_acc_q <= '1;
+    end else if (state_q == S_IDLE) begin
+      acc_in_q <= '0;
+      if (start_i) begin
+        release_stat_q <= above_victim;
+        release_acc_q  <= above_victim;
+      end else begin
+        release_stat_q <= '1;
+        release_acc_q  <= '1;
+      end
+    end else begin
+      if (stat_take) release_stat_q[stat_in_q[ROW_W-1:0]] <= 1'b1;
+      if (row_load) begin
+        acc_in_q <= acc_in_q + RowCntW'(1);
+        release_acc_q[acc_in_q[ROW_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  assign release_ctx_o  = ctx_q;
+  assign release_stat_o = release_stat_q;
+  assign release_acc_o  = release_acc_q;
+  assign rows_read_o    = busy_o && (acc_in_q == rows_q);
 
   // A burst is asked for only when all of its beats can follow without a gap: the statistics are
   // in flops, and the victim's accumulator banks have no other user, so each next row is read
@@ -264,5 +312,12 @@ module yr_sched_spill
   `YR_ASSERT(a_burst_in_page, wr_req_valid_o |-> ((PageBeatW + 1)'(burst) <= to_boundary))
   `YR_ASSERT_STABLE(a_req_stable, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `YR_ASSERT_STABLE(a_beat_stable, wr_beat_valid_o, wr_beat_ready_i, wr_beat_o)
+
+  // Release checks: every row is read before the write phase ends, and nothing is held while idle
+  `YR_ASSERT(a_released_at_end, (state_q == S_WAIT) |-> (&release_stat_q && &release_acc_q))
+  `YR_ASSERT(a_released_idle,
+             (state_q == S_IDLE) |=> (busy_o || (&release_stat_q && &release_acc_q)))
+  `YR_ASSERT(a_rows_read_before_wait, (state_q == S_WAIT) |-> rows_read_o)
+  `YR_ASSERT_NEVER(a_acc_rsp_extra, row_load && acc_in_q == rows_q)
 
 endmodule

@@ -204,6 +204,12 @@ module tb_datapath;
     end
   end
 
+  // Context loads and spill reads, idle unless a phase drives them
+  logic [NUM_CONTEXTS-1:0] ctx_loading = '0;
+  ctx_t release_ctx = '0;
+  logic [MAX_ROWS-1:0] release_stat = '1;
+  logic [MAX_ROWS-1:0] release_acc = '1;
+
   yr_qk_array u_qk (
       .clk_i            (clk),
       .rst_ni           (rst_n),
@@ -211,6 +217,10 @@ module tb_datapath;
       .ticket_valid_i   (ticket_valid),
       .ticket_i         (ticket),
       .ticket_ready_o   (ticket_ready),
+      .loading_i        (ctx_loading),
+      .release_ctx_i    (release_ctx),
+      .release_stat_i   (release_stat),
+      .release_acc_i    (release_acc),
       .word_valid_i     (word_valid),
       .word_i           (word),
       .word_is_v_i      (word_is_v),
@@ -700,6 +710,72 @@ module tb_datapath;
     end
   end
 
+  // Follow a spill of the victim's rows from the first page of a new job on the spilled context:
+  // the ticket waits for the loading flag, and each row of the first group for its release
+  logic [MAX_ROWS-1:0] released_q = '1;
+  int takeover_ctx = -1;
+  longint loaded_at;
+  longint ticket_at;
+  int held_cycles;
+
+  always @(posedge clk) begin
+    released_q <= release_stat & release_acc;
+    if (rst_n && takeover_ctx >= 0) begin
+      if (u_qk.u_issue.issue_valid_o && !u_qk.u_issue.issue_o.tag.fin &&
+          u_qk.u_issue.issue_o.tag.first && int'(u_qk.u_issue.issue_o.tag.ctx) == takeover_ctx &&
+          !released_q[u_qk.u_issue.issue_o.tag.row]) begin
+        fail($sformatf(
+             "row %0d of the new job issued before the spill read it", u_qk.u_issue.issue_o.tag.row
+             ));
+      end
+      if (u_qk.u_issue.row_held) held_cycles++;
+      if (ticket_valid && ticket_ready && int'(ticket.ctx) == takeover_ctx && ticket.first) begin
+        ticket_at = cycle;
+      end
+    end
+  end
+
+  task automatic takeover_spill(int j, int behind, int victim_rows);
+    int ctx = jobs[j].ctx;
+    takeover_ctx = ctx;
+    held_cycles = 0;
+    ticket_at = -1;
+    ctx_loading[ctx] = 1'b1;
+    release_ctx = ctx_t'(ctx);
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      release_stat[r] = r >= victim_rows;
+      release_acc[r]  = r >= victim_rows;
+    end
+    plan.push_back('{job: j, page: 0});
+    for (int p = 0; p < jobs[behind].pages; p++) plan.push_back('{job: behind, page: p});
+    for (int p = 1; p < jobs[j].pages; p++) plan.push_back('{job: j, page: p});
+    fork
+      feed_plan();
+      finalize_jobs(j, behind, 1'b0);
+      begin
+        repeat (200) @(negedge clk);
+        load_context(j, ctx);
+        @(negedge clk);
+        ctx_loading[ctx] = 1'b0;
+        loaded_at = cycle;
+        for (int r = 0; r < victim_rows; r++) begin
+          repeat (3) @(negedge clk);
+          release_stat[r] = 1'b1;
+        end
+        for (int r = 0; r < victim_rows; r++) begin
+          repeat (16) @(negedge clk);
+          release_acc[r] = 1'b1;
+        end
+      end
+    join
+    takeover_ctx = -1;
+    $display(
+        "tb_datapath: first ticket taken at cycle %0d, loaded at %0d, first group held %0d cycles",
+        ticket_at, loaded_at, held_cycles);
+    if (ticket_at < loaded_at) fail("the first ticket was taken before its context was loaded");
+    if (held_cycles == 0) fail("no row of the new job waited for the spill");
+  endtask
+
   // Reset the block and forget everything in flight
   task automatic restart(int first_job, int last_job);
     rst_n = 1'b0;
@@ -856,6 +932,18 @@ module tb_datapath;
     begin
       fail("the extreme jobs reached no saturated score, infinite output or unspecified row");
     end
+
+    // A new job on a context taken over from a victim of 16 rows, with a second job behind it
+    scale_bits = Scale;
+    dp_set_scale(Scale);
+    repeat (8) @(negedge clk);
+    void'(add_job(20, 8, 4, 0, 40'h40_300e_0000, JobNormal));
+    void'(add_job(12, 6, 2, 1, 40'h40_300f_0000, JobNormal));
+    load_context(15, 1);
+    $display("tb_datapath: cycle %0d, takeover of a context being spilled starts", cycle);
+    takeover_spill(14, 15, 16);
+    for (int j = 14; j <= 15; j++) check_outputs(j);
+    check_busy("takeover");
 
     if (rows_seen != groups * MAX_ROWS) begin
       fail($sformatf("timed stream issued %0d rows, expected %0d", rows_seen, groups * MAX_ROWS));

@@ -288,6 +288,10 @@ module tb_sched;
   logic done_ready;
   logic spill_event;
   logic fill_event;
+  logic [NUM_CONTEXTS-1:0] ctx_loading;
+  ctx_t release_ctx;
+  logic [MAX_ROWS-1:0] release_stat;
+  logic [MAX_ROWS-1:0] release_acc;
 
   yr_sched u_dut (
       .clk_i                  (clk_i),
@@ -381,6 +385,10 @@ module tb_sched;
       .done_valid_o           (done_valid),
       .done_o                 (done),
       .done_ready_i           (done_ready),
+      .loading_o              (ctx_loading),
+      .release_ctx_o          (release_ctx),
+      .release_stat_o         (release_stat),
+      .release_acc_o          (release_acc),
       .spill_event_o          (spill_event),
       .fill_event_o           (fill_event)
   );
@@ -1669,6 +1677,51 @@ module tb_sched;
 
   endtask
 
+  // Loading flags and the spill's release bitmap. A spill asks for its R statistics rows first,
+  // so R is known once it asks for its first accumulator row.
+  int release_ctx_seen = -1;
+  int release_stat_reqs;
+  int release_acc_reqs;
+  int release_spills;
+
+  task automatic check_release();
+    if (q_wr_valid && q_wr_ready && !ctx_loading[q_wr.ctx])
+      fail($sformatf("query row written into context %0d without its loading flag", q_wr.ctx));
+    if (mask_wr_valid && mask_wr_ready && !ctx_loading[mask_wr.ctx])
+      fail($sformatf("mask row written into context %0d without its loading flag", mask_wr.ctx));
+
+    if (!u_dut.u_ctx.u_spill.busy_o) begin
+      if (release_stat != '1 || release_acc != '1) fail("rows held with no spill running");
+      release_ctx_seen = -1;
+    end else if (release_ctx_seen >= 0) begin
+      if (int'(release_ctx) != release_ctx_seen) fail("release bitmap names another context");
+      for (int r = 0; r < MAX_ROWS; r++) begin
+        if (release_acc_reqs == 0) begin
+          if (r < release_stat_reqs && release_acc[r])
+            fail($sformatf("accumulator row %0d released before the spill read it", r));
+        end else if (r >= release_stat_reqs) begin
+          if (!release_stat[r] || !release_acc[r])
+            fail($sformatf("row %0d above the victim's rows held", r));
+        end else begin
+          if (!release_stat[r]) fail($sformatf("statistics row %0d held after the spill read it", r));
+          if (release_acc[r] && r >= release_acc_reqs)
+            fail($sformatf("accumulator row %0d released before the spill read it", r));
+        end
+      end
+    end
+
+    if (stat_rd_valid && stat_rd_ready) begin
+      if (stat_rd.row == '0) begin
+        release_ctx_seen = int'(stat_rd.ctx);
+        release_stat_reqs = 0;
+        release_acc_reqs = 0;
+        release_spills++;
+      end
+      release_stat_reqs++;
+    end
+    if (acc_rd_valid && acc_rd_ready) release_acc_reqs++;
+  endtask
+
   // While a job is live, some job must change state or issue a page within the bound. The
   // handshake watchdog alone misses a livelock in which setup, spill or fill traffic goes on.
   logic [NUM_TENANTS-1:0][4:0] states_prev;
@@ -1754,6 +1807,7 @@ module tb_sched;
       return;
     end
     check_cycle();
+    check_release();
     drive_dispatch();
     model_reads();
     model_loads();
@@ -2240,6 +2294,8 @@ module tb_sched;
     phase_reset_spill(0);
     phase_reset_spill(1);
 
+    $display("tb_sched: release bitmap checked over %0d spills", release_spills);
+    if (release_spills == 0) fail("no spill ran, so the release bitmap was not checked");
     if (errors == 0) begin
       $display("PASS: tb_sched seed %0d, %0d jobs finished", seed, finished);
     end else begin
