@@ -669,12 +669,34 @@ module yr_ring_fe
 
   assign ring_status_o = status_q;
 
-  // Hint that a new job is on its way
+  // Hint that a new job is on its way: a TREE at the ring head, or a descriptor still in fetch.
+  // A TREE found at decode to wait on its sequence drops the hint until its head moves or it
+  // decodes again with another verdict, so that a TREE that cannot dispatch holds no context
+  // drained and no stream. The descriptor in fetch keeps its hint, because a hint only at decode
+  // marks the victim about one read latency later and the new job then misses its start target.
+  logic [NUM_TENANTS-1:0] tree_blocked_q;
+  logic [NUM_TENANTS-1:0] tree_blocked_d;
+
+  always_comb begin
+    tree_blocked_d = tree_blocked_q & head_valid;
+    if (state_q == DECIDE && verdict != VERDICT_RELOOK) begin
+      tree_blocked_d[tenant_q] = (cmd_q.opcode == OP_TREE) && (verdict == VERDICT_WAIT) && !consume;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tree_blocked_q <= '0;
+    end else begin
+      tree_blocked_q <= tree_blocked_d;
+    end
+  end
+
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
       tree_pending_o[t] = enable_i && ring_enable_i[t] && !halted[t] && !has_job_i[t] &&
-                          cq_room[t] &&
-                          ((head_valid[t] && head_is_tree[t]) || (!head_valid[t] && fetch_busy[t]));
+                          cq_room[t] && ((head_valid[t] && head_is_tree[t] && !tree_blocked_q[t]) ||
+                                         (!head_valid[t] && fetch_busy[t]));
     end
   end
 

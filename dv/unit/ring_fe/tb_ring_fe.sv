@@ -623,6 +623,7 @@ module tb_ring_fe;
       @(posedge clk_i);
       if (!rst_ni) continue;
 
+      check_hint();
       if (kvw_valid && kvw_ready) check_dispatch(0, kvw);
       if (fork_valid && fork_ready) check_dispatch(1, fork_cmd);
       if (tree_valid && tree_ready) check_dispatch(2, tree_cmd);
@@ -791,7 +792,50 @@ module tb_ring_fe;
     judge();
   end
 
+  // The new-job hint is never up while the tenant has a job, and it drops for a TREE at the ring
+  // head whose sequence has not been IDLE for HintDropCycles, by which time it has been decoded
+  localparam int unsigned HintDropCycles = 100;
+  int hint_cycles = 0;
+  int hint_dropped = 0;
+  int busy_head_cycles[Tenants];
+  int busy_head_most = 0;
+
+  task automatic check_hint();
+    for (int t = 0; t < Tenants; t++) begin
+      desc_t head;
+      seq_t s;
+      head = ring_mem[t][sq_head[t]];
+      s = seq_t'(head.seq);
+      if (sq_head[t] != sq_tail[t] && opcode_e'(head.opcode) == OP_TREE &&
+          world.lock[s] != LOCK_IDLE && world_last.lock[s] != LOCK_IDLE) begin
+        busy_head_cycles[t]++;
+        if (!world.has_job[t] && busy_head_cycles[t] > busy_head_most) busy_head_most = busy_head_cycles[t];
+      end else begin
+        busy_head_cycles[t] = 0;
+      end
+      if (tree_pending[t]) begin
+        hint_cycles++;
+        if (world.has_job[t]) begin
+          $error("ring_fe: tenant %0d hints a new job while it has one", t);
+          errors++;
+        end
+        if (busy_head_cycles[t] > HintDropCycles) begin
+          $error("ring_fe: tenant %0d keeps its hint for a TREE whose sequence %0d is not IDLE", t, s);
+          errors++;
+        end
+      end else if (busy_head_cycles[t] > HintDropCycles) begin
+        hint_dropped++;
+      end
+    end
+  endtask
+
   task automatic judge();
+    $display("tb_ring_fe: the new-job hint was up in %0d tenant cycles and down in %0d with a waiting TREE (longest wait %0d)",
+             hint_cycles, hint_dropped, busy_head_most);
+    if (hint_cycles == 0) begin
+      $display("FAIL tb_ring_fe: the new-job hint never rose, so it was not checked");
+      errors++;
+    end
     for (int t = 0; t < Tenants; t++) begin
       if (sq_head[t] != sq_tail[t]) begin
         $display("FAIL tb_ring_fe: tenant %0d head %0d, tail %0d", t, sq_head[t], sq_tail[t]);
