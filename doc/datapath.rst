@@ -76,6 +76,32 @@ Finalize rows take a buffer row in the output writer each. The issue stage holds
 each of the 64 buffer rows and sends a finalize row only when it has a credit and the cycle parity
 matches the row number.
 
+Takeover holds
+--------------
+
+A new job can take over a context while the spill of the previous job (the victim) still reads
+it, so the QK array holds the new job's first page at two points. Because tickets flow in order
+through the arrays, a held ticket or row also holds every page behind it.
+
+* A ticket is not accepted while ``loading_i`` of its context is set. The scheduler sets the bit
+  from the cycle after the context is claimed until the new job's query and mask rows are all
+  written, because until then the context can still hold the victim's rows.
+* A row of the first group of a job (``first`` set) on the context named by ``release_ctx_i`` is
+  issued only once bit ``r`` of both ``release_stat_i`` and ``release_acc_i`` is set, and on a
+  cycle of its own parity. The spill sets a row's bits when it has taken that row's statistics and
+  its accumulator row.
+
+The hold is placed at the issue of the row, not at the softmax or PV write, because every later
+update of a row follows its issue in the pipeline. Holding row ``r`` therefore keeps the new job's
+first softmax update and first PV write of that row behind the spill's reads. Later groups of the
+job reach row ``r`` only after the first group has passed it, and release bits are never cleared
+during a spill, so only the first group needs the check.
+
+A held row stretches its pass. The group spacing is then counted from the last row of the held
+pass instead of its start, so that every row still waits at least ``GroupCycles`` for its next
+update. Outside a spill the release bits are all set and neither hold has an effect, and a fill
+never takes over a context being spilled.
+
 Pipeline depths
 ---------------
 
@@ -237,6 +263,9 @@ The arrays rely on the scheduler for the following:
 * ``rows_m1`` is the same in every ticket of a job and in its finalize request.
 * A context must not be filled or finalized before its Q rows and, for tree pages, its mask rows
   have been written.
+* ``loading_i`` of a context must be set whenever its query or mask rows are being written for a
+  job whose tickets can arrive, and the release bits of the spilled context must all be set when
+  its spill ends or is abandoned.
 
 The scheduler ports of a unit share a RAM with the stream. The stream always wins, and a
 scheduler request is held off (ready low) in any cycle in which the stream uses the same RAM
@@ -259,6 +288,13 @@ All ports are valid and ready handshakes except where the table says otherwise.
    * - ``ticket_*``
      - in
      - ``ticket_t``, one per page
+   * - ``loading_i``
+     - in
+     - One bit per context, set while the context's query and mask rows are loaded, no handshake
+   * - ``release_ctx_i``, ``release_stat_i``, ``release_acc_i``
+     - in
+     - Context being spilled and, per row, statistics and accumulator row read by the spill (all
+       set when no spill runs), no handshake
    * - ``word_*``, ``word_is_v_i``
      - in
      - ``rd_word_t`` K and V words in group order
@@ -384,6 +420,15 @@ of the Interface specification:
 * an ordinary job in the same stream
 * two ordinary jobs after ``scale_i`` has been raised to 2^125, so that the scaling saturates
 
+A last pair of jobs checks the takeover holds. A 32-row job (8 nodes, 4 heads per node) with a
+20-token prefix takes over context 0 from a victim of 16 rows, and a 12-row job on context 1
+streams behind it. The testbench sets ``loading_i`` of context 0 for 200 cycles before it writes
+the new job's query and mask rows, and then releases the victim's 16 rows as a spill would,
+statistics every three cycles and then one accumulator row every 16 cycles. It fails if the
+first ticket is taken before the rows are loaded, if any row of the first group is issued before
+its release, or if no row was held at all. Both jobs' outputs are checked against the reference
+like the others.
+
 The test fails unless some scores saturate, some outputs are infinite and some elements are
 skipped as unspecified. Where a product or partial sum leaves the FP32 range, the reference
 computes that score with the saturating FP32 tree and rounding of the engine, because scores that
@@ -401,19 +446,21 @@ cycles reported per tenant must equal the rows times the groups of that tenant's
      - Worst error
      - Cycles per 64-row group
    * - 1
-     - 69,503 of 69,504 (99.999%)
+     - 75,135 of 75,136 (99.999%)
      - 11.2 ulps
      - 64
    * - 2
-     - 69,504 of 69,504 (100%)
+     - 75,136 of 75,136 (100%)
      - 0.72 ulp
      - 64
    * - 3
-     - 69,503 of 69,504 (99.999%)
+     - 75,135 of 75,136 (99.999%)
      - 4.6 ulps
      - 64
 
-The figures are those of the Verilator runs, and the event simulator gives the same shares.
+The figures are those of the Verilator runs on the design with the takeover holds, and the event
+simulator gives the same shares. In every run the first group of the takeover job was held for
+270 to 272 cycles and its first ticket was taken in the cycle its context stopped loading.
 The counts include the 1,152 infinite outputs of the job with large V, which must be infinities
 of the right sign, and leave out the 128 unspecified elements of the row with an infinite Q
 element. The

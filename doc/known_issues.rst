@@ -29,10 +29,11 @@ Failing cases
   here needs the arrays to take groups of different pages in any order, which changes the page
   tickets of the scheduler.
 * ``sched_start_latency``: with four tenants' 64-row jobs in the four contexts, a fifth tenant's
-  64-row job has its first array cycle 3,092 cycles after its doorbell against 2,500, in the last
-  run of ``make test`` (``make test-top``). It was 3,344 before fills stopped reading the parent
-  array, and 16,980 before the new job could take over a context being spilled. A trace of the
-  AXI port in the run that measured 3,344, counted from the doorbell, shows where the time goes:
+  64-row job has its first array cycle 3,092 cycles after its doorbell against 2,500, in a run of
+  this case with five others (``JOBS=2 bash dv/scripts/run_top.sh``), the same figure as in the
+  last run of ``make test``. It was 3,344 before fills stopped reading the parent array, and
+  16,980 before the new job could take over a context being spilled. A trace of the AXI port in
+  the run that measured 3,344, counted from the doorbell, shows where the time goes:
 
   .. list-table::
      :header-rows: 1
@@ -54,17 +55,21 @@ Failing cases
 
   The spill's reads of 64 rows cannot end before about 1,250 cycles after it starts (64
   statistics rows at one every three cycles, then 1,008 beats written before the last row is
-  taken), and the first page then needs its full read latency, so with the victim drained after
-  about 600 cycles the start cannot come before about 2,400 even with the setup and reservation
-  done early and no page ahead in the arrays. Two smaller steps were found but not built: end the
-  mask-write hold after the spill's first phase (the mask rows are read there or not at all), so
-  that setup and reservation finish before the hold ends, and load no page of another context
-  in the few hundred cycles before the new job's first page. Meeting 2,500 with margin needs the
-  arrays to hold the new job's first group until the spill has read each row, so that the first
-  page's read latency overlaps the spill, or a context kept free while tenants outnumber
-  contexts (design review R3-1). Before the context takeover the victim's drain took about 1,000
-  cycles (3,688 cycles in all), and choosing the context whose last page is oldest brought it to
-  about 600.
+  taken), and the first page then needs its full read latency. The QK array now has the holds
+  that let the first page go out at the takeover instead: the new job's first ticket waits at its
+  input until the job's query and mask rows are written, and each row of its first group waits
+  until the spill has read that row's statistics and accumulator row (see the Datapath
+  document). The scheduler still holds the new job's mask writes and its pages until the spill
+  has read the job's rows, and its stream starts only after setup and reservation, so neither
+  hold of the QK array acts yet and the figure is unchanged. Meeting 2,500 needs three steps in
+  the scheduler, none of them built: drop those two holds, let the new job load its first page
+  at the takeover before its setup and reservation end (an abort or failed setup then drains
+  that page), and let the setup run beside a fill that is already running. With the first page
+  issued at the takeover its read latency overlaps the spill, and the start then follows the
+  last query row, which the trace above puts at about 1,750 cycles after the doorbell. That
+  estimate was not measured. Before the context takeover the
+  victim's drain took about 1,000 cycles (3,688 cycles in all), and choosing the context whose
+  last page is oldest brought it to about 600.
 * ``sched_few_rows`` (design review R2-5): the two tenants with two query rows take up to 26.26%
   of the charged service against a weight share of 25%, a worst relative excess of 5.04% against
   5%, in the last run of ``make test`` (``make test-top``). No context is spilled, filled or taken over in this case. The excess
@@ -156,6 +161,16 @@ Spill and fill
   ``review_spill_six`` shows where such cycles go, one fill of about 1,570 read beats for each
   one-page visit, with the loader busy all the time. ``spill_ten_tenants`` itself was not traced.
 
+* The new-job hint (``tree_pending_o`` of the front end) rises while a descriptor of a tenant
+  without a job is in fetch, before the front end knows that it is a TREE, so a doorbell for an
+  APPEND or ACCEPT also marks a victim to drain and holds the stream until the descriptor
+  arrives (about one read latency). A TREE that the front end has decoded and found waiting on
+  its sequence drops the hint. Design review S-3 asks for the hint only for a decoded TREE that
+  can dispatch. That rule was built and run on ``sched_start_latency``, which measured 3,644
+  cycles, and on ``review_start_latency``, whose tenant 7 then read ``ARRAY_CYCLES`` 0 at 2,500
+  cycles after its doorbell, because the victim is then marked about 550 cycles later while the
+  first page still waits for the setup. The rule can go in once the first page is issued at the
+  takeover.
 * A fill that is running when a new tenant's TREE arrives is not stopped. The new job's setup
   waits for it, up to about 2,000 cycles at 500 cycles of latency, which alone can exceed the
   2,500-cycle start-latency target.

@@ -51,7 +51,8 @@ and are taken in the cycle they are valid.
    * - ``tree_pending_i``
      - in
      - 16
-     - Tenant without a job has a dispatchable TREE on its way
+     - Tenant without a job has a TREE at its ring head that has not been found waiting on its
+       sequence, or a descriptor in fetch
    * - ``hold_o``
      - out
      - 1
@@ -128,6 +129,15 @@ and are taken in the cycle they are valid.
      - out, in, out
      - ``done_t``
      - TREE completion
+   * - ``loading_o``
+     - out
+     - 4
+     - Context claimed by a setup or fill whose query and mask rows are not all written yet
+   * - ``release_ctx_o``, ``release_stat_o``, ``release_acc_o``
+     - out
+     - ``ctx_t``, 64, 64
+     - Context being spilled, and for each row whether the spill has read its statistics and its
+       accumulator row, all set when no spill runs
    * - ``spill_event_o``, ``fill_event_o``
      - out
      - 1, 1
@@ -401,9 +411,10 @@ tenant sits out the round while it drains, keeps its deficit, and is owed a visi
 spill starts. The mark is dropped when a spill starts, when a context becomes free, or when no
 job waits for one.
 
-A new tenant does not wait for a visit to end. From the cycle its TREE is seen in fetch
-(``tree_pending_i`` of a tenant without a job), a context is marked to drain even if its visit has
-not ended and even while another spill runs. The issue unit counts for each context the pages
+A new tenant does not wait for a visit to end. From the cycle its descriptor is in fetch
+(``tree_pending_i`` of a tenant without a job), and for as long as its job waits for a context, a
+context is marked to drain even if its visit has not ended and even while another spill runs.
+The issue unit counts for each context the pages
 loaded since its last one (``age_o``), and the mark goes to the context whose last page is
 oldest, because pages retire in load order and its tickets come back first. The marked context
 is spilled as soon as its tickets are back and the spill engine is free.
@@ -433,6 +444,35 @@ rows go in at once, because a spill never reads them either. A context whose spi
 read every row is not free for any other claim, even if the new job fails its setup and retires
 in the meantime, and a fill never takes over a context, because it writes the statistics and
 accumulator rows that the spill reads.
+
+The front end raises ``tree_pending_i`` for a tenant without a job whose completion ring has room,
+while a descriptor of it is in fetch or a TREE is at its ring head. Once the front end has decoded
+that TREE and found it waiting on its sequence (BUSY, READING or DRAINING), the hint stays down
+until the ring head moves or a later decode of the same TREE gives another verdict. A TREE behind
+a long APPEND on its sequence therefore holds no context drained and no stream. The hint is not
+delayed to the decode of the descriptor, as design review S-3 asks, because the victim would then
+be marked about one descriptor read later. That was built and run, and the start of a new job
+then came about 550 cycles later (3,644 cycles in ``sched_start_latency`` and a miss in
+``review_start_latency``), since the new job's first page still waits for its setup. A doorbell
+of a jobless tenant for a command other than a TREE still raises the hint for the time its
+descriptor is in fetch, which the Known issues document lists.
+
+The spill and the setup also report what the QK array needs for its takeover holds (see the
+Datapath document). The setup sets ``loading_o`` of the context it writes from the cycle after
+the claim until its query and mask rows are all written, and the QK array takes no ticket of that
+context meanwhile. The spill keeps a release bitmap of two bits per row. At its start the bits of
+rows at or above the victim's R are set, because those rows hold nothing of the victim, and the
+others are clear. A row's statistics bit is set when the spill takes that row's statistics, and
+its accumulator bit when the spill takes the accumulator row into its row register. Every bit is
+set again when the spill returns to idle, and by reset, so a held row never waits for a read that
+does not come. The spill never stops early on a write error or on an abort of the victim, so apart
+from reset the end of the spill is the only release of rows it has not read. ``rows_read_o`` of ``yr_sched_spill`` is high while
+a spill runs once it has taken every accumulator row, for the rule that frees a taken-over
+context.
+
+While the mask-write hold and the page hold above stand, the new job's first page reaches the QK
+array only after the spill has read the job's rows, so neither takeover hold of the QK array has
+an effect yet. The holds are what allows those two to be dropped.
 
 ``yr_sched_spill`` reads the R row statistics into flops (one row every three cycles), writes
 them as ``ceil(R / 2)`` beats at ``SAVE_BASE + 32768``, and then writes the accumulator rows as
@@ -661,6 +701,14 @@ three. The figures below are over the seven runs, made on the design with the pa
      - 1,821 to 2,542 per run (every fill), 45 to 57 of them before the job's first page, with 5
        to 14 mask rows written before the fill's first read
      - at least one per run
+
+In every cycle the testbench also checks the outputs for the QK array's takeover holds. Every
+query and mask row must be written while ``loading_o`` of its context is set. While a spill runs,
+``release_ctx_o`` must name the context whose statistics it reads, no accumulator row may be
+released before the spill has asked for it, the rows at or above the victim's R must be released
+once the spill reads accumulator rows, and with no spill running every bit must be set. In the
+seven runs of ``make test-sched`` on the design with the release bitmap these checks covered
+2,338 to 3,064 spills per run, and a run with no spill fails.
 
 The planted faults below were run before spill and fill were added, and have not been run again
 since.
