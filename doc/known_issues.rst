@@ -53,23 +53,48 @@ Failing cases
      * - 3,344
        - First array cycle, 500 cycles of latency later and behind one page of another context.
 
-  The spill's reads of 64 rows cannot end before about 1,250 cycles after it starts (64
-  statistics rows at one every three cycles, then 1,008 beats written before the last row is
-  taken), and the first page then needs its full read latency. The QK array now has the holds
-  that let the first page go out at the takeover instead: the new job's first ticket waits at its
-  input until the job's query and mask rows are written, and each row of its first group waits
-  until the spill has read that row's statistics and accumulator row (see the Datapath
-  document). The scheduler still holds the new job's mask writes and its pages until the spill
-  has read the job's rows, and its stream starts only after setup and reservation, so neither
-  hold of the QK array acts yet and the figure is unchanged. Meeting 2,500 needs three steps in
-  the scheduler, none of them built: drop those two holds, let the new job load its first page
-  at the takeover before its setup and reservation end (an abort or failed setup then drains
-  that page), and let the setup run beside a fill that is already running. With the first page
-  issued at the takeover its read latency overlaps the spill, and the start then follows the
-  last query row, which the trace above puts at about 1,750 cycles after the doorbell. That
-  estimate was not measured. Before the context takeover the
-  victim's drain took about 1,000 cycles (3,688 cycles in all), and choosing the context whose
-  last page is oldest brought it to about 600.
+  The QK array now has the holds that let the first page go out before the spill has read the
+  new job's rows: the first ticket waits at its input until the job's query and mask rows are
+  written, and each row of its first group waits until the spill has read that row's statistics
+  and accumulator row (see the Datapath document). The scheduler still holds the new job's mask
+  writes and pages until the spill has read the job's rows, and starts its stream only after
+  setup and reservation. A copy of the design with those two holds taken out ran
+  ``sched_start_latency``, ``review_start_latency``, ``spill_errors``, ``spill_mix_reset``,
+  ``spill_mix_shapes`` and ``several_tenants`` with every output checked, and all but the first
+  passed. It measured the same 3,092 cycles, and a trace of that copy, counted from the doorbell,
+  shows why:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Cycle
+       - Event
+     * - 11
+       - The descriptor is in fetch, and a victim is marked to drain.
+     * - 287
+       - The victim's spill starts.
+     * - 540
+       - The TREE is dispatched, and the new job takes the context over and starts its setup.
+     * - 2,155
+       - The spill ends, well before the setup.
+     * - 2,418
+       - The setup ends. Its 64 query rows share the read port with the three streaming
+         contexts, so they take about 1,900 cycles.
+     * - 2,453
+       - The first page is loaded, after the reservation and the stream start.
+     * - 2,838
+       - The first ticket reaches the QK array.
+     * - 3,093
+       - First array cycle, behind one page of another context.
+
+  The spill is therefore no longer what delays the start, and taking out the two holds alone
+  gains nothing here. The start follows the setup's query reads and then one page latency.
+  Loading the first page at the takeover, before setup and reservation end, would overlap that
+  latency with the setup and put the first row at about the end of the setup (about 2,420 by
+  this trace), with little margin. Giving the setup's reads more of the port while a new job is
+  set up, or the setup beside a running fill, is the other part. None of these was built.
+  Before the context takeover the victim's drain took about 1,000 cycles (3,688 cycles in all),
+  and choosing the context whose last page is oldest brought it to about 600.
 * ``sched_few_rows`` (design review R2-5): the two tenants with two query rows take up to 26.26%
   of the charged service against a weight share of 25%, a worst relative excess of 5.04% against
   5%, in the last run of ``make test`` (``make test-top``). No context is spilled, filled or taken over in this case. The excess

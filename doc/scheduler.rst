@@ -472,7 +472,9 @@ context.
 
 While the mask-write hold and the page hold above stand, the new job's first page reaches the QK
 array only after the spill has read the job's rows, so neither takeover hold of the QK array has
-an effect yet. The holds are what allows those two to be dropped.
+an effect yet. The holds are what allows those two to be dropped. A copy of the design without
+them passed six top-level cases with every output checked, and its start latency was unchanged,
+because the new job's setup reads end after the spill (see the Known issues document).
 
 ``yr_sched_spill`` reads the R row statistics into flops (one row every three cycles), writes
 them as ``ceil(R / 2)`` beats at ``SAVE_BASE + 32768``, and then writes the accumulator rows as
