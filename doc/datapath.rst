@@ -426,7 +426,8 @@ streams behind it. The testbench sets ``loading_i`` of context 0 for 200 cycles 
 the new job's query and mask rows, and then releases the victim's 16 rows as a spill would,
 statistics every three cycles and then one accumulator row every 16 cycles. It fails if the
 first ticket is taken before the rows are loaded, if any row of the first group is issued before
-its release, or if no row was held at all. Both jobs' outputs are checked against the reference
+its release, if the softmax or the PV array writes a statistics or accumulator row of the context
+before its release, or if no row was held at all. Both jobs' outputs are checked against the reference
 like the others.
 
 The test fails unless some scores saturate, some outputs are infinite and some elements are

@@ -60,8 +60,8 @@ Failing cases
   writes and pages until the spill has read the job's rows, and starts its stream only after
   setup and reservation. A copy of the design with those two holds taken out ran
   ``sched_start_latency``, ``review_start_latency``, ``spill_errors``, ``spill_mix_reset``,
-  ``spill_mix_shapes`` and ``several_tenants`` with every output checked, and all but the first
-  passed. It measured the same 3,092 cycles, and a trace of that copy, counted from the doorbell,
+  ``spill_mix_shapes`` and ``several_tenants`` with every output checked, and all but
+  ``sched_start_latency`` passed. It measured the same 3,092 cycles, and a trace of that copy, counted from the doorbell,
   shows why:
 
   .. list-table::
@@ -79,7 +79,7 @@ Failing cases
        - The spill ends, well before the setup.
      * - 2,418
        - The setup ends. Its 64 query rows share the read port with the three streaming
-         contexts, so they take about 1,900 cycles.
+         contexts, so the setup takes about 1,880 cycles.
      * - 2,453
        - The first page is loaded, after the reservation and the stream start.
      * - 2,838
@@ -91,8 +91,8 @@ Failing cases
   gains nothing here. The start follows the setup's query reads and then one page latency.
   Loading the first page at the takeover, before setup and reservation end, would overlap that
   latency with the setup and put the first row at about the end of the setup (about 2,420 by
-  this trace), with little margin. Giving the setup's reads more of the port while a new job is
-  set up, or the setup beside a running fill, is the other part. None of these was built.
+  this trace), with little margin. Giving the setup's reads more of the read port while a new job
+  is set up is the other part. None of these was built.
   Before the context takeover the victim's drain took about 1,000 cycles (3,688 cycles in all),
   and choosing the context whose last page is oldest brought it to about 600.
 * ``sched_few_rows`` (design review R2-5): the two tenants with two query rows take up to 26.26%

@@ -713,6 +713,8 @@ module tb_datapath;
   // Follow a spill of the victim's rows from the first page of a new job on the spilled context:
   // the ticket waits for the loading flag, and each row of the first group for its release
   logic [MAX_ROWS-1:0] released_q = '1;
+  logic [MAX_ROWS-1:0] stat_released_q = '1;
+  logic [MAX_ROWS-1:0] acc_released_q = '1;
   int takeover_ctx = -1;
   longint loaded_at;
   longint ticket_at;
@@ -720,6 +722,8 @@ module tb_datapath;
 
   always @(posedge clk) begin
     released_q <= release_stat & release_acc;
+    stat_released_q <= release_stat;
+    acc_released_q <= release_acc;
     if (rst_n && takeover_ctx >= 0) begin
       if (u_qk.u_issue.issue_valid_o && !u_qk.u_issue.issue_o.tag.fin &&
           u_qk.u_issue.issue_o.tag.first && int'(u_qk.u_issue.issue_o.tag.ctx) == takeover_ctx &&
@@ -729,6 +733,17 @@ module tb_datapath;
              ));
       end
       if (u_qk.u_issue.row_held) held_cycles++;
+      if (u_softmax.u_store.wr_valid_i && int'(u_softmax.u_store.wr_ctx_i) == takeover_ctx &&
+          !stat_released_q[u_softmax.u_store.wr_row_i]) begin
+        fail($sformatf(
+             "statistics of row %0d written before the spill read them", u_softmax.u_store.wr_row_i
+             ));
+      end
+      if (u_pv.u_store.wr_valid_i && int'(u_pv.u_store.wr_ctx_i) == takeover_ctx &&
+          !acc_released_q[u_pv.u_store.wr_row_i]) begin
+        fail($sformatf("accumulator row %0d written before the spill read it", u_pv.u_store.wr_row_i
+             ));
+      end
       if (ticket_valid && ticket_ready && int'(ticket.ctx) == takeover_ctx && ticket.first) begin
         ticket_at = cycle;
       end
