@@ -29,10 +29,11 @@ Failing cases
   here needs the arrays to take groups of different pages in any order, which changes the page
   tickets of the scheduler.
 * ``sched_start_latency``: with four tenants' 64-row jobs in the four contexts, a fifth tenant's
-  64-row job has its first array cycle 3,092 cycles after its doorbell against 2,500, in the last
-  run of ``make test`` (``make test-top``). It was 3,344 before fills stopped reading the parent
-  array, and 16,980 before the new job could take over a context being spilled. A trace of the
-  AXI port in the run that measured 3,344, counted from the doorbell, shows where the time goes:
+  64-row job has its first array cycle 3,092 cycles after its doorbell against 2,500, in a run of
+  this case with five others (``JOBS=2 bash dv/scripts/run_top.sh``), the same figure as in the
+  last run of ``make test``. It was 3,344 before fills stopped reading the parent array, and
+  16,980 before the new job could take over a context being spilled. A trace of the AXI port in
+  the run that measured 3,344, counted from the doorbell, shows where the time goes:
 
   .. list-table::
      :header-rows: 1
@@ -52,19 +53,48 @@ Failing cases
      * - 3,344
        - First array cycle, 500 cycles of latency later and behind one page of another context.
 
-  The spill's reads of 64 rows cannot end before about 1,250 cycles after it starts (64
-  statistics rows at one every three cycles, then 1,008 beats written before the last row is
-  taken), and the first page then needs its full read latency, so with the victim drained after
-  about 600 cycles the start cannot come before about 2,400 even with the setup and reservation
-  done early and no page ahead in the arrays. Two smaller steps were found but not built: end the
-  mask-write hold after the spill's first phase (the mask rows are read there or not at all), so
-  that setup and reservation finish before the hold ends, and load no page of another context
-  in the few hundred cycles before the new job's first page. Meeting 2,500 with margin needs the
-  arrays to hold the new job's first group until the spill has read each row, so that the first
-  page's read latency overlaps the spill, or a context kept free while tenants outnumber
-  contexts (design review R3-1). Before the context takeover the victim's drain took about 1,000
-  cycles (3,688 cycles in all), and choosing the context whose last page is oldest brought it to
-  about 600.
+  The QK array now has the holds that let the first page go out before the spill has read the
+  new job's rows: the first ticket waits at its input until the job's query and mask rows are
+  written, and each row of its first group waits until the spill has read that row's statistics
+  and accumulator row (see the Datapath document). The scheduler still holds the new job's mask
+  writes and pages until the spill has read the job's rows, and starts its stream only after
+  setup and reservation. A copy of the design with those two holds taken out ran
+  ``sched_start_latency``, ``review_start_latency``, ``spill_errors``, ``spill_mix_reset``,
+  ``spill_mix_shapes`` and ``several_tenants`` with every output checked, and all but
+  ``sched_start_latency`` passed. It measured the same 3,092 cycles, and a trace of that copy, counted from the doorbell,
+  shows why:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Cycle
+       - Event
+     * - 11
+       - The descriptor is in fetch, and a victim is marked to drain.
+     * - 287
+       - The victim's spill starts.
+     * - 540
+       - The TREE is dispatched, and the new job takes the context over and starts its setup.
+     * - 2,155
+       - The spill ends, well before the setup.
+     * - 2,418
+       - The setup ends. Its 64 query rows share the read port with the three streaming
+         contexts, so the setup takes about 1,880 cycles.
+     * - 2,453
+       - The first page is loaded, after the reservation and the stream start.
+     * - 2,838
+       - The first ticket reaches the QK array.
+     * - 3,093
+       - First array cycle, behind one page of another context.
+
+  The spill is therefore no longer what delays the start, and taking out the two holds alone
+  gains nothing here. The start follows the setup's query reads and then one page latency.
+  Loading the first page at the takeover, before setup and reservation end, would overlap that
+  latency with the setup and put the first row at about the end of the setup (about 2,420 by
+  this trace), with little margin. Giving the setup's reads more of the read port while a new job
+  is set up is the other part. None of these was built.
+  Before the context takeover the victim's drain took about 1,000 cycles (3,688 cycles in all),
+  and choosing the context whose last page is oldest brought it to about 600.
 * ``sched_few_rows`` (design review R2-5): the two tenants with two query rows take up to 26.26%
   of the charged service against a weight share of 25%, a worst relative excess of 5.04% against
   5%, in the last run of ``make test`` (``make test-top``). No context is spilled, filled or taken over in this case. The excess
@@ -156,6 +186,16 @@ Spill and fill
   ``review_spill_six`` shows where such cycles go, one fill of about 1,570 read beats for each
   one-page visit, with the loader busy all the time. ``spill_ten_tenants`` itself was not traced.
 
+* The new-job hint (``tree_pending_o`` of the front end) rises while a descriptor of a tenant
+  without a job is in fetch, before the front end knows that it is a TREE, so a doorbell for an
+  APPEND or ACCEPT also marks a victim to drain and holds the stream until the descriptor
+  arrives (about one read latency). A TREE that the front end has decoded and found waiting on
+  its sequence drops the hint. Design review S-3 asks for the hint only for a decoded TREE that
+  can dispatch. That rule was built and run on ``sched_start_latency``, which measured 3,644
+  cycles, and on ``review_start_latency``, whose tenant 7 then read ``ARRAY_CYCLES`` 0 at 2,500
+  cycles after its doorbell, because the victim is then marked about 550 cycles later while the
+  first page still waits for the setup. The rule can go in once the first page is issued at the
+  takeover.
 * A fill that is running when a new tenant's TREE arrives is not stopped. The new job's setup
   waits for it, up to about 2,000 cycles at 500 cycles of latency, which alone can exceed the
   2,500-cycle start-latency target.
