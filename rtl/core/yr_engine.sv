@@ -758,6 +758,7 @@ module yr_engine
       .clk_i                  (clk_i),
       .rst_ni                 (rst_n),
       .quantum_i              (cfg.quantum),
+      .stint_i                (16'd1536),
       .weight_i               (weight),
       .save_base_i            (save_base),
       .cmd_valid_i            (tree_cmd_valid),

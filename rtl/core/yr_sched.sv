@@ -10,6 +10,7 @@ module yr_sched
 
     // Settings
     input logic  [  QUANTUM_W-1:0]               quantum_i,
+    input logic  [  QUANTUM_W-1:0]               stint_i,
     input logic  [NUM_TENANTS-1:0][WEIGHT_W-1:0] weight_i,
     input addr_t [NUM_TENANTS-1:0]               save_base_i,
 
@@ -170,9 +171,9 @@ module yr_sched
   job_t [NUM_TENANTS-1:0] job_q;
   ctx_t [NUM_TENANTS-1:0] ctx_q;
   logic [NUM_TENANTS-1:0] has_ctx_q;
-  logic [NUM_TENANTS-1:0] served_q;
   logic [NUM_TENANTS-1:0] in_setup;
   logic [NUM_TENANTS-1:0] owed;
+  logic [NUM_TENANTS-1:0] between;
   logic [NUM_TENANTS-1:0] job_abort;
   logic [NUM_TENANTS-1:0] spill_end;
   logic [NUM_TENANTS-1:0] retire_accept;
@@ -201,11 +202,15 @@ module yr_sched
   logic [NUM_CONTEXTS-1:0][BLOCK_W:0] ctx_prefix_left;
   logic [NUM_CONTEXTS-1:0][TreePageW-1:0] ctx_tree_page;
   logic [NUM_CONTEXTS-1:0][TreeCntW-1:0] ctx_tree_left;
-  logic visit_end;
   tenant_t visit_tenant;
   logic visit_ctx_valid;
   ctx_t visit_ctx;
   logic visit_waiting;
+  logic next_valid;
+  tenant_t next_tenant;
+  logic [NUM_TENANTS-1:0] serves;
+  logic [NUM_TENANTS-1:0] fresh;
+  logic [NUM_CONTEXTS-1:0] paged;
 
   // Accept a dispatch
   job_t new_job;
@@ -302,7 +307,6 @@ module yr_sched
       .spilled_i         (spilled),
       .streaming_i       (streaming),
       .in_spill_i        (in_spill),
-      .served_i          (served_q),
       .new_pending_i     ((tree_pending_i & ~has_job_o) != '0),
       .job_nodes_i       (job_nodes),
       .job_grp_i         (job_grp),
@@ -320,6 +324,11 @@ module yr_sched
       .visit_ctx_valid_i (visit_ctx_valid),
       .visit_ctx_i       (visit_ctx),
       .visit_waiting_i   (visit_waiting),
+      .next_valid_i      (next_valid),
+      .next_tenant_i     (next_tenant),
+      .serves_i          (serves),
+      .fresh_i           (fresh),
+      .paged_i           (paged),
       .claim_o           (claim),
       .claim_fill_o      (claim_fill),
       .claim_grant_o     (claim_grant),
@@ -414,9 +423,13 @@ module yr_sched
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .quantum_i          (quantum_i),
+      .stint_i            (stint_i),
       .weight_i           (weight_i),
       .backlogged_i       (has_job_o),
       .owed_i             (owed),
+      .between_i          (between | (tree_pending_i & ~has_job_o)),
+      .fill_i             (claim && claim_fill),
+      .fill_tenant_i      (claim_tenant),
       .hold_i             (hold_o),
       .start_i            (stream_start),
       .start_ctx_i        (ctx_q[start_tenant]),
@@ -444,11 +457,15 @@ module yr_sched
       .prefix_left_o      (ctx_prefix_left),
       .tree_page_o        (ctx_tree_page),
       .tree_left_o        (ctx_tree_left),
-      .visit_end_o        (visit_end),
       .visit_tenant_o     (visit_tenant),
       .visit_ctx_valid_o  (visit_ctx_valid),
       .visit_ctx_o        (visit_ctx),
       .waiting_o          (visit_waiting),
+      .next_valid_o       (next_valid),
+      .next_tenant_o      (next_tenant),
+      .serves_o           (serves),
+      .fresh_o            (fresh),
+      .paged_o            (paged),
       .page_valid_o       (page_valid_o),
       .page_o             (page_o),
       .page_ready_i       (page_ready_i),
@@ -464,7 +481,6 @@ module yr_sched
       ctx_busy_q <= '0;
       ctx_owner_q <= '0;
       has_ctx_q <= '0;
-      served_q <= '0;
       cur_block_q <= '0;
       cur_prefix_left_q <= '0;
       cur_tree_page_q <= '0;
@@ -488,8 +504,6 @@ module yr_sched
           if (has_ctx_q[t]) ctx_busy_q[ctx_q[t]] <= 1'b0;
           has_ctx_q[t] <= 1'b0;
         end
-        if (visit_end && visit_tenant == tenant_t'(t)) served_q[t] <= 1'b1;
-        if (stream_start && start_tenant == tenant_t'(t)) served_q[t] <= 1'b0;
       end
       if (spill_start) begin
         cur_block_q[victim_tenant] <= ctx_block[victim_ctx];
@@ -554,6 +568,7 @@ module yr_sched
       .in_spill_o             (in_spill),
       .in_setup_o             (in_setup),
       .owed_o                 (owed),
+      .between_o              (between),
       .abort_o                (job_abort),
       .spill_end_o            (spill_end),
       .retire_accept_o        (retire_accept),
@@ -626,7 +641,18 @@ module yr_sched
                has_ctx_q[t] |-> (ctx_busy_q[ctx_q[t]] && ctx_owner_q[ctx_q[t]] == tenant_t'(t)))
   end
 
+  // Contexts given up by their holder's retire or spill end, the only ways a context is freed
+  logic [NUM_CONTEXTS-1:0] ctx_given_up;
+
+  always_comb begin
+    ctx_given_up = '0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (has_ctx_q[t] && (retire_accept[t] || spill_end[t])) ctx_given_up[ctx_q[t]] = 1'b1;
+    end
+  end
+
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_ctx_checks
+    `YR_ASSERT(a_ctx_freed_by_holder, $fell(ctx_busy_q[c]) |-> $past(ctx_given_up[c]))
     `YR_ASSERT(a_ctx_one_owner, ctx_busy_q[c] |-> $onehot(ctx_holders[c]))
     `YR_ASSERT_NEVER(a_ctx_two_owners, !$onehot0(ctx_holders[c]))
   end

@@ -16,7 +16,6 @@ module yr_sched_ctx
     input logic     [NUM_TENANTS-1:0]                 spilled_i,
     input logic     [NUM_TENANTS-1:0]                 streaming_i,
     input logic     [NUM_TENANTS-1:0]                 in_spill_i,
-    input logic     [NUM_TENANTS-1:0]                 served_i,
     input logic                                       new_pending_i,
     input logic     [NUM_TENANTS-1:0][NODE_CNT_W-1:0] job_nodes_i,
     input logic     [NUM_TENANTS-1:0][NODE_CNT_W-1:0] job_grp_i,
@@ -36,6 +35,11 @@ module yr_sched_ctx
     input logic                                     visit_ctx_valid_i,
     input ctx_t                                     visit_ctx_i,
     input logic                                     visit_waiting_i,
+    input logic                                     next_valid_i,
+    input tenant_t                                  next_tenant_i,
+    input logic    [ NUM_TENANTS-1:0]               serves_i,
+    input logic    [ NUM_TENANTS-1:0]               fresh_i,
+    input logic    [NUM_CONTEXTS-1:0]               paged_i,
 
     // Claims and loads
     output logic                      claim_o,
@@ -131,8 +135,11 @@ module yr_sched_ctx
   logic [NUM_CONTEXTS-1:0] spill_rows_left;
   logic drain_valid_q;
   ctx_t drain_ctx_q;
-  logic fill_found;
+  logic fill_next_found;
+  tenant_t fill_next;
+  logic fill_found_q;
   logic fill_allowed;
+  logic claim_new;
   logic load_busy;
   logic loading_q;
   tenant_t load_owner_q;
@@ -147,27 +154,53 @@ module yr_sched_ctx
       end
     end
 
-    // Take the first spilled tenant in round order from the current visit
-    fill_found = 1'b0;
-    fill_tenant_o = '0;
+    // Take the first spilled tenant in round order from the current visit whose visit will stream
+    fill_next_found = 1'b0;
+    fill_next = '0;
     for (int i = NUM_TENANTS - 1; i >= 0; i--) begin
       tenant_t t;
       t = visit_tenant_i + tenant_t'(i);
-      if (spilled_i[t]) begin
-        fill_found = 1'b1;
-        fill_tenant_o = t;
+      if (spilled_i[t] && (serves_i[t] || (visit_waiting_i && i == 0))) begin
+        fill_next_found = 1'b1;
+        fill_next = t;
       end
     end
   end
 
+  // Choose the tenant of the next claim a cycle ahead. The choice is checked against the job
+  // states when it is used, so that a job state reaches only the claim enable and never the
+  // addresses of the load.
+  logic choice_new_q;
+  tenant_t choice_tenant_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      choice_new_q <= 1'b0;
+      choice_tenant_q <= '0;
+      fill_found_q <= 1'b0;
+    end else begin
+      choice_new_q <= (new_job_i != '0);
+      choice_tenant_q <= (new_job_i != '0) ? new_tenant : fill_next;
+      fill_found_q <= fill_next_found;
+    end
+  end
+
   // Look-ahead fills stop while a new job is on its way
-  assign fill_allowed = fill_found && (new_job_i == '0) &&
-                        (!new_pending_i || (visit_waiting_i && fill_tenant_o == visit_tenant_i));
+  assign claim_new = choice_new_q && new_job_i[choice_tenant_q];
+  assign fill_allowed = !choice_new_q && fill_found_q && spilled_i[choice_tenant_q] &&
+                        (new_job_i == '0) &&
+                        (!new_pending_i || (visit_waiting_i && choice_tenant_q == visit_tenant_i));
   assign claim_ctx_found = free_found || handover;
-  assign claim_o = !load_busy && claim_ctx_found && ((new_job_i != '0) || fill_allowed);
+  assign claim_o = !load_busy && claim_ctx_found && (claim_new || fill_allowed);
   assign claim_ctx_o = free_found ? free_ctx : handover_ctx;
-  assign claim_fill_o = (new_job_i == '0);
-  assign claim_tenant_o = claim_fill_o ? fill_tenant_o : new_tenant;
+  assign claim_fill_o = !choice_new_q;
+  assign claim_tenant_o = choice_tenant_q;
+  assign fill_tenant_o = choice_tenant_q;
+
+  always_comb begin
+    claim_grant_o = '0;
+    claim_grant_o[choice_tenant_q] = claim_new;
+  end
 
   yr_arb_rr #(
       .N(NUM_TENANTS)
@@ -175,8 +208,8 @@ module yr_sched_ctx
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (new_job_i),
-      .accept_i (claim_o && !claim_fill_o),
-      .gnt_o    (claim_grant_o),
+      .accept_i (claim_o && claim_new),
+      .gnt_o    (),
       .gnt_idx_o(new_tenant)
   );
 
@@ -249,38 +282,73 @@ module yr_sched_ctx
   assign load_done_o  = loading_q && !load_busy;
   assign load_owner_o = load_owner_q;
 
-  // Spill a drained context whose visit has ended when a job waits and no context is free. For a
-  // new tenant any drained context qualifies, and so does the context marked to drain.
+  // Spill a drained context when a job waits or a fill is due and no context is free. For a new
+  // tenant any drained context qualifies.
   logic spill_need;
   logic spill_want;
   logic spill_busy;
   logic newcomer;
   logic [NUM_CONTEXTS-1:0] victim_ok;
+  ctx_t newcomer_ctx;
   tenant_t spill_owner_q;
 
   assign newcomer = (new_job_i != '0) || new_pending_i;
 
   always_comb begin
     victim_ok = '0;
-    victim_ctx_o = '0;
+    newcomer_ctx = '0;
     for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
-      tenant_t owner;
-      logic marked;
-      owner = ctx_owner_i[c];
-      marked = drain_valid_q && drain_ctx_q == ctx_t'(c);
-      victim_ok[c] = ctx_busy_i[c] && streaming_i[owner] && tickets_i[c] == '0 &&
-                     !issued_all_i[c] && !(visit_ctx_valid_i && visit_ctx_i == ctx_t'(c)) &&
-                     (served_i[owner] || visit_waiting_i || marked || newcomer);
-      if (victim_ok[c]) victim_ctx_o = ctx_t'(c);
+      victim_ok[c] = ctx_busy_i[c] && streaming_i[ctx_owner_i[c]] && tickets_i[c] == '0 &&
+                     !issued_all_i[c] && !(visit_ctx_valid_i && visit_ctx_i == ctx_t'(c));
+      if (victim_ok[c]) newcomer_ctx = ctx_t'(c);
     end
   end
 
+  // Otherwise spill ahead the context whose tenant comes furthest in round order from the current
+  // visit, never the current or the next visit, and only one that comes after the tenant to be
+  // filled, since a fill that pushes out a tenant served before it gains nothing. A job that has
+  // loaded no page since it started or resumed is kept, unless the round waits for the fill,
+  // and so is a newly backlogged tenant that is about to jump.
+  logic ahead_found;
+  ctx_t ahead_ctx;
+  tenant_t target_distance;
+  logic fill_target;
+
+  assign target_distance = choice_tenant_q - visit_tenant_i;
+  assign fill_target = !choice_new_q && spilled_i[choice_tenant_q];
+
+  always_comb begin
+    tenant_t furthest;
+    ahead_found = 1'b0;
+    ahead_ctx = '0;
+    furthest = '0;
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      tenant_t owner;
+      tenant_t distance;
+      logic candidate;
+      owner = ctx_owner_i[c];
+      distance = owner - visit_tenant_i;
+      candidate = ctx_busy_i[c] && streaming_i[owner] && !issued_all_i[c] &&
+                  !(visit_ctx_valid_i && visit_ctx_i == ctx_t'(c)) && owner != visit_tenant_i &&
+                  !(next_valid_i && owner == next_tenant_i) && distance > target_distance &&
+                  (paged_i[c] || visit_waiting_i) && !fresh_i[owner];
+      if (candidate && (!ahead_found || distance > furthest)) begin
+        ahead_found = 1'b1;
+        ahead_ctx = ctx_t'(c);
+        furthest = distance;
+      end
+    end
+  end
+
+  assign victim_ctx_o = newcomer ? newcomer_ctx : ahead_ctx;
   assign victim_tenant_o = ctx_owner_i[victim_ctx_o];
   assign victim_data_o = !ctx_first_i[victim_ctx_o];
   // Start freeing a context already at the doorbell of a new tenant, to save its dispatch time
-  assign spill_need = ((new_job_i != '0) || fill_found || new_pending_i) && !free_found;
+  assign spill_need = ((new_job_i != '0) || fill_found_q || new_pending_i) && !free_found;
   assign spill_want = spill_need && !spill_busy && (in_spill_i == '0);
-  assign spill_start_o = spill_want && (victim_ok != '0);
+  assign spill_start_o = spill_want && (newcomer ? (victim_ok != '0) :
+                                        (fill_target && ahead_found &&
+                                         tickets_i[ahead_ctx] == '0));
 
   // Hand the context being freed to a new job: at the spill start, or later while the spill runs.
   // Setup writes only query and mask rows, so it may overlap the spill's reads, but its mask
@@ -357,9 +425,7 @@ module yr_sched_ctx
     end
   end
 
-  // Mark a served context to drain when no context is drained. Without the mark a context's last
-  // ticket tends to come back only when its next visit starts, so no victim would ever be found.
-  // For a new tenant the mark goes on at its doorbell, also to a context whose visit has not ended
+  // Mark a context to drain for a new tenant at its doorbell, also one whose visit has not ended
   // and while another spill runs. The context whose last page is oldest is taken, because pages
   // retire in order and its tickets come back first.
   logic [NUM_CONTEXTS-1:0] drain_ok;
@@ -378,8 +444,7 @@ module yr_sched_ctx
       tenant_t owner;
       owner = ctx_owner_i[c];
       drain_ok[c] = ctx_busy_i[c] && streaming_i[owner] && !issued_all_i[c] &&
-                    !(visit_ctx_valid_i && visit_ctx_i == ctx_t'(c)) &&
-                    (served_i[owner] || newcomer);
+                    !(visit_ctx_valid_i && visit_ctx_i == ctx_t'(c));
       if (drain_ok[c] && (!drain_found || age_i[c] > oldest)) begin
         drain_pick  = ctx_t'(c);
         drain_found = 1'b1;
@@ -388,9 +453,9 @@ module yr_sched_ctx
     end
   end
 
-  assign drain_start = drain_found && !spill_start_o &&
-                       (spill_want || (newcomer && spill_need && !freeing_q));
-  assign drain_keep = drain_valid_q && spill_need && !spill_start_o && ctx_busy_i[drain_ctx_q] &&
+  assign drain_start = drain_found && !spill_start_o && newcomer && spill_need && !freeing_q;
+  assign drain_keep = drain_valid_q && newcomer && spill_need && !spill_start_o &&
+                      ctx_busy_i[drain_ctx_q] &&
                       streaming_i[ctx_owner_i[drain_ctx_q]] && !issued_all_i[drain_ctx_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -475,5 +540,7 @@ module yr_sched_ctx
   `YR_ASSERT(a_handover_new_job,
              (claim_o && ctx_busy_i[claim_ctx_o]) |-> (handover && !claim_fill_o))
   `YR_ASSERT_NEVER(a_fill_in_spill, claim_o && claim_fill_o && spill_rows_left[claim_ctx_o])
+  `YR_ASSERT_NEVER(a_claim_reading,
+                   claim_o && !ctx_busy_i[claim_ctx_o] && spill_rows_left[claim_ctx_o])
 
 endmodule

@@ -17,9 +17,13 @@ module yr_sched_issue
 
     // Settings and tenant state
     input logic [  QUANTUM_W-1:0]               quantum_i,
+    input logic [  QUANTUM_W-1:0]               stint_i,
     input logic [NUM_TENANTS-1:0][WEIGHT_W-1:0] weight_i,
     input logic [NUM_TENANTS-1:0]               backlogged_i,
     input logic [NUM_TENANTS-1:0]               owed_i,
+    input logic [NUM_TENANTS-1:0]               between_i,
+    input logic                                 fill_i,
+    input tenant_t                              fill_tenant_i,
     input logic                                 hold_i,
 
     // Stream of a job whose draft rows are reserved
@@ -53,11 +57,15 @@ module yr_sched_issue
     output logic [NUM_CONTEXTS-1:0][ TreeCntW-1:0] tree_left_o,
 
     // Visits
-    output logic    visit_end_o,
     output tenant_t visit_tenant_o,
     output logic    visit_ctx_valid_o,
     output ctx_t    visit_ctx_o,
     output logic    waiting_o,
+    output logic    next_valid_o,
+    output tenant_t next_tenant_o,
+    output logic [NUM_TENANTS-1:0] serves_o,
+    output logic [NUM_TENANTS-1:0] fresh_o,
+    output logic [NUM_CONTEXTS-1:0] paged_o,
 
     // Pages to the KV fetch unit and their outcome
     output logic      page_valid_o,
@@ -123,8 +131,12 @@ module yr_sched_issue
   logic charge_sub_q;
   logic [CostW-1:0] cost_q;
 
-  // Tenants with a page to issue
+  // Tenants with a page to issue, and tenants between jobs that keep their turn
   logic [NUM_CONTEXTS-1:0] ctx_ready;
+  logic [NUM_TENANTS-1:0] passing;
+
+  assign passing = between_i & ~fresh_q;
+
   logic [NUM_TENANTS-1:0] tenant_ready;
   logic [NUM_TENANTS-1:0] in_round;
   ctx_t [NUM_TENANTS-1:0] ctx_of;
@@ -139,7 +151,7 @@ module yr_sched_issue
         ctx_of[tenant_q[c]] = ctx_t'(c);
       end
     end
-    in_round = tenant_ready | owed_i;
+    in_round = tenant_ready | owed_i | passing;
   end
 
   // Next page of the visited context
@@ -183,6 +195,14 @@ module yr_sched_issue
   logic load;
   logic interrupt;
   logic visit_over;
+  logic stint_more;
+  logic stint_on_q;
+  logic [QUANTUM_W:0] stint_used_q;
+  logic [NUM_TENANTS-1:0] stint_due_q;
+  logic resume_stint_on_q;
+  logic [QUANTUM_W:0] resume_used_q;
+
+  assign stint_more = stint_on_q && (stint_used_q < (QUANTUM_W + 1)'(stint_i));
 
   assign charging = charge_cost_q || charge_sub_q;
   assign deficit_positive = !deficit_q[cur_q][DeficitW-1] && (deficit_q[cur_q] != '0);
@@ -196,7 +216,7 @@ module yr_sched_issue
 
   assign issue_room = !page_valid_o && (total_q < TotalW'(MAX_PAGES)) &&
                       (!hold_i || tickets_q[cur_ctx_q] < TicketW'(HOLD_PAGES));
-  assign visit_over = !tenant_ready[cur_q] || !deficit_positive;
+  assign visit_over = !tenant_ready[cur_q] || (!deficit_positive && !stint_more);
   assign interrupt = !jump_q && (jumpers != '0);
   assign load = (visit_q == V_SERVE) && !charging && !visit_over && !interrupt && issue_room;
 
@@ -244,6 +264,9 @@ module yr_sched_issue
       jump_q <= 1'b0;
       resume_valid_q <= 1'b0;
       resume_q <= '0;
+      stint_on_q <= 1'b0;
+      resume_stint_on_q <= 1'b0;
+      resume_used_q <= '0;
     end else begin
       unique case (visit_q)
         V_PICK: begin
@@ -256,6 +279,7 @@ module yr_sched_issue
               visit_q <= V_CREDIT;
             end else begin
               visit_q <= tenant_ready[pick] ? V_SERVE : V_WAIT;
+              stint_on_q <= resume_stint_on_q || stint_due_q[pick];
             end
           end
         end
@@ -265,16 +289,20 @@ module yr_sched_issue
         // Serve once the tenant is resident. A visit that earns no positive deficit ends here,
         // so that a spilled tenant is credited without a fill. A newly backlogged tenant does not
         // wait for the fill: the visit is put aside, already credited, and resumed after the jump.
+        // A tenant between jobs is credited and passed over without waiting
         V_WAIT: begin
-          if (!deficit_positive || !in_round[cur_q]) begin
+          if (!deficit_positive || !in_round[cur_q] ||
+              (passing[cur_q] && !tenant_ready[cur_q])) begin
             visit_q <= V_PICK;
           end else if (interrupt) begin
             resume_valid_q <= 1'b1;
             resume_q <= cur_q;
+            resume_stint_on_q <= 1'b0;
             visit_q <= V_PICK;
           end else if (tenant_ready[cur_q]) begin
-            cur_ctx_q <= ctx_of[cur_q];
-            visit_q   <= V_SERVE;
+            cur_ctx_q  <= ctx_of[cur_q];
+            stint_on_q <= stint_due_q[cur_q];
+            visit_q    <= V_SERVE;
           end
         end
         V_SERVE: begin
@@ -282,12 +310,39 @@ module yr_sched_issue
             if (!visit_over) begin
               resume_valid_q <= 1'b1;
               resume_q <= cur_q;
+              resume_stint_on_q <= stint_on_q;
+              resume_used_q <= stint_used_q;
             end
             visit_q <= V_PICK;
           end
         end
         default: visit_q <= V_PICK;
       endcase
+    end
+  end
+
+  // Mark a tenant for a stint when it is filled, and count what its stint has taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stint_due_q  <= '0;
+      stint_used_q <= '0;
+    end else begin
+      if (fill_i) stint_due_q[fill_tenant_i] <= 1'b1;
+      if (visit_q == V_WAIT && tenant_ready[cur_q] && deficit_positive && in_round[cur_q] &&
+          !interrupt) begin
+        stint_due_q[cur_q] <= 1'b0;
+        stint_used_q <= '0;
+      end else if (visit_q == V_PICK && pick_valid && pick_resume) begin
+        // A visit put aside while it waited for its fill may come back already filled
+        if (tenant_ready[pick] && stint_due_q[pick]) begin
+          stint_due_q[pick] <= 1'b0;
+          stint_used_q <= '0;
+        end else begin
+          stint_used_q <= resume_used_q;
+        end
+      end else if (charge_sub_q && stint_used_q[QUANTUM_W] == 1'b0) begin
+        stint_used_q <= stint_used_q + (QUANTUM_W + 1)'(cost_q);
+      end
     end
   end
 
@@ -301,6 +356,14 @@ module yr_sched_issue
   assign array_cost = CostW'((ROW_W + 1)'(page_o.rows_m1) + (ROW_W + 1)'(1)) * CostW'(groups);
   assign read_cost = CostW'(page_o.tokens) << BeatShift;
   assign credited = sum_t'($signed(deficit_q[cur_q])) + sum_t'({1'b0, credit_q});
+
+  // A tenant between jobs banks no more than one visit of credit
+  sum_t credit_bound;
+  logic [DeficitW-1:0] deficit_kept;
+
+  assign credit_bound = sum_t'({1'b0, credit_q});
+  assign deficit_kept = (sum_t'($signed(deficit_q[cur_q])) > credit_bound) ? deficit_q[cur_q] :
+                        DeficitW'(credit_bound);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -337,7 +400,11 @@ module yr_sched_issue
       end
 
       if (visit_q == V_ADD) begin
-        deficit_q[cur_q] <= (credited > DeficitMax) ? DeficitW'(DeficitMax) : DeficitW'(credited);
+        if (passing[cur_q] && !tenant_ready[cur_q] && credited > credit_bound) begin
+          deficit_q[cur_q] <= deficit_kept;
+        end else begin
+          deficit_q[cur_q] <= (credited > DeficitMax) ? DeficitW'(DeficitMax) : DeficitW'(credited);
+        end
       end
       if (charge_sub_q) begin
         deficit_q[cur_q] <= deficit_q[cur_q] - DeficitW'(cost_q);
@@ -475,22 +542,10 @@ module yr_sched_issue
   assign tree_page_o = tree_page_q;
   assign tree_left_o = tree_left_q;
 
-  // Visit state for the choice of victims: a visit counts as served only if it issued a page
-  logic visit_paged_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      visit_paged_q <= 1'b0;
-    end else if (visit_q == V_PICK) begin
-      visit_paged_q <= 1'b0;
-    end else if (load) begin
-      visit_paged_q <= 1'b1;
-    end
-  end
-
-  assign visit_end_o = (visit_q == V_SERVE) && !charging && visit_over && visit_paged_q;
+  // Show the visit to the choice of victims and fills
   assign visit_tenant_o = cur_q;
-  assign waiting_o = (visit_q == V_WAIT) && deficit_positive && !tenant_ready[cur_q];
+  assign waiting_o = (visit_q == V_WAIT) && deficit_positive && !tenant_ready[cur_q] &&
+                     !passing[cur_q];
 
   always_comb begin
     visit_ctx_valid_o = 1'b0;
@@ -505,6 +560,60 @@ module yr_sched_issue
       visit_ctx_o = ctx_of[cur_q];
     end
   end
+
+  // Next visit in round order after the current one
+  logic [NUM_TENANTS-1:0] earlier;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      earlier[t] = in_round[t] && (tenant_t'(t) < cur_q);
+    end
+  end
+
+  assign next_valid_o  = (later | earlier) != '0;
+  assign next_tenant_o = (later != '0) ? lowest(later) : lowest(earlier);
+
+  // Refresh one tenant's credit a cycle, and flag the tenants whose next visit will stream
+  tenant_t refresh_q;
+  logic [NUM_TENANTS-1:0][CreditW-1:0] credit_of_q;
+  logic [NUM_TENANTS-1:0] serves_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refresh_q <= '0;
+      credit_of_q <= '0;
+      serves_q <= '0;
+    end else begin
+      refresh_q <= refresh_q + tenant_t'(1);
+      credit_of_q[refresh_q] <= CreditW'(weight_i[refresh_q]) * CreditW'(quantum_i);
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        serves_q[t] <= (sum_t'($signed(deficit_q[t])) + sum_t'({1'b0, credit_of_q[t]})) >
+                       sum_t'(0);
+      end
+    end
+  end
+
+  assign serves_o = serves_q;
+  assign fresh_o  = fresh_q;
+
+  // Note the contexts that have loaded a page since their job started or resumed
+  logic [NUM_CONTEXTS-1:0] paged_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      paged_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (start_i && start_ctx_i == ctx_t'(c)) begin
+          paged_q[c] <= 1'b0;
+        end else if (load && cur_ctx_q == ctx_t'(c)) begin
+          paged_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign paged_o = paged_q;
 
   // Checks
   `YR_ASSERT_STABLE(a_page_stable, page_valid_o, page_ready_i, page_o)

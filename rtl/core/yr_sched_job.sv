@@ -52,6 +52,7 @@ module yr_sched_job
     output logic    [NUM_TENANTS-1:0] in_spill_o,
     output logic    [NUM_TENANTS-1:0] in_setup_o,
     output logic    [NUM_TENANTS-1:0] owed_o,
+    output logic    [NUM_TENANTS-1:0] between_o,
     output logic    [NUM_TENANTS-1:0] abort_o,
     output logic    [NUM_TENANTS-1:0] spill_end_o,
     output logic    [NUM_TENANTS-1:0] retire_accept_o,
@@ -526,6 +527,7 @@ module yr_sched_job
 
   // Job flags for the other units
   logic [NUM_TENANTS-1:0] in_check;
+  logic [NUM_TENANTS-1:0] finishing;
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
@@ -538,6 +540,15 @@ module yr_sched_job
                       (state_q[t] == J_RESERVING) || (state_q[t] == J_FILL);
       in_check[t] = (state_q[t] == J_CHECK);
       spill_end_o[t] = (state_q[t] == J_SPILL) && (state_d[t] != J_SPILL);
+
+      // Jobs between their last page and the next job's stream
+      finishing[t] = (state_q[t] == J_STREAM && has_ctx_i[t] && issued_all_i[ctx_i[t]]) ||
+                     state_q[t] == J_FIN || state_q[t] == J_FINISHING ||
+                     state_q[t] == J_WRITTEN || state_q[t] == J_UNLOCK ||
+                     state_q[t] == J_RETIRE || state_q[t] == J_DONE;
+      between_o[t] = !abort_q[t] && (finishing[t] || state_q[t] == J_CTX ||
+                                     state_q[t] == J_SETUP || state_q[t] == J_RESERVE ||
+                                     state_q[t] == J_RESERVING);
     end
   end
 

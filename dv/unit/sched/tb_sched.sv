@@ -100,6 +100,8 @@ module tb_sched;
     bit handed;
     bit err_injected;
     bit par_rewritten;
+    int pages_at_fill;
+    int pages_at_start;
     logic [ACC_ROW_BITS-1:0] exp_acc[MAX_ROWS];
     row_stat_t exp_stat[MAX_ROWS];
 
@@ -139,6 +141,8 @@ module tb_sched;
       handed = 0;
       err_injected = 0;
       par_rewritten = 0;
+      pages_at_fill = -1;
+      pages_at_start = 0;
       foreach (q_done[r]) q_done[r] = 0;
       foreach (mask_done[r]) mask_done[r] = 0;
     endfunction
@@ -186,6 +190,7 @@ module tb_sched;
 
   // Design under test and its tree-mask generator
   logic [QUANTUM_W-1:0] quantum;
+  logic [QUANTUM_W-1:0] stint;
   logic [NUM_TENANTS-1:0][WEIGHT_W-1:0] weight;
   addr_t [NUM_TENANTS-1:0] save_base;
   logic cmd_valid;
@@ -293,6 +298,7 @@ module tb_sched;
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .quantum_i              (quantum),
+      .stint_i                (stint),
       .weight_i               (weight),
       .save_base_i            (save_base),
       .cmd_valid_i            (cmd_valid),
@@ -532,6 +538,20 @@ module tb_sched;
   bit fill_claimed;
   early_mask_t early_masks[$];
 
+  // Victim and stint rules
+  int victims_checked;
+  int newcomer_victims;
+  int stints_met;
+  int stints_cut;
+  longint rounds_seen;
+  longint round_fills;
+  int cur_prev;
+  int run_tenant;
+  job_c run_job;
+  longint run_cost;
+  bit run_stint;
+  job_c stint_job[NUM_TENANTS];
+
   // Save areas, spill bursts and the array walk over context rows
   typedef struct {
     addr_t addr;
@@ -759,6 +779,101 @@ module tb_sched;
                      what, ctx, owner.id, spill_acc_reads[ctx], need));
     end
     if (owner.pages_issued == 0 || spill_acc_reads[ctx] == owner.rows) spilling[ctx] = null;
+  endfunction
+
+  // Round distance from the current visit, as the round runs in tenant order
+  function automatic int ahead_of(int tenant, int cur);
+    return (tenant - cur + NUM_TENANTS) % NUM_TENANTS;
+  endfunction
+
+  // Check a spill against the victim rule. For a new tenant any drained context may go. Otherwise
+  // the victim is the resident context whose tenant comes furthest ahead of the current visit,
+  // never the current or the next visit, only one that comes after the tenant to be filled, and
+  // not a newly backlogged tenant. A job that has issued no page since it started or was filled
+  // is kept, unless the round waits for the fill.
+  function automatic void check_victim();
+    int cur = int'(u_dut.u_issue.cur_q);
+    int target = int'(u_dut.u_ctx.choice_tenant_q);
+    int best = -1;
+    int best_ahead = -1;
+    job_c victim = by_tenant[u_dut.victim_tenant];
+    if (u_dut.u_ctx.newcomer) begin
+      newcomer_victims++;
+      return;
+    end
+    if (by_tenant[target] == null || !by_tenant[target].reserved || u_dut.has_ctx_q[target])
+      fail($sformatf("spill ahead for tenant %0d, which is not spilled", target));
+    if (victim != null && victim.pages_at_fill >= 0 && victim.pages_issued == victim.pages_at_fill &&
+        !u_dut.visit_waiting)
+      fail($sformatf("job %0d spilled ahead before it issued a page since its fill", victim.id));
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      int owner = int'(u_dut.ctx_owner_q[c]);
+      if (!u_dut.ctx_busy_q[c] || !u_dut.streaming[owner] || u_dut.issued_all[c]) continue;
+      if (owner == cur || (u_dut.next_valid && owner == int'(u_dut.next_tenant))) continue;
+      if (u_dut.visit_ctx_valid && int'(u_dut.visit_ctx) == c) continue;
+      if (ahead_of(owner, cur) <= ahead_of(target, cur)) continue;
+      if (u_dut.fresh[owner]) continue;
+      if (by_tenant[owner] != null && !u_dut.visit_waiting &&
+          by_tenant[owner].pages_issued == by_tenant[owner].pages_at_start) begin
+        continue;
+      end
+      if (ahead_of(owner, cur) > best_ahead) begin
+        best = c;
+        best_ahead = ahead_of(owner, cur);
+      end
+    end
+    if (best < 0) begin
+      fail($sformatf("spill of context %0d with no victim allowed (visit %0d, fill %0d)",
+                     u_dut.victim_ctx, cur, target));
+    end else if (int'(u_dut.victim_ctx) != best) begin
+      fail($sformatf("spill of context %0d (tenant %0d), expected context %0d (tenant %0d), visit %0d, fill %0d",
+                     u_dut.victim_ctx, u_dut.victim_tenant, best, u_dut.ctx_owner_q[best], cur,
+                     target));
+    end
+    victims_checked++;
+  endfunction
+
+  // Close a run of pages of one tenant. A visit that follows a fill must take at least STINT,
+  // unless its job ran out of pages, aborted or lost its context, or a new tenant cut in.
+  function automatic void close_run(bit cut_in);
+    if (run_tenant < 0 || !run_stint) return;
+    if (run_cost >= longint'(stint)) begin
+      stints_met++;
+    end else if (run_job.pages_issued >= run_job.pages.size() || run_job.aborted ||
+                 run_job.away || run_job.abort_at >= 0 || cut_in) begin
+      stints_cut++;
+    end else begin
+      fail($sformatf("tenant %0d streamed %0d after its fill, STINT %0d", run_tenant, run_cost,
+                     stint));
+    end
+  endfunction
+
+  function automatic void count_run(job_c job, page_req_t p);
+    if (int'(p.tenant) != run_tenant || job != run_job) begin
+      close_run(p.first);
+      run_tenant = int'(p.tenant);
+      run_job = job;
+      run_cost = 0;
+      run_stint = (stint_job[p.tenant] == job) && stint != 0;
+      stint_job[p.tenant] = null;
+    end
+    run_cost += page_cost(p);
+  endfunction
+
+  function automatic void clear_runs();
+    run_tenant = -1;
+    run_job = null;
+    run_cost = 0;
+    run_stint = 0;
+    foreach (stint_job[t]) stint_job[t] = null;
+  endfunction
+
+  // Count rounds as the visit passes the highest tenant, and the fills in them
+  function automatic void count_rounds();
+    int cur = int'(u_dut.u_issue.cur_q);
+    if (u_dut.claim && u_dut.claim_fill) round_fills++;
+    if (cur < cur_prev) rounds_seen++;
+    cur_prev = cur;
   endfunction
 
   // Build a job with its tree, operands, expected pages and error plan
@@ -1014,6 +1129,9 @@ module tb_sched;
           if (found.spill_bursts_open != 0) fail($sformatf("job %0d filled before its spill ended", found.id));
           if (!found.away) fail($sformatf("job %0d filled without a spill", found.id));
           setup_job = found;
+          stint_job[found.tenant] = found;
+          found.pages_at_fill = found.pages_issued;
+          found.pages_at_start = found.pages_issued;
           found.fills++;
           seen_refills++;
           if (fills_unseen > 0) fills_unseen--;
@@ -1294,6 +1412,7 @@ module tb_sched;
                ));
         end
         spill_read(job.ctx, "page", job);
+        count_run(job, page);
         if (job.first_page_at < 0) job.first_page_at = cycle;
         job.last_page_at = cycle;
         if (job.away && job.has_ctx) job.away = 0;
@@ -1603,6 +1722,8 @@ module tb_sched;
       if (by_tenant[t] != null && job_live[t] && job_seq[t] != by_tenant[t].seq) fail("job_seq");
     end
 
+    if (u_dut.spill_start) check_victim();
+    count_rounds();
     if (spill_event) spill_events++;
     if (fill_event) begin
       if (fill_claimed) fail("a fill claimed before the last one read");
@@ -1794,6 +1915,7 @@ module tb_sched;
     fills_unseen = 0;
     fill_claimed = 0;
     early_masks.delete();
+    clear_runs();
     n_spill_rsp_valid = 1'b0;
     n_arr_rd_valid = 1'b0;
     n_arr_wr_valid = 1'b0;
@@ -2074,14 +2196,19 @@ module tb_sched;
 
   task automatic phase_spills();
     longint checked_before = checked_rows;
+    report_rules("earlier phases");
     phase_spill(40, 10, "40 jobs arriving at random on 10 tenants");
     fill_err_owed = 1;
     free_away_owed = 1;
     abort_away_owed = 1;
-    phase_spill(30, 16, "30 jobs arriving at random on 16 tenants");
+    for (int t = 0; t < NUM_TENANTS; t++) weight[t] = 8'(pick(1, 4));
+    phase_spill(30, 16, "30 jobs arriving at random on 16 tenants at weights 1 to 4");
+    weight = '{default: 8'd1};
     fill_err_owed = 0;
     free_away_owed = 0;
     abort_away_owed = 0;
+    if (victims_checked == 0 || newcomer_victims == 0) fail("no victim of either kind was checked");
+    report_rules("spill phases");
     $display("spill: %0d spills (%0d with data), %0d fills, events %0d and %0d, %0d rows checked",
              seen_spills, seen_data_spills, seen_refills, spill_events, fill_events,
              checked_rows - checked_before);
@@ -2112,6 +2239,7 @@ module tb_sched;
     bresp_hi = 300;
     for (int t = 3; t < 9; t++) queue_job(new_job(t, 512, 16, 4, ERR_NONE, 0));
     run_until_done("six 64-row jobs over 512 tokens at once");
+    report_rules("six jobs at once");
     for (int round = 0; round < 4; round++) begin
       int queued = 0;
       while (queued < 6 || to_dispatch.size() != 0 || busy_jobs() != 0) begin
@@ -2123,8 +2251,99 @@ module tb_sched;
       end
     end
     repeat (4) next_cycle();
+    report_rules("six jobs arriving at random");
     $display("%s: six 64-row jobs arriving at random, four rounds, %0d jobs finished, cycle %0d",
              (errors == 0) ? "PASS" : "FAIL", finished, cycle);
+  endtask
+
+  // Print the victim and stint counts since the last report, and clear them
+  function automatic void report_rules(string name);
+    $display("rules: %s, %0d victims spilled ahead checked, %0d for a new tenant, %0d stints met, %0d cut short",
+             name, victims_checked, newcomer_victims, stints_met, stints_cut);
+    $display("rules: %s, %0d fills in %0d rounds, %0.2f a round", name, round_fills, rounds_seen,
+             (rounds_seen == 0) ? 0.0 : real'(round_fills) / real'(rounds_seen));
+    victims_checked = 0;
+    newcomer_victims = 0;
+    stints_met = 0;
+    stints_cut = 0;
+    round_fills = 0;
+    rounds_seen = 0;
+  endfunction
+
+  // Six tenants at random weights on four contexts, with prefixes in proportion to the weights.
+  // While all six stream, each one's charged service must stay within two stints, two pages, one
+  // visit of its own and one visit at weight 4 of its weight share. The last term is credit kept
+  // from the previous phase, which no round clears while nothing is backlogged.
+  task automatic phase_stint_shares(int stint_value);
+    int w[6];
+    longint base[6];
+    longint window_start = -1;
+    longint window_end = -1;
+    longint total = 0;
+    job_c jobs[6];
+    set_knobs(90, 90, 200, 300, 200, 300, 0);
+    array_div = 1;
+    read_lo  = 200;
+    read_hi  = 300;
+    bresp_lo = 200;
+    bresp_hi = 300;
+    stint = QUANTUM_W'(stint_value);
+    for (int i = 0; i < 6; i++) begin
+      w[i] = pick(1, 4);
+      weight[3+i] = 8'(w[i]);
+      jobs[i] = new_job(3 + i, 512 * w[i], 16, 4, ERR_NONE, 0);
+      queue_job(jobs[i]);
+    end
+    while (to_dispatch.size() != 0 || busy_jobs() != 0) begin
+      bit all_on = 1;
+      bit one_done = 0;
+      foreach (jobs[i]) begin
+        if (jobs[i].first_page_at < 0) all_on = 0;
+        if (jobs[i].pages_issued >= jobs[i].pages.size()) one_done = 1;
+      end
+      if (all_on && window_start < 0) begin
+        window_start = cycle;
+        foreach (jobs[i]) base[i] = jobs[i].cost_sum;
+      end
+      if (one_done && window_start >= 0 && window_end < 0) begin
+        window_end = cycle;
+        foreach (jobs[i]) begin
+          base[i] = jobs[i].cost_sum - base[i];
+          total += base[i];
+        end
+      end
+      next_cycle();
+    end
+    if (window_end < 0) begin
+      fail("no window with all six tenants streaming");
+    end else begin
+      int wsum = 0;
+      foreach (w[i]) wsum += w[i];
+      foreach (w[i]) begin
+        real want = real'(total) * real'(w[i]) / real'(wsum);
+        real bound = real'(2 * (stint_value + 256) + (4 + w[i]) * int'(quantum));
+        $display("stint %0d: tenant %0d weight %0d, %0d of %0d cost units, weight share %0.0f, bound %0.0f",
+                 stint_value, 3 + i, w[i], base[i], total, want, bound);
+        if (real'(base[i]) > want + bound || real'(base[i]) < want - bound)
+          fail($sformatf("tenant %0d took %0d cost units against %0.0f", 3 + i, base[i], want));
+      end
+      $display("stint %0d: window of %0d cycles, %0.1f cycles a charged 256", stint_value,
+               window_end - window_start, 256.0 * real'(window_end - window_start) / real'(total));
+    end
+    repeat (4) next_cycle();
+    for (int i = 0; i < 6; i++) weight[3+i] = 8'd1;
+    if (victims_checked == 0) fail("no context was spilled ahead");
+    if (stint_value > 0 && stints_met == 0) fail("no visit after a fill streamed its stint");
+    report_rules($sformatf("STINT %0d", stint_value));
+    stint = 16'd1536;
+    $display("%s: six tenants at random weights, STINT %0d, %0d jobs finished, cycle %0d",
+             (errors == 0) ? "PASS" : "FAIL", stint_value, finished, cycle);
+  endtask
+
+  task automatic phase_stints();
+    phase_stint_shares(1536);
+    phase_stint_shares(0);
+    phase_stint_shares(pick(256, 4096));
   endtask
 
   // Reset while a spill is being written or a fill is being read
@@ -2209,6 +2428,7 @@ module tb_sched;
     seen_empty_fills = 0;
     seen_early_masks = 0;
     quantum = 16'd256;
+    stint = 16'd1536;
     weight = '{default: 8'd1};
     for (int t = 0; t < NUM_TENANTS; t++) save_base[t] = save_base_of(t);
     clear_model();
@@ -2237,6 +2457,7 @@ module tb_sched;
     phase_reset();
     phase_spills();
     phase_spill_six();
+    phase_stints();
     phase_reset_spill(0);
     phase_reset_spill(1);
 
