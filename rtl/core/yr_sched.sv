@@ -10,7 +10,7 @@ module yr_sched
 
     // Settings
     input logic  [  QUANTUM_W-1:0]               quantum_i,
-    input logic  [  QUANTUM_W-1:0]               stint_i,
+    input logic  [    STINT_W-1:0]               stint_i,
     input logic  [NUM_TENANTS-1:0][WEIGHT_W-1:0] weight_i,
     input addr_t [NUM_TENANTS-1:0]               save_base_i,
 

@@ -17,7 +17,7 @@ module yr_sched_issue
 
     // Settings and tenant state
     input logic [  QUANTUM_W-1:0]               quantum_i,
-    input logic [  QUANTUM_W-1:0]               stint_i,
+    input logic [    STINT_W-1:0]               stint_i,
     input logic [NUM_TENANTS-1:0][WEIGHT_W-1:0] weight_i,
     input logic [NUM_TENANTS-1:0]               backlogged_i,
     input logic [NUM_TENANTS-1:0]               owed_i,
@@ -197,12 +197,12 @@ module yr_sched_issue
   logic visit_over;
   logic stint_more;
   logic stint_on_q;
-  logic [QUANTUM_W:0] stint_used_q;
+  logic [STINT_W:0] stint_used_q;
   logic [NUM_TENANTS-1:0] stint_due_q;
   logic resume_stint_on_q;
-  logic [QUANTUM_W:0] resume_used_q;
+  logic [STINT_W:0] resume_used_q;
 
-  assign stint_more = stint_on_q && (stint_used_q < (QUANTUM_W + 1)'(stint_i));
+  assign stint_more = stint_on_q && (stint_used_q < (STINT_W + 1)'(stint_i));
 
   assign charging = charge_cost_q || charge_sub_q;
   assign deficit_positive = !deficit_q[cur_q][DeficitW-1] && (deficit_q[cur_q] != '0);
@@ -340,8 +340,8 @@ module yr_sched_issue
         end else begin
           stint_used_q <= resume_used_q;
         end
-      end else if (charge_sub_q && stint_used_q[QUANTUM_W] == 1'b0) begin
-        stint_used_q <= stint_used_q + (QUANTUM_W + 1)'(cost_q);
+      end else if (charge_sub_q && stint_used_q[STINT_W] == 1'b0) begin
+        stint_used_q <= stint_used_q + (STINT_W + 1)'(cost_q);
       end
     end
   end

@@ -190,7 +190,7 @@ module tb_sched;
 
   // Design under test and its tree-mask generator
   logic [QUANTUM_W-1:0] quantum;
-  logic [QUANTUM_W-1:0] stint;
+  logic [STINT_W-1:0] stint;
   logic [NUM_TENANTS-1:0][WEIGHT_W-1:0] weight;
   addr_t [NUM_TENANTS-1:0] save_base;
   logic cmd_valid;
@@ -2287,7 +2287,7 @@ module tb_sched;
     read_hi  = 300;
     bresp_lo = 200;
     bresp_hi = 300;
-    stint = QUANTUM_W'(stint_value);
+    stint = STINT_W'(stint_value);
     for (int i = 0; i < 6; i++) begin
       w[i] = pick(1, 4);
       weight[3+i] = 8'(w[i]);
