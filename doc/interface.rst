@@ -687,42 +687,78 @@ Scheduling
 ----------
 
 The engine keeps four job contexts. A tenant with a TREE job is backlogged. Service is shared by
-deficit round robin in array cycles at page granularity. Each visit adds ``WEIGHT x QUANTUM`` to
-the tenant's deficit. A page costs the larger of its array cycles (4 R for R query rows, counted
-per group of four tokens) and its read beats (16 per token of K and V). A tenant that becomes
-backlogged after a whole round without a job is served at the next page boundary, once per round,
-and charged for it, also when the round is waiting for a spilled tenant to be filled. When more tenants are backlogged than there are contexts, contexts are
-spilled to the tenants' save areas and filled again.
+deficit round robin in array cycles at page granularity, and the round visits tenants in index
+order. Each visit adds ``WEIGHT x QUANTUM`` to the tenant's deficit. A page costs the larger of its
+array cycles (4 R for R query rows, counted per group of four tokens) and its read beats (16 per
+token of K and V). The deficit may go negative and carries over between a tenant's jobs. It is
+cleared only when the tenant has had no job for a whole round. A tenant that becomes backlogged
+after such a round is served at the next page boundary, once per round, and charged for it, also
+when the round is waiting for a spilled tenant to be filled.
 
-While a tenant without a job has a dispatchable TREE descriptor in fetch, or a new job is in setup
-or fill, the running stream is limited to 9 read IDs and no look-ahead fill starts. A halted ring,
-a ring whose completion ring is full, or a ring waiting on a sequence lock does not count.
+A visit that needed a fill lasts at least ``STINT`` array cycles of charged cost, even where this
+takes the deficit below zero. The tenant then sits out its later visits, which only credit it,
+until its deficit is positive again, so over a long run its share follows its weight to within a
+page. With ``STINT`` at 0 every visit ends once its deficit is spent. A visit ends before its stint
+when the job has no page left or aborts. A newly backlogged tenant that cuts in interrupts the
+stint, and the visit resumes after the new tenant's visit with the rest of it.
+
+A backlogged tenant between two jobs keeps its place and its deficit in the round. This holds
+while its job has issued its last page and is being finalized, and while its next TREE is being
+dispatched, waits for a context, or is in setup or reservation. Its visits in that time are
+credited and passed over at once, and the credit kept is bounded to one visit, ``WEIGHT x
+QUANTUM`` or the deficit it already had if that is larger. Its next job then starts its first
+visit with that deficit, so the time between its jobs is not service lost to it.
+
+While a tenant without a job has a decoded TREE at the head of its ring that can dispatch now (its
+sequence not BUSY and room in its completion ring), or a new job is in setup or fill, the running
+stream is limited to 9 read IDs, a preempted job keeps at most 3 pages in flight, and no
+look-ahead fill starts. The limit is dropped as soon as that TREE cannot dispatch. ACCEPT, APPEND
+and other commands at the head of a ring do not count.
 
 Spill and fill
 ~~~~~~~~~~~~~~
 
 Every backlogged tenant takes part in the round, whether its job holds a context (resident) or
-not (spilled). A spilled job keeps its deficit and its place in the round, and its visit begins
-once it has been filled again. The engine fills the job of the next visit ahead, while the current
-visit streams. A job of a newly backlogged tenant is given a context before any fill.
+not (spilled). A spilled job keeps its deficit and its place in the round, and a visit that
+reaches it waits until it has been filled. A resident job keeps its context between visits and
+needs no fill.
 
-A context is spilled only when a job waits for a context, or a tenant without a job has a
-dispatchable TREE descriptor in fetch, and no context is free or being freed. The victim is a
-resident job with no page in flight whose last page is not yet issued, and normally one whose
-visit has issued a page and ended. When a tenant without a job has a TREE in fetch, or the round
-waits for a spilled tenant, the victim may also be a job whose visit has not ended. For a new
-tenant the victim is chosen from the TREE's arrival in fetch, and it issues no further page, so
-it is spilled as soon as its pages in flight have retired. A job whose last page has been issued is
-never spilled: it is finalized and retires, and a tenant owed service waits for that context. Only
-a context with no page in flight is spilled, filled or finalized.
+Contexts are spilled ahead, never merely because a visit ended. While a spilled tenant is due and
+no context is free, the engine spills one resident context as soon as the spill unit is idle, so
+that a context is free for the next fill. The victim is the context whose tenant's next visit
+lies furthest ahead of the current visit in round order. It is never the tenant of the current or
+the next visit, its next visit comes after that of the tenant to be filled, and it has no page in
+flight. The job of a newly backlogged tenant is kept until its first visit, and a job that has
+streamed no page since it started or was filled is kept unless the round is waiting for the fill.
+A job whose last page has been issued is never spilled. It is finalized and retires. Only a
+context with no page in flight is spilled, filled or finalized.
 
-A job of a newly backlogged tenant may take over a context while its spill runs, from the cycle
-the spill starts. Its setup then runs beside the spill. The query rows may be written at once,
-but the mask rows and the job's first page wait until the spill has read the victim's row
-statistics and its accumulator rows below the new job's R. A fill takes only a context whose
-spill has ended. The start of a new tenant that finds every context busy is therefore bounded by
-the later of the victim's drain followed by the spill's reads of those rows, and the new job's own
-descriptor fetch and setup, followed by its first page.
+The fill goes to the first spilled tenant in round order from the current visit whose next visit
+will stream, which is one whose deficit plus one visit's credit is positive. It runs while the
+other contexts stream. One spill and one fill run at a time. A job of a newly backlogged tenant
+is given a context before any fill.
+
+A tenant without a job whose TREE can dispatch is handled as follows.
+
+* A context is marked to drain only while the TREE is decoded at the head of the ring and can
+  dispatch now, and the mark is dropped as soon as it cannot. The marked context is the one whose
+  last page is oldest, because it drains soonest. It issues no further page and is spilled once
+  its pages in flight have retired. Another resident context that drains first may be spilled
+  instead.
+* The new job takes the context over as its spill starts. Its setup reads and its first page's
+  reads are issued at once, so that their latency overlaps the spill, and a running fill does
+  not delay them.
+* The new job's first page waits at the QK array's input until all its query and mask rows are
+  written, since until then the context holds the victim's.
+* A per-row release bitmap holds the new job's first softmax update of a row until the spill has
+  read that row's statistics, and its first PV write of a row until the spill has read that
+  accumulator row. Rows at or above the victim's R start released. Every bit is set when the
+  spill ends or is abandoned (write error, abort or reset), so that no row waits for a read that
+  never comes.
+* A taken-over context is freed only when the spill has read its last row and the job using it
+  has ended. An abort or error of the victim never frees it.
+* Two new tenants within one spill each start once their query and mask rows are written. The
+  softmax and PV updates of the second wait for the second spill.
 
 A spill writes the job's state to its tenant's save area with ``SAVE_BASE`` as it reads at the
 time of the spill. A fill reads it back and reads the R query rows at ``q`` again. The parent

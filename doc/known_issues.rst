@@ -29,8 +29,11 @@ Failing cases
   here needs the arrays to take groups of different pages in any order, which changes the page
   tickets of the scheduler.
 * ``sched_start_latency``: with four tenants' 64-row jobs in the four contexts, a fifth tenant's
-  64-row job has its first array cycle 3,092 cycles after its doorbell against 2,500, in the last
-  run of ``make test`` (``make test-top``). It was 3,344 before fills stopped reading the parent
+  64-row job has its first array cycle 3,140 cycles after its doorbell against 2,500, in a run of
+  the case with ``bash dv/scripts/run_top.sh`` on the design with spills ahead and stints. The
+  last run of ``make test`` before that change measured 3,092. A first build of spills ahead
+  measured 12,716, because the new job's context was spilled ahead before its first page, and the
+  job of a newly backlogged tenant is now kept until its first visit. It was 3,344 before fills stopped reading the parent
   array, and 16,980 before the new job could take over a context being spilled. A trace of the
   AXI port in the run that measured 3,344, counted from the doorbell, shows where the time goes:
 
@@ -65,103 +68,36 @@ Failing cases
   contexts (design review R3-1). Before the context takeover the victim's drain took about 1,000
   cycles (3,688 cycles in all), and choosing the context whose last page is oldest brought it to
   about 600.
-* ``sched_few_rows`` (design review R2-5): the two tenants with two query rows take up to 26.26%
-  of the charged service against a weight share of 25%, a worst relative excess of 5.04% against
-  5%, in the last run of ``make test`` (``make test-top``). No context is spilled, filled or taken over in this case. The excess
-  follows from the service rule. A tenant takes part in the round only while its job has a page
-  to issue, so the cycles from a job's last page to its next job's first page are service lost to
-  its tenant. A traced run showed a 64-row tenant losing about 4,400 to 5,200 cycles at each job
-  end (its last tickets, finalize and the setup of 64 query rows) and a two-row tenant about 2,400
-  to 2,600, and the 64-row jobs are the shorter ones (36 pages against 65). A 100,000-cycle window
-  with three job ends of each 64-row tenant and one of each two-row tenant then gives the two-row
-  tenants about 26.3% (26.38% measured in that run). The figure moves with small shifts of timing,
-  which change where the 64-row tenants' job ends fall against each other and against the windows.
-  It was 4.5% on the design before the context takeover, 5.5% after it, 6.7% once the PV lanes
-  took one cycle more, and 5.04% once fills stopped reading the parent array. Counting a job in setup as owed, or crediting its skipped visits, would
-  change the service rule of the Interface specification, and a tenant's next TREE cannot be set up
-  while its previous job finalizes, because a tenant has one job at a time. None of these was
-  tried.
-* ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 26.6%
-  against 5% (tenant 14 at weight 3 got 5.51% of the array cycles against 7.5%), and the worst
-  deviation 2.12 percentage points, in the last run of ``make test`` (``make test-top``). No
-  tenant went without service in any window. Earlier designs gave 28.3% and 27.3%. The
-  takeover and the visit that gives way in ``V_WAIT`` do not change it beyond the spread between
-  runs. This is the miss that the design review predicted for the relative target (DR-13), and
-  the arithmetic that limits it is as follows. With 16 tenants on four contexts at least 12 of
-  every 16 visits need a fill, and the one loader runs one fill at a time, about 1,570 read
-  beats and 2,000 cycles or more for a 64-row job at 500 cycles of latency. A round therefore
-  takes about 35,000 cycles whatever the quantum, and a tenant's service in a window moves by one
-  visit when a window edge shifts, which is about one round in 200,000 cycles, or 15% to 18% of
-  its share, and more when a spill or a jump moves a visit across the edge. Visits of several
-  pages with the deficit carried hide the fills behind the stream but lengthen the round by the
-  same time, so the step per window grows. A visit order that alternates the direction of the
-  round keeps the last four tenants of one round resident for the first visits of the next and
-  saves at most 4 fills in 16, which leaves the step near 13%. Meeting 5% needs a round of about
-  10,000 cycles, so fills three to four times faster than the read path gives the loader. Neither
-  the alternating order nor a larger quantum was built and measured. The run stops at the missed
-  target, so this case's drain, its last bit-for-bit comparisons, its golden scores and its
-  final check were not run.
-
-Failing cases of spill and fill
--------------------------------
-
-These cases come from the design review of spill and fill and fail against the design as it
-stands, both on the slow progress of row R3-2. ``review_start_latency`` (R3-1) passes since a new
-job takes over a context as its spill starts.
-
-* ``review_spill_six``: six 64-row jobs over 512-token prefixes at 200 to 300 cycles of latency
-  make slow progress, and no TREE completes within the 300,000-cycle progress watchdog. It is not
-  a deadlock. Run from a copy of the case with only the hang watchdog raised to 3,000,000 cycles,
-  the design before the changes below completed all six TREEs with every output within 2 ulps,
-  the first 319,190 cycles after the submissions and the last 362,007 cycles after them. With
-  tenants outnumbering contexts, every context is spilled as soon as its visit ends, so nearly
-  every one-page visit (256 read beats) waits for a fill of about 1,570 read beats, about 2,400
-  cycles at this latency, and the six jobs advance together. Letting the fill that the round waits for
-  past a pending TREE, and a victim taken last in round order, shortened this only a little (the
-  first TREE 314,479 cycles after the submissions, the last 355,371), and the victim rule was not
-  kept because with the context takeover the scheduler testbench saw an unexpected finalize. The case still fails
-  with seeds 74, 77 and 80. A second form of that victim rule was then built on a branch: the
-  victim is the context whose tenant's next visit lies furthest ahead in round order, the tenant
-  of the ended visit counting as furthest, and the spill waits for that context to drain. The
-  scheduler testbench passed with it (seed 1 in the simulator, seeds 1 to 3 in Verilator). With
-  the hang watchdog raised, the first and last TREEs came 324,503 and 355,438 cycles after the
-  submissions with seed 74 (335,991 and 369,074 without it) and 313,610 and 353,868 with seed 77
-  (324,948 and 386,270), about 3.5% sooner and still past the watchdog. It was not merged,
-  because its effect on ``sched_fairness`` and ``sched_few_rows`` was not measured. Fewer fills
-  per page need a change of the visit logic, such as carrying a spilled tenant's deficit until
-  its visit covers its fill, which the Spill and fill section does not allow as written and which
-  was not built. See design review R3-2.
-* ``review_par_changed_spilled`` runs the same six 64-row jobs on four contexts at 200 to 300
-  cycles of latency, and fails on the same watchdog: no TREE completes within 300,000 cycles of
-  the submissions. Its own point (R3-3) now holds. A fill rebuilds the masks from the job's copy
-  of its parent array, so the parent array made malformed at cycle 76,523 is never read again
-  and the job does not fail with MALFORMED_TREE. Run from a copy of the case with only the hang
-  watchdog raised to 3,000,000 cycles, all six TREEs completed with OK, the changed job last at
-  cycle 569,807, and 49,151 of the 49,152 output elements were within 2 ulps of the golden values
-  (worst 2.30 ulps). The harness does not count fills per tenant, so how often that job was
-  filled after the change was not measured.
+* ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 82.5%
+  against 5% (tenant 8 at weight 1 got 4.56% of the array cycles against 2.5% in one window), and
+  the worst deviation 2.55 percentage points, with ``STINT`` at its default of 1,536, in a run of
+  the case with ``bash dv/scripts/run_top.sh`` on the design with spills ahead and stints. No
+  tenant went without service in any window. The design before stints gave 26.6%, and earlier
+  designs 28.3% and 27.3%. The increase is the trade that stints make: a weight-1 tenant that
+  needed a fill now streams six pages in one visit and then sits out about five rounds, so a
+  window edge can move six pages of its service instead of one. This is the miss that the design
+  review predicted for the relative target (DR-13). For one page to be 5% of a weight-1 tenant's
+  service it needs about 20 separate visits in every window, and 16 tenants at about 20 visits
+  each, with at least 12 in 16 of them needing a fill of about 1,570 read beats, need some
+  400,000 read beats of fills per window, twice what the port moves. The case was not run at
+  ``STINT`` 0 or at other quanta. The run stops at the missed target, so this case's drain, its
+  last bit-for-bit comparisons, its golden scores and its final check were not run.
 
 Spill and fill
 --------------
 
-* ``spill_ten_tenants`` fails on the 300,000-cycle progress watchdog, and this is slow progress
-  rather than a livelock. Run from a copy of the case with only the hang watchdog raised to
-  3,000,000 cycles, the ten TREEs (272 pages in all) are submitted at cycle 75,184, the first ends
-  at cycle 496,350 and the last at 632,681, and every output is within 2 ulps of the golden
-  values. That is about 2,050 cycles a page, a spill and a fill per one-page visit of a weight-1
-  tenant, and because all ten jobs advance together the first one ends only near the end of the
-  run. The case as written is therefore too long for the default watchdog. It needs either a
-  longer hang watchdog, as ``sched_start_latency`` has, or shorter jobs, and that choice belongs
-  to the case, which is unchanged. The run did not read ``SPILL_COUNT``. The trace of
-  ``review_spill_six`` shows where such cycles go, one fill of about 1,570 read beats for each
-  one-page visit, with the loader busy all the time. ``spill_ten_tenants`` itself was not traced.
-
 * A fill that is running when a new tenant's TREE arrives is not stopped. The new job's setup
   waits for it, up to about 2,000 cycles at 500 cycles of latency, which alone can exceed the
   2,500-cycle start-latency target.
-* With more backlogged tenants than contexts a context is spilled at the end of every visit, so a
-  job of a weight-1 tenant is spilled and filled once per page. Spill traffic (1,056 write beats
-  per spill) has priority over output writes at the write port.
+* With more backlogged tenants than contexts the loader fills one context after another, and a
+  fill of a 64-row job buys a stint of about six pages. Six 64-row jobs over 512-token prefixes on
+  four contexts at 200 to 300 cycles of latency (``review_spill_six``) now end 104,363 to 117,451
+  cycles after their submission, about 590 cycles a page, against 256 for the stream alone. Spill
+  traffic (1,056 write beats per spill) has priority over output writes at the write port.
+* In the same run of ``review_spill_six`` two of the 49,152 output elements lie beyond 2 BF16 ulps
+  of the golden values (worst 11.33 ulps, in the job of tenant 8), within the 99.9% target. Spill
+  and fill move the FP32 state exactly, which the scheduler testbench checks row by row, so the
+  two elements are taken to be the rounding of outputs near zero, but they were not traced.
 
 FORK beside other traffic
 -------------------------

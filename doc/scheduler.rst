@@ -27,10 +27,10 @@ and are taken in the cycle they are valid.
      - Dir
      - Type
      - Description
-   * - ``quantum_i``, ``weight_i``
+   * - ``quantum_i``, ``stint_i``, ``weight_i``
      - in
-     - 16, 16 x 8
-     - ``QUANTUM`` and each tenant's ``WEIGHT``
+     - 16, 16, 16 x 8
+     - ``QUANTUM``, ``STINT`` and each tenant's ``WEIGHT``
    * - ``save_base_i``
      - in
      - 16 x ``addr_t``
@@ -298,6 +298,29 @@ visit then resumes without new credit. The mark is cleared when the jump is take
 jumps at most once per round, and a tenant that sends short jobs back to back keeps its deficit
 and its place in the round (DR-7).
 
+Stints
+~~~~~~
+
+A fill marks its tenant as due a stint. When the next visit of that tenant starts to serve, the
+mark moves to the visit, and the visit then goes on while the deficit is positive or the cost
+charged in the visit is below ``stint_i``. The deficit is charged for every page as usual, so a
+stint that runs past the deficit leaves it negative, and the tenant's following visits end in
+``V_WAIT`` with the credit added until the deficit is positive again. A newly backlogged tenant
+that cuts into a stint saves the stint flag and the cost so far with the interrupted visit, and
+the resumed visit takes them back. With ``stint_i`` at 0 the comparison never holds and every
+visit ends with its deficit.
+
+Between jobs
+~~~~~~~~~~~~
+
+``yr_sched_job`` flags a tenant as between jobs (``between_o``) from the cycle its job's last page
+is issued until the job is done, and again while a new job waits in ``J_CTX``, sets up or waits
+for its reservation. ``yr_sched`` adds the tenants without a job that have ``tree_pending_i`` set.
+Unless the tenant is newly backlogged, the visit logic keeps such a tenant in the round. Its visit
+is credited in ``V_ADD`` and leaves ``V_WAIT`` at once without waiting for the job, and the
+deficit it keeps is the larger of its old deficit and one visit's credit whenever the credit
+would take it above that.
+
 Hold
 ----
 
@@ -378,35 +401,43 @@ Spill and fill
 layout and the rules seen at the ports are given in the Interface document (Scheduling, Spill and
 fill). This section covers how the scheduler follows them.
 
-A spill is wanted when a new job waits in ``J_CTX`` or a spilled job waits in ``J_SPILLED``, no
-context is free, and no spill is running. The victim is the lowest context that satisfies all
-of the rules below:
+A spill is wanted when no context is free, no spill is running, and either a new job waits in
+``J_CTX``, a tenant without a job has ``tree_pending_i`` set, or a fill is due. Which context goes
+depends on the reason.
 
-* its job is in ``J_STREAM`` and not aborting,
-* it has no ticket in flight, and its job's last page has not been issued,
-* it is not the context of the visit in progress, nor of the tenant being picked,
-* its tenant's visit has ended since the job last started, the visit logic waits for a spilled
-  tenant, a tenant without a job has a TREE on its way or waits for a context, or the context is
-  marked to drain.
+Without a new tenant the spill is a spill ahead. The fill due is the one chosen for the next claim
+(below), and the victim is the context whose owner lies furthest ahead of the current visit's
+tenant in round order, counted as ``owner - tenant`` modulo 16, among the contexts that meet all of
+these rules:
 
-The last rule spills a context as soon as its visit ends, and the escape keeps the visit logic
-from waiting forever for a fill while every context holds a job that has not been visited.
+* its job is in ``J_STREAM``, not aborting, and its last page has not been issued,
+* it is not the context of the visit in progress or of the tenant being picked, and its tenant is
+  neither the current visit's nor the next one's (``next_tenant_o`` of ``yr_sched_issue``),
+* its tenant comes after the tenant to be filled, since pushing out a tenant that is served before
+  the filled one gains nothing,
+* its tenant is not newly backlogged, since such a tenant is about to jump,
+* it has loaded a page since its job started or was filled (``paged_o`` of ``yr_sched_issue``),
+  unless the visit logic waits in ``V_WAIT`` for the fill.
 
-A served context seldom drains by itself, because the four tickets in flight are spread over the
-contexts and a context's last ticket tends to come back when its next visit has already started.
-So when a spill is wanted and no context qualifies, one context that meets every rule but the
-ticket count is marked to drain (``drain_o`` of ``yr_sched_ctx``). The issue unit loads no page
-of a marked context, so its tickets come back within one page latency and it is spilled. Its
-tenant sits out the round while it drains, keeps its deficit, and is owed a visit again once the
-spill starts. The mark is dropped when a spill starts, when a context becomes free, or when no
-job waits for one.
+The last rule keeps a new job, or one just filled, from being spilled before its first visit.
+Its escape keeps the round from waiting forever when every other resident job is in that state,
+which can happen when a tenant in debt becomes due again after later tenants were filled.
 
-A new tenant does not wait for a visit to end. From the cycle its TREE is seen in fetch
-(``tree_pending_i`` of a tenant without a job), a context is marked to drain even if its visit has
-not ended and even while another spill runs. The issue unit counts for each context the pages
-loaded since its last one (``age_o``), and the mark goes to the context whose last page is
-oldest, because pages retire in load order and its tickets come back first. The marked context
-is spilled as soon as its tickets are back and the spill engine is free.
+The spill starts once that context has no ticket in flight. Its tenant is neither the current
+visit's nor the next one's, so it loads no page meanwhile and its tickets come back within one
+page latency. With four contexts and tenants served
+in turn, the tenant whose visit has just ended is normally the victim, since its next visit is a
+whole round away.
+
+A new tenant does not wait for a visit to end. From the cycle its TREE is seen at the ring head
+(``tree_pending_i`` of a tenant without a job), or while a new job waits in ``J_CTX``, any
+drained context that is not the current visit's may be spilled, and one context is marked to
+drain (``drain_o`` of ``yr_sched_ctx``) even if its visit has not ended and even while another
+spill runs. The issue unit counts for each context the pages loaded since its last one
+(``age_o``), and the mark goes to the context whose last page is oldest, because pages retire in
+load order and its tickets come back first. The issue unit loads no page of a marked context. The
+mark is dropped when a spill starts, when a context becomes free, or when no new tenant is
+waiting.
 
 In the cycle the spill starts, the context is parked in ``yr_sched_issue`` (no more pages) and its
 stream cursor (next block, pages left, next tree page, first flag) is copied into the job table.
@@ -434,6 +465,13 @@ read every row is not free for any other claim, even if the new job fails its se
 in the meantime, and a fill never takes over a context, because it writes the statistics and
 accumulator rows that the spill reads.
 
+A taken-over context is therefore freed only when the spill has read its last row and the job
+using it has ended. The victim's abort or spill error never frees it, because the victim gave the
+context up at the takeover and only a holder's retire or spill end clears a context's busy flag.
+Assertions check both halves: a context's busy flag falls only after its holder's retire or spill
+end (``a_ctx_freed_by_holder``), and no claim other than a takeover meets a context the spill is
+still reading (``a_claim_reading``).
+
 ``yr_sched_spill`` reads the R row statistics into flops (one row every three cycles), writes
 them as ``ceil(R / 2)`` beats at ``SAVE_BASE + 32768``, and then writes the accumulator rows as
 ``16 R`` beats at ``SAVE_BASE``. Bursts are up to 64 beats and cut at 4 KiB boundaries. A burst
@@ -444,12 +482,18 @@ job that has taken the context over issues no page yet. The spill ends when ever
 has arrived. The context is then free, unless a new job has taken it over, and the job is
 ``J_SPILLED``, or aborts with AXI_ERROR if a response carried an error.
 
-A fill is given to the first spilled job after the current visit's tenant in round order, so the
-tenant of the next visit is filled while the current one streams. No fill is claimed while a new
-job waits for a context. While a tenant without a job has a TREE on its way, the only fill claimed
-is that of the spilled tenant that the visit logic waits for in ``V_WAIT``. Nothing streams while
-the round waits, and the hint stays up for as long as that TREE cannot dispatch, so stopping this
-fill as well let the round stand still for as long as the hint lasted.
+A fill is given to the first spilled job in round order from the current visit's tenant whose
+next visit will stream, which ``yr_sched_issue`` flags (``serves_o``) when the deficit plus the
+tenant's credit is positive. The credit of each tenant is refreshed one tenant a cycle from one
+multiplier. The tenant that the visit logic waits for in ``V_WAIT`` always qualifies. No fill is
+claimed while a new job waits for a context. While a tenant without a job has a TREE on its way,
+the only fill claimed is that of the spilled tenant the visit logic waits for, because nothing
+streams while the round waits.
+
+The tenant of the next claim, a new job or a fill, is chosen one cycle ahead into a register, and
+the claim checks only that the chosen job is still in ``J_CTX`` or ``J_SPILLED``. The job states
+thus reach the claim enable but not the addresses of the setup and the fill, which the chosen
+tenant's register selects. A new job still goes before any fill, because the choice prefers it.
 
 ``yr_sched_load`` then runs the setup and ``yr_sched_fill`` on the one read client. For a fill the
 setup issues no read of ``par``. It reads the job's word from the parent store in the cycle of
@@ -480,14 +524,28 @@ Budget
 ~~~~~~
 
 A fill of a 64-row job reads 1,568 beats (512 of query rows, 1,024 of accumulator rows and 32
-of statistics), and a spill writes 1,056 beats. The read path leaves the loader 4 tags, or 7 while the stream is held, so at 500 cycles of latency a fill takes about
-2,000 cycles with the hold and about 3,500 without. A visit of a weight-w tenant with 64-row
-pages streams 256 w beats. With 16 backlogged tenants on four contexts every visit therefore
-needs a fill several times longer than the visit, and the array is busy for roughly
-``256 w / (1,570 + 256 w)`` of the time. A round of 16 tenants at weights 1 to 4 takes about
-35,000 cycles, so a 200,000-cycle window holds about 5.7 rounds, and one visit of a weight-1
-tenant is about 18% of its share in that window. The fairness target relative to the weight
-share cannot be met per window in that configuration, which the Known issues list records.
+of statistics), and a spill writes 1,056 beats. The read path leaves the loader 4 tags, or 7 while
+the stream is held, so a fill takes about 1,900 cycles at 250 cycles of latency and about 3,500
+at 500 without the hold. Because the spill ahead runs beside the fill, the loader can start the
+next fill as soon as the last one ends, and fills alone bound the rate at which tenants come back.
+
+A visit that needed a fill streams at least ``STINT`` array cycles, by default 1,536, which is six
+64-row pages and about one fill's read beats. Each fill therefore buys at least a fill's length of
+streaming. At 200 to 300 cycles of latency six 64-row jobs on four contexts advance at about one
+page every 590 cycles in ``review_spill_six`` (``bash dv/scripts/run_top.sh``) instead of one every
+1,830, and at 274 to 343 cycles for each 256 of cost in the testbench's stint phase, whose stub
+models serve the loader's reads and the pages apart, with no shared port. The stint leaves the
+tenant with a negative deficit of up to ``STINT`` less its credit, which it repays by sitting out
+later visits, so its share over a long run stays that of its weight to within a page, while its
+share over a short window moves by up to one stint.
+
+The fairness target cannot be met as a relative figure at page granularity. For one page to be
+5% of a weight-1 tenant's service it needs about 20 separate visits in every 200,000-cycle window.
+Sixteen tenants at about 20 visits each, of which at least 12 in 16 need a fill of about 1,570
+read beats, need some 400,000 read beats of fills per window, twice what the port moves. A larger
+``STINT`` or ``QUANTUM`` raises the throughput and lowers the number of visits per window, which
+widens the spread per window. The target is kept and measured as written, and the miss is listed
+in the Known issues document.
 
 For the start latency, a context is marked to drain as soon as a tenant without a job has a TREE
 on its way and no context is free, and it is spilled once its pages are back, about one page
@@ -576,6 +634,16 @@ cycles without a handshake. A second check fails the run when jobs are live and 
 cycles no job has changed state and no page has been loaded. It catches a round that stands still
 while setup, spill and fill traffic keeps the handshake watchdog content.
 
+A model of the victim and stint rules runs through every phase. At each spill that is not for a
+new tenant it takes the context owners, the job states and the round position (the current
+visit, the next visit and the tenant to be filled) from the design, picks the victim by the rule
+of the Spill and fill section, and fails the run if the design's victim differs, or if a job
+filled ahead is spilled ahead again before it has issued a page while the round does not wait.
+After each fill, the first unbroken run of that job's pages must cost at least ``STINT``, unless
+the job issued its last page, aborted or was spilled, or a new job's first page cut in. The model
+counts fills and rounds (each time the visit moves to a lower tenant index) and prints them for
+each phase.
+
 .. list-table::
    :header-rows: 1
 
@@ -601,7 +669,8 @@ while setup, spill and fill traffic keeps the handshake watchdog content.
    * - Reset
      - Reset with eight jobs in every stage, then four jobs dispatched from the first cycle after
    * - Spill and fill
-     - 40 jobs arriving at random on 10 tenants and 30 on 16, with spill-write errors, fill-read
+     - 40 jobs arriving at random on 10 tenants and 30 on 16 at random weights 1 to 4, with
+       spill-write errors, fill-read
        errors, draft-row errors and FREEs that meet spilled jobs, every finalized context compared
        with the model. Each spill is checked to start with no ticket in flight and before the
        job's last page, to stay inside the tenant's save area and 4 KiB bursts, and to be written
@@ -619,6 +688,13 @@ while setup, spill and fill traffic keeps the handshake watchdog content.
      - Six tenants each send one 64-row job (16 nodes, 4 heads) over 512 tokens at once, then four
        rounds of six jobs over 256 to 640 tokens arriving at random. Page, setup read and spill
        write response latencies are 200 to 300 cycles, and a page takes 256 array cycles
+   * - Stints
+     - Six tenants at random weights 1 to 4 send 64-row jobs over 512 tokens per unit of weight,
+       at ``STINT`` 1,536, 0 and a random value from 256 to 4,096, with the latencies of the
+       phase above. While all six stream, each tenant's charged service must lie within
+       ``2 (STINT + 256) + (4 + WEIGHT) x QUANTUM`` of its weight share. The ``4 x QUANTUM``
+       allows for a visit of credit kept from the previous phase, since no round runs to clear
+       it while nothing is backlogged
    * - Reset in a spill or fill
      - Reset while a spill burst is open, and again while a fill's reads are outstanding, then six
        jobs
@@ -633,7 +709,8 @@ from a random two-state start, and seeds 1 to 3 in Verilator, and all seven runs
 fill-read error has been injected by then. In the same way it FREEs the sequence of the first
 spilled job without an error when no FREE has met a spilled job, and fails the draft rows of the
 first such job when no planned draft-row error has met a spilled job, so every run exercises all
-three. The figures below are over the seven runs, made on the design with the parent store.
+three. The figures below are over six of the runs (the four-state run and the two-state run of
+seed 1 give the same figures), made on the design with spills ahead and stints.
 
 .. list-table::
    :header-rows: 1
@@ -642,25 +719,42 @@ three. The figures below are over the seven runs, made on the design with the pa
      - Seeds 1 to 3
      - Checked
    * - Share of weight 1, 2, 3 tenants (weight share 0.167, 0.333, 0.500)
-     - 0.162 to 0.163, 0.330 to 0.332, 0.506 to 0.508
+     - 0.163, 0.330, 0.508 in every run
      - within 5% of the weight share
    * - Short-job tenant against the long job, cost units in the same window
-     - 9,216 against 17,408 in every run
+     - 10,240 against 17,408 in every run
      - at most 1.1 times the long job
    * - Newly backlogged tenant, reservation to first page
-     - 82 to 116 cycles
+     - 89 to 114 cycles
      - at most 400 cycles (a page takes 256)
    * - Spills and fills in the two spill phases
-     - 1,835 to 2,556 spills, 1,920 to 2,318 finalized rows compared per run
+     - 347 to 507 spills, 1,900 to 2,487 finalized rows compared per run
      - at least one spill and fill, one spill-write and one fill-read error, one draft-row
        failure and one FREE of a spilled job, events equal to the fills seen
    * - Contexts taken over by a new job while their spill ran
-     - 73 to 90 per run
+     - 66 to 84 per run
      - at least one per run
    * - Fills of jobs whose ``par`` was changed after setup
-     - 1,821 to 2,542 per run (every fill), 45 to 57 of them before the job's first page, with 5
-       to 14 mask rows written before the fill's first read
+     - every fill (333 to 491 per run), 38 to 49 of them before the job's first page, with 0 to
+       6 mask rows written before the fill's first read
      - at least one per run
+   * - Spills ahead whose victim was checked against the model, and spills for a new tenant
+     - 370 to 545, and 258 to 344, per run
+     - every spill ahead, at least one of each kind in the spill phases
+   * - Visits after a fill that took their stint, and those cut short by the job's end, an abort
+       or a spill
+     - 430 to 608, and 65 to 78, per run
+     - every such visit, at least one in each stint phase with ``STINT`` above 0
+   * - Six jobs at once, fills and rounds
+     - 27 to 30 fills in 95 to 179 rounds
+     - printed only
+   * - Stint phases, cycles for each 256 of charged cost while all six stream
+     - 274 to 343 at ``STINT`` 1,536, 394 to 542 at ``STINT`` 0, 268 to 399 at the random value
+     - printed only, the shares are checked
+
+The page latency of these phases is 200 to 300 cycles and a page takes 256 array cycles, so a
+fill of a 64-row job takes about as long as six pages. At ``STINT`` 0 a visit of one to four
+pages can need a fill of its own, and the stream then waits for the loader.
 
 The planted faults below were run before spill and fill were added, and have not been run again
 since.
@@ -700,3 +794,41 @@ second read of ``par`` is expected to complete with OK, because a fill no longer
 misses 2,500. ``review_par_changed_spilled`` fails on the progress watchdog of design review R3-2,
 and the job whose ``par`` it changes completes with OK once the watchdog is raised (see the Known
 issues document).
+
+With spills ahead, stints and service between jobs, and with ``STINT`` taken from its register at
+its reset value, one build of the top-level harness was run on the cases below with ``JOBS=2 bash
+dv/scripts/run_top.sh``. Every case that passes has all its TREE outputs scored against the golden
+values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+     - Figure
+   * - ``review_spill_six``
+     - pass
+     - six TREEs end 104,363 to 117,451 cycles after their submission (before: none within the
+       300,000-cycle watchdog), 49,150 of 49,152 elements within 2 ulps, worst 11.33
+   * - ``review_par_changed_spilled``
+     - pass
+     - six TREEs end 116,102 to 131,815 cycles after their submission, all with OK, 49,151 of
+       49,152 elements within 2 ulps, worst 2.30
+   * - ``spill_ten_tenants``
+     - pass
+     - ten TREEs (272 pages) end 128,853 to 170,839 cycles after their submission, about 630
+       cycles a page (2,050 before)
+   * - ``sched_few_rows``
+     - pass
+     - worst relative deviation 3.0% against 5% (5.04% before)
+   * - ``sched_start_latency``
+     - fail, listed
+     - 3,140 cycles against 2,500 (3,092 before)
+   * - ``sched_fairness``
+     - fail, listed
+     - worst relative deviation 82.5% against 5% (26.6% before), worst deviation 2.55 points, no
+       starved window
+   * - ``serving_step``, ``several_tenants``, ``spill_errors``, ``spill_mix_reset``,
+       ``dr6_many_tenants``
+     - pass
+     -
