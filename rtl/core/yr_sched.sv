@@ -641,7 +641,7 @@ module yr_sched
                has_ctx_q[t] |-> (ctx_busy_q[ctx_q[t]] && ctx_owner_q[ctx_q[t]] == tenant_t'(t)))
   end
 
-  // Contexts given up by their holder's retire or spill end, the only ways a context is freed
+  // Find the contexts given up by their holder's retire or spill end, the only ways to free one
   logic [NUM_CONTEXTS-1:0] ctx_given_up;
 
   always_comb begin

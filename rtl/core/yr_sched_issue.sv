@@ -131,7 +131,7 @@ module yr_sched_issue
   logic charge_sub_q;
   logic [CostW-1:0] cost_q;
 
-  // Tenants with a page to issue, and tenants between jobs that keep their turn
+  // Find the tenants with a page to issue, and those between jobs that keep their turn
   logic [NUM_CONTEXTS-1:0] ctx_ready;
   logic [NUM_TENANTS-1:0] passing;
 
@@ -357,7 +357,7 @@ module yr_sched_issue
   assign read_cost = CostW'(page_o.tokens) << BeatShift;
   assign credited = sum_t'($signed(deficit_q[cur_q])) + sum_t'({1'b0, credit_q});
 
-  // A tenant between jobs banks no more than one visit of credit
+  // Bound the credit a tenant banks between jobs to one visit
   sum_t credit_bound;
   logic [DeficitW-1:0] deficit_kept;
 
@@ -561,7 +561,7 @@ module yr_sched_issue
     end
   end
 
-  // Next visit in round order after the current one
+  // Find the next visit in round order after the current one
   logic [NUM_TENANTS-1:0] earlier;
 
   always_comb begin

@@ -541,7 +541,7 @@ module yr_sched_job
       in_check[t] = (state_q[t] == J_CHECK);
       spill_end_o[t] = (state_q[t] == J_SPILL) && (state_d[t] != J_SPILL);
 
-      // Jobs between their last page and the next job's stream
+      // Flag jobs between their last page and the next job's stream
       finishing[t] = (state_q[t] == J_STREAM && has_ctx_i[t] && issued_all_i[ctx_i[t]]) ||
                      state_q[t] == J_FIN || state_q[t] == J_FINISHING ||
                      state_q[t] == J_WRITTEN || state_q[t] == J_UNLOCK ||
