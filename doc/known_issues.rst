@@ -138,6 +138,19 @@ Targets not fully measured
 Synthesis
 ---------
 
+The scheduler now chooses the tenant of its next claim one cycle ahead, so a job state reaches
+only the claim enable and not the fill's addresses. In a synthesis of ``yr_sched`` alone (``make
+synth SYNTH_TOP=yr_sched``), the worst path that starts at a job state flop has 126.5 ps to spare
+with ideal clocks, and the worst path into the fill's address starts at the choice register and
+has 32.1 ps. The report gives one path for each endpoint, so a job state path to an endpoint whose
+worst path starts at an input port is not shown. ``make synth`` of the whole engine was not run
+after the change. The same run shows
+another path that misses by 185.8 ps with ideal clocks, from the ``tree_pending_i`` port through
+the victim choice to the context flags and the spill's address. In the engine that hint is
+combinational in the ring front end and depends on ``has_job_o`` of the scheduler, so the path
+runs from a job state flop out to the front end and back. Registering the hint inside the
+scheduler would cut it at one cycle of start latency. This was not built.
+
 The last run of ``make synth``, on the design after the third and fourth timing passes and the
 parent-array copy, misses 2.222 ns at the ASAP7 slow corner by 56 ps by the estimate of the
 layout (3,135,865 cells, 535,588 flops, 757 RAM macros, 799,586 um\ :sup:`2`, eight minutes on

@@ -601,6 +601,28 @@ an estimate of the layout. The flops are mostly the job table (16 jobs), the set
 word, half query row, query row register) and the 4 Kbit ancestor store, which the RAM wrapper
 keeps in flops at that size. These figures were measured before the parent store was added.
 
+The design with spills ahead and stints was synthesized alone with ``make synth
+SYNTH_TOP=yr_sched``. The results are below. Paths that start at an input port carry the port's
+input delay and latency of 444 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, registers, area
+     - 120,806, 32,048, 18,764 um\ :sup:`2`, and twelve ``fakeregfile_32x46`` tiles
+   * - Clock of 2,222 ps by the estimate of the layout
+     - met with 65 ps to spare
+   * - Worst slack with ideal clocks
+     - -185.8 ps, from ``tree_pending_i`` to ``ctx_busy_q`` through the victim choice
+   * - Worst slack between flops with ideal clocks
+     - 11.3 ps, from the visit's tenant to ``credit_q`` in ``yr_sched_issue``
+   * - Worst slack of an endpoint whose worst path starts at a job state flop
+     - 126.5 ps, into the stream cursor of ``yr_sched_issue``
+   * - Worst slack into the fill's address
+     - 32.1 ps, from the registered claim choice
+
 The parent store (16 x 512 bits) is a ``yr_ram_1r1w``. At 8,192 bits it is above the wrapper's
 limit of 4,096 bits for flops, so the wrapper places it as twelve ``fakeregfile_32x46`` tiles in
 one row, with 16 of their 32 words used. By the outlines in ``yr_ram_pkg`` the tiles take
