@@ -340,15 +340,41 @@ module yr_sched_ctx
     end
   end
 
-  assign victim_ctx_o = newcomer ? newcomer_ctx : ahead_ctx;
-  assign victim_tenant_o = ctx_owner_i[victim_ctx_o];
-  assign victim_data_o = !ctx_first_i[victim_ctx_o];
+  // Choose the victim a cycle ahead, so that the choice reaches the spill's addresses and the
+  // saved cursor from a register. The spill start checks again that the chosen context may go.
+  logic victim_valid_q;
+  logic victim_newcomer_q;
+  ctx_t victim_q;
+  tenant_t victim_owner;
+  logic victim_still;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_valid_q <= 1'b0;
+      victim_newcomer_q <= 1'b0;
+      victim_q <= '0;
+    end else begin
+      victim_valid_q <= newcomer ? (victim_ok != '0) : (fill_target && ahead_found);
+      victim_newcomer_q <= newcomer;
+      victim_q <= newcomer ? newcomer_ctx : ahead_ctx;
+    end
+  end
+
+  assign victim_owner = ctx_owner_i[victim_q];
+  assign victim_still = victim_valid_q && (victim_newcomer_q == newcomer) &&
+                        ctx_busy_i[victim_q] && streaming_i[victim_owner] &&
+                        tickets_i[victim_q] == '0 && !issued_all_i[victim_q] &&
+                        !(visit_ctx_valid_i && visit_ctx_i == victim_q) &&
+                        (newcomer || (fill_target && victim_owner != visit_tenant_i &&
+                                      !(next_valid_i && victim_owner == next_tenant_i)));
+
+  assign victim_ctx_o = victim_q;
+  assign victim_tenant_o = victim_owner;
+  assign victim_data_o = !ctx_first_i[victim_q];
   // Start freeing a context already at the doorbell of a new tenant, to save its dispatch time
   assign spill_need = ((new_job_i != '0) || fill_found_q || new_pending_i) && !free_found;
   assign spill_want = spill_need && !spill_busy && (in_spill_i == '0);
-  assign spill_start_o = spill_want && (newcomer ? (victim_ok != '0) :
-                                        (fill_target && ahead_found &&
-                                         tickets_i[ahead_ctx] == '0));
+  assign spill_start_o = spill_want && victim_still;
 
   // Hand the context being freed to a new job: at the spill start, or later while the spill runs.
   // Setup writes only query and mask rows, so it may overlap the spill's reads, but its mask
@@ -362,14 +388,16 @@ module yr_sched_ctx
 
   assign freeing_ok = freeing_q && ctx_busy_i[freeing_ctx_q] &&
                       in_spill_i[ctx_owner_i[freeing_ctx_q]];
-  assign handover_ctx = freeing_ok ? freeing_ctx_q : victim_ctx_o;
-  assign handover = (new_job_i != '0) && !free_found && (freeing_ok || spill_start_o);
+  // Take a context over from the cycle after its spill starts, to keep the spill start out of the
+  // claim
+  assign handover_ctx = freeing_ctx_q;
+  assign handover = (new_job_i != '0) && !free_found && freeing_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freeing_q <= 1'b0;
       freeing_ctx_q <= '0;
-    end else if (spill_start_o && !(claim_o && handover)) begin
+    end else if (spill_start_o) begin
       freeing_q <= 1'b1;
       freeing_ctx_q <= victim_ctx_o;
     end else if ((claim_o && handover) || !freeing_ok) begin

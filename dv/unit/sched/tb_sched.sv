@@ -791,11 +791,17 @@ module tb_sched;
   // never the current or the next visit, only one that comes after the tenant to be filled, and
   // not a newly backlogged tenant. A job that has issued no page since it started or was filled
   // is kept, unless the round waits for the fill.
+  // The design chooses the victim a cycle before the spill starts, so each spill is compared with
+  // the model's choice of the cycle before
+  int model_victim = -1;
+  int model_victim_prev = -1;
+  int model_cur;
+  int model_cur_prev;
+  int model_target;
+  int model_target_prev;
+
   function automatic void check_victim();
-    int cur = int'(u_dut.u_issue.cur_q);
     int target = int'(u_dut.u_ctx.choice_tenant_q);
-    int best = -1;
-    int best_ahead = -1;
     job_c victim = by_tenant[u_dut.victim_tenant];
     if (u_dut.u_ctx.newcomer) begin
       newcomer_victims++;
@@ -806,6 +812,23 @@ module tb_sched;
     if (victim != null && victim.pages_at_fill >= 0 && victim.pages_issued == victim.pages_at_fill &&
         !u_dut.visit_waiting)
       fail($sformatf("job %0d spilled ahead before it issued a page since its fill", victim.id));
+    if (model_victim_prev < 0) begin
+      fail($sformatf("spill of context %0d with no victim allowed (visit %0d, fill %0d)",
+                     u_dut.victim_ctx, model_cur_prev, model_target_prev));
+    end else if (int'(u_dut.victim_ctx) != model_victim_prev) begin
+      fail($sformatf("spill of context %0d (tenant %0d), expected context %0d, visit %0d, fill %0d",
+                     u_dut.victim_ctx, u_dut.victim_tenant, model_victim_prev, model_cur_prev,
+                     model_target_prev));
+    end
+    victims_checked++;
+  endfunction
+
+  // The model's victim for a spill ahead in the current cycle, or -1
+  function automatic void choose_victim();
+    int cur = int'(u_dut.u_issue.cur_q);
+    int target = int'(u_dut.u_ctx.choice_tenant_q);
+    int best = -1;
+    int best_ahead = -1;
     for (int c = 0; c < NUM_CONTEXTS; c++) begin
       int owner = int'(u_dut.ctx_owner_q[c]);
       if (!u_dut.ctx_busy_q[c] || !u_dut.streaming[owner] || u_dut.issued_all[c]) continue;
@@ -822,15 +845,12 @@ module tb_sched;
         best_ahead = ahead_of(owner, cur);
       end
     end
-    if (best < 0) begin
-      fail($sformatf("spill of context %0d with no victim allowed (visit %0d, fill %0d)",
-                     u_dut.victim_ctx, cur, target));
-    end else if (int'(u_dut.victim_ctx) != best) begin
-      fail($sformatf("spill of context %0d (tenant %0d), expected context %0d (tenant %0d), visit %0d, fill %0d",
-                     u_dut.victim_ctx, u_dut.victim_tenant, best, u_dut.ctx_owner_q[best], cur,
-                     target));
-    end
-    victims_checked++;
+    model_victim_prev = model_victim;
+    model_cur_prev = model_cur;
+    model_target_prev = model_target;
+    model_victim = best;
+    model_cur = cur;
+    model_target = target;
   endfunction
 
   // Close a run of pages of one tenant. A visit that follows a fill must take at least STINT,
@@ -1722,6 +1742,7 @@ module tb_sched;
       if (by_tenant[t] != null && job_live[t] && job_seq[t] != by_tenant[t].seq) fail("job_seq");
     end
 
+    choose_victim();
     if (u_dut.spill_start) check_victim();
     count_rounds();
     if (spill_event) spill_events++;
