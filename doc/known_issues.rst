@@ -33,7 +33,8 @@ Failing cases
   the case with ``bash dv/scripts/run_top.sh`` on the design with spills ahead and stints. The
   last run of ``make test`` before that change measured 3,092. A first build of spills ahead
   measured 12,716, because the new job's context was spilled ahead before its first page, and the
-  job of a newly backlogged tenant is now kept until its first visit. It was 3,344 before fills stopped reading the parent
+  job of a newly backlogged tenant is now kept until its first visit. With the victim chosen a
+  cycle ahead and the takeover a cycle after the spill start, the case measured 3,144. It was 3,344 before fills stopped reading the parent
   array, and 16,980 before the new job could take over a context being spilled. A trace of the
   AXI port in the run that measured 3,344, counted from the doorbell, shows where the time goes:
 
@@ -91,13 +92,15 @@ Spill and fill
   2,500-cycle start-latency target.
 * With more backlogged tenants than contexts the loader fills one context after another, and a
   fill of a 64-row job buys a stint of about six pages. Six 64-row jobs over 512-token prefixes on
-  four contexts at 200 to 300 cycles of latency (``review_spill_six``) now end 104,363 to 117,451
-  cycles after their submission, about 590 cycles a page, against 256 for the stream alone. Spill
+  four contexts at 200 to 300 cycles of latency (``review_spill_six``) now end 106,502 to 119,944
+  cycles after their submission, about 600 cycles a page, against 256 for the stream alone. Spill
   traffic (1,056 write beats per spill) has priority over output writes at the write port.
 * In the same run of ``review_spill_six`` two of the 49,152 output elements lie beyond 2 BF16 ulps
   of the golden values (worst 11.33 ulps, in the job of tenant 8), within the 99.9% target. Spill
   and fill move the FP32 state exactly, which the scheduler testbench checks row by row, so the
-  two elements are taken to be the rounding of outputs near zero, but they were not traced.
+  two elements are taken to be the rounding of outputs near zero, but they were not traced. A
+  second build with a different spill timing gave the same two elements and the same worst
+  figure.
 
 FORK beside other traffic
 -------------------------
@@ -140,16 +143,16 @@ Synthesis
 
 The scheduler now chooses the tenant of its next claim one cycle ahead, so a job state reaches
 only the claim enable and not the fill's addresses. In a synthesis of ``yr_sched`` alone (``make
-synth SYNTH_TOP=yr_sched``), the worst path that starts at a job state flop has 126.5 ps to spare
-with ideal clocks, and the worst path into the fill's address starts at the choice register and
-has 32.1 ps. The report gives one path for each endpoint, so a job state path to an endpoint whose
-worst path starts at an input port is not shown. ``make synth`` of the whole engine was not run
-after the change. The same run shows
-another path that misses by 185.8 ps with ideal clocks, from the ``tree_pending_i`` port through
-the victim choice to the context flags and the spill's address. In the engine that hint is
-combinational in the ring front end and depends on ``has_job_o`` of the scheduler, so the path
-runs from a job state flop out to the front end and back. Registering the hint inside the
-scheduler would cut it at one cycle of start latency. This was not built.
+synth SYNTH_TOP=yr_sched``) the worst path with ideal clocks, -307.8 ps, runs from that choice
+register through 21 cells, among them nets of high fan-out, to a context's busy flag, and the total
+negative slack is -1,696 ps. No path that misses starts at a job state flop. The spill ahead added a
+victim choice (round distances and a maximum over the contexts) that fed the spill's addresses in
+the cycle it was made. It gave -300.5 ps in a trial run with the ring front end's hint registered,
+where no port path hid it, so the victim is now chosen a cycle ahead as well. ``make synth`` of the whole engine was not
+run after the change. The ``tree_pending_i`` hint of the ring front end is combinational and
+depends on ``has_job_o``, and it still reaches the spill start, so in the engine a path runs from a
+job state flop out to the front end and back. Registering the hint inside the scheduler would cut
+it at one cycle of start latency. This was not built.
 
 The last run of ``make synth``, on the design after the third and fourth timing passes and the
 parent-array copy, misses 2.222 ns at the ASAP7 slow corner by 56 ps by the estimate of the

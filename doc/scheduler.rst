@@ -425,7 +425,9 @@ which can happen when a tenant in debt becomes due again after later tenants wer
 
 The spill starts once that context has no ticket in flight. Its tenant is neither the current
 visit's nor the next one's, so it loads no page meanwhile and its tickets come back within one
-page latency. With four contexts and tenants served
+page latency. The victim of either kind is chosen one cycle ahead into a register, and the spill
+start checks that the chosen context still meets the rules of its kind, so that the choice
+reaches the spill's addresses and the saved cursor from a register. With four contexts and tenants served
 in turn, the tenant whose visit has just ended is normally the victim, since its next visit is a
 whole round away.
 
@@ -444,8 +446,9 @@ stream cursor (next block, pages left, next tree page, first flag) is copied int
 A job that has not issued a page is released at once without writing anything, and its fill
 reads only the query rows and rebuilds the masks.
 
-A new job waiting in ``J_CTX`` takes over the context being spilled, in the cycle the spill
-starts or at any later cycle of the spill, provided the loader is idle and no context is free.
+A new job waiting in ``J_CTX`` takes over the context being spilled, from the cycle after the
+spill starts to the end of the spill, provided the loader is idle and no context is free. Waiting
+one cycle keeps the spill start out of the claim logic.
 The victim then no longer holds the context, and the end of its spill does not free it. The new
 job's setup runs beside the spill, and is held at two points so that the spill reads only the
 victim's rows:
@@ -532,8 +535,8 @@ next fill as soon as the last one ends, and fills alone bound the rate at which 
 A visit that needed a fill streams at least ``STINT`` array cycles, by default 1,536, which is six
 64-row pages and about one fill's read beats. Each fill therefore buys at least a fill's length of
 streaming. At 200 to 300 cycles of latency six 64-row jobs on four contexts advance at about one
-page every 590 cycles in ``review_spill_six`` (``bash dv/scripts/run_top.sh``) instead of one every
-1,830, and at 274 to 343 cycles for each 256 of cost in the testbench's stint phase, whose stub
+page every 600 cycles in ``review_spill_six`` (``bash dv/scripts/run_top.sh``) instead of one every
+1,830, and at 282 to 341 cycles for each 256 of cost in the testbench's stint phase, whose stub
 models serve the loader's reads and the pages apart, with no shared port. The stint leaves the
 tenant with a negative deficit of up to ``STINT`` less its credit, which it repays by sitting out
 later visits, so its share over a long run stays that of its weight to within a page, while its
@@ -611,17 +614,14 @@ input delay and latency of 444 ps.
    * - Figure
      - Value
    * - Cells, registers, area
-     - 120,806, 32,048, 18,764 um\ :sup:`2`, and twelve ``fakeregfile_32x46`` tiles
+     - 120,328, 32,050, 18,711 um\ :sup:`2`, and twelve ``fakeregfile_32x46`` tiles
    * - Clock of 2,222 ps by the estimate of the layout
-     - met with 65 ps to spare
-   * - Worst slack with ideal clocks
-     - -185.8 ps, from ``tree_pending_i`` to ``ctx_busy_q`` through the victim choice
-   * - Worst slack between flops with ideal clocks
-     - 11.3 ps, from the visit's tenant to ``credit_q`` in ``yr_sched_issue``
-   * - Worst slack of an endpoint whose worst path starts at a job state flop
-     - 126.5 ps, into the stream cursor of ``yr_sched_issue``
-   * - Worst slack into the fill's address
-     - 32.1 ps, from the registered claim choice
+     - met with 17 ps to spare
+   * - Worst slack with ideal clocks, total negative slack
+     - -307.8 ps and -1,696 ps, from the registered claim choice to ``ctx_busy_q``, 21 cells on
+       a net of high fan-out
+   * - Worst slack in ``yr_sched_ctx``
+     - -90.1 ps, from the context owners through the victim choice into its register
 
 The parent store (16 x 512 bits) is a ``yr_ram_1r1w``. At 8,192 bits it is above the wrapper's
 limit of 4,096 bits for flops, so the wrapper places it as twelve ``fakeregfile_32x46`` tiles in
@@ -658,13 +658,14 @@ while setup, spill and fill traffic keeps the handshake watchdog content.
 
 A model of the victim and stint rules runs through every phase. At each spill that is not for a
 new tenant it takes the context owners, the job states and the round position (the current
-visit, the next visit and the tenant to be filled) from the design, picks the victim by the rule
-of the Spill and fill section, and fails the run if the design's victim differs, or if a job
-filled ahead is spilled ahead again before it has issued a page while the round does not wait.
-After each fill, the first unbroken run of that job's pages must cost at least ``STINT``, unless
-the job issued its last page, aborted or was spilled, or a new job's first page cut in. The model
-counts fills and rounds (each time the visit moves to a lower tenant index) and prints them for
-each phase.
+visit, the next visit and the tenant to be filled) from the design and picks the victim by the
+rule of the Spill and fill section in every cycle. The design registers its choice, so each spill
+is compared with the model's choice of the cycle before. The run fails if the victims differ, or
+if a job filled ahead is spilled ahead again before it has issued a page while the round does not
+wait. After each fill, the first unbroken run of that job's pages must cost at least ``STINT``,
+unless the job issued its last page, aborted or was spilled, or a new job's first page cut in. The
+model counts fills and rounds (each time the visit moves to a lower tenant index) and prints them
+for each phase.
 
 .. list-table::
    :header-rows: 1
@@ -732,7 +733,8 @@ fill-read error has been injected by then. In the same way it FREEs the sequence
 spilled job without an error when no FREE has met a spilled job, and fails the draft rows of the
 first such job when no planned draft-row error has met a spilled job, so every run exercises all
 three. The figures below are over six of the runs (the four-state run and the two-state run of
-seed 1 give the same figures), made on the design with spills ahead and stints.
+seed 1 give the same figures), made on the design with spills ahead and stints and the victim
+chosen a cycle ahead.
 
 .. list-table::
    :header-rows: 1
@@ -747,31 +749,31 @@ seed 1 give the same figures), made on the design with spills ahead and stints.
      - 10,240 against 17,408 in every run
      - at most 1.1 times the long job
    * - Newly backlogged tenant, reservation to first page
-     - 89 to 114 cycles
+     - 92 to 117 cycles
      - at most 400 cycles (a page takes 256)
    * - Spills and fills in the two spill phases
-     - 347 to 507 spills, 1,900 to 2,487 finalized rows compared per run
+     - 352 to 525 spills, 1,845 to 2,340 finalized rows compared per run
      - at least one spill and fill, one spill-write and one fill-read error, one draft-row
        failure and one FREE of a spilled job, events equal to the fills seen
    * - Contexts taken over by a new job while their spill ran
-     - 66 to 84 per run
+     - 63 to 82 per run
      - at least one per run
    * - Fills of jobs whose ``par`` was changed after setup
-     - every fill (333 to 491 per run), 38 to 49 of them before the job's first page, with 0 to
-       6 mask rows written before the fill's first read
+     - every fill (340 to 510 per run), 31 to 46 of them before the job's first page, with 0 to
+       9 mask rows written before the fill's first read
      - at least one per run
    * - Spills ahead whose victim was checked against the model, and spills for a new tenant
-     - 370 to 545, and 258 to 344, per run
+     - 372 to 476, and 250 to 356, per run
      - every spill ahead, at least one of each kind in the spill phases
    * - Visits after a fill that took their stint, and those cut short by the job's end, an abort
        or a spill
-     - 430 to 608, and 65 to 78, per run
+     - 430 to 603, and 59 to 82, per run
      - every such visit, at least one in each stint phase with ``STINT`` above 0
    * - Six jobs at once, fills and rounds
-     - 27 to 30 fills in 95 to 179 rounds
+     - 22 to 27 fills in 89 to 170 rounds
      - printed only
    * - Stint phases, cycles for each 256 of charged cost while all six stream
-     - 274 to 343 at ``STINT`` 1,536, 394 to 542 at ``STINT`` 0, 268 to 399 at the random value
+     - 282 to 341 at ``STINT`` 1,536, 437 to 592 at ``STINT`` 0, 266 to 316 at the random value
      - printed only, the shares are checked
 
 The page latency of these phases is 200 to 300 cycles and a page takes 256 array cycles, so a
@@ -854,3 +856,11 @@ values.
        ``dr6_many_tenants``
      - pass
      -
+
+After the victim choice was registered and the takeover moved to the cycle after the spill start,
+one more build was run on ``spill_ten_tenants``, ``sched_start_latency``, ``review_spill_six``,
+``review_par_changed_spilled``, ``spill_errors`` and ``spill_mix_reset``. All pass except
+``sched_start_latency``, which measures 3,144 cycles. The TREEs of ``review_spill_six`` end 106,502
+to 119,944 cycles after their submission, those of ``review_par_changed_spilled`` 112,310 to
+132,997, and those of ``spill_ten_tenants`` 124,031 to 166,265. The golden scores are the same as
+in the table above.
