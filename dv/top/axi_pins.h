@@ -20,6 +20,9 @@ struct ManagerOut {
   uint8_t awlen = 0;
   uint8_t awsize = 0;
   uint8_t awburst = 0;
+  uint8_t awprot = 0;
+  uint8_t awcache = 0;
+  uint8_t awqos = 0;
   bool wvalid = false;
   Beat wdata{};
   uint32_t wstrb = 0;
@@ -31,6 +34,9 @@ struct ManagerOut {
   uint8_t arlen = 0;
   uint8_t arsize = 0;
   uint8_t arburst = 0;
+  uint8_t arprot = 0;
+  uint8_t arcache = 0;
+  uint8_t arqos = 0;
   bool rready = false;
 };
 

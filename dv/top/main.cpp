@@ -67,6 +67,9 @@ class VerilatedEngine : public yr::Dut {
     out.awlen = top_->m_axi_awlen_o;
     out.awsize = top_->m_axi_awsize_o;
     out.awburst = top_->m_axi_awburst_o;
+    out.awprot = top_->m_axi_awprot_o;
+    out.awcache = top_->m_axi_awcache_o;
+    out.awqos = top_->m_axi_awqos_o;
     out.wvalid = top_->m_axi_wvalid_o;
     for (unsigned word = 0; word < 8; ++word) {
       uint32_t value = top_->m_axi_wdata_o[word];
@@ -81,6 +84,9 @@ class VerilatedEngine : public yr::Dut {
     out.arlen = top_->m_axi_arlen_o;
     out.arsize = top_->m_axi_arsize_o;
     out.arburst = top_->m_axi_arburst_o;
+    out.arprot = top_->m_axi_arprot_o;
+    out.arcache = top_->m_axi_arcache_o;
+    out.arqos = top_->m_axi_arqos_o;
     out.rready = top_->m_axi_rready_o;
     return out;
   }

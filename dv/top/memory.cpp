@@ -154,7 +154,8 @@ void AxiMemory::check_stable(const ManagerOut& out) {
       violation("ARVALID dropped before ARREADY");
     } else if (out.arid != last_out_.arid || out.araddr != last_out_.araddr ||
                out.arlen != last_out_.arlen || out.arsize != last_out_.arsize ||
-               out.arburst != last_out_.arburst) {
+               out.arburst != last_out_.arburst || out.arprot != last_out_.arprot ||
+               out.arcache != last_out_.arcache || out.arqos != last_out_.arqos) {
       violation("AR payload changed while ARVALID waited for ARREADY");
     }
   }
@@ -163,7 +164,8 @@ void AxiMemory::check_stable(const ManagerOut& out) {
       violation("AWVALID dropped before AWREADY");
     } else if (out.awid != last_out_.awid || out.awaddr != last_out_.awaddr ||
                out.awlen != last_out_.awlen || out.awsize != last_out_.awsize ||
-               out.awburst != last_out_.awburst) {
+               out.awburst != last_out_.awburst || out.awprot != last_out_.awprot ||
+               out.awcache != last_out_.awcache || out.awqos != last_out_.awqos) {
       violation("AW payload changed while AWVALID waited for AWREADY");
     }
   }
@@ -234,6 +236,7 @@ void AxiMemory::accept_read(const ManagerOut& out) {
   burst.address = out.araddr & kAddressMask;
   burst.beats = std::min<unsigned>(out.arlen + 1u, kMaxBurstBeats);
   burst.ready_cycle = cycle_ + latency(settings_.read_latency_min, settings_.read_latency_max);
+  burst.attributes = AccessAttributes{out.arprot, out.arcache, out.arqos, read_valid_cycle_};
   burst.response = error_response(true, burst.address, burst.beats, &burst.error_beat);
   burst.data.resize(burst.beats);
   for (unsigned beat = 0; beat < burst.beats; ++beat) {
@@ -247,7 +250,7 @@ void AxiMemory::accept_read(const ManagerOut& out) {
   }
   ++read_bursts_;
   if (on_read) {
-    on_read(ReadEvent{cycle_, id, burst.address, burst.beats, burst.response, burst.ready_cycle});
+    on_read(ReadEvent{cycle_, id, burst.address, burst.beats, burst.response, burst.ready_cycle, burst.attributes});
   }
   reads_.push_back(std::move(burst));
 }
@@ -264,6 +267,7 @@ void AxiMemory::accept_write_address(const ManagerOut& out) {
   burst.id = id;
   burst.address = out.awaddr & kAddressMask;
   burst.beats = std::min<unsigned>(out.awlen + 1u, kMaxBurstBeats);
+  burst.attributes = AccessAttributes{out.awprot, out.awcache, out.awqos, write_valid_cycle_};
   write_addresses_.push_back(std::move(burst));
   pair_write_data();
 }
@@ -306,7 +310,8 @@ void AxiMemory::finish_write(WriteBurst& burst) {
 
   // Report the data in address order, before the response
   if (on_write_data) {
-    on_write_data(WriteEvent{cycle_, burst.id, burst.address, burst.beats, kRespOkay, burst.data, burst.strobe});
+    on_write_data(WriteEvent{cycle_, burst.id, burst.address, burst.beats, kRespOkay, burst.data, burst.strobe,
+                             burst.attributes});
   }
   burst.ready_cycle = cycle_ + latency(settings_.write_latency_min, settings_.write_latency_max);
   burst.response = error_response(false, burst.address, burst.beats);
@@ -371,7 +376,7 @@ void AxiMemory::plan_write_response() {
   }
   if (on_write) {
     on_write(WriteEvent{cycle_, burst.id, burst.address, burst.beats, burst.response, burst.data,
-                        burst.strobe});
+                        burst.strobe, burst.attributes});
   }
   current_write_ = chosen;
   in_.bvalid = true;
@@ -404,6 +409,12 @@ void AxiMemory::step(const ManagerOut& out, ResetPhase phase, uint64_t cycles_ru
     violation(std::string(out.rready ? "BREADY" : "RREADY") + " low outside reset");
   }
   if (last_valid_) check_stable(out);
+
+  // Note where each address valid rises, a new burst after a handshake included
+  bool read_waiting = last_valid_ && last_out_.arvalid && !last_in_.arready;
+  bool write_waiting = last_valid_ && last_out_.awvalid && !last_in_.awready;
+  if (out.arvalid && !read_waiting) read_valid_cycle_ = cycle_;
+  if (out.awvalid && !write_waiting) write_valid_cycle_ = cycle_;
 
   // Take the transfers of this edge
   if (out.arvalid && in_.arready) accept_read(out);

@@ -77,6 +77,14 @@ constexpr int kEveryBeat = -1;
 constexpr int kFirstBeat = 0;
 constexpr int kMiddleBeat = -2;
 
+// AxPROT, AxCACHE and AxQOS of a burst, and the edge at which its address valid was first seen
+struct AccessAttributes {
+  uint8_t prot = 0;
+  uint8_t cache = 0;
+  uint8_t qos = 0;
+  uint64_t valid_cycle = 0;
+};
+
 enum class ResetPhase { kAsserted, kSynchronizing, kRunning };
 
 struct ReadEvent {
@@ -86,6 +94,7 @@ struct ReadEvent {
   unsigned beats;
   uint8_t response;
   uint64_t ready_cycle;
+  AccessAttributes attributes;
 };
 
 struct WriteEvent {
@@ -96,6 +105,7 @@ struct WriteEvent {
   uint8_t response;
   std::vector<Beat> data;
   std::vector<uint32_t> strobe;
+  AccessAttributes attributes;
 };
 
 class AxiMemory {
@@ -123,6 +133,7 @@ class AxiMemory {
   uint64_t write_bursts() const { return write_bursts_; }
   uint64_t errors_injected() const { return errors_injected_; }
   uint64_t error_responses() const { return error_responses_; }
+  uint64_t cycle() const { return cycle_; }
 
  private:
   struct ReadBurst {
@@ -134,6 +145,7 @@ class AxiMemory {
     uint8_t response;
     std::vector<Beat> data;
     int error_beat = kEveryBeat;
+    AccessAttributes attributes;
   };
   struct WriteBurst {
     uint8_t id;
@@ -144,6 +156,7 @@ class AxiMemory {
     std::vector<uint32_t> strobe;
     uint64_t ready_cycle = 0;
     bool data_done = false;
+    AccessAttributes attributes;
   };
   struct WriteBeat {
     Beat data;
@@ -177,6 +190,8 @@ class AxiMemory {
   ManagerIn last_in_;
   bool last_valid_ = false;
   uint64_t cycle_ = 0;
+  uint64_t read_valid_cycle_ = 0;
+  uint64_t write_valid_cycle_ = 0;
 
   std::deque<ReadBurst> reads_;
   std::deque<WriteBurst> write_addresses_;

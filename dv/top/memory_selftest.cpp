@@ -428,12 +428,58 @@ void breaches() {
   ManagerOut lazy = idle();
   lazy.rready = false;
   breach("RREADY low", {idle(), idle(), lazy}, "RREADY low");
+  ManagerOut requalified = read(0, 0x1000, 0);
+  requalified.arqos = 7;
+  breach("ARQOS change", {idle(), read(0, 0x1000, 0), requalified, requalified}, "AR payload", 100);
+  ManagerOut reprotected = write(0, 0x1000, 0);
+  reprotected.awprot = 2;
+  breach("AWPROT change", {idle(), write(0, 0x1000, 0), reprotected, reprotected}, "AW payload", 100);
 
   // Check quiet outputs in reset
   SparseMemory storage;
   AxiMemory memory(storage, 5);
   memory.step(read(0, 0x1000, 0), ResetPhase::kSynchronizing, 0);
   expect(has_violation(memory, "reset synchronizer"), "breach valid in reset flagged");
+}
+
+// Check that each burst reports the attributes and the edge of its own address valid
+void attributes() {
+  SparseMemory storage;
+  AxiMemory memory(storage, 5);
+  std::vector<ReadEvent> reads;
+  std::vector<WriteEvent> writes;
+  memory.on_read = [&](const ReadEvent& event) { reads.push_back(event); };
+  memory.on_write = [&](const WriteEvent& event) { writes.push_back(event); };
+
+  ManagerOut first = read(0, 0x1000, 0);
+  first.arprot = 5;
+  first.arcache = 0xb;
+  first.arqos = 9;
+  ManagerOut second = read(1, 0x2000, 1);
+  second.arprot = 2;
+  second.arcache = 3;
+  second.arqos = 4;
+  ManagerOut address = write(0, 0x3000, 0);
+  address.awprot = 6;
+  address.awcache = 0xf;
+  address.awqos = 1;
+  address.wvalid = true;
+  address.wstrb = 0xffffffffu;
+  address.wlast = true;
+  std::vector<ManagerOut> cycles = {idle(), first, second, address};
+  uint64_t cycle = 0;
+  for (const auto& out : cycles) memory.step(out, ResetPhase::kRunning, cycle++);
+  for (unsigned index = 0; index < 40; ++index) memory.step(idle(), ResetPhase::kRunning, cycle++);
+
+  bool read_match = reads.size() == 2 && reads[0].attributes.prot == 5 && reads[0].attributes.cache == 0xb &&
+                    reads[0].attributes.qos == 9 && reads[1].attributes.prot == 2 && reads[1].attributes.cache == 3 &&
+                    reads[1].attributes.qos == 4;
+  expect(read_match, "attributes: AR PROT, CACHE and QOS recorded per burst");
+  expect(reads.size() == 2 && reads[0].attributes.valid_cycle == 2 && reads[1].attributes.valid_cycle == 3,
+         "attributes: a new AR valid right after a handshake counts as a rise");
+  bool write_match = writes.size() == 1 && writes[0].attributes.prot == 6 && writes[0].attributes.cache == 0xf &&
+                     writes[0].attributes.qos == 1 && writes[0].attributes.valid_cycle == 4;
+  expect(write_match, "attributes: AW PROT, CACHE, QOS and valid edge recorded");
 }
 
 }  // namespace
@@ -478,6 +524,7 @@ int main() {
   error_injection();
   beat_errors();
   breaches();
+  attributes();
 
   std::printf("memory-selftest: %s (%d failures)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
