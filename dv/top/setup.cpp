@@ -52,6 +52,12 @@ const std::map<std::string, uint32_t> kGlobal = {
     {"FILL_COUNT", YR_FILL_COUNT},
     {"DBG_PAGE", YR_DBG_PAGE},
     {"DBG_PAGE_INFO", YR_DBG_PAGE_INFO},
+    {"ATTR_OPERAND", YR_ATTR_OPERAND},
+    {"ATTR_TABLE", YR_ATTR_TABLE},
+    {"ATTR_SAVE", YR_ATTR_SAVE},
+    {"ATTR_RING", YR_ATTR_RING},
+    {"ATTR_CPL", YR_ATTR_CPL},
+    {"ATTR_URGENT", YR_ATTR_URGENT},
 };
 
 const std::map<std::string, uint32_t> kTenant = {

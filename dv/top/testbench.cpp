@@ -94,7 +94,9 @@ void Testbench::tick() {
   if (current == ResetPhase::kRunning) watch_ports(manager, axi_->in());
   size_t memory_violations = axi_->violations().size();
   size_t lite_violations = lite_->violations().size();
+  LiteOut lite_pins = lite_->out();
   axi_->step(manager, current, running);
+  if (reset_n_) access_registers_.watch(lite_pins, lite, axi_->cycle());
   lite_->step(lite, current);
   dut_.clock(true);
   ++cycle_;
@@ -105,6 +107,8 @@ void Testbench::tick() {
   for (size_t index = lite_violations; index < lite_->violations().size(); ++index) {
     fail("register port: " + lite_->violations()[index]);
   }
+  for (const std::string& error : access_registers_.errors()) fail("access attributes: " + error);
+  access_registers_.errors().clear();
   if (dut_.assertion_failed() && !assertion_reported_) {
     assertion_reported_ = true;
     fail("a concurrent assertion failed");
@@ -152,9 +156,16 @@ void Testbench::start_reset(unsigned cycles) {
   page_read_active_ = false;
   error_responses_at_reset_ = axi_->error_responses();
   sched_reset();
+  access_registers_.reset(axi_->cycle());
 
   // Read the reset values in the first cycle after reset, then program
   expect_register(YR_ID, 0xffffffffu, YR_ID_RESET, "ID after reset");
+  expect_register(YR_ATTR_OPERAND, 0xffffffffu, YR_ATTR_OPERAND_RESET, "ATTR_OPERAND after reset");
+  expect_register(YR_ATTR_TABLE, 0xffffffffu, YR_ATTR_TABLE_RESET, "ATTR_TABLE after reset");
+  expect_register(YR_ATTR_SAVE, 0xffffffffu, YR_ATTR_SAVE_RESET, "ATTR_SAVE after reset");
+  expect_register(YR_ATTR_RING, 0xffffffffu, YR_ATTR_RING_RESET, "ATTR_RING after reset");
+  expect_register(YR_ATTR_CPL, 0xffffffffu, YR_ATTR_CPL_RESET, "ATTR_CPL after reset");
+  expect_register(YR_ATTR_URGENT, 0xffffffffu, YR_ATTR_URGENT_RESET, "ATTR_URGENT after reset");
   expect_register(YR_CTRL, 0xffffffffu, YR_CTRL_RESET, "CTRL after reset");
   expect_register(tenant_register(3, YR_USED), 0xffffffffu, YR_USED_RESET, "USED after reset");
   program(setup_.program(), true);
@@ -232,6 +243,7 @@ int Testbench::run() {
 
   // Fail on missed targets only at the end, so that every measured command of the case reports
   for (const std::string& miss : target_misses_) fail(miss);
+  access_report();
 
   std::ofstream summary(options_.out_dir + "/summary.txt");
   summary << "tree_dumps " << tree_dumps_ << "\n";
@@ -408,6 +420,10 @@ bool Testbench::execute(const Line& line) {
   }
   if (keyword == "reg") {
     register_directive(line);
+    return true;
+  }
+  if (keyword == "attr") {
+    access_directive(line);
     return true;
   }
   if (keyword == "cq") {
@@ -1786,6 +1802,7 @@ void Testbench::on_read(const ReadEvent& event) {
   for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
     const TenantSetup& ring = setup_.tenant[tenant];
     if (covers(ring.sq_base, uint64_t{kDescriptorBytes} * ring.sq_size, address, bytes)) {
+      check_attributes(where, event.attributes, kClassRing, true, false);
       if (event.response != kRespOkay) {
         ++expected_faults_;
         note("tenant " + std::to_string(tenant) + " descriptor fetch failed, ring halts");
@@ -1797,6 +1814,7 @@ void Testbench::on_read(const ReadEvent& event) {
       return;
     }
     if (covers(ring.save_base, YR_SAVE_AREA_BYTES, address, bytes)) {
+      check_attributes(where, event.attributes, kClassSave, true, false);
       if (rings_[tenant].trees == 0) fail(where + ": save area of tenant " + std::to_string(tenant) + " with no TREE");
       sched_save_read(tenant, address, bytes);
       return;
@@ -1807,6 +1825,19 @@ void Testbench::on_read(const ReadEvent& event) {
   if (covers(config.table_base, uint64_t{kTableSlotBytes} * config.table_slots, address, bytes)) {
     uint32_t slot = static_cast<uint32_t>((address - config.table_base) / kTableSlotBytes);
     ++table_reads_;
+
+    // Tell walks from cache fills by length. A walk of a table that holds one line also reads
+    // one beat, so such a read is either while a FORK or FREE of the slot's sequence runs.
+    bool walking = false;
+    auto held = model_.slots().find(slot);
+    for (const Ring& ring : rings_) {
+      for (const auto& entry : ring.in_flight) {
+        const Descriptor& descriptor = entry.second->descriptor;
+        bool walker = descriptor.opcode() == kFork || descriptor.opcode() == kFree;
+        if (walker && held != model_.slots().end() && descriptor.seq() == held->second) walking = true;
+      }
+    }
+    check_attributes(where, event.attributes, kClassTable, event.beats == 1, event.beats > 1 || walking);
     if (!table_slot_allowed(slot)) fail(where + ": table slot " + std::to_string(slot) + " held by no sequence");
     return;
   }
@@ -1816,6 +1847,7 @@ void Testbench::on_read(const ReadEvent& event) {
     uint32_t page = static_cast<uint32_t>((address - config.pool_base) / kPageBytes);
     uint32_t offset = static_cast<uint32_t>((address - config.pool_base) % kPageBytes);
     bool value_half = offset >= kPageBytes / 2;
+    check_attributes(where, event.attributes, kClassOperand, true, false);
     uint32_t first_slot = offset % (kPageBytes / 2) / kRowBytes;
     uint32_t last_slot = (offset + static_cast<uint32_t>(bytes) - 1) % (kPageBytes / 2) / kRowBytes;
     if (!pool_read_allowed(page, first_slot, last_slot, value_half)) {
@@ -1832,6 +1864,7 @@ void Testbench::on_read(const ReadEvent& event) {
   }
 
   // Operand windows
+  operand_read_attributes(event, bytes, where);
   count_parent_reads(address, bytes, where);
   if (!operand_read_allowed(address, bytes)) fail(where + ": outside every running command's operands");
 }
@@ -1912,10 +1945,12 @@ void Testbench::on_write(const WriteEvent& event) {
     const TenantSetup& ring = setup_.tenant[tenant];
     Ring& state = rings_[tenant];
     if (covers(ring.cq_base, uint64_t{kCompletionBytes} * ring.cq_size, address, bytes)) {
+      check_attributes(where, event.attributes, kClassCpl, true, false);
       completion_write(static_cast<uint8_t>(tenant), event);
       return;
     }
     if (ring.msi && overlaps(ring.msi_address, 4, address, bytes)) {
+      check_attributes(where, event.attributes, kClassCpl, true, false);
       uint32_t lane = static_cast<uint32_t>(ring.msi_address % kBeatBytes);
       uint32_t data = 0;
       std::memcpy(&data, event.data[0].data() + lane, 4);
@@ -1935,6 +1970,7 @@ void Testbench::on_write(const WriteEvent& event) {
       return;
     }
     if (covers(ring.save_base, YR_SAVE_AREA_BYTES, address, bytes)) {
+      check_attributes(where, event.attributes, kClassSave, true, false);
       if (state.trees == 0) fail(where + ": save area of tenant " + std::to_string(tenant) + " with no TREE");
       sched_save_write(tenant, address, bytes, !failed);
       if (failed) error_events_.push_back(ErrorEvent{event.cycle, false, address, static_cast<unsigned>(bytes)});
@@ -1946,6 +1982,7 @@ void Testbench::on_write(const WriteEvent& event) {
   if (covers(config.table_base, uint64_t{kTableSlotBytes} * config.table_slots, address, bytes)) {
     uint32_t slot = static_cast<uint32_t>((address - config.table_base) / kTableSlotBytes);
     ++table_writes_;
+    check_attributes(where, event.attributes, kClassTable, true, false);
     if (child_table_write(event, slot)) return;
     if (!table_slot_allowed(slot)) {
       bool freeing = false;
@@ -1978,6 +2015,7 @@ void Testbench::on_write(const WriteEvent& event) {
     uint32_t offset = static_cast<uint32_t>((address - config.pool_base) % kPageBytes);
     uint32_t first_slot = offset % (kPageBytes / 2) / kRowBytes;
     uint32_t last_slot = (offset + static_cast<uint32_t>(bytes) - 1) % (kPageBytes / 2) / kRowBytes;
+    check_attributes(where, event.attributes, kClassOperand, true, false);
     std::string why;
     if (!pool_write_allowed(page, first_slot, last_slot, why)) {
       fail(where + ": page " + std::to_string(page) + " slots " + std::to_string(first_slot) + " to " +
@@ -1995,8 +2033,142 @@ void Testbench::on_write(const WriteEvent& event) {
   note_output_write(address, bytes);
   if (!operand_write_allowed(address, bytes)) {
     fail(where + ": outside every running TREE's output");
-  } else if (failed) {
-    error_events_.push_back(ErrorEvent{event.cycle, false, address, static_cast<unsigned>(bytes)});
+    return;
+  }
+  check_attributes(where, event.attributes, kClassOperand, true, false);
+  if (failed) error_events_.push_back(ErrorEvent{event.cycle, false, address, static_cast<unsigned>(bytes)});
+}
+
+Testbench::AttributeMatch Testbench::check_attributes(const std::string& where, const AccessAttributes& seen,
+                                                      unsigned kind, bool normal, bool urgent) {
+  auto field = [](uint32_t value, uint32_t mask, uint32_t shift) { return (value & mask) >> shift; };
+  std::vector<uint32_t> values = access_registers_.candidates(kind, seen.valid_cycle);
+  std::vector<uint32_t> urgent_values = access_registers_.candidates(kClassUrgent, seen.valid_cycle);
+
+  // Try every value the registers may hold at the edge the valid rose
+  bool normal_match = false;
+  bool urgent_match = false;
+  for (uint32_t value : values) {
+    if (field(value, YR_ATTR_PROT_MASK, YR_ATTR_PROT_SHIFT) != seen.prot) continue;
+    if (field(value, YR_ATTR_CACHE_MASK, YR_ATTR_CACHE_SHIFT) != seen.cache) continue;
+    if (normal && field(value, YR_ATTR_QOS_MASK, YR_ATTR_QOS_SHIFT) == seen.qos) normal_match = true;
+    for (uint32_t urgent_value : urgent_values) {
+      if (urgent && field(urgent_value, YR_ATTR_QOS_MASK, YR_ATTR_QOS_SHIFT) == seen.qos) urgent_match = true;
+    }
+  }
+
+  // Count the class, and the urgent QoS only where nothing else explains it
+  ++access_bursts_[kind];
+  if (normal && urgent) ++access_either_;
+  if (urgent_match && !normal_match) ++access_bursts_[kClassUrgent];
+  if (normal_match) return kMatchNormal;
+  if (urgent_match) return kMatchUrgent;
+
+  // Print the first mismatches in full and count the rest
+  if (++access_mismatches_ <= 10) {
+    std::string expected;
+    for (uint32_t value : values) {
+      expected += (expected.empty() ? "" : " or ") + std::string("PROT ") +
+                  std::to_string(field(value, YR_ATTR_PROT_MASK, YR_ATTR_PROT_SHIFT)) + " CACHE " +
+                  std::to_string(field(value, YR_ATTR_CACHE_MASK, YR_ATTR_CACHE_SHIFT));
+      if (normal) expected += " QOS " + std::to_string(field(value, YR_ATTR_QOS_MASK, YR_ATTR_QOS_SHIFT));
+    }
+    if (urgent) {
+      expected += " with urgent QOS";
+      for (uint32_t value : urgent_values) expected += " " + std::to_string(field(value, YR_ATTR_QOS_MASK, YR_ATTR_QOS_SHIFT));
+    }
+    fail(where + ": " + access_class_name(kind) + " burst (valid from edge " + std::to_string(seen.valid_cycle) +
+         ") carries PROT " + std::to_string(seen.prot) + " CACHE " + std::to_string(seen.cache) + " QOS " +
+         std::to_string(seen.qos) + ", expected " + expected);
+  }
+  return kMatchNone;
+}
+
+// A read of par or q is a setup read when no beat of it was read before by its job, else a fill read
+void Testbench::operand_read_attributes(const ReadEvent& event, uint64_t bytes, const std::string& where) {
+  uint64_t address = event.address;
+  uint64_t first_beat = address / kBeatBytes;
+  uint64_t last_beat = (address + bytes - 1) / kBeatBytes;
+  bool normal = false;
+  bool urgent = false;
+  bool other_normal = false;
+  std::vector<Command*> setup_jobs;
+
+  // Find every reading of the burst among the running commands
+  for (Ring& ring : rings_) {
+    for (auto& entry : ring.in_flight) {
+      Command& command = *entry.second;
+      const Descriptor& descriptor = command.descriptor;
+      uint32_t count = descriptor.count();
+      if (descriptor.opcode() == kAppend) {
+        for (unsigned operand = 0; operand < 2; ++operand) {
+          Range range = widen(descriptor.addr(operand), uint64_t{kRowBytes} * count);
+          if (covers(range.base, range.bytes, address, bytes)) other_normal = true;
+        }
+        continue;
+      }
+      if (descriptor.opcode() != kTree) continue;
+      for (unsigned operand = 2; operand < 4; ++operand) {
+        Range range = widen(descriptor.addr(operand), uint64_t{kRowBytes} * count);
+        if (covers(range.base, range.bytes, address, bytes)) other_normal = true;
+      }
+      Range parents = widen(descriptor.addr(0), count);
+      Range queries = widen(descriptor.addr(1), uint64_t{kRowBytes} * count * descriptor.grp());
+      if (!covers(parents.base, parents.bytes, address, bytes) && !covers(queries.base, queries.bytes, address, bytes)) {
+        continue;
+      }
+      unsigned old_beats = 0;
+      for (uint64_t beat = first_beat; beat <= last_beat; ++beat) old_beats += command.setup_beats.count(beat) != 0;
+      if (old_beats == 0) {
+        urgent = true;
+        setup_jobs.push_back(&command);
+      } else if (old_beats == last_beat - first_beat + 1) {
+        normal = true;
+        other_normal = true;
+      } else {
+        urgent = true;
+        normal = true;
+        setup_jobs.push_back(&command);
+      }
+    }
+  }
+  normal = normal || other_normal;
+  if (!normal && !urgent) {
+    fail(where + ": fits no access class");
+    return;
+  }
+
+  // Charge the setup to the oldest job that has not read the beats, because a tenant sets up one
+  // job at a time and a TREE queued behind it shares its operands in a repeated serving step.
+  AttributeMatch match = check_attributes(where, event.attributes, kClassOperand, normal, urgent);
+  if (setup_jobs.empty() || (match == kMatchNormal && other_normal)) return;
+  Command* oldest = *std::min_element(setup_jobs.begin(), setup_jobs.end(),
+                                      [](const Command* left, const Command* right) { return left->serial < right->serial; });
+  for (uint64_t beat = first_beat; beat <= last_beat; ++beat) oldest->setup_beats.insert(beat);
+}
+
+void Testbench::access_directive(const Line& line) {
+  if (!line.has("seen")) throw ParseError(line.where() + ": attr seen=CLASS,CLASS,...");
+  std::stringstream list(line.text("seen"));
+  std::string name;
+  while (std::getline(list, name, ',')) {
+    unsigned index;
+    if (!parse_access_class(name, index)) throw ParseError(line.where() + ": unknown access class " + name);
+    access_required_.insert(index);
+  }
+}
+
+void Testbench::access_report() {
+  std::string counts;
+  for (unsigned index = 0; index < kAccessClasses; ++index) {
+    counts += std::string(index ? ", " : "") + access_class_name(index) + " " + std::to_string(access_bursts_[index]);
+  }
+  note("access attributes checked: " + counts + " (URGENT counts bursts that only the urgent QoS explains), " +
+       std::to_string(access_either_) + " bursts that either QoS explains, " +
+       std::to_string(access_registers_.writes()) + " ATTR register writes");
+  if (access_mismatches_ > 10) fail(std::to_string(access_mismatches_) + " bursts with wrong access attributes in all");
+  for (unsigned index : access_required_) {
+    if (access_bursts_[index] == 0) fail(std::string("no burst of access class ") + access_class_name(index) + " was seen");
   }
 }
 

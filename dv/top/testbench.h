@@ -12,6 +12,7 @@
 #include <unordered_map>
 #include <vector>
 
+#include "access_attributes.h"
 #include "axi_pins.h"
 #include "command_file.h"
 #include "lite_driver.h"
@@ -79,6 +80,7 @@ class Testbench {
     int hint_value = -1;
     bool output_written = false;
     unsigned parent_reads = 0;
+    std::set<uint64_t> setup_beats;
   };
 
   struct Ring {
@@ -236,6 +238,14 @@ class Testbench {
   void tally_save_data(const WriteEvent& event);
   void check_spill_burst(unsigned tenant, const WriteEvent& event);
 
+  // AxPROT, AxCACHE and AxQOS of every burst against its class
+  enum AttributeMatch { kMatchNone, kMatchNormal, kMatchUrgent };
+  AttributeMatch check_attributes(const std::string& where, const AccessAttributes& seen, unsigned kind, bool normal,
+                                  bool urgent);
+  void operand_read_attributes(const ReadEvent& event, uint64_t bytes, const std::string& where);
+  void access_directive(const Line& line);
+  void access_report();
+
   void fail(const std::string& text);
   void note(const std::string& text);
 
@@ -308,6 +318,11 @@ class Testbench {
   SchedState sched_;
   TallyState tally_;
   std::array<SpillTrack, kTenants> spill_track_{};
+  AttributeRegisters access_registers_;
+  std::array<uint64_t, kAccessClasses> access_bursts_{};
+  uint64_t access_either_ = 0;
+  uint64_t access_mismatches_ = 0;
+  std::set<unsigned> access_required_;
   bool latency_poll_pending_ = false;
   bool latency_job_over_ = false;
 };
