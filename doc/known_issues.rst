@@ -101,6 +101,12 @@ Failing cases
   the alternating order nor a larger quantum was built and measured. The run stops at the missed
   target, so this case's drain, its last bit-for-bit comparisons, its golden scores and its
   final check were not run.
+* ``attr_cache_msb``: a write of an ATTR register whose CACHE field has bit 7 set (``0x1F5`` to
+  ``ATTR_OPERAND``) is answered SLVERR and changes nothing, although the Registers document gives
+  CACHE as bits 7:4. CACHE values 8 to 15 (write-back, allocate) therefore cannot be set. The
+  write masks of the five class registers in ``sw/yr_regs.h`` are ``0xF77`` where the field
+  layout gives ``0xFF7``. The case stops at that write, so its serving step under those values
+  was not run. The other attribute cases keep CACHE below 8.
 
 Failing cases of spill and fill
 -------------------------------
@@ -362,6 +368,13 @@ Weaknesses
   walk and release its own draft pages when the walk fails, but that has not been built.
   ``free_walk_tree_abort`` shows this outcome at the ports, with the walk's failure before the
   job's and with both about together, and the reference model follows it.
+* The attribute check tells a table walk read from a cache fill by its length, but the walk of a
+  table of one line reads one beat. A one-beat read of a table slot while a FORK or FREE of its
+  sequence runs is therefore accepted with either QoS. A read of ``par`` or ``q`` counts as
+  setup when its job has not read those beats before, and when two running TREEs share them the
+  read is charged to the older job. In ``wb_isolation`` only one write-back of tenant 3 fails,
+  although every table write of that tenant is refused, because its buffer entry keeps the failed
+  line until a FREE and no later write-back of the tenant is sent.
 
 Verification not done yet
 -------------------------

@@ -58,6 +58,11 @@ document, and every TREE output is scored against float64 golden values computed
    * - ``dv/scripts/spill_par_cases.py``
      - Writes the command files of parent arrays changed after setup (``spill_par_*.cmd``) and of
        failed fills (``spill_fill_errors``)
+   * - ``dv/top/access_attributes.h``
+     - The ATTR registers as written on the register port, for the attribute check
+   * - ``dv/scripts/attr_cases.py``
+     - Writes the command files of the access attribute cases (``attr_classes``,
+       ``attr_changes``)
    * - ``dv/tests/cases/*.cmd``, ``dv/tests/known_issues.txt``
      - Command files and the known-issues list
    * - ``dv/tests/long_cases.txt``
@@ -237,6 +242,10 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
      - Register access by the names of ``sw/yr_regs.h``. ``expect=model`` on ``USED`` compares
        with the model. ``prot`` gives AxPROT in place of the driver's choice (1 for the register
        blocks, 0 for the doorbell pages).
+   * - ``attr seen=CLASS,CLASS,...``
+     - At the end of the case, every listed class (``OPERAND``, ``TABLE``, ``SAVE``, ``RING``,
+       ``CPL`` or ``URGENT``) must have been seen on at least one burst. ``URGENT`` counts the
+       bursts that only the QoS of ``ATTR_URGENT`` explains.
    * - ``cq hold ten=T``, ``cq release ten=T``
      - Software stops and resumes consuming tenant T's completions. The harness still sees the
        entries arrive.
@@ -425,6 +434,9 @@ Checks
    * - A read of a save area covers only beats that the tenant's current job wrote there and
        whose write response has arrived
      - Every AR handshake on a save area
+   * - PROT, CACHE and QOS of the burst's access class (see Access attributes below), held
+       while the address valid waits
+     - Every AR handshake and every write response
 
 Accuracy
 ~~~~~~~~
@@ -503,6 +515,65 @@ rows in ascending order up to ``512 R`` bytes, before the next spill of the same
 root, is visible to every row on the job's first page, so every statistics record written must
 have its flag byte at 1, a finite m, a positive finite l and zero bytes 9 to 15, and the record
 after an odd last row must be zero.
+
+Access attributes
+~~~~~~~~~~~~~~~~~
+
+The memory model records AxPROT, AxCACHE and AxQOS of every burst, together with the edge at
+which its address valid rose. The harness then sorts the burst into an access class by its
+address, with the windows that the address checks use, and compares the attributes with the
+class register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 56 14 30
+
+   * - Burst
+     - Class
+     - QoS from
+   * - Read of a submission ring
+     - RING
+     - ``ATTR_RING``
+   * - Write of a completion ring or an MSI address
+     - CPL
+     - ``ATTR_CPL``
+   * - Read or write of a tenant's save area
+     - SAVE
+     - ``ATTR_SAVE``
+   * - Write of a table slot, or a one-beat read of one (cache fill)
+     - TABLE
+     - ``ATTR_TABLE``
+   * - Read of a table slot longer than one beat (FORK or FREE walk)
+     - TABLE
+     - ``ATTR_URGENT``
+   * - One-beat read of a table slot while a FORK or FREE of its sequence runs (fill or walk)
+     - TABLE
+     - Either
+   * - Read of ``par`` or ``q`` beats that the running TREE has not read before (setup)
+     - OPERAND
+     - ``ATTR_URGENT``
+   * - Read of ``par`` or ``q`` beats that the running TREE has read before (fill)
+     - OPERAND
+     - ``ATTR_OPERAND``
+   * - Any other read or write of a pool page or of a running command's operands
+     - OPERAND
+     - ``ATTR_OPERAND``
+
+The harness follows every write to the ATTR registers on the register port. A burst must carry
+the PROT and CACHE fields of one value that its class register may hold at the edge its valid
+rose, and the QOS field of that value or of ``ATTR_URGENT`` as the table gives. A written value
+may appear from the write's AW handshake on, and the old one until its B response, both edges
+included. A write answered SLVERR changes nothing. After every reset the harness reads the six
+reset values back.
+
+A burst that fits two rows of the table is accepted with either QoS and counted apart in the
+summary. This happens when the ``par`` or ``q`` ranges of two running TREEs overlap, when one
+burst holds beats read before and beats not read, and for a one-beat table read during a walk. A
+walk streams the table in bursts of up to 64 beats, but the walk of a table of one line reads a
+single beat, which looks like a fill. A setup read is charged to the oldest running TREE that
+has not read those beats, because a tenant sets up one job at a time. A burst outside every class
+fails the case through the address checks. The first ten mismatches are printed in full, and the
+case ends with their total. The last line of every case gives the bursts of each class.
 
 Test plan
 ---------
@@ -600,6 +671,20 @@ Test plan
    * - ``table_fault``
      - A failed write-back: FAULT_SEQ, AXI_ERROR for later commands, FREE of the faulted
        sequence with every page count checked, and the slot and number used again
+   * - ``wb_isolation``
+     - Every table write of tenant 3 fails and tenant 3 never frees, while tenants 0, 1, 2 and 4
+       append, fork, run trees, accept and free on sequences of the same cache set. Every
+       command of theirs must complete OK, their ``FAULT_SEQ`` stays 0, and ``USED`` and the page
+       counts of all five tenants check out at the end
+   * - ``attr_classes``
+     - Distinct values in every ATTR register, then FORK, five TREEs on four contexts (so a
+       spill and a fill), ACCEPT and FREE. Every class and the urgent QoS must be seen
+   * - ``attr_changes``
+     - 33 ATTR writes at random times during two rounds of serving steps of five tenants, three
+       writes with reserved bits refused with SLVERR, then FREE walks under the values that stood
+   * - ``attr_cache_msb``
+     - CACHE values with bit 7 set in the five class registers, read back, then a serving step
+       under them (fails, see Known issues)
    * - ``random_mix``
      - 300 random commands of four tenants with moderate latency and backpressure
    * - ``random_stress``
