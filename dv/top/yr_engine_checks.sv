@@ -10,6 +10,9 @@ module yr_engine_checks (
   input logic [  7:0] m_axi_awlen_o,
   input logic [  2:0] m_axi_awsize_o,
   input logic [  1:0] m_axi_awburst_o,
+  input logic [  2:0] m_axi_awprot_o,
+  input logic [  3:0] m_axi_awcache_o,
+  input logic [  3:0] m_axi_awqos_o,
   input logic         m_axi_wvalid_o,
   input logic         m_axi_wready_i,
   input logic [255:0] m_axi_wdata_o,
@@ -26,6 +29,9 @@ module yr_engine_checks (
   input logic [  7:0] m_axi_arlen_o,
   input logic [  2:0] m_axi_arsize_o,
   input logic [  1:0] m_axi_arburst_o,
+  input logic [  2:0] m_axi_arprot_o,
+  input logic [  3:0] m_axi_arcache_o,
+  input logic [  3:0] m_axi_arqos_o,
   input logic         m_axi_rvalid_i,
   input logic         m_axi_rready_o,
   input logic [  3:0] m_axi_rid_i,
@@ -89,7 +95,8 @@ module yr_engine_checks (
   // Manager channels hold valid and payload until ready
   aw_stable: assert property (@(posedge clk_i) disable iff (!running)
     m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o &&
-      $stable({m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o, m_axi_awburst_o}))
+      $stable({m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o, m_axi_awburst_o,
+               m_axi_awprot_o, m_axi_awcache_o, m_axi_awqos_o}))
     else $error("AW valid or payload changed before ready");
 
   w_stable: assert property (@(posedge clk_i) disable iff (!running)
@@ -99,7 +106,8 @@ module yr_engine_checks (
 
   ar_stable: assert property (@(posedge clk_i) disable iff (!running)
     m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o &&
-      $stable({m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_arsize_o, m_axi_arburst_o}))
+      $stable({m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_arsize_o, m_axi_arburst_o,
+               m_axi_arprot_o, m_axi_arcache_o, m_axi_arqos_o}))
     else $error("AR valid or payload changed before ready");
 
   // Memory responses are never back-pressured
@@ -172,6 +180,9 @@ bind yr_engine yr_engine_checks u_engine_checks (
   .m_axi_awlen_o(m_axi_awlen_o),
   .m_axi_awsize_o(m_axi_awsize_o),
   .m_axi_awburst_o(m_axi_awburst_o),
+  .m_axi_awprot_o(m_axi_awprot_o),
+  .m_axi_awcache_o(m_axi_awcache_o),
+  .m_axi_awqos_o(m_axi_awqos_o),
   .m_axi_wvalid_o(m_axi_wvalid_o),
   .m_axi_wready_i(m_axi_wready_i),
   .m_axi_wdata_o(m_axi_wdata_o),
@@ -188,6 +199,9 @@ bind yr_engine yr_engine_checks u_engine_checks (
   .m_axi_arlen_o(m_axi_arlen_o),
   .m_axi_arsize_o(m_axi_arsize_o),
   .m_axi_arburst_o(m_axi_arburst_o),
+  .m_axi_arprot_o(m_axi_arprot_o),
+  .m_axi_arcache_o(m_axi_arcache_o),
+  .m_axi_arqos_o(m_axi_arqos_o),
   .m_axi_rvalid_i(m_axi_rvalid_i),
   .m_axi_rready_o(m_axi_rready_o),
   .m_axi_rid_i(m_axi_rid_i),
