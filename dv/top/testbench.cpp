@@ -993,6 +993,13 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
     uncertainty.fault_maybe = true;
     restore_fault = true;
   }
+
+  // Allow AXI_ERROR while the tenant holds a failed table line, since its writes that meet its
+  // stuck lines are refused
+  for (unsigned other = 0; other < kSequences; ++other) {
+    const ModelSequence& sequence = model_.sequence(static_cast<uint16_t>(other));
+    if (sequence.live && sequence.table_fault && sequence.owner == command->tenant) uncertainty.fault_maybe = true;
+  }
   Verdict verdict = model_.evaluate(command->tenant, descriptor, command->operands, uncertainty);
   if (restore_fault) model_.sequence(seq).table_fault = true;
   Status status = static_cast<Status>(entry.status);
