@@ -376,7 +376,9 @@ must complete with AXI_ERROR, unless it failed its reservation first (it then ma
 A failed read of a TREE's parent array or query rows gives AXI_ERROR before the tree check and
 the reservation. A failed write of a table slot that a running FORK names and no live sequence
 holds is the FORK's child table and is charged to it. Failed transfers on rings, MSI writes and
-table write-backs follow the table of failed transfers.
+table write-backs follow the table of failed transfers. A command of a tenant that has a live
+sequence with a table fault may also complete with AXI_ERROR, because its table writes that meet
+the tenant's stuck lines are refused.
 
 Checks
 ------
