@@ -300,6 +300,13 @@ Weaknesses
   walk and release its own draft pages when the walk fails, but that has not been built.
   ``free_walk_tree_abort`` shows this outcome at the ports, with the walk's failure before the
   job's and with both about together, and the reference model follows it.
+* The attribute check tells a table walk read from a cache fill by its length, but the walk of a
+  table of one line reads one beat. A one-beat read of a table slot while a FORK or FREE of its
+  sequence runs is therefore accepted with either QoS. A read of ``par`` or ``q`` counts as
+  setup when its job has not read those beats before, and when two running TREEs share them the
+  read is charged to the older job. In ``wb_isolation`` only one write-back of tenant 3 fails,
+  although every table write of that tenant is refused, because its buffer entry keeps the failed
+  line until a FREE and no later write-back of the tenant is sent.
 
 Verification not done yet
 -------------------------
