@@ -164,11 +164,11 @@
 #define YR_FILL_COUNT_MASK         0xFFFFFFFFu
 #define YR_DBG_PAGE_MASK           0x0000FFFFu
 #define YR_DBG_PAGE_INFO_MASK      0x80000FFFu
-#define YR_ATTR_OPERAND_MASK       0x00000F77u
-#define YR_ATTR_TABLE_MASK         0x00000F77u
-#define YR_ATTR_SAVE_MASK          0x00000F77u
-#define YR_ATTR_RING_MASK          0x00000F77u
-#define YR_ATTR_CPL_MASK           0x00000F77u
+#define YR_ATTR_OPERAND_MASK       0x00000FF7u
+#define YR_ATTR_TABLE_MASK         0x00000FF7u
+#define YR_ATTR_SAVE_MASK          0x00000FF7u
+#define YR_ATTR_RING_MASK          0x00000FF7u
+#define YR_ATTR_CPL_MASK           0x00000FF7u
 #define YR_ATTR_URGENT_MASK        0x00000F00u
 
 #define YR_SQ_BASE_LO_MASK         0xFFFFFFC0u

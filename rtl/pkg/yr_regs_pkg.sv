@@ -114,7 +114,7 @@ package yr_regs_pkg;
   localparam int unsigned ATTR_PROT_LSB = 0;
   localparam int unsigned ATTR_CACHE_LSB = 4;
   localparam int unsigned ATTR_QOS_LSB = 8;
-  localparam word_t ATTR_MASK = 32'h0000_0f77;
+  localparam word_t ATTR_MASK = 32'h0000_0ff7;
   localparam word_t ATTR_URGENT_MASK = 32'h0000_0f00;
   localparam word_t ATTR_OPERAND_RESET = 32'h0000_0032;
   localparam word_t ATTR_ENGINE_RESET = 32'h0000_0033;

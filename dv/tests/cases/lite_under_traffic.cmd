@@ -46,7 +46,7 @@ port counters
 # Unmapped addresses read 0 with SLVERR, and writes there are refused
 port read addr=0x0001C expect=0 resp=slverr
 port read addr=0x0002C expect=0 resp=slverr
-port read addr=0x00038 expect=0 resp=slverr
+port read addr=0x0003C expect=0 resp=slverr
 port read addr=0x00058 expect=0 resp=slverr
 port read addr=0x00068 expect=0 resp=slverr
 port read addr=0x00FFC expect=0 resp=slverr
