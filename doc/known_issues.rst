@@ -363,6 +363,14 @@ Weaknesses
   same attributes, tenant operands and the engine's own block tables and save areas alike, and a
   memory firewall cannot tell them apart. This follows from the port list and was not probed.
 
+Planted faults
+--------------
+
+* M64 survives the walk engine testbench and is listed in ``dv/mutants/known_survivors.txt``. It
+  sets the lane hold flag in idle cycles instead of clearing it, which only delays by one cycle
+  the completion of a FORK or FREE of a sequence of length 0. It is neither killed, proved
+  equivalent nor waived, and the Mutation testing document gives the reasons.
+
 Verification not done yet
 -------------------------
 

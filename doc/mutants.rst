@@ -542,6 +542,42 @@ the testbench's check of a fill's mask rows against the tree read at setup.
      - condition
      - ``test-sched``
      - killed (mask row of a fill that differs from the tree read at setup)
+   * - M59
+     - ``yr_fork_cow``
+     - control
+     - constant
+     - ``test-fork_cow``
+     - killed (page count decremented below zero)
+   * - M60
+     - ``yr_fork_cow``
+     - data
+     - equal
+     - ``test-fork_cow``
+     - killed (walk probe while ``walk_active_o`` is low), survived before that check
+   * - M61
+     - ``yr_fork_cow``
+     - data
+     - equal
+     - ``test-fork_cow``
+     - killed (FREE of a READING sequence completed before its job)
+   * - M62
+     - ``yr_fork_cow``
+     - control
+     - logic
+     - ``test-fork_cow``
+     - killed (progress watchdog)
+   * - M63
+     - ``yr_fork_cow``
+     - data
+     - invert
+     - ``test-fork_cow``
+     - killed (progress watchdog)
+   * - M64
+     - ``yr_fork_cow``
+     - control
+     - constant
+     - ``test-fork_cow``
+     - survives, a known survivor
 
 Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25 and M28 were drawn with the top-level suite
 as their test. The front end, walk engine and completion unit testbenches now kill all of them
@@ -564,6 +600,19 @@ M57 survived the top-level cases, because it drops an owner read only when the c
 the KV fetch unit in the cycle the read is first offered, which no top-level case produced. The KV
 fetch testbench refuses owner reads for stretches of up to 120 cycles and checks that every
 request stays offered, unchanged, until it is taken.
+
+M60 survived its first run, because the walk engine testbench did not look at ``walk_active_o``.
+The write-back buffer keeps the lines of the walked sequence only while that output is high, and
+a walk holds the memory copy of each line from its read until the probe answer. The testbench now
+requires ``walk_active_o`` high, naming the probed sequence, whenever a walk probe is offered or
+answered, and that check kills M60.
+
+M64 sets the lane hold flag in every idle cycle instead of clearing it. The flag is rewritten in
+the first cycle of every command, and until then it can only keep the count updates from being
+reported finished. That matters only for a FORK or FREE of a sequence of length 0, which the
+mutant completes one cycle later. No check at the ports can tell this from a correct design, and
+the two designs are not equal cycle by cycle, so a proof of equivalence cannot hold either. M64 is
+listed in ``dv/mutants/known_survivors.txt`` until a test or a bounded proof answers it.
 
 M25 and M45 are waived, with the reasons in ``dv/mutants/waivers.txt``. M25 loads the decoded
 command in every cycle. Since the ring front end takes ``TABLE_BASE`` and ``TABLE_SLOTS`` with the
@@ -591,3 +640,16 @@ units had been merged, from the KV write unit, the block-table cache, the schedu
 fetch unit (``yr_kv_fetch.sv``, since the read path already had rows). Each draw was committed
 before any of its rows ran. The rows of the KV fetch unit first had the top-level suite as their
 test, because no unit testbench compiled that file then.
+
+Rows M59 to M61 were drawn with ``draw.sh 3 rtl/core/yr_fork_cow.sv`` after the walk engine began
+to hold offered count requests across an overflow. None of them landed on that logic, so rows
+M62 to M64 were written by hand on the lines of the lane hold, with the faults that ``fault.pl``
+gives for the ``logic``, ``invert`` and ``constant`` operators, and committed with the drawn rows
+before any of them ran. ``JOBS=1 bash dv/mutants/run.sh M59 M60 M61 M62 M63 M64`` killed M59, M61,
+M62 and M63 within a few seconds each. ``JOBS=1 bash dv/mutants/run.sh M60 M64``, run after the
+``walk_active_o`` check was added, killed M60 and left M64.
+
+The victim, hold and takeover logic of the scheduler gets its rows once it is merged. From the
+merged tree, you draw them with ``bash dv/mutants/draw.sh 3 rtl/core/yr_sched_ctx.sv
+rtl/core/yr_sched_issue.sv``, commit the table, and then run the new rows with ``bash
+dv/mutants/run.sh`` and their ids.

@@ -259,6 +259,17 @@ module tb_fork_cow;
     $error("fork_cow: probe dropped or changed before it was taken");
     errors++;
   end
+  // The write-back buffer keeps the walked sequence's lines only while walk_active is high, and
+  // a walk holds each line's memory copy from its read until the probe answer, so the flag must
+  // be high whenever a walk probe is offered or answered.
+  a_walk_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (probe_valid && !probe.invalidate) |-> (walk_active && walk_seq == probe.seq))
+  else begin
+    $error("fork_cow: walk probe while walk_active is low or names another sequence");
+    errors++;
+  end
+
   // Count withdrawn lane requests and judge them at the end
   for (genvar l = 0; l < NUM_COUNT_LANES; l++) begin : g_lane_check
     a_lane_held :
@@ -823,6 +834,10 @@ module tb_fork_cow;
             errors++;
           end
           active[i].invalidated++;
+        end else if (!walk_active || walk_seq != probe_at.seq) begin
+          $error("fork_cow: walk probe of seq %0d answered while walk_active is low or names another sequence",
+                 probe_at.seq);
+          errors++;
         end else if (seqs[probe_at.seq].cached[probe_at.line]) begin
           rsp.hit = 1'b1;
           rsp.data = true_line(probe_at.seq, probe_at.line);
