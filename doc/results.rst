@@ -138,6 +138,11 @@ one of the walk's own tags and a second memory latency. All three passed ``fork_
 FORK figures are cycles at the ports of case ``fork_latency_500`` (target at most 1,500). The
 read-beat share is that of ``target_read_beats``, in which no walk runs.
 
+``fork_latency_quiet`` measures the first two of these FORKs with no other tenant, and it fails
+above 1,500 cycles. One run of the case alone on the current design, with the harness of
+``make test-top`` built without coverage, measured 1,356 cycles alone and 1,363 after the chain,
+and passed after 830,132 cycles. ``make perf`` and ``make test-top`` run it as well.
+
 Unit figures
 ------------
 
