@@ -10,12 +10,19 @@ RTL_F := rtl/yr_engine.f
 LINT_TOPS ?= yr_engine
 VERILATOR ?= verilator
 SLANG ?= slang
+# Build the slow code of each model at -O0, since the coverage points make it slow to compile
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique -Irtl/include -O2 -CFLAGS -O1 -j 4
+  --x-initial unique --x-assign unique -Irtl/include -O2 \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j 4
+
+# Count lines, branches and cover points in every Verilator run of make test
+COVERAGE ?= 1
+export COVERAGE
+VERILATOR_COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 
 include $(wildcard dv/unit/*/unit.mk)
 
-.PHONY: all lint elab test test-units test-top mutants perf model clean
+.PHONY: all lint elab test test-units test-top mutants coverage perf model clean
 
 all: lint elab test
 
@@ -60,12 +67,14 @@ test-$(1)-sim:
 test-$(1)-vl:
 	@echo "unit $(1): verilator build"
 	@mkdir -p $(BUILD)/unit/$(1)
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f dv/unit/$(1)/tb.f $$($(1)_C) --top-module tb_$(1) \
+	@rm -f $(BUILD)/unit/$(1)/coverage_*.dat
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VERILATOR_COVERAGE_FLAGS) -f dv/unit/$(1)/tb.f $$($(1)_C) --top-module tb_$(1) \
 	  -Mdir $(BUILD)/unit/$(1)/vl -o Vtb > $(BUILD)/unit/$(1)/vl_build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/$(1)/vl_build.log; echo "unit $(1): FAIL"; exit 1; }
 	@for s in $$($(1)_SEEDS); do \
 	  echo "unit $(1): verilator, seed $$$$s"; \
 	  $(BUILD)/unit/$(1)/vl/Vtb +verilator+rand+reset+2 +verilator+seed+$$$$s +seed=$$$$s \
+	    +verilator+coverage+file+$(BUILD)/unit/$(1)/coverage_$$$$s.dat \
 	    > $(BUILD)/unit/$(1)/vl_$$$$s.log 2>&1 || { tail -40 $(BUILD)/unit/$(1)/vl_$$$$s.log; echo "unit $(1): FAIL"; exit 1; }; \
 	done
 	@echo "unit $(1): PASS"
@@ -85,9 +94,18 @@ mutants:
 # the proofs of equivalence set the run time
 test: test-top mutants test-units
 
+# Merge the coverage files that make test wrote and judge the figures; every case and seed must
+# have written one
+COVERAGE_FILES = $(patsubst dv/tests/cases/%.cmd,$(BUILD)/dv/top/run/%/coverage.dat,$(wildcard dv/tests/cases/*.cmd)) \
+  $(foreach u,$(UNITS),$(foreach s,$($(u)_SEEDS),$(BUILD)/unit/$(u)/coverage_$(s).dat))
+
+coverage:
+	@python3 dv/scripts/coverage_report.py --out $(BUILD)/coverage \
+	  --exclusions dv/tests/coverage_exclusions.txt $(COVERAGE_FILES)
+
 # Measured targets: read-beat share, FORK of 32,768 tokens, fairness of 16 tenants and start latency
 PERF_CASES := target_read_beats read_share_fixed_500 read_share_spread_bursts \
-  read_share_spread_beats fork_timing fork_latency_500 sched_fairness sched_start_latency
+  read_share_spread_beats fork_timing fork_latency_500 fork_latency_quiet sched_fairness sched_start_latency
 
 perf:
 	@bash dv/scripts/run_top.sh $(foreach c,$(PERF_CASES),dv/tests/cases/$(c).cmd); status=$$?; \

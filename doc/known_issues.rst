@@ -332,6 +332,26 @@ Run time of the checks
   before it had finished, so it was dropped without a measure of its simulation speed.
   Verilator's own default (``-Os`` for the fast code and ``-O0`` for the slow code) was not
   tried.
+* Coverage is now counted in every Verilator run of ``make test``, and it makes the top-level
+  model about 3.5 times slower. ``serving_step`` took 57.5 s of processor time on the model
+  with coverage against 16.4 s without, and ``spill_mix_quantum`` 75.0 s against 20.0 s, each
+  run once on a machine shared with other users. Applied to the 10,000 seconds of simulation of
+  the last CI run, that is about 35,000 seconds, so ``bash .ci/run`` would take more than an
+  hour on eight cores. It has not been run with coverage, and that figure is an estimate. How
+  the cost splits between the line points and the cover points was not measured.
+* The coverage points also made the slow code of each model (its construction and the
+  registration of the points) very slow to compile at ``-O1``. The engine build with coverage
+  had not finished after 53 minutes on three make jobs, one slow-code file alone having taken
+  28 minutes of processor time, and the datapath testbench build was killed when the machine ran
+  out of memory after 2,294 s of processor time. The slow code is now compiled at ``-O0`` and
+  the fast code still at ``-O1``. With coverage, the engine then built in 796 s on one make job
+  (495 s of processor time) and the datapath testbench in 521 s (422 s). Without coverage the
+  same engine build took 360 s (335 s), against 829 s of processor time for the build at
+  ``-O1`` throughout measured earlier. Building only the fast code at ``-O2``, and leaving the
+  macro models out of the instrumented code, were not tried.
+* ``fork_latency_quiet`` builds its 32,768-token table at a latency of 1 to 4 cycles instead of
+  20 to 60, so that it adds less than ``fork_latency_500`` to the run. Its run time has not been
+  measured.
 
 Weaknesses
 ----------

@@ -39,6 +39,10 @@ document, and every TREE output is scored against float64 golden values computed
        save-area traffic
    * - ``dv/top/yr_engine_checks.sv``
      - Concurrent handshake assertions, bound into ``yr_engine``
+   * - ``dv/top/cover/*.sv``
+     - Cover points, each module bound into the unit it watches
+   * - ``dv/scripts/coverage_report.py``, ``dv/tests/coverage_exclusions.txt``
+     - Merge and report of the coverage files, and the exclusions with their reasons
    * - ``dv/top/main.cpp``
      - Simulator entry point
    * - ``dv/top/memory_selftest.cpp``, ``dv/top/ref_main.cpp``
@@ -559,6 +563,10 @@ Test plan
      - FORK of a 32,768-token sequence at 500 cycles of memory latency and 10% R stalls, measured
        at the ports against 1,500 cycles three times: alone, beside TREE jobs and APPENDs of
        three other tenants, and after a chain of FORK and FREE through 16 sequence numbers
+   * - ``fork_latency_quiet``
+     - The same FORK measured against 1,500 cycles with no other tenant: alone, and after the
+       same chain. It guards the figures that ``fork_latency_500`` measures before its failing
+       FORK beside the other tenants
    * - ``undo_refill_error``
      - An APPEND that fails late, after TREE jobs of seven other tenants have evicted the first
        line of its table, with every read of that table failing, so that an undo through the
@@ -1195,3 +1203,114 @@ whether the engine finalized or spilled it. A job that fails while spilled (a dr
 that fails before the job is filled again) is not arranged by any case, because the scratch pages
 are chosen by the engine. The free-list choice (block ``i`` from list ``(i + offset) mod 16``) is
 not visible at the ports.
+
+Coverage
+--------
+
+Every Verilator run of ``make test`` counts line and branch coverage and the cover points below.
+The unit testbenches and the top-level harness are built with ``--coverage-line`` and
+``--coverage-user``, and each run writes its own file (``build/unit/<unit>/coverage_<seed>.dat``
+and ``build/dv/top/run/<case>/coverage.dat``), also when the run fails. ``make coverage`` runs no
+simulation. It merges those files with ``verilator_coverage`` and prints the figures, so CI runs
+the suite once. It fails when a file of any case or seed is missing, when lines or branches are
+below 90%, or when a cover point is missed without a reason in
+``dv/tests/coverage_exclusions.txt``. The full report, with the points not hit, is placed in
+``build/coverage/report.txt``.
+
+.. code-block:: sh
+
+   make test       # writes the coverage files
+   make coverage   # merges them and judges the figures
+
+Set ``COVERAGE=0`` to build without coverage, as the planted-fault runs do. Coverage is counted
+in Verilator only, because the simulator counts none.
+
+The figures count Verilator's coverage points in the shipped RTL, every file under ``rtl/`` except
+the macro models in ``rtl/macros``, which do not ship. A line point is a block of statements that
+run together, and a branch point is one arm of an ``if``, a ``case`` item or a ``?:``. A point of
+a module with several instances counts as hit when any instance hit it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Target
+     - Measured
+     - Make target
+   * - Lines
+     - at least 90%
+     - not yet measured on the whole suite
+     - ``make coverage``
+   * - Branches
+     - at least 90%
+     - not yet measured on the whole suite
+     - ``make coverage``
+
+Exclusions
+~~~~~~~~~~
+
+The exclusions and the missed cover points are listed with their reasons in
+``dv/tests/coverage_exclusions.txt``:
+
+.. literalinclude:: ../dv/tests/coverage_exclusions.txt
+   :language: text
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are written as ``cover property`` statements in ``dv/top/cover``. Each file
+holds a small module that is bound into the unit it watches, so the design is not changed. The
+names below are the cover labels that the report prints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover points
+     - Event
+   * - ``c_<opcode>_<status>``
+     - A completion of each opcode with each status that the Checks at decode section of the
+       Interface specification allows, as the completion unit takes it (29 points)
+   * - ``c_read_error_<client>``
+     - A read word with an error response delivered to each of the six read clients
+   * - ``c_write_error_<client>``
+     - A failed write response to each of the six write clients
+   * - ``c_count_255``, ``c_count_overflow``
+     - A page count raised to 255, and an increment refused at 255
+   * - ``c_reserve_grant``, ``c_limit_refused``, ``c_pool_empty``, ``c_pool_held_for_reserves``
+     - A reservation within the tenant's ``RESERVE``, a refusal at ``LIMIT``, and POOL_EMPTY, also
+       while free pages are held for other tenants' reserves
+   * - ``c_completion_ring_full``
+     - A command held at the head of its ring because its completion ring is full
+   * - ``c_write_back_full``, ``c_write_back_all_failed``
+     - No free entry in the write-back buffer, and every entry holding a failed line
+   * - ``c_cow_append``, ``c_cow_tree``, ``c_cow_accept``
+     - A copy-on-write of a shared page by APPEND, by a TREE's draft rows and by ACCEPT
+   * - ``c_jump``, ``c_jump_resume``, ``c_second_job_no_jump``
+     - A newly backlogged tenant served ahead of its turn, the visit it interrupted resumed, and a
+       tenant's second job in one round that gets no jump
+   * - ``c_hold``
+     - A visit that stops issuing because the hold limits it to three pages in flight
+   * - ``c_deficit_carried``
+     - A tenant's new job that starts with the deficit left by its last job
+   * - ``c_weight_zero_refused``
+     - A ``WEIGHT`` write of 0 refused
+   * - ``c_victim_served``, ``c_victim_unserved``, ``c_victim_no_page``
+     - A spill of a victim whose visit has ended, of one whose visit has not, and of a job that
+       has issued no page
+   * - ``c_takeover_at_start``, ``c_takeover_in_spill``
+     - A new job that takes over a context in the cycle its spill starts, and while it runs
+   * - ``c_fill_ahead``, ``c_finalize_not_spill``
+     - A fill started while another visit streams, and a job waiting for a context while a
+       resident job that has issued its last page is finalized instead of spilled
+   * - ``c_free_while_spilled``, ``c_fail_while_spilled``
+     - FREE of the sequence of a spilled job, and a job that fails while spilled
+   * - ``c_spill_write_error``, ``c_fill_read_error``
+     - An error response on a spill write, and a fill that ends with AXI_ERROR
+   * - ``c_reset_in_spill``, ``c_reset_in_fill``
+     - A reset while a spill or a fill runs
+
+The scheduler's cover points (``c_jump`` to ``c_deficit_carried`` and ``c_victim_served`` to
+``c_reset_in_fill``) read signals inside ``yr_sched``, ``yr_sched_issue`` and ``yr_sched_ctx``.
+When those units change, a renamed signal stops the build of the harness, and the bindings in
+``dv/top/cover`` must then be pointed at the new names.

@@ -31,8 +31,9 @@ copy_tree() {
 run_test() {
   local dir=$1 test=$2 unit=${2#test-}
   if [[ $test == test-top ]]; then
-    # Run a short list of top-level cases, since every row rebuilds the engine
-    timeout -k 10 "$top_limit" bash "$dir/dv/scripts/run_top.sh" $(printf 'dv/tests/cases/%s.cmd ' $top_cases)
+    # Run a short list of top-level cases, since every row rebuilds the engine, and build it
+    # without coverage, which a planted fault does not need
+    COVERAGE=0 timeout -k 10 "$top_limit" bash "$dir/dv/scripts/run_top.sh" $(printf 'dv/tests/cases/%s.cmd ' $top_cases)
   else
     timeout -k 10 "$limit" make -C "$dir" "$test-sim" "${unit}_SEEDS=1"
   fi

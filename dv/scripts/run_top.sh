@@ -7,6 +7,7 @@ BUILD=build/dv/top
 CASES_DIR=dv/tests/cases
 KNOWN=dv/tests/known_issues.txt
 JOBS=${JOBS:-$(nproc)}
+COVERAGE=${COVERAGE:-1}
 CXXFLAGS="-std=c++17 -O2 -Wall -Idv/top -Isw"
 HARNESS_CPP="dv/top/testbench.cpp dv/top/memory.cpp dv/top/lite_driver.cpp dv/top/ref_model.cpp
   dv/top/command_file.cpp dv/top/descriptor.cpp dv/top/operands.cpp dv/top/setup.cpp dv/top/random_case.cpp
@@ -92,10 +93,18 @@ export HARNESS=${HARNESS:-}
 if [ -n "$HARNESS" ]; then
   built=1
 elif [ -f rtl/yr_engine.f ] && [ -f rtl/core/yr_engine.sv ]; then
-  echo "run_top: building the engine with the testbench"
-  if verilator --cc --exe --build -j "$JOBS" --assert -Wno-fatal -Wno-lint -Wno-style \
-       --x-initial unique --x-assign unique -O2 -CFLAGS "-O1 -std=c++17 -I$PWD/dv/top -I$PWD/sw" \
-       -Irtl/include -f rtl/yr_engine.f dv/top/yr_engine_checks.sv --top-module yr_engine \
+  coverage_flags=()
+  if [ "$COVERAGE" = 1 ]; then
+    coverage_flags=(--coverage-line --coverage-user)
+  fi
+  echo "run_top: building the engine with the testbench${coverage_flags[*]:+, with coverage}"
+
+  # Compile the model's slow code, which builds the model and registers the coverage points, at
+  # -O0. At -O1 the coverage points made that code take most of the build.
+  if verilator --cc --exe --build -j "$JOBS" --assert -Wno-fatal -Wno-lint -Wno-style "${coverage_flags[@]}" \
+       --x-initial unique --x-assign unique -O2 -CFLAGS "-std=c++17 -I$PWD/dv/top -I$PWD/sw" \
+       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+       -Irtl/include -f rtl/yr_engine.f dv/top/yr_engine_checks.sv dv/top/cover/*.sv --top-module yr_engine \
        -Mdir "$BUILD/obj" -o Vharness dv/top/main.cpp $HARNESS_CPP > "$BUILD/build.log" 2>&1; then
     built=1
     HARNESS=$BUILD/obj/Vharness
@@ -116,7 +125,7 @@ run_case() {
   seed=$(awk '$1 == "seed" { print $2; exit }' "$file")
   seed=${seed:-1}
   if ! "$HARNESS" +case="$file" +out="$out" +seed="$seed" +verilator+seed+"$seed" \
-       +verilator+rand+reset+2 > "$out/sim.log" 2>&1; then
+       +verilator+rand+reset+2 +verilator+coverage+file+"$out/coverage.dat" > "$out/sim.log" 2>&1; then
     echo "$name FAIL $((SECONDS - start)) $(grep -m1 'FAIL' "$out/sim.log" || tail -1 "$out/sim.log")"
     return
   fi

@@ -131,12 +131,19 @@ int main(int argc, char** argv) {
     return 2;
   }
 
+  // Keep the model alive until its coverage counts are written, since they live inside it
+  int status = 1;
+  VerilatedEngine engine(context.get());
   try {
-    VerilatedEngine engine(context.get());
     yr::Testbench testbench(engine, options);
-    return testbench.run();
+    status = testbench.run();
   } catch (const std::exception& error) {
     std::printf("top: FAIL %s\n", error.what());
-    return 1;
   }
+
+  // Write the coverage counts of a failed run as well
+#if VM_COVERAGE
+  context->coveragep()->write(context->coverageFilename());
+#endif
+  return status;
 }
