@@ -1239,12 +1239,28 @@ a module with several instances counts as hit when any instance hit it.
      - Make target
    * - Lines
      - at least 90%
-     - not yet measured on the whole suite
+     - 98.96% (1,426 of 1,441 points), partial
      - ``make coverage``
    * - Branches
      - at least 90%
-     - not yet measured on the whole suite
+     - 99.18% (1,807 of 1,822 points), partial
      - ``make coverage``
+   * - Cover points
+     - every point hit or listed
+     - 61 of 79 hit, partial
+     - ``make coverage``
+
+These figures are partial. They merge the three seeds of every unit testbench with 16 of the 96
+top-level cases (``serving_step``, ``decode_foreign``, ``decode_malformed``, ``cq_flow_control``,
+``slot_reuse``, ``reserve_dr9``, ``weight_zero``, ``several_tenants``, ``count_overflow``,
+``status_order`` and the six ``axi_errors_*`` cases other than ``axi_errors_free_walk``), which
+were all that finished on a shared machine in the time there was. They were counted with
+``dv/scripts/coverage_report.py`` over the files that existed, which is what ``make coverage``
+runs, because ``make coverage`` itself refuses an incomplete set. Of the 18 cover points missed,
+14 belong to spill and fill and to the scheduler's victims and takeovers, whose cases had not
+finished. The others are ``c_cow_accept``, ``c_free_axi_error``, ``c_write_back_full`` and
+``c_write_back_all_failed``, the last listed with its reason. None has been judged against the
+whole suite yet.
 
 Exclusions
 ~~~~~~~~~~
