@@ -36,6 +36,11 @@ ShareResult evaluate_shares(const ShareSettings& settings, const std::vector<Ser
                                  std::to_string(samples[first].start));
       }
     }
+    // Share of the window's cycles with the array busy, in raw array cycles
+    double busy = 0.0;
+    for (unsigned tenant : settings.tenants) busy += static_cast<double>(samples[last].value[tenant] - samples[first].value[tenant]);
+    result.lowest_busy_share =
+        std::min(result.lowest_busy_share, busy / static_cast<double>(samples[last].start - samples[first].start));
     if (total == 0.0) continue;
 
     // Compare with the weight share
@@ -58,7 +63,15 @@ ShareResult evaluate_shares(const ShareSettings& settings, const std::vector<Ser
       }
     }
   }
-  if (result.windows == 0) result.error = "the readings span no whole window";
+  if (result.windows == 0) {
+    result.error = "the readings span no whole window";
+    return result;
+  }
+
+  // Busy share over the whole measurement
+  double busy = 0.0;
+  for (unsigned tenant : settings.tenants) busy += static_cast<double>(samples.back().value[tenant] - samples.front().value[tenant]);
+  result.busy_share = busy / static_cast<double>(samples.back().start - samples.front().start);
   return result;
 }
 

@@ -42,6 +42,8 @@ struct ShareResult {
   double worst_share = 0.0;
   double worst_weight_share = 0.0;
   std::vector<std::string> starved;
+  double busy_share = 0.0;
+  double lowest_busy_share = 1.0;
   std::array<double, kTenants> low_share{};
   std::array<double, kTenants> high_share{};
   std::string error;
@@ -49,6 +51,22 @@ struct ShareResult {
 
 // Shares of array-busy cycles over every window that the samples span
 ShareResult evaluate_shares(const ShareSettings& settings, const std::vector<ServiceSample>& samples);
+
+// One newly backlogged tenant's start, polled through its ARRAY_CYCLES
+struct StartMeasure {
+  unsigned tenant = 0;
+  uint64_t serial = 0;
+  uint64_t max_cycles = 0;
+  uint32_t base = 0;
+  uint64_t start = 0;
+  uint64_t last_poll = 0;
+  uint64_t poll_gap = 0;
+  unsigned polls = 0;
+  bool based = false;
+  bool poll_pending = false;
+  bool job_over = false;
+  bool done = false;
+};
 
 // State of the scheduler measurements, triggers and repeated jobs in the testbench
 struct SchedState {
@@ -64,18 +82,10 @@ struct SchedState {
   std::array<bool, kTenants> seen{};
   std::vector<ServiceSample> samples;
 
-  // Start latency of the next TREE
+  // Start latency of the next TREE, and of every TREE measured so far
   bool latency_next = false;
   uint64_t latency_max = 0;
-  bool latency_active = false;
-  bool latency_done = false;
-  unsigned latency_tenant = 0;
-  uint64_t latency_serial = 0;
-  uint32_t latency_base = 0;
-  uint64_t latency_start = 0;
-  uint64_t latency_last_poll = 0;
-  uint64_t latency_poll_gap = 0;
-  unsigned latency_polls = 0;
+  std::vector<StartMeasure> starts;
 
   // Traffic trigger
   bool trigger_armed = false;

@@ -6,6 +6,11 @@
 
 #include "yr_regs.h"
 
+// Keep the harness building until the register header gains STINT
+#ifndef YR_STINT
+#define YR_STINT 0x038u
+#endif
+
 namespace yr {
 
 namespace {
@@ -43,6 +48,7 @@ const std::map<std::string, uint32_t> kGlobal = {
     {"TABLE_SLOTS", YR_TABLE_SLOTS},
     {"SOFTMAX_SCALE", YR_SOFTMAX_SCALE},
     {"QUANTUM", YR_QUANTUM},
+    {"STINT", YR_STINT},
     {"FAULT_COUNT", YR_FAULT_COUNT},
     {"CMD_COUNT", YR_CMD_COUNT},
     {"ERROR_COUNT", YR_ERROR_COUNT},
@@ -122,7 +128,7 @@ Setup Setup::defaults() {
 
 bool Setup::is_config(const Line& line) {
   return line.keyword == "pool" || line.keyword == "table" || line.keyword == "tenant" ||
-         line.keyword == "scale" || line.keyword == "quantum";
+         line.keyword == "scale" || line.keyword == "quantum" || line.keyword == "stint";
 }
 
 double Setup::scale() const {
@@ -172,6 +178,8 @@ std::vector<RegisterWrite> Setup::program() const {
       {YR_SOFTMAX_SCALE, scale_bits},
       {YR_QUANTUM, quantum},
   };
+  // Leave STINT at its reset value unless the case sets it
+  if (stint_written) writes.push_back({YR_STINT, stint});
   for (unsigned index = 0; index < kTenants; ++index) {
     auto ring = program_tenant(index);
     writes.insert(writes.end(), ring.begin(), ring.end());
@@ -204,6 +212,11 @@ std::vector<RegisterWrite> Setup::apply(const Line& line) {
   if (line.keyword == "quantum") {
     quantum = static_cast<uint32_t>(line.get("value"));
     return {{YR_QUANTUM, quantum}};
+  }
+  if (line.keyword == "stint") {
+    stint = static_cast<uint32_t>(line.get("value"));
+    stint_written = true;
+    return {{YR_STINT, stint}};
   }
 
   // Tenant settings

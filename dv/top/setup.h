@@ -32,6 +32,8 @@ struct Setup {
   ModelConfig model;
   uint32_t scale_bits = 0x3DB504F3u;
   uint32_t quantum = 0x100;
+  bool stint_written = false;
+  uint32_t stint = 1536;
   std::array<TenantSetup, kTenants> tenant{};
 
   static Setup defaults();

@@ -271,7 +271,7 @@ void Testbench::advance() {
 
     const Line& line = lines_[next_line_];
     static const std::set<std::string> passive = {"seed", "pool", "table", "tenant", "scale",
-                                                  "quantum", "mem", "error", "data", "parents",
+                                                  "quantum", "stint", "mem", "error", "data", "parents",
                                                   "lite", "watchdog"};
     if (!configured_ && !passive.count(line.keyword)) {
       // Program the collected configuration from reset before the first action

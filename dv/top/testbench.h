@@ -219,6 +219,7 @@ class Testbench {
   void share_report();
   bool sharing_reads_due() const;
   void latency_step();
+  void latency_poll(size_t index);
   void trigger_wait(const Line& line, bool read);
   void counters_directive(const Line& line);
 
@@ -308,8 +309,6 @@ class Testbench {
   SchedState sched_;
   TallyState tally_;
   std::array<SpillTrack, kTenants> spill_track_{};
-  bool latency_poll_pending_ = false;
-  bool latency_job_over_ = false;
 };
 
 }  // namespace yr

@@ -260,15 +260,17 @@ void Testbench::share_report() {
     note(text);
   }
 
-  char text[400];
+  char text[600];
   std::snprintf(text, sizeof text,
                 "measure: fairness over %u windows of %llu cycles: worst relative deviation %.1f%% (tenant %u, "
                 "share %.4f against %.4f, window from cycle %llu), worst deviation %.2f points, target %.1f%%, "
-                "%zu starved tenant windows",
+                "no-starvation check %s (%zu starved tenant windows), array busy %.1f%% of cycles (lowest window "
+                "%.1f%%)",
                 result.windows, static_cast<unsigned long long>(share.window), 100.0 * result.worst_relative,
                 result.worst_tenant, result.worst_share, result.worst_weight_share,
                 static_cast<unsigned long long>(result.worst_window), result.worst_points, 100.0 * share.target,
-                result.starved.size());
+                result.starved.empty() ? "passed" : "failed", result.starved.size(), 100.0 * result.busy_share,
+                100.0 * result.lowest_busy_share);
   std::printf("top: %s\n", text);
   for (size_t index = 0; index < result.starved.size() && index < 8; ++index) {
     fail("fairness: no array cycle for " + result.starved[index]);
@@ -281,65 +283,75 @@ void Testbench::share_report() {
   }
 }
 
-// Arm the start measurement: read the tenant's ARRAY_CYCLES, then ring its doorbell
+// Arm a start measurement: read the tenant's ARRAY_CYCLES, then ring its doorbell
 void Testbench::sched_before_doorbell(const Command& command) {
   if (!sched_.latency_next || command.descriptor.opcode() != kTree) return;
   sched_.latency_next = false;
-  sched_.latency_active = true;
-  sched_.latency_done = false;
-  sched_.latency_tenant = command.tenant;
-  sched_.latency_serial = command.serial;
-  sched_.latency_start = 0;
-  sched_.latency_polls = 0;
-  sched_.latency_poll_gap = 0;
-  latency_job_over_ = false;
-  latency_poll_pending_ = true;
-  lite_->read(tenant_register(command.tenant, YR_ARRAY_CYCLES), [this](uint32_t data, uint8_t response) {
-    if (response != YR_RESP_OKAY) fail("ARRAY_CYCLES of tenant " + std::to_string(sched_.latency_tenant) + " refused");
-    sched_.latency_base = data;
-    sched_.latency_start = cycle_;
-    sched_.latency_last_poll = cycle_;
-    latency_poll_pending_ = false;
+  size_t index = sched_.starts.size();
+  StartMeasure measure;
+  measure.tenant = command.tenant;
+  measure.serial = command.serial;
+  measure.max_cycles = sched_.latency_max;
+  measure.poll_pending = true;
+  sched_.starts.push_back(measure);
+  lite_->read(tenant_register(command.tenant, YR_ARRAY_CYCLES), [this, index](uint32_t data, uint8_t response) {
+    if (index >= sched_.starts.size()) return;
+    StartMeasure& start = sched_.starts[index];
+    if (response != YR_RESP_OKAY) fail("ARRAY_CYCLES of tenant " + std::to_string(start.tenant) + " refused");
+    start.base = data;
+    start.based = true;
+    start.start = cycle_;
+    start.last_poll = cycle_;
+    start.poll_pending = false;
   });
 }
 
-// Poll the new tenant's ARRAY_CYCLES until it moves
+// Poll each measured tenant's ARRAY_CYCLES until it moves
 void Testbench::latency_step() {
-  if (!sched_.latency_active || sched_.latency_done || latency_poll_pending_) return;
   if (phase() != ResetPhase::kRunning) return;
-  bool job_over = latency_job_over_;
-  latency_poll_pending_ = true;
-  lite_->read(tenant_register(sched_.latency_tenant, YR_ARRAY_CYCLES), [this, job_over](uint32_t data, uint8_t response) {
-    latency_poll_pending_ = false;
-    if (!sched_.latency_active) return;
-    ++sched_.latency_polls;
-    sched_.latency_poll_gap = std::max(sched_.latency_poll_gap, cycle_ - sched_.latency_last_poll);
-    sched_.latency_last_poll = cycle_;
+  for (size_t index = 0; index < sched_.starts.size(); ++index) {
+    const StartMeasure& start = sched_.starts[index];
+    if (start.done || start.poll_pending || !start.based) continue;
+    latency_poll(index);
+  }
+}
+
+void Testbench::latency_poll(size_t index) {
+  StartMeasure& measure = sched_.starts[index];
+  bool job_over = measure.job_over;
+  measure.poll_pending = true;
+  lite_->read(tenant_register(measure.tenant, YR_ARRAY_CYCLES), [this, index, job_over](uint32_t data, uint8_t response) {
+    if (index >= sched_.starts.size()) return;
+    StartMeasure& start = sched_.starts[index];
+    start.poll_pending = false;
+    if (start.done) return;
+    ++start.polls;
+    start.poll_gap = std::max(start.poll_gap, cycle_ - start.last_poll);
+    start.last_poll = cycle_;
     if (response != YR_RESP_OKAY) {
-      fail("ARRAY_CYCLES of tenant " + std::to_string(sched_.latency_tenant) + " refused");
-      sched_.latency_done = true;
+      fail("ARRAY_CYCLES of tenant " + std::to_string(start.tenant) + " refused");
+      start.done = true;
       return;
     }
-    if (data == sched_.latency_base) {
+    if (data == start.base) {
       if (job_over) {
-        fail("start latency: ARRAY_CYCLES of tenant " + std::to_string(sched_.latency_tenant) +
-             " did not move during its TREE");
-        sched_.latency_done = true;
+        fail("start latency: ARRAY_CYCLES of tenant " + std::to_string(start.tenant) + " did not move during its TREE");
+        start.done = true;
       }
       return;
     }
-    sched_.latency_done = true;
-    uint64_t cycles = cycle_ - sched_.latency_start;
+    start.done = true;
+    uint64_t cycles = cycle_ - start.start;
     char text[300];
     std::snprintf(text, sizeof text,
                   "measure: start latency of tenant %u: %llu cycles from its doorbell to its first array cycle "
                   "(upper bound, polled every %llu cycles or less)",
-                  sched_.latency_tenant, static_cast<unsigned long long>(cycles),
-                  static_cast<unsigned long long>(sched_.latency_poll_gap));
+                  start.tenant, static_cast<unsigned long long>(cycles),
+                  static_cast<unsigned long long>(start.poll_gap));
     std::printf("top: %s\n", text);
-    if (sched_.latency_max && cycles > sched_.latency_max) {
-      fail("start latency of tenant " + std::to_string(sched_.latency_tenant) + ": " + std::to_string(cycles) +
-           " cycles, target " + std::to_string(sched_.latency_max));
+    if (start.max_cycles && cycles > start.max_cycles) {
+      fail("start latency of tenant " + std::to_string(start.tenant) + ": " + std::to_string(cycles) +
+           " cycles, target " + std::to_string(start.max_cycles));
     }
   });
 }
@@ -347,7 +359,9 @@ void Testbench::latency_step() {
 void Testbench::sched_after_score(const Command& command) {
   tally_after_score(command);
   if (command.descriptor.opcode() == kTree) sched_.saved[command.tenant].clear();
-  if (sched_.latency_active && command.serial == sched_.latency_serial) latency_job_over_ = true;
+  for (StartMeasure& start : sched_.starts) {
+    if (command.serial == start.serial) start.job_over = true;
+  }
   auto found = sched_.loop_accepts.find(command.serial);
   if (found == sched_.loop_accepts.end()) return;
   Line tree = found->second;
@@ -483,6 +497,12 @@ void Testbench::counters_directive(const Line& line) {
   }
   std::string spills = line.has("spills") ? line.text("spills") : "any";
   std::string fills = line.has("fills") ? line.text("fills") : "any";
+  for (const std::string& rule : {spills, fills}) {
+    if (rule == "any" || rule == "moved" || rule == "zero") continue;
+    size_t dots = rule.find("..");
+    parse_number(rule.substr(0, dots));
+    if (dots != std::string::npos) parse_number(rule.substr(dots + 2));
+  }
   // A range of jobs that ended while spilled, where the case cannot tell how many did
   int64_t unfilled_low = -1;
   int64_t unfilled_high = -1;
@@ -507,8 +527,27 @@ void Testbench::counters_directive(const Line& line) {
     uint32_t filled = (*values)[1] - sched_.fill_mark;
     note("since the mark " + std::to_string(spilled) + " spills and " + std::to_string(filled) + " fills");
     auto judge = [this](const std::string& name, const std::string& rule, uint32_t moved) {
-      if (rule == "moved" && moved == 0) fail(name + " did not move");
-      if (rule == "zero" && moved != 0) fail(name + " moved by " + std::to_string(moved) + ", expected no change");
+      if (rule == "any") return;
+      if (rule == "moved") {
+        if (moved == 0) fail(name + " did not move");
+        return;
+      }
+      if (rule == "zero") {
+        if (moved != 0) fail(name + " moved by " + std::to_string(moved) + ", expected no change");
+        return;
+      }
+
+      // A count or a range from the case's model of the victim rule
+      size_t dots = rule.find("..");
+      uint64_t low = parse_number(rule.substr(0, dots));
+      uint64_t high = dots == std::string::npos ? low : parse_number(rule.substr(dots + 2));
+      if (moved < low || moved > high) {
+        fail(name + " moved by " + std::to_string(moved) + ", the model of the victim rule gives " +
+             std::to_string(low) + (high != low ? " to " + std::to_string(high) : std::string()));
+      } else {
+        note(name + " moved by " + std::to_string(moved) + ", within " + std::to_string(low) + " to " +
+             std::to_string(high));
+      }
     };
     judge("SPILL_COUNT", spills, spilled);
     judge("FILL_COUNT", fills, filled);
@@ -528,13 +567,14 @@ void Testbench::sched_reset() {
   sched_.looping = false;
   sched_.round_reads = 0;
   for (auto& beats : sched_.saved) beats.clear();
-  latency_poll_pending_ = false;
   if (sched_.sharing) {
     fail("fairness: a reset during the measurement");
     sched_.sharing = false;
   }
-  if (sched_.latency_active && !sched_.latency_done) fail("start latency: a reset during the measurement");
-  sched_.latency_active = false;
+  for (const StartMeasure& start : sched_.starts) {
+    if (!start.done) fail("start latency of tenant " + std::to_string(start.tenant) + ": a reset during the measurement");
+  }
+  sched_.starts.clear();
 }
 
 }  // namespace yr
