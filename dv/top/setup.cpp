@@ -6,11 +6,6 @@
 
 #include "yr_regs.h"
 
-// Keep the harness building until the register header gains STINT
-#ifndef YR_STINT
-#define YR_STINT 0x038u
-#endif
-
 namespace yr {
 
 namespace {
