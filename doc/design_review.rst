@@ -10,6 +10,11 @@ and fill, which had the requirements, the Interface specification, the Scheduler
 Microarchitecture documents and the top-level testbench, and not the RTL. Each row says whether
 its fix is built and its case passes. A case that still fails is listed in the known issues.
 
+The S rows come from the review of the scheduler change (spills ahead of need, stints and the
+takeover of a context by a newcomer), which had the requirements, the plan and the scheduler
+documents. Their cases were written from the Interface specification and the plan, without the
+RTL, and the known issues give their results on the design that carries the change.
+
 A case named below is a top-level command file in ``dv/tests/cases`` and runs under
 ``make test-top``. A unit is a testbench in ``dv/unit`` and runs under ``make test-<unit>``. The
 top-level cases do not run until the top level is integrated, and the known-issues list reports
@@ -303,3 +308,85 @@ them as XFAIL until then. The unit testbenches named here pass.
        Phase "spill and fill" of the scheduler testbench, which changes ``par`` of every job after
        its reservation and fails a read of a job's ``par`` after its setup and a mask row at a
        fill that differs from its own model
+   * - S-1
+     - Newcomer N takes over the drained context of victim V and issues its first page at once.
+       With no page ahead in the arrays, N's K data reaches the QK array at about 1,150 cycles
+       while N's query bursts land from 1,150 to 1,750, so N's keys are scored against V's query
+       and mask rows and N's ``out`` carries V's data. If V's spill then gets SLVERR and V aborts,
+       the abort frees the context and a fill writes another tenant's rows over N's live rows. If
+       N fails MALFORMED_TREE instead, a fill overwrites V's rows before the spill has read them.
+     - high
+     - N's first ticket waits at the QK array's input until all its query and mask rows are
+       written. A context that has been taken over is freed only when the spill has read its last
+       row and the job using it has ended. An abort or error of the victim never frees it.
+     - Cases ``review_takeover_empty_prefix`` (newcomers of 16 nodes of 4 heads, 64 nodes and one
+       node of 64 heads, each with an empty prefix, so that the first page is also the last),
+       ``review_takeover_spill_error`` (SLVERR on the statistics burst of the victim's spill,
+       then a second newcomer so that fills follow) and ``review_takeover_malformed`` (a newcomer
+       with a second root, then another newcomer, the victim's outputs scored). Every output is
+       scored against the golden values. The assertion that no QK of a job reads a query row it
+       has not written belongs to the unit.
+   * - S-2
+     - A 16-row victim is taken over by a 64-row newcomer. The spill reads rows 0 to 15 and ends,
+       and N's first softmax update and PV write of row 16 wait for a read that never comes.
+       Tickets pass through the arrays in order, so every other context's tickets wait behind N's
+       first page and the engine stops. A spill that stops after a write error does the same.
+     - high
+     - A release bitmap per row. A bit is set when the spill reads that row, rows at or above the
+       victim's R start set, and every bit is set when the spill ends or is abandoned (error,
+       abort, reset).
+     - Cases ``review_takeover_rows_up`` (16-row victims, newcomers of 64 rows),
+       ``review_takeover_rows_down`` (64-row victims, newcomers of 16 rows and of one row),
+       ``review_takeover_spill_error_rows`` (DECERR on the third burst of a 16-row victim's spill
+       under a 64-row newcomer) and ``spill_reset_takeover`` (reset during the victim's spill
+       writes and during the newcomer's query reads). A stop shows as the progress watchdog. The
+       bound on the release bits after a spill's end belongs to the unit.
+   * - S-3
+     - Tenant 3, with no TREE job, rings for an APPEND of 2,048 tokens and then a TREE on the same
+       sequence. The sequence stays BUSY for about 88,000 cycles while the TREE waits at the ring
+       head, and for all that time every stream is held to 9 tags and the marked victim issues no
+       page. With tenant 3's completion ring full the wait has no end. ACCEPT or APPEND doorbells
+       between TREEs also drain a victim for a command that needs no context.
+     - high
+     - A victim is marked, and the hold applied, only for a decoded TREE at its ring head that can
+       dispatch now. Both are dropped as soon as it cannot.
+     - Case ``review_blocked_newcomers``: four tenants stream (one 2,048-token tree measured
+       against 85% of cycles with a read beat, three repeating 1,024-token trees) while tenant 4's
+       TREE waits behind an APPEND of 2,048 tokens, tenant 5's behind a full completion ring, and
+       tenant 6 rings for APPENDs and an ACCEPT. No spill or fill may be counted while they wait,
+       and every streaming tenant must have array cycles in every 10,000-cycle window.
+   * - S-4
+     - Four 64-row jobs are resident and tenants 5 and 6 ring 100 cycles apart. One spill runs at a
+       time, so tenant 6's query rows arrive at about 3,800 cycles and it misses 2,500. If it takes
+       a drained context early, its first ticket blocks every tenant's tickets until about 4,300.
+       With the furthest-next-visit victim for a newcomer, the victim's last page retires about
+       1,000 cycles later, which puts even one newcomer at 2,300 to 2,600.
+     - medium
+     - A newcomer's drain victim is the context whose last page is oldest. Each of two newcomers
+       starts once its own query and mask rows are written, and only their softmax and PV updates
+       wait for their spills, a bubble of the arrays of up to one spill. The budget is measured
+       for one newcomer and for two within one spill.
+     - Cases ``sched_start_latency`` (one newcomer at a time) and ``sched_two_newcomers`` (two
+       newcomers 100 cycles apart, each start measured from its own doorbell against 2,500
+       cycles), both at 500 cycles of latency and 10% R stalls with four 64-row jobs over
+       1,536 tokens resident, every output scored, run by ``make perf``
+   * - S-5
+     - Six tenants, four contexts and one-page visits. With the contexts of the current and next
+       visits kept and the fill one visit ahead, fills fall at visits 3, 4, 7, 8, 11 and 12,
+       three per round of six where an unconstrained optimal cache needs two. With spills on
+       demand each fill also waits about 1,250 cycles for its victim's spill reads, so a page
+       still costs about 1,800 cycles and ``review_spill_six`` and ``spill_ten_tenants`` run past
+       their watchdogs.
+     - high
+     - The spill unit, whenever it is idle while tenants outnumber contexts, spills the context
+       whose tenant's next visit lies furthest ahead, so that every fill finds a free context. A
+       visit that needed a fill buys a stint of at least ``STINT`` array cycles (1,536 by
+       default), carried as a negative deficit, so that each fill buys at least a fill's length
+       of streaming and long-run shares stay exact.
+     - Cases ``review_spill_six``, ``review_par_changed_spilled`` and ``spill_ten_tenants`` with
+       their watchdogs unchanged, and with ``SPILL_COUNT`` and ``FILL_COUNT`` checked against
+       the page-level model of the round in ``dv/scripts/sched_model.py`` (24 to 42, 24 to 42
+       and 30 to 51 of each). Case ``sched_fairness`` and its seven companions at ``STINT`` 0
+       and 1,536 with ``QUANTUM`` of 256, 512, 1,024 and 2,048, run by ``make perf``, which
+       prints the worst relative deviation, the worst deviation in percentage points, the
+       no-starvation check and the share of cycles with the array busy for each.

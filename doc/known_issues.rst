@@ -141,6 +141,34 @@ job takes over a context as its spill starts.
   (worst 2.30 ulps). The harness does not count fills per tenant, so how often that job was
   filled after the change was not measured.
 
+Cases of the scheduler change
+-----------------------------
+
+These cases cover design review rows S-1 to S-5 and the corner cases of spills ahead, stints and
+the newcomer takeover. They were written from the Interface specification and the plan, and run on
+the design of this branch, which has the ``STINT`` register but not yet the scheduler change, with
+``HARNESS=build/dv/top/obj/Vharness JOBS=2 bash dv/scripts/run_top.sh ...`` and the seed in each
+file.
+
+* ``sched_two_newcomers``: the first of two newcomers rung 100 cycles apart started 3,510 cycles
+  after its doorbell against 2,500, where one newcomer alone took 3,092 in ``sched_start_latency``.
+  The case stops at that failure, so the second start was not measured.
+* ``review_blocked_newcomers``: while tenant 4's TREE waited behind an APPEND of 2,048 tokens and
+  tenant 5's behind a full completion ring, 9 spills and 8 fills were counted against none, and
+  tenant 3 had no array cycle in the 10,000-cycle window from cycle 106,287. This is the failing
+  case of S-3 as the review gives it.
+* The seven ``sched_fairness_stint*_quantum*`` cases have not been run. Each is expected to miss
+  the relative target as ``sched_fairness`` does, by the arithmetic of DR-13.
+* ``review_spill_six``, ``review_par_changed_spilled`` and ``spill_ten_tenants`` now also check
+  ``SPILL_COUNT`` and ``FILL_COUNT`` against the page-level model of the victim rule (24 to 42,
+  24 to 42 and 30 to 51 of each). They were not run again on this design, where they stopped on
+  the progress watchdog before the change.
+
+``review_takeover_empty_prefix``, ``review_takeover_spill_error``, ``review_takeover_malformed``,
+``spill_fill_abort_free``, ``spill_errors_stint`` and ``spill_reset_takeover`` pass on this
+design. ``sched_victim_ends``, ``review_takeover_rows_up``, ``review_takeover_rows_down``,
+``review_takeover_spill_error_rows`` and ``sched_settings_backlogged`` were not run on it.
+
 Spill and fill
 --------------
 
@@ -365,6 +393,19 @@ Weaknesses
 
 Verification not done yet
 -------------------------
+
+* The assertion of S-1 that no QK of a job reads a query row it has not written, and the bound of
+  S-2 on the release bits after a spill's end, are not visible at the ports. The top-level cases
+  see them only through scored outputs and the progress watchdog.
+* ``sched_victim_ends`` cannot choose the victim. It rings the newcomer near the ends of all four
+  jobs, so that the job it marks is likely, not certain, to end while marked.
+* ``spill_fill_abort_free`` aborts tenant 2's job only at its first fill, and fails on that job's
+  expected status if the engine never spills it.
+* The read-beat share of ``review_blocked_newcomers`` counts the APPEND's reads as well as the
+  stream's, so it is a weak check of the hold.
+* ``dv/scripts/sched_model.py`` follows the round at page granularity with one time per page and
+  drawn times for setup, spill, fill and finalize. Its ranges come from those draws and both
+  readings of the rule, not from a bound proved over every timing.
 
 * The reference model follows a TREE that aborts while FREE of its READING sequence is pending
   only when that FREE's descriptor was read before the job aborted. A FREE still waiting for a

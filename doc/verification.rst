@@ -46,7 +46,12 @@ document, and every TREE output is scored against float64 golden values computed
    * - ``dv/scripts/golden.py``, ``dv/scripts/run_top.sh``
      - Golden values and scoring, and the runner
    * - ``dv/scripts/sched_cases.py``
-     - Writes the scheduler and spill command files (``sched_*.cmd``, ``spill_*.cmd``)
+     - Writes the scheduler and spill command files (``sched_*.cmd``, ``spill_*.cmd``) and the
+       cases of the scheduler change (``review_takeover_*``, ``review_blocked_newcomers``)
+   * - ``dv/scripts/sched_model.py``
+     - Page-level model of the round, stints, spills ahead and the victim rule, which gives the
+       spill and fill counts of ``review_spill_six``, ``review_par_changed_spilled`` and
+       ``spill_ten_tenants``
    * - ``dv/scripts/spec_cases.py``
      - Writes the command files of repeated speculative-decoding cycles
        (``spec_cycle_tenants``, ``axi_ready_order``, ``axi_write_handshakes``)
@@ -188,8 +193,9 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
        any time (``LIMIT`` and ``RESERVE`` are written in the order the Registers document asks).
        The harness checks save-area traffic against the new ``save`` base at once, so move it
        only while the tenant has no TREE
-   * - ``scale bits=``, ``quantum value=``
-     - ``SOFTMAX_SCALE`` as FP32 bits, and ``QUANTUM``
+   * - ``scale bits=``, ``quantum value=``, ``stint value=``
+     - ``SOFTMAX_SCALE`` as FP32 bits, ``QUANTUM`` and ``STINT``. ``STINT`` is written only by a
+       case that sets it, and a reset then writes it again with the other registers
    * - ``mem read=MIN..MAX write=MIN..MAX rstall= arstall= awstall= wstall= interleave=on|off
        rorder=issue|ready reorder=on|off awwait=data|none wwait=address|none``
      - Memory latency in cycles, R-channel stall and AR, AW and W backpressure in percent, at
@@ -269,14 +275,16 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
        their weight share, ``report`` tenants only for starvation, and ``rows`` gives the query
        rows of a tenant whose jobs have fewer than 64
    * - ``measure start [max_cycles=N]``
-     - Start latency of the next TREE (see below), failing above N cycles
+     - Start latency of the next TREE (see below), failing above N cycles. Several measurements
+       can run at once, each polled on its own
    * - ``wait read|write range=LOW..HIGH [timeout=N]``, ``wait read seq=S block=B|last``
      - Waits for the next read burst (AR handshake) or write burst (last W beat) that overlaps
        the range or the pool page of block B of sequence S, and fails after N cycles (2,000,000
        by default)
-   * - ``counters mark``, ``counters expect spills=moved|zero fills=moved|zero
-       [unfilled=N|LOW..HIGH]``
-     - Reads ``SPILL_COUNT`` and ``FILL_COUNT`` and checks their change since the mark.
+   * - ``counters mark``, ``counters expect spills=moved|zero|N|LOW..HIGH
+       fills=moved|zero|N|LOW..HIGH [unfilled=N|LOW..HIGH]``
+     - Reads ``SPILL_COUNT`` and ``FILL_COUNT`` and checks their change since the mark, against
+       a count or a range where the case has a model of the victim rule.
        ``unfilled`` gives how many more spills than fills there must be, the number of jobs that
        ended while spilled (a failed spill write ends its job so). A range is for a failed job
        that may or may not have been spilled when it failed
@@ -462,8 +470,10 @@ share (its ``WEIGHT`` over the sum of the measured tenants' weights). Windows th
 every reading, so they are stepped by the interval. The run prints each tenant's lowest and
 highest share, and one ``measure:`` line with the worst relative deviation
 (``|share - weight share| / weight share``), the tenant and window where it occurred, and beside
-it the worst deviation in percentage points. A tenant with no array cycle in a window fails the
-case, and so does a worst relative deviation above the target (5%). The 16 readings of one round
+it the worst deviation in percentage points, the result of the no-starvation check and the share
+of cycles with the array busy (the sum of the tenants' increases over the cycles between the
+first and last readings, and the lowest such share of any window). A tenant with no array cycle
+in a window fails the case, and so does a worst relative deviation above the target (5%). The 16 readings of one round
 are taken one after the other, about 5 cycles apart, so a window's end points differ between
 tenants by less than 100 cycles.
 
@@ -503,6 +513,21 @@ rows in ascending order up to ``512 R`` bytes, before the next spill of the same
 root, is visible to every row on the job's first page, so every statistics record written must
 have its flag byte at 1, a finite m, a positive finite l and zero bytes 9 to 15, and the record
 after an odd last row must be zero.
+
+Spill and fill counts
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/scripts/sched_model.py`` follows the round page by page: the credit of every pick, pages
+charged as the Interface specification states, stints, spills ahead while tenants outnumber
+contexts, the furthest-next-visit victim (never the current or the next visit), the fill of the
+next tenant that is not resident, and the takeover of the context with the oldest last page by a
+newcomer. Timing enters only through the order of events, so the model draws the setup, spill,
+fill and finalize times and the arrival of each TREE from ranges that suit the case's latency.
+The rule leaves open whether a tenant that is still in debt after its credit counts as a next
+visit, and whether a stint counts charged or array cycles. The model runs both readings of each
+and reports the lowest and highest counts over every run. A case checks ``SPILL_COUNT`` and
+``FILL_COUNT`` against that range and says so in its comment. Run it with
+``python3 dv/scripts/sched_model.py`` (``--stint`` and ``--quantum`` change the settings).
 
 Test plan
 ---------
@@ -740,6 +765,55 @@ Test plan
      - A fifth tenant's doorbell 0, 150 and 400 cycles after the victim's read of its last
        prefix page, so that the victim has its last pages in flight when the tenant becomes
        owed service. Outputs, counts and counters checked
+   * - ``review_takeover_empty_prefix``
+     - S-1: four 64-row jobs over 1,536 tokens hold the contexts at 500-cycle latency and 10% R
+       stalls, then three newcomers with empty prefixes take over contexts one after the other
+       (16 nodes of 4 heads, 64 nodes, one node of 64 heads), so that each has no page ahead of
+       its first. Every output is scored and ``ARRAY_CYCLES`` must match the completed TREEs
+   * - ``review_takeover_spill_error``, ``review_takeover_spill_error_rows``
+     - S-1 and S-2: a 64-row newcomer takes over the context of a 64-row victim whose spill gets
+       SLVERR on its statistics burst, and of a 16-row victim whose spill gets DECERR on its third
+       burst. The victim ends with AXI_ERROR while spilled, the newcomer and a second newcomer
+       with OK
+   * - ``review_takeover_malformed``
+     - S-1: a newcomer whose parent array has a second root takes over a context and ends with
+       MALFORMED_TREE, and a second newcomer follows. Every other job ends with OK and its outputs
+       are scored, the victim's among them
+   * - ``review_takeover_rows_up``, ``review_takeover_rows_down``
+     - S-2: 16-row victims taken over by newcomers of 64 rows, and 64-row victims taken over by
+       newcomers of 16 rows and of one row, every output scored
+   * - ``review_blocked_newcomers``
+     - S-3: four tenants stream while one TREE waits behind an APPEND of 2,048 tokens on its
+       sequence, one waits behind a full completion ring and a sixth tenant rings for APPENDs and
+       an ACCEPT. While they wait no spill or fill may be counted and every streaming tenant must
+       have array cycles in every 10,000-cycle window, and the 2,048-token tree must reach 85% of
+       cycles with a read beat
+   * - ``sched_two_newcomers``
+     - S-4: the resident jobs of ``sched_start_latency``, then two newcomers 100 cycles apart,
+       each start measured from its own doorbell against 2,500 cycles, every output scored
+   * - ``sched_victim_ends``
+     - Four 256-token jobs near their ends when a newcomer rings 0, 200, 500 and 900 cycles
+       after one of them reads its last prefix page, so that the victim it marks may end first.
+       Every repeat is compared bit for bit with its first run
+   * - ``spill_fill_abort_free``
+     - Six jobs on four contexts. SLVERR on a middle beat of the second read of tenant 2's save
+       area aborts that job while it is being filled, and FREE of tenant 1's sequence is rung as
+       its fill starts reading. The aborted job ends with AXI_ERROR and the others, and the FREE,
+       with OK
+   * - ``spill_errors_stint``
+     - Six jobs on four contexts at the default ``STINT``: SLVERR on the first spill write and
+       DECERR on the first fill read, then DECERR on a middle beat of the third save-area read
+   * - ``sched_settings_backlogged``
+     - Six tenants repeat 64-row trees over 256 tokens while ``QUANTUM`` (1 to 65,535),
+       ``STINT`` (0 to 65,535) and two tenants' ``WEIGHT`` are written every 15,000 cycles. Every
+       repeat equals its first run bit for bit and ``ARRAY_CYCLES`` matches the completed TREEs
+   * - ``spill_reset_takeover``
+     - A reset during the spill writes of a victim whose context a newcomer has taken over, and
+       again during the newcomer's query reads, every counter read as 0 after each, then a
+       serving step on the same sequence numbers
+   * - ``sched_fairness_stint*_quantum*``
+     - The 16 tenants of ``sched_fairness`` at ``STINT`` 0 and 1,536 and ``QUANTUM`` of 1, 2, 4
+       and 8 pages (``sched_fairness`` is 1,536 and one page), run by ``make perf``
    * - ``spec_cycle_tenants``
      - Three speculative-decoding rounds on each of four tenants at once, two of them on rings
        of 4 and 8 entries that wrap several times. A round is a TREE over

@@ -10,6 +10,7 @@ SQ_STRIDE = 0x4_0000
 SAVE_BASE = 0x40_0200_0000
 SAVE_STRIDE = 0x1_0000
 SAVE_BYTES = 33 * 1024
+STINT_DEFAULT = 1536
 
 
 def hex40(value):
@@ -97,10 +98,16 @@ def reference_runs(jobs):
     return lines
 
 
-def fairness(args):
+def fairness(args, stint=None, quantum=None):
     jobs = [Job(tenant, 200 + tenant, args.fair_prefix) for tenant in range(16)]
-    lines = ["# DR-13: 16 tenants at weights 1 to 4 backlogged with 64-row trees at 500-cycle latency",
-             "seed 70", "watchdog hang=3000000"]
+    title = "# DR-13: 16 tenants at weights 1 to 4 backlogged with 64-row trees at 500-cycle latency"
+    if stint is not None or quantum is not None:
+        title += f", STINT {STINT_DEFAULT if stint is None else stint} and QUANTUM {quantum or 256}"
+    lines = [title, "seed 70", "watchdog hang=3000000"]
+    if stint is not None:
+        lines.append(f"stint value={stint}")
+    if quantum is not None:
+        lines.append(f"quantum value={quantum}")
     lines += [f"tenant {job.tenant} weight={1 + job.tenant % 4}" for job in jobs]
     lines += setup(jobs)
     lines += reference_runs(jobs)
@@ -280,6 +287,257 @@ def spill_last_page(args):
     return lines
 
 
+def busy_jobs(args, first_seq, rows=64):
+    """Four 64-row streams (or R-row) that keep every context busy."""
+    nodes, grp = (64, 1) if rows == 64 else (rows, 1)
+    return [Job(tenant, first_seq + tenant, args.busy_prefix, nodes=nodes, grp=grp) for tenant in range(4)]
+
+
+def slow_memory():
+    return "mem read=500..500 write=500..500 rstall=10"
+
+
+def takeover_empty_prefix(args):
+    busy = busy_jobs(args, 400)
+    late = [Job(4, 404, 0, nodes=16, grp=4), Job(5, 405, 0, nodes=64, grp=1), Job(6, 406, 0, nodes=1, grp=64)]
+    lines = ["# S-1: a newcomer with an empty prefix takes over a victim's context and has no page ahead of it",
+             "seed 90", "watchdog hang=1000000"]
+    lines += setup(busy + late)
+    lines += ["", "tally mark", "counters mark", slow_memory()]
+    lines += [job.tree("expect=OK") for job in busy]
+    lines.append("wait cycles=20000")
+    for job in late:
+        lines += [f"# Tenant {job.tenant}: {job.nodes} nodes of {job.grp} heads, its first page is its last",
+                  job.tree("expect=OK"), f"wait ten={job.tenant}"]
+    lines += ["wait", "tally expect", "counters expect spills=moved fills=moved unfilled=0", "check"]
+    return lines
+
+
+def takeover_spill_error(args, victim_rows, first_seq, seed, burst, response):
+    busy = busy_jobs(args, first_seq, rows=victim_rows)
+    late = [Job(4, first_seq + 4, 64, nodes=16, grp=4), Job(5, first_seq + 5, 64, nodes=16, grp=4)]
+    where = "first burst (statistics)" if burst == 1 else f"burst {burst} (accumulator rows)"
+    lines = [f"# S-1, S-2: {response.upper()} on the {where} of the spill of a {victim_rows}-row victim whose "
+             "context a 64-row newcomer has taken over", f"seed {seed}", "watchdog hang=1000000"]
+    lines += setup(busy + late)
+    lines += ["", "counters mark", slow_memory()]
+    # The victim is chosen by the engine, so its status is left to the error attribution
+    lines += [job.tree() for job in busy]
+    lines += ["wait cycles=20000", "# No context has been spilled yet, so the next save-area write is the victim's",
+              "counters expect spills=zero fills=zero",
+              f"error write range={SAVE_ALL} count={burst} resp={response}",
+              late[0].tree("expect=OK"), "wait cycles=3000",
+              "# A second newcomer makes the engine spill and fill again over the context of the first",
+              late[1].tree("expect=OK"),
+              "wait", "expect errors=1", "counters expect spills=moved unfilled=1", "check"]
+    return lines
+
+
+def takeover_spill_error_stats(args):
+    return takeover_spill_error(args, 64, 410, 91, 1, "slverr")
+
+
+def takeover_spill_error_rows(args):
+    return takeover_spill_error(args, 16, 420, 92, 3, "decerr")
+
+
+def takeover_malformed(args):
+    busy = busy_jobs(args, 430)
+    bad = Job(4, 434, 64, nodes=16, grp=4)
+    late = Job(5, 435, 64, nodes=16, grp=4)
+    roots = ",".join(["-1", "0", "0", "1", "2", "-1"] + [str(node - 1) for node in range(6, 16)])
+    lines = ["# S-1: a newcomer that fails MALFORMED_TREE after its takeover leaves the victim's rows intact",
+             "seed 93", "watchdog hang=1000000"]
+    lines += setup(busy + [bad, late])
+    lines += ["# Node 5 is a second root", f"parents addr={hex40(bad.par)} list={roots}"]
+    lines += ["", "tally mark", "counters mark", slow_memory()]
+    lines += [job.tree("expect=OK") for job in busy]
+    lines += ["wait cycles=20000", bad.tree("expect=MALFORMED_TREE"), "wait cycles=4000",
+              "# Another newcomer, so that the victim is filled again while contexts change hands",
+              late.tree("expect=OK"),
+              "wait", "tally expect", "counters expect spills=moved fills=moved unfilled=0", "check"]
+    return lines
+
+
+def takeover_rows(args, victim_rows, newcomers, first_seq, seed, text):
+    busy = busy_jobs(args, first_seq, rows=victim_rows)
+    late = [Job(4 + index, first_seq + 4 + index, 64, nodes=nodes, grp=grp) for index, (nodes, grp) in enumerate(newcomers)]
+    lines = [f"# S-2: {text}", f"seed {seed}", "watchdog hang=1000000"]
+    lines += setup(busy + late)
+    lines += ["", "tally mark", "counters mark", slow_memory()]
+    lines += [job.tree("expect=OK") for job in busy]
+    lines.append("wait cycles=20000")
+    for job in late:
+        lines += [f"# Tenant {job.tenant}: {job.nodes * job.grp} query rows", job.tree("expect=OK"),
+                  "wait cycles=6000"]
+    lines += ["wait", "tally expect", "counters expect spills=moved fills=moved unfilled=0", "check"]
+    return lines
+
+
+def takeover_rows_up(args):
+    return takeover_rows(args, 16, [(16, 4), (64, 1)], 440, 94,
+                         "16-row victims taken over by 64-row newcomers, whose rows 16 to 63 the spill never reads")
+
+
+def takeover_rows_down(args):
+    return takeover_rows(args, 64, [(16, 1), (1, 1)], 450, 95,
+                         "64-row victims taken over by newcomers of 16 rows and of one row")
+
+
+def blocked_newcomers(args):
+    main = Job(0, 460, 2048)
+    streams = [Job(tenant, 460 + tenant, 1024) for tenant in range(1, 4)]
+    appended = Job(4, 464, 64, nodes=16, grp=4)
+    full = Job(5, 465, 64, nodes=16, grp=4)
+    plain = Job(6, 466, 16, nodes=4, grp=1)
+    append_k = window(4) + 0x0800_0000
+    append_v = window(4) + 0x0C00_0000
+    lines = ["# S-3: TREEs that cannot dispatch mark no victim and do not hold the streams",
+             "seed 96", "watchdog hang=2000000", "tenant 5 cq=4"]
+    lines += setup([main] + streams + [appended, full, plain])
+    lines += [f"data addr={hex40(append_k)} rows=2048", f"data addr={hex40(append_v)} rows=2048",
+              "", "# Tenant 5 fills its completion ring", "cq hold ten=5",
+              "SEQ_NEW ten=5 seq=470", "SEQ_NEW ten=5 seq=471", "SEQ_NEW ten=5 seq=472", "wait ten=5"]
+    lines += ["", "# Four streams hold every context", slow_memory(), "counters mark",
+              "measure min_read_share=85", main.tree("expect=OK")]
+    lines += [job.tree("loop=2 expect=OK") for job in streams]
+    lines += ["wait cycles=5000", "fairness start tenants=0..3 report=0,1,2,3 interval=2000 window=10000",
+              "# Tenant 4's TREE waits behind a long APPEND on its sequence, tenant 5's behind a full ring",
+              f"APPEND seq={appended.seq} tok=2048 k={hex40(append_k)} v={hex40(append_v)} expect=OK",
+              appended.tree("expect=OK"), full.tree("expect=OK"),
+              "# Tenant 6 rings for commands that need no context",
+              f"APPEND seq={plain.seq} tok=16 k={hex40(plain.k)} v={hex40(plain.v)} expect=OK",
+              plain.accept("expect=OK"),
+              f"APPEND seq={plain.seq} tok=16 k={hex40(plain.k)} v={hex40(plain.v)} expect=OK",
+              "wait cycles=25000", "expect pending=2 ten=4", "expect pending=1 ten=5",
+              "# No victim was marked, so nothing has been spilled and every stream was served",
+              "counters expect spills=zero fills=zero", "fairness stop",
+              "", "# Release the blocked TREEs", "cq release ten=5", "loop stop", "wait",
+              "counters expect unfilled=0", "check"]
+    return lines
+
+
+def two_newcomers(args):
+    busy = busy_jobs(args, 480)
+    late = [Job(4, 484, 64, nodes=16, grp=4), Job(5, 485, 64, nodes=16, grp=4)]
+    lines = ["# S-4: two newly backlogged tenants ring 100 cycles apart while all four contexts are busy",
+             "seed 97", "watchdog hang=1000000"]
+    lines += setup(busy + late)
+    lines += ["", "tally mark", "counters mark", slow_memory()]
+    lines += [job.tree("expect=OK") for job in busy]
+    lines += ["wait cycles=20000",
+              "# Each start counts from the tenant's own doorbell",
+              "measure start max_cycles=2500", late[0].tree("expect=OK"), "wait cycles=100",
+              "measure start max_cycles=2500", late[1].tree("expect=OK"),
+              "wait", "tally expect", "counters expect spills=moved fills=moved unfilled=0", "check"]
+    return lines
+
+
+def victim_ends(args):
+    jobs = [Job(tenant, 490 + tenant, 256) for tenant in range(4)]
+    late = Job(4, 494, 64, nodes=16, grp=4)
+    lines = ["# A job that ends while it is the victim chosen for a newcomer",
+             "seed 98", "watchdog hang=1000000"]
+    lines += setup(jobs + [late])
+    lines += reference_runs(jobs + [late])
+    lines += ["", "counters mark", "mem read=300..500 write=300..500 rstall=10"]
+    for delay in (0, 200, 500, 900):
+        lines += ["", f"# Four short jobs near their ends, the newcomer {delay} cycles after one reads its last page"]
+        lines += [job.tree("expect=OK") for job in jobs]
+        lines.append(f"wait read seq={jobs[delay // 200 % 4].seq} block=last timeout=600000")
+        if delay:
+            lines.append(f"wait cycles={delay}")
+        lines += [late.tree("expect=OK"), "wait"]
+        lines += [job.accept("expect=OK") for job in jobs + [late]]
+        lines.append("wait")
+    # A victim may be finalized rather than spilled, so only the balance is checked
+    lines += ["counters expect unfilled=0", "check"]
+    return lines
+
+
+def fill_abort_free(args):
+    jobs = [Job(tenant, 500 + tenant, 512) for tenant in range(6)]
+    freed, failed = jobs[1], jobs[2]
+    lines = ["# A job FREEd and a job aborted while their contexts are being filled",
+             "seed 99", "watchdog hang=1000000"]
+    lines += setup(jobs)
+    lines += ["", "counters mark", "mem read=100..200 write=100..200 rstall=10",
+              "# The second read burst of tenant 2's save area is inside its first fill",
+              f"error read range={failed.save_range()} count=2 resp=slverr beat=middle"]
+    lines += [job.tree("expect=AXI_ERROR" if job is failed else "expect=OK") for job in jobs]
+    lines += ["", "# Free tenant 1's sequence as its fill reads the save area",
+              f"wait read range={freed.save_range()} timeout=600000", f"FREE seq={freed.seq} expect=OK",
+              "wait", "expect errors=1", "counters expect spills=moved fills=moved unfilled=0", "check"]
+    return lines
+
+
+def spill_errors_stint(args):
+    jobs = [Job(tenant, 510 - tenant, 512) for tenant in range(6)]
+    lines = ["# Errors on spill writes and fill reads with spills ahead and stints",
+             "seed 100", "watchdog hang=1000000"]
+    lines += setup(jobs)
+    lines += ["mem read=100..200 write=100..200 rstall=10"]
+    phases = [("SLVERR on the first spill write and DECERR on the first fill read",
+               [f"error write range={SAVE_ALL} count=1 resp=slverr",
+                f"error read range={SAVE_ALL} count=1 resp=decerr"], 1),
+              ("DECERR on the middle beat of the third save-area read",
+               [f"error read range={SAVE_ALL} count=3 resp=decerr beat=middle"], 0)]
+    for index, (text, errors, unfilled) in enumerate(phases, start=1):
+        lines += ["", f"# {text}", "counters mark"] + errors
+        lines += [job.tree() for job in jobs]
+        lines += ["wait", f"expect errors={2 if index == 1 else 3}", f"counters expect spills=moved unfilled={unfilled}"]
+        lines += [job.accept("expect=OK") for job in jobs]
+        lines += ["wait", "check"]
+    return lines
+
+
+def settings_backlogged(args):
+    jobs = [Job(tenant, 340 + tenant, 256) for tenant in range(6)]
+    lines = ["# QUANTUM, STINT and WEIGHT written while six tenants are backlogged on four contexts",
+             "seed 101", "watchdog hang=1000000"]
+    lines += setup(jobs)
+    lines += reference_runs(jobs)
+    lines += ["", "tally mark", "counters mark", "mem read=100..200 write=100..200 rstall=10"]
+    lines += [job.tree("loop=2 expect=OK") for job in jobs]
+    steps = [["quantum value=512"], ["stint value=0"], ["tenant 2 weight=4", "stint value=4000"],
+             ["quantum value=1", "tenant 4 weight=255"], ["quantum value=65535", "stint value=65535"],
+             ["quantum value=256", "stint value=1536", "tenant 2 weight=1", "tenant 4 weight=1"]]
+    for step in steps:
+        lines += ["wait cycles=15000"] + step
+    lines += ["wait cycles=15000", "loop stop", "wait", "tally expect",
+              "counters expect spills=moved fills=moved unfilled=0", "check"]
+    return lines
+
+
+def reset_takeover(args):
+    busy = busy_jobs(args, 350)
+    late = Job(4, 354, 64, nodes=16, grp=4)
+    step = Job(0, 359, 40, nodes=8, grp=2, slot=1)
+    lines = ["# Reset while a newcomer has taken over a context being spilled", "seed 102", "watchdog hang=1000000"]
+    for trigger, where in (("write", SAVE_ALL), ("read", f"{hex40(late.q)}..{hex40(late.q + 256 * 64)}")):
+        what = "the victim's spill writes" if trigger == "write" else "the newcomer's query reads"
+        lines += [""]
+        lines += setup(busy + [late])
+        lines += [slow_memory()]
+        lines += [job.tree() for job in busy]
+        lines += ["wait cycles=20000", late.tree(), f"# Reset during {what}",
+                  f"wait {trigger} range={where} timeout=400000", "reset cycles=3", "tally zero",
+                  "mem read=1..4 write=1..4 rstall=0", "# A serving step on the same sequence numbers"]
+        lines += step.data()
+        lines += [f"SEQ_NEW ten=0 seq={busy[0].seq} expect=OK",
+                  f"APPEND seq={busy[0].seq} tok=40 k={hex40(step.k)} v={hex40(step.v)} expect=OK",
+                  f"FORK seq={busy[0].seq} new={step.seq} expect=OK", step.tree("expect=OK"),
+                  f"ACCEPT seq={step.seq} path=0,2,5 expect=OK",
+                  f"FREE seq={busy[0].seq} expect=OK", f"FREE seq={step.seq} expect=OK", "wait", "check"]
+        lines += [f"SEQ_NEW ten={job.tenant} seq={job.seq} expect=OK" for job in busy[1:] + [late]]
+        lines += ["wait"] + [f"FREE seq={job.seq} expect=OK" for job in busy[1:] + [late]] + ["wait"]
+    return lines
+
+
+def fairness_settings(stint, quantum):
+    return lambda args: fairness(args, stint=stint, quantum=quantum)
+
+
 CASES = {
     "sched_fairness": fairness,
     "sched_start_latency": start_latency,
@@ -290,7 +548,28 @@ CASES = {
     "spill_axi_error": spill_axi_error,
     "spill_reset": spill_reset,
     "spill_last_page": spill_last_page,
+    "review_takeover_empty_prefix": takeover_empty_prefix,
+    "review_takeover_spill_error": takeover_spill_error_stats,
+    "review_takeover_spill_error_rows": takeover_spill_error_rows,
+    "review_takeover_malformed": takeover_malformed,
+    "review_takeover_rows_up": takeover_rows_up,
+    "review_takeover_rows_down": takeover_rows_down,
+    "review_blocked_newcomers": blocked_newcomers,
+    "sched_two_newcomers": two_newcomers,
+    "sched_victim_ends": victim_ends,
+    "spill_fill_abort_free": fill_abort_free,
+    "spill_errors_stint": spill_errors_stint,
+    "sched_settings_backlogged": settings_backlogged,
+    "spill_reset_takeover": reset_takeover,
 }
+
+# The same 16 tenants at each STINT and QUANTUM that make perf reports
+for _stint in (0, STINT_DEFAULT):
+    for _pages in (1, 2, 4, 8):
+        if _stint == STINT_DEFAULT and _pages == 1:
+            continue
+        _name = f"sched_fairness_stint{_stint}_quantum{_pages}"
+        CASES[_name] = fairness_settings(_stint, 256 * _pages)
 
 
 def write_cases(cases, args, script):

@@ -54,6 +54,7 @@ APPEND seq=148 tok=512 k=0x40c0000000 v=0x40c1000000
 wait
 
 # The TREE on the fork copies the shared last page before its first spill
+counters mark
 mem read=200..300 write=200..300
 TREE seq=141 nodes=16 grp=4 par=0x4030000000 q=0x4030001000 kn=0x4030008000 vn=0x403000c000 out=0x4030020000 expect=OK
 TREE seq=144 nodes=16 grp=4 par=0x4050000000 q=0x4050001000 kn=0x4050008000 vn=0x405000c000 out=0x4050020000 expect=OK
@@ -69,4 +70,11 @@ expect pending=1 ten=3
 # from the copy taken then, so the job completes with the outputs of the tree it was given.
 parents addr=0x4030000000 list=-1,-1
 wait
+# SPILL_COUNT and FILL_COUNT against the page-level model of the round with stints, spills ahead
+# and the furthest-next-visit victim (dv/scripts/sched_model.py). Over both readings of a
+# tenant's next visit that the rule leaves open (round order alone, or skipping the picks that
+# leave the tenant in debt), stints counted in charged or in array cycles, and drawn setup, spill,
+# fill and finalize times, the model gives 24 to 42 spills and as many fills. At STINT 0
+# it gives 112 to 130, so a count in the range shows the stints and the victim rule at work.
+counters expect spills=24..42 fills=24..42 unfilled=0
 check

@@ -51,6 +51,7 @@ SEQ_NEW ten=8 seq=128
 APPEND seq=128 tok=512 k=0x40c0000000 v=0x40c1000000
 wait
 
+counters mark
 mem read=200..300 write=200..300
 TREE seq=123 nodes=16 grp=4 par=0x4030000000 q=0x4030001000 kn=0x4030008000 vn=0x403000c000 out=0x4030020000 expect=OK
 TREE seq=124 nodes=16 grp=4 par=0x4050000000 q=0x4050001000 kn=0x4050008000 vn=0x405000c000 out=0x4050020000 expect=OK
@@ -60,6 +61,13 @@ TREE seq=127 nodes=16 grp=4 par=0x40b0000000 q=0x40b0001000 kn=0x40b0008000 vn=0
 TREE seq=128 nodes=16 grp=4 par=0x40d0000000 q=0x40d0001000 kn=0x40d0008000 vn=0x40d000c000 out=0x40d0020000 expect=OK
 wait cycles=12000
 wait
+# SPILL_COUNT and FILL_COUNT against the page-level model of the round with stints, spills ahead
+# and the furthest-next-visit victim (dv/scripts/sched_model.py). Over both readings of a
+# tenant's next visit that the rule leaves open (round order alone, or skipping the picks that
+# leave the tenant in debt), stints counted in charged or in array cycles, and drawn setup, spill,
+# fill and finalize times, the model gives 24 to 42 spills and as many fills. At STINT 0
+# it gives 112 to 130, so a count in the range shows the stints and the victim rule at work.
+counters expect spills=24..42 fills=24..42 unfilled=0
 check
 
 wait

@@ -84,6 +84,7 @@ SEQ_NEW ten=9 seq=89
 APPEND seq=89 tok=488 k=0x40_e000_0000 v=0x40_e100_0000
 wait
 
+counters mark
 mem read=300..500 write=100..300 rstall=10
 TREE seq=80 nodes=16 grp=4 par=0x41_d000_0000 q=0x41_d000_1000 kn=0x41_d000_8000 vn=0x41_d000_c000 out=0x41_d002_0000 expect=OK
 TREE seq=81 nodes=12 grp=5 par=0x41_f000_0000 q=0x41_f000_1000 kn=0x41_f000_8000 vn=0x41_f000_c000 out=0x41_f002_0000 expect=OK
@@ -96,4 +97,11 @@ TREE seq=87 nodes=14 grp=4 par=0x40_b000_0000 q=0x40_b000_1000 kn=0x40_b000_8000
 TREE seq=88 nodes=16 grp=1 par=0x40_d000_0000 q=0x40_d000_1000 kn=0x40_d000_8000 vn=0x40_d000_c000 out=0x40_d002_0000 expect=OK
 TREE seq=89 nodes=9 grp=7 par=0x40_f000_0000 q=0x40_f000_1000 kn=0x40_f000_8000 vn=0x40_f000_c000 out=0x40_f002_0000 expect=OK
 wait
+# SPILL_COUNT and FILL_COUNT against the page-level model of the round with stints, spills ahead
+# and the furthest-next-visit victim (dv/scripts/sched_model.py). Over both readings of a
+# tenant's next visit that the rule leaves open (round order alone, or skipping the picks that
+# leave the tenant in debt), stints counted in charged or in array cycles, and drawn setup, spill,
+# fill and finalize times, the model gives 30 to 51 spills and as many fills. At STINT 0
+# it gives 183 to 196, so a count in the range shows the stints and the victim rule at work.
+counters expect spills=30..51 fills=30..51 unfilled=0
 check
