@@ -275,8 +275,9 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
        their weight share, ``report`` tenants only for starvation, and ``rows`` gives the query
        rows of a tenant whose jobs have fewer than 64
    * - ``measure start [max_cycles=N]``
-     - Start latency of the next TREE (see below), failing above N cycles. Several measurements
-       can run at once, each polled on its own
+     - Start latency of the next TREE (see below). A start above N cycles fails the case at its
+       end, so that every start reports. Several measurements can run at once, each polled on its
+       own
    * - ``wait read|write range=LOW..HIGH [timeout=N]``, ``wait read seq=S block=B|last``
      - Waits for the next read burst (AR handshake) or write burst (last W beat) that overlaps
        the range or the pool page of block B of sequence S, and fails after N cycles (2,000,000

@@ -349,9 +349,11 @@ void Testbench::latency_poll(size_t index) {
                   start.tenant, static_cast<unsigned long long>(cycles),
                   static_cast<unsigned long long>(start.poll_gap));
     std::printf("top: %s\n", text);
+    // Fail at the end of the case, so that a later newcomer's start still reports
     if (start.max_cycles && cycles > start.max_cycles) {
-      fail("start latency of tenant " + std::to_string(start.tenant) + ": " + std::to_string(cycles) +
-           " cycles, target " + std::to_string(start.max_cycles));
+      target_misses_.push_back("start latency of tenant " + std::to_string(start.tenant) + ": " +
+                               std::to_string(cycles) + " cycles, target " + std::to_string(start.max_cycles));
+      std::printf("top: target missed: %s\n", target_misses_.back().c_str());
     }
   });
 }
