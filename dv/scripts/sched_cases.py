@@ -104,7 +104,8 @@ def fairness(args, stint=None, quantum=None):
     if stint is not None or quantum is not None:
         title += f", STINT {STINT_DEFAULT if stint is None else stint} and QUANTUM {quantum or 256}"
     lines = [title, "seed 70", "watchdog hang=3000000"]
-    if stint is not None:
+    # Leave STINT at its reset value for the default
+    if stint is not None and stint != STINT_DEFAULT:
         lines.append(f"stint value={stint}")
     if quantum is not None:
         lines.append(f"quantum value={quantum}")

@@ -2,7 +2,6 @@
 # DR-13: 16 tenants at weights 1 to 4 backlogged with 64-row trees at 500-cycle latency, STINT 1536 and QUANTUM 2048
 seed 70
 watchdog hang=3000000
-stint value=1536
 quantum value=2048
 tenant 0 weight=1
 tenant 1 weight=2
