@@ -325,7 +325,7 @@ them as XFAIL until then. The unit testbenches named here pass.
        then a second newcomer so that fills follow) and ``review_takeover_malformed`` (a newcomer
        with a second root, then another newcomer, the victim's outputs scored). Every output is
        scored against the golden values. The assertion that no QK of a job reads a query row it
-       has not written belongs to the unit.
+       has not written belongs to the unit. All three pass on the design with the change.
    * - S-2
      - A 16-row victim is taken over by a 64-row newcomer. The spill reads rows 0 to 15 and ends,
        and N's first softmax update and PV write of row 16 wait for a read that never comes.
@@ -340,7 +340,8 @@ them as XFAIL until then. The unit testbenches named here pass.
        ``review_takeover_spill_error_rows`` (DECERR on the third burst of a 16-row victim's spill
        under a 64-row newcomer) and ``spill_reset_takeover`` (reset during the victim's spill
        writes and during the newcomer's query reads). A stop shows as the progress watchdog. The
-       bound on the release bits after a spill's end belongs to the unit.
+       bound on the release bits after a spill's end belongs to the unit. All four pass on the
+       design with the change.
    * - S-3
      - Tenant 3, with no TREE job, rings for an APPEND of 2,048 tokens and then a TREE on the same
        sequence. The sequence stays BUSY for about 88,000 cycles while the TREE waits at the ring
@@ -354,7 +355,9 @@ them as XFAIL until then. The unit testbenches named here pass.
        against 85% of cycles with a read beat, three repeating 1,024-token trees) while tenant 4's
        TREE waits behind an APPEND of 2,048 tokens, tenant 5's behind a full completion ring, and
        tenant 6 rings for APPENDs and an ACCEPT. No spill or fill may be counted while they wait,
-       and every streaming tenant must have array cycles in every 10,000-cycle window.
+       and every streaming tenant must have array cycles in every 10,000-cycle window. It fails
+       (6 spills while they wait, two tenants starved), because the dispatch rule was not yet in
+       the design that was run (see the known issues).
    * - S-4
      - Four 64-row jobs are resident and tenants 5 and 6 ring 100 cycles apart. One spill runs at a
        time, so tenant 6's query rows arrive at about 3,800 cycles and it misses 2,500. If it takes
@@ -369,7 +372,9 @@ them as XFAIL until then. The unit testbenches named here pass.
      - Cases ``sched_start_latency`` (one newcomer at a time) and ``sched_two_newcomers`` (two
        newcomers 100 cycles apart, each start measured from its own doorbell against 2,500
        cycles), both at 500 cycles of latency and 10% R stalls with four 64-row jobs over
-       1,536 tokens resident, every output scored, run by ``make perf``
+       1,536 tokens resident, every output scored, run by ``make perf``. Both fail on the design
+       with the change: 3,140, 3,840 and 3,844 cycles for three single newcomers, and 3,474 and
+       4,813 for two (see the known issues)
    * - S-5
      - Six tenants, four contexts and one-page visits. With the contexts of the current and next
        visits kept and the fill one visit ahead, fills fall at visits 3, 4, 7, 8, 11 and 12,
@@ -386,7 +391,8 @@ them as XFAIL until then. The unit testbenches named here pass.
      - Cases ``review_spill_six``, ``review_par_changed_spilled`` and ``spill_ten_tenants`` with
        their watchdogs unchanged, and with ``SPILL_COUNT`` and ``FILL_COUNT`` checked against
        the page-level model of the round in ``dv/scripts/sched_model.py`` (24 to 42, 24 to 42
-       and 30 to 51 of each). Case ``sched_fairness`` and its seven companions at ``STINT`` 0
+       and 30 to 51 of each), which pass on the design with the change (27, 30 and 44 of each).
+       Case ``sched_fairness`` and its seven companions at ``STINT`` 0
        and 1,536 with ``QUANTUM`` of 256, 512, 1,024 and 2,048, run by ``make perf``, which
        prints the worst relative deviation, the worst deviation in percentage points, the
        no-starvation check and the share of cycles with the array busy for each.

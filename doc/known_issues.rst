@@ -145,29 +145,36 @@ Cases of the scheduler change
 -----------------------------
 
 These cases cover design review rows S-1 to S-5 and the corner cases of spills ahead, stints and
-the newcomer takeover. They were written from the Interface specification and the plan, and run on
-the design of this branch, which has the ``STINT`` register but not yet the scheduler change, with
-``HARNESS=build/dv/top/obj/Vharness JOBS=2 bash dv/scripts/run_top.sh ...`` and the seed in each
-file.
+the newcomer takeover. They were written from the Interface specification and the plan and run
+with ``JOBS=2 bash dv/scripts/run_top.sh ...`` and the seed in each file, on two designs: the
+design with spills ahead, stints, the first-ticket hold and the release bitmap, in which ``STINT``
+was still fixed at 1,536 and had no register, and the design before that change, which has the
+register.
 
-* ``sched_two_newcomers``: the first of two newcomers rung 100 cycles apart started 3,510 cycles
-  after its doorbell against 2,500, where one newcomer alone took 3,092 in ``sched_start_latency``.
-  The case stops at that failure, so the second start was not measured.
-* ``review_blocked_newcomers``: while tenant 4's TREE waited behind an APPEND of 2,048 tokens and
-  tenant 5's behind a full completion ring, 9 spills and 8 fills were counted against none, and
-  tenant 3 had no array cycle in the 10,000-cycle window from cycle 106,287. This is the failing
-  case of S-3 as the review gives it.
-* The seven ``sched_fairness_stint*_quantum*`` cases have not been run. Each is expected to miss
-  the relative target as ``sched_fairness`` does, by the arithmetic of DR-13.
-* ``review_spill_six``, ``review_par_changed_spilled`` and ``spill_ten_tenants`` now also check
-  ``SPILL_COUNT`` and ``FILL_COUNT`` against the page-level model of the victim rule (24 to 42,
-  24 to 42 and 30 to 51 of each). They were not run again on this design, where they stopped on
-  the progress watchdog before the change.
+* ``sched_two_newcomers`` (seed 97): with four 64-row jobs resident at 500 cycles of latency, two
+  newcomers rung 100 cycles apart started 3,474 and 4,813 cycles after their doorbells against
+  2,500. The first newcomer took 3,510 cycles on the design before the change. In the same run of
+  the design with the change, ``sched_start_latency`` measured its three single newcomers at
+  3,140, 3,840 and 3,844 cycles.
+* ``review_blocked_newcomers`` (seed 96): while tenant 4's TREE waited behind an APPEND of 2,048
+  tokens and tenant 5's behind a full completion ring, 6 spills and 5 fills were counted against
+  none, and tenants 1 and 2 had no array cycle in several 10,000-cycle windows from cycle 102,287.
+  On the design before the change it was 9 spills and 8 fills, and tenant 3 was starved. This is
+  the failing case of S-3, and the dispatch rule of its fix was not in the design that was run.
+* The seven ``sched_fairness_stint*_quantum*`` cases are expected to miss the relative target as
+  ``sched_fairness`` does, by the arithmetic of DR-13. They have not been run to their end.
 
-``review_takeover_empty_prefix``, ``review_takeover_spill_error``, ``review_takeover_malformed``,
-``spill_fill_abort_free``, ``spill_errors_stint`` and ``spill_reset_takeover`` pass on this
-design. ``sched_victim_ends``, ``review_takeover_rows_up``, ``review_takeover_rows_down``,
-``review_takeover_spill_error_rows`` and ``sched_settings_backlogged`` were not run on it.
+``review_spill_six``, ``review_par_changed_spilled`` and ``spill_ten_tenants`` pass on the design
+with the change, well inside their watchdogs (234,602, 258,113 and 306,327 cycles in all), every
+output within 2 ulps in 99.996% or more of elements. They counted 27, 30 and 44 spills and as
+many fills, inside the ranges of the page-level model (24 to 42, 24 to 42 and 30 to 51), so they
+pass in the list above only as XPASS until their lines there are removed. The other new cases
+pass on the design with the change: ``review_takeover_empty_prefix``,
+``review_takeover_spill_error``, ``review_takeover_spill_error_rows``,
+``review_takeover_malformed``, ``review_takeover_rows_up``, ``review_takeover_rows_down``,
+``spill_reset_takeover``, ``sched_victim_ends``, ``spill_fill_abort_free`` and ``spill_errors_stint``. ``sched_settings_backlogged``
+writes ``STINT`` and was run on neither design, because the one with the change has no ``STINT``
+register and the other has no stints.
 
 Spill and fill
 --------------

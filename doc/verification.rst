@@ -1165,6 +1165,76 @@ Each passing case was also run once from a copy with one expectation made wrong 
 127 pages written as 126, ``unfilled`` lowered by one, a tenant with no job added to
 ``spilled``), and each copy failed at that check. The copies were not kept.
 
+The cases of the scheduler change were run on 2 jobs from one build of the design with spills
+ahead, stints, the first-ticket hold and the release bitmap (``STINT`` fixed at 1,536, with no
+register yet), each with the seed in its file. The table gives the cases that pass. The failures
+of ``sched_two_newcomers``, ``review_blocked_newcomers`` and ``sched_start_latency`` are in the
+known issues. ``sched_settings_backlogged`` and the fairness companions at ``STINT`` 0 were not
+run, because that design has no ``STINT`` register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycles
+     - Spills and fills since the last mark
+     - TREE outputs within 2 ulps
+   * - ``review_spill_six``
+     - 234,602
+     - 27 and 27 (model 24 to 42)
+     - 99.996%
+   * - ``review_par_changed_spilled``
+     - 258,113
+     - 30 and 30 (model 24 to 42)
+     - 99.998%
+   * - ``spill_ten_tenants``
+     - 306,327
+     - 44 and 44 (model 30 to 51)
+     - 100%
+   * - ``review_takeover_empty_prefix``
+     - 328,577
+     - 9 and 9
+     - 99.998%
+   * - ``review_takeover_spill_error``
+     - 297,373
+     - 6 and 5
+     - 99.998%
+   * - ``review_takeover_spill_error_rows``
+     - 281,645
+     - 5 and 4
+     - 100%
+   * - ``review_takeover_malformed``
+     - 315,212
+     - 6 and 6
+     - 100%
+   * - ``review_takeover_rows_up``
+     - 306,853
+     - 8 and 8
+     - 100%
+   * - ``review_takeover_rows_down``
+     - 323,065
+     - 8 and 8
+     - 99.997%
+   * - ``sched_victim_ends``
+     - 302,117
+     - 11 and 11
+     - 99.998%
+   * - ``spill_fill_abort_free``
+     - 224,535
+     - 22 and 22
+     - 100%
+   * - ``spill_errors_stint``
+     - 291,221
+     - 18 and 18 in the second round
+     - 100%
+   * - ``spill_reset_takeover``
+     - 330,539
+     - read as 0 after each reset
+     - 100%
+
+The figures of the page-level model in the case comments come from
+``python3 dv/scripts/sched_model.py`` and ``--stint 0``.
+
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
