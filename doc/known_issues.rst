@@ -160,7 +160,8 @@ register.
   tokens and tenant 5's behind a full completion ring, 6 spills and 5 fills were counted against
   none, and tenants 1 and 2 had no array cycle in several 10,000-cycle windows from cycle 102,287.
   On the design before the change it was 9 spills and 8 fills, and tenant 3 was starved. This is
-  the failing case of S-3, and the dispatch rule of its fix was not in the design that was run.
+  the failing case of S-3. The cases were written without the RTL, so whether the design that was
+  run has the dispatch rule of its fix yet was not checked.
 * The seven ``sched_fairness_stint*_quantum*`` cases are expected to miss the relative target as
   ``sched_fairness`` does, by the arithmetic of DR-13. They have not been run to their end.
 
