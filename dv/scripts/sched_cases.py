@@ -289,7 +289,7 @@ def spill_last_page(args):
 
 
 def busy_jobs(args, first_seq, rows=64):
-    """Four 64-row streams (or R-row) that keep every context busy."""
+    """Four streams of R-row jobs that keep every context busy."""
     nodes, grp = (64, 1) if rows == 64 else (rows, 1)
     return [Job(tenant, first_seq + tenant, args.busy_prefix, nodes=nodes, grp=grp) for tenant in range(4)]
 
