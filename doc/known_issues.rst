@@ -162,8 +162,12 @@ register.
   On the design before the change it was 9 spills and 8 fills, and tenant 3 was starved. This is
   the failing case of S-3. The cases were written without the RTL, so whether the design that was
   run has the dispatch rule of its fix yet was not checked.
-* The seven ``sched_fairness_stint*_quantum*`` cases are expected to miss the relative target as
-  ``sched_fairness`` does, by the arithmetic of DR-13. They have not been run to their end.
+* ``sched_fairness`` and its companions at the default ``STINT`` miss the relative target, as
+  the arithmetic of DR-13 predicts, with a worst relative deviation of 82.5%, 66.7%, 58.1% and
+  105.2% at ``QUANTUM`` 256, 512, 1,024 and 2,048 (``make perf`` cases, figures in the
+  Verification document). A longer quantum keeps the array busier (33.5% to 54.9% of cycles) and
+  lets the worst deviation in points grow (2.55 to 7.50). The four companions at ``STINT`` 0 were
+  not run and are expected to miss it as well.
 
 ``review_spill_six``, ``review_par_changed_spilled`` and ``spill_ten_tenants`` pass on the design
 with the change, well inside their watchdogs (234,602, 258,113 and 306,327 cycles in all), every

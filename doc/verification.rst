@@ -1232,6 +1232,34 @@ run, because that design has no ``STINT`` register.
      - read as 0 after each reset
      - 100%
 
+The fairness cases of ``make perf`` at the default ``STINT`` were run the same way, with
+``JOBS=2 HARNESS=build/dv/top/obj/Vharness bash dv/scripts/run_top.sh``. Each measures 400,000
+cycles after its warm-up. All four miss the relative target and pass the no-starvation check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (``QUANTUM``)
+     - Worst relative deviation
+     - Worst deviation (points)
+     - Array busy (lowest window)
+   * - ``sched_fairness`` (256)
+     - 82.5% (tenant 8)
+     - 2.55
+     - 33.5% (31.7%)
+   * - ``sched_fairness_stint1536_quantum2`` (512)
+     - 66.7% (tenant 12)
+     - 3.89
+     - 37.7% (36.8%)
+   * - ``sched_fairness_stint1536_quantum4`` (1,024)
+     - 58.1% (tenant 3)
+     - 5.81
+     - 47.7% (43.6%)
+   * - ``sched_fairness_stint1536_quantum8`` (2,048)
+     - 105.2% (tenant 9)
+     - 7.50
+     - 54.9% (49.4%)
+
 The figures of the page-level model in the case comments come from
 ``python3 dv/scripts/sched_model.py`` and ``--stint 0``.
 
