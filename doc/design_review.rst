@@ -356,8 +356,9 @@ them as XFAIL until then. The unit testbenches named here pass.
        TREE waits behind an APPEND of 2,048 tokens, tenant 5's behind a full completion ring, and
        tenant 6 rings for APPENDs and an ACCEPT. No spill or fill may be counted while they wait,
        and every streaming tenant must have array cycles in every 10,000-cycle window. It fails
-       on the design with the change (6 spills while they wait, two tenants starved, see the
-       known issues).
+       on the design with the change (6 spills while they wait and two tenants starved, then 1
+       spill and no starved window once the front end's hint rule was added, see the known
+       issues).
    * - S-4
      - Four 64-row jobs are resident and tenants 5 and 6 ring 100 cycles apart. One spill runs at a
        time, so tenant 6's query rows arrive at about 3,800 cycles and it misses 2,500. If it takes

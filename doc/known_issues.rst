@@ -160,8 +160,12 @@ register.
   tokens and tenant 5's behind a full completion ring, 6 spills and 5 fills were counted against
   none, and tenants 1 and 2 had no array cycle in several 10,000-cycle windows from cycle 102,287.
   On the design before the change it was 9 spills and 8 fills, and tenant 3 was starved. This is
-  the failing case of S-3. The cases were written without the RTL, so whether the design that was
-  run has the dispatch rule of its fix yet was not checked.
+  the failing case of S-3. A later build, which adds the front end's rule that a TREE found waiting
+  on its sequence raises no hint, counted 1 spill and 1 fill while they waited and no starved
+  window, and ``sched_two_newcomers`` measured the same 3,474 and 4,813 cycles there. The
+  Scheduler document states that a doorbell of a jobless tenant for a command other than a TREE
+  still raises the hint while its descriptor is in fetch, which tenant 6 of the case does, so
+  that is the likely cause of the remaining spill. It was not traced.
 * ``sched_fairness`` and its companions at the default ``STINT`` miss the relative target, as
   the arithmetic of DR-13 predicts, with a worst relative deviation of 82.5%, 66.7%, 58.1% and
   105.2% at ``QUANTUM`` 256, 512, 1,024 and 2,048 (``make perf`` cases, figures in the
