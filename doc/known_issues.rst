@@ -113,6 +113,50 @@ Failing cases
   ``STINT`` 0 or at other quanta. The run stops at the missed target, so this case's drain, its
   last bit-for-bit comparisons, its golden scores and its final check were not run.
 
+Cases of the scheduler change
+-----------------------------
+
+These cases cover design review rows S-1 to S-5 and the corner cases of spills ahead, stints and
+the newcomer takeover. They were written from the Interface specification and the plan and run
+with ``JOBS=2 bash dv/scripts/run_top.sh ...`` and the seed in each file, on two designs: the
+design with spills ahead, stints, the first-ticket hold and the release bitmap, in which ``STINT``
+was still fixed at 1,536 and had no register, and the design before that change, which has the
+register.
+
+* ``sched_two_newcomers`` (seed 97): with four 64-row jobs resident at 500 cycles of latency, two
+  newcomers rung 100 cycles apart started 3,474 and 4,813 cycles after their doorbells against
+  2,500. The first newcomer took 3,510 cycles on the design before the change. In the same run of
+  the design with the change, ``sched_start_latency`` measured its three single newcomers at
+  3,140, 3,840 and 3,844 cycles.
+* ``review_blocked_newcomers`` (seed 96): while tenant 4's TREE waited behind an APPEND of 2,048
+  tokens and tenant 5's behind a full completion ring, 6 spills and 5 fills were counted against
+  none, and tenants 1 and 2 had no array cycle in several 10,000-cycle windows from cycle 102,287.
+  On the design before the change it was 9 spills and 8 fills, and tenant 3 was starved. This is
+  the failing case of S-3. A later build, which adds the front end's rule that a TREE found waiting
+  on its sequence raises no hint, counted 1 spill and 1 fill while they waited and no starved
+  window, and ``sched_two_newcomers`` measured the same 3,474 and 4,813 cycles there. The
+  Scheduler document states that a doorbell of a jobless tenant for a command other than a TREE
+  still raises the hint while its descriptor is in fetch, which tenant 6 of the case does, so
+  that is the likely cause of the remaining spill. It was not traced.
+* ``sched_fairness`` and its companions at the default ``STINT`` miss the relative target, as
+  the arithmetic of DR-13 predicts, with a worst relative deviation of 82.5%, 66.7%, 58.1% and
+  105.2% at ``QUANTUM`` 256, 512, 1,024 and 2,048 (``make perf`` cases, figures in the
+  Verification document). A longer quantum keeps the array busier (33.5% to 54.9% of cycles) and
+  lets the worst deviation in points grow (2.55 to 7.50). The four companions at ``STINT`` 0 were
+  not run and are expected to miss it as well.
+
+``review_spill_six``, ``review_par_changed_spilled`` and ``spill_ten_tenants`` pass on the design
+with the change, well inside their watchdogs (234,602, 258,113 and 306,327 cycles in all), every
+output within 2 ulps in 99.996% or more of elements. They counted 27, 30 and 44 spills and as
+many fills, inside the ranges of the page-level model (24 to 42, 24 to 42 and 30 to 51), so they
+pass in the list above only as XPASS until their lines there are removed. The other new cases
+pass on the design with the change: ``review_takeover_empty_prefix``,
+``review_takeover_spill_error``, ``review_takeover_spill_error_rows``,
+``review_takeover_malformed``, ``review_takeover_rows_up``, ``review_takeover_rows_down``,
+``spill_reset_takeover``, ``sched_victim_ends``, ``spill_fill_abort_free`` and ``spill_errors_stint``. ``sched_settings_backlogged``
+writes ``STINT`` and was run on neither design, because the one with the change has no ``STINT``
+register and the other has no stints.
+
 Spill and fill
 --------------
 
@@ -344,6 +388,19 @@ Verification not done yet
   read path, KV fetch and write port testbenches drive classes of their own and check only that
   each burst carries the attributes of its request's class. The top-level checks of the
   attributes have not been written yet.
+* The assertion of S-1 that no QK of a job reads a query row it has not written, and the bound of
+  S-2 on the release bits after a spill's end, are not visible at the ports. The top-level cases
+  see them only through scored outputs and the progress watchdog.
+* ``sched_victim_ends`` cannot choose the victim. It rings the newcomer near the ends of all four
+  jobs, so that the job it marks is likely, not certain, to end while marked.
+* ``spill_fill_abort_free`` aborts tenant 2's job only at its first fill, and fails on that job's
+  expected status if the engine never spills it.
+* The read-beat share of ``review_blocked_newcomers`` counts the APPEND's reads as well as the
+  stream's, so it is a weak check of the hold.
+* ``dv/scripts/sched_model.py`` follows the round at page granularity with one time per page and
+  drawn times for setup, spill, fill and finalize. Its ranges come from those draws and both
+  readings of the rule, not from a bound proved over every timing.
+
 * The reference model follows a TREE that aborts while FREE of its READING sequence is pending
   only when that FREE's descriptor was read before the job aborted. A FREE still waiting for a
   BUSY sequence at that time would find S = 0, and the model would report the draft pages as

@@ -50,7 +50,12 @@ document, and every TREE output is scored against float64 golden values computed
    * - ``dv/scripts/golden.py``, ``dv/scripts/run_top.sh``
      - Golden values and scoring, and the runner
    * - ``dv/scripts/sched_cases.py``
-     - Writes the scheduler and spill command files (``sched_*.cmd``, ``spill_*.cmd``)
+     - Writes the scheduler and spill command files (``sched_*.cmd``, ``spill_*.cmd``) and the
+       cases of the scheduler change (``review_takeover_*``, ``review_blocked_newcomers``)
+   * - ``dv/scripts/sched_model.py``
+     - Page-level model of the round, stints, spills ahead and the victim rule, which gives the
+       spill and fill counts of ``review_spill_six``, ``review_par_changed_spilled`` and
+       ``spill_ten_tenants``
    * - ``dv/scripts/spec_cases.py``
      - Writes the command files of repeated speculative-decoding cycles
        (``spec_cycle_tenants``, ``axi_ready_order``, ``axi_write_handshakes``)
@@ -197,8 +202,9 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
        any time (``LIMIT`` and ``RESERVE`` are written in the order the Registers document asks).
        The harness checks save-area traffic against the new ``save`` base at once, so move it
        only while the tenant has no TREE
-   * - ``scale bits=``, ``quantum value=``
-     - ``SOFTMAX_SCALE`` as FP32 bits, and ``QUANTUM``
+   * - ``scale bits=``, ``quantum value=``, ``stint value=``
+     - ``SOFTMAX_SCALE`` as FP32 bits, ``QUANTUM`` and ``STINT``. ``STINT`` is written only by a
+       case that sets it, and a reset then writes it again with the other registers
    * - ``mem read=MIN..MAX write=MIN..MAX rstall= arstall= awstall= wstall= interleave=on|off
        rorder=issue|ready reorder=on|off awwait=data|none wwait=address|none``
      - Memory latency in cycles, R-channel stall and AR, AW and W backpressure in percent, at
@@ -282,14 +288,17 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
        their weight share, ``report`` tenants only for starvation, and ``rows`` gives the query
        rows of a tenant whose jobs have fewer than 64
    * - ``measure start [max_cycles=N]``
-     - Start latency of the next TREE (see below), failing above N cycles
+     - Start latency of the next TREE (see below). A start above N cycles fails the case at its
+       end, so that every start reports. Several measurements can run at once, each polled on its
+       own
    * - ``wait read|write range=LOW..HIGH [timeout=N]``, ``wait read seq=S block=B|last``
      - Waits for the next read burst (AR handshake) or write burst (last W beat) that overlaps
        the range or the pool page of block B of sequence S, and fails after N cycles (2,000,000
        by default)
-   * - ``counters mark``, ``counters expect spills=moved|zero fills=moved|zero
-       [unfilled=N|LOW..HIGH]``
-     - Reads ``SPILL_COUNT`` and ``FILL_COUNT`` and checks their change since the mark.
+   * - ``counters mark``, ``counters expect spills=moved|zero|N|LOW..HIGH
+       fills=moved|zero|N|LOW..HIGH [unfilled=N|LOW..HIGH]``
+     - Reads ``SPILL_COUNT`` and ``FILL_COUNT`` and checks their change since the mark, against
+       a count or a range where the case has a model of the victim rule.
        ``unfilled`` gives how many more spills than fills there must be, the number of jobs that
        ended while spilled (a failed spill write ends its job so). A range is for a failed job
        that may or may not have been spilled when it failed
@@ -480,8 +489,10 @@ share (its ``WEIGHT`` over the sum of the measured tenants' weights). Windows th
 every reading, so they are stepped by the interval. The run prints each tenant's lowest and
 highest share, and one ``measure:`` line with the worst relative deviation
 (``|share - weight share| / weight share``), the tenant and window where it occurred, and beside
-it the worst deviation in percentage points. A tenant with no array cycle in a window fails the
-case, and so does a worst relative deviation above the target (5%). The 16 readings of one round
+it the worst deviation in percentage points, the result of the no-starvation check and the share
+of cycles with the array busy (the sum of the tenants' increases over the cycles between the
+first and last readings, and the lowest such share of any window). A tenant with no array cycle
+in a window fails the case, and so does a worst relative deviation above the target (5%). The 16 readings of one round
 are taken one after the other, about 5 cycles apart, so a window's end points differ between
 tenants by less than 100 cycles.
 
@@ -580,6 +591,21 @@ single beat, which looks like a fill. A setup read is charged to the oldest runn
 has not read those beats, because a tenant sets up one job at a time. A burst outside every class
 fails the case through the address checks. The first ten mismatches are printed in full, and the
 case ends with their total. The last line of every case gives the bursts of each class.
+
+Spill and fill counts
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/scripts/sched_model.py`` follows the round page by page: the credit of every pick, pages
+charged as the Interface specification states, stints, spills ahead while tenants outnumber
+contexts, the furthest-next-visit victim (never the current or the next visit), the fill of the
+next tenant that is not resident, and the takeover of the context with the oldest last page by a
+newcomer. Timing enters only through the order of events, so the model draws the setup, spill,
+fill and finalize times and the arrival of each TREE from ranges that suit the case's latency.
+The rule leaves open whether a tenant that is still in debt after its credit counts as a next
+visit, and whether a stint counts charged or array cycles. The model runs both readings of each
+and reports the lowest and highest counts over every run. A case checks ``SPILL_COUNT`` and
+``FILL_COUNT`` against that range and says so in its comment. Run it with
+``python3 dv/scripts/sched_model.py`` (``--stint`` and ``--quantum`` change the settings).
 
 Test plan
 ---------
@@ -835,6 +861,55 @@ Test plan
      - A fifth tenant's doorbell 0, 150 and 400 cycles after the victim's read of its last
        prefix page, so that the victim has its last pages in flight when the tenant becomes
        owed service. Outputs, counts and counters checked
+   * - ``review_takeover_empty_prefix``
+     - S-1: four 64-row jobs over 1,536 tokens hold the contexts at 500-cycle latency and 10% R
+       stalls, then three newcomers with empty prefixes take over contexts one after the other
+       (16 nodes of 4 heads, 64 nodes, one node of 64 heads), so that each has no page ahead of
+       its first. Every output is scored and ``ARRAY_CYCLES`` must match the completed TREEs
+   * - ``review_takeover_spill_error``, ``review_takeover_spill_error_rows``
+     - S-1 and S-2: a 64-row newcomer takes over the context of a 64-row victim whose spill gets
+       SLVERR on its statistics burst, and of a 16-row victim whose spill gets DECERR on its third
+       burst. The victim ends with AXI_ERROR while spilled, the newcomer and a second newcomer
+       with OK
+   * - ``review_takeover_malformed``
+     - S-1: a newcomer whose parent array has a second root takes over a context and ends with
+       MALFORMED_TREE, and a second newcomer follows. Every other job ends with OK and its outputs
+       are scored, the victim's among them
+   * - ``review_takeover_rows_up``, ``review_takeover_rows_down``
+     - S-2: 16-row victims taken over by newcomers of 64 rows, and 64-row victims taken over by
+       newcomers of 16 rows and of one row, every output scored
+   * - ``review_blocked_newcomers``
+     - S-3: four tenants stream while one TREE waits behind an APPEND of 2,048 tokens on its
+       sequence, one waits behind a full completion ring and a sixth tenant rings for APPENDs and
+       an ACCEPT. While they wait no spill or fill may be counted and every streaming tenant must
+       have array cycles in every 10,000-cycle window, and the 2,048-token tree must reach 85% of
+       cycles with a read beat
+   * - ``sched_two_newcomers``
+     - S-4: the resident jobs of ``sched_start_latency``, then two newcomers 100 cycles apart,
+       each start measured from its own doorbell against 2,500 cycles, every output scored
+   * - ``sched_victim_ends``
+     - Four 256-token jobs near their ends when a newcomer rings 0, 200, 500 and 900 cycles
+       after one of them reads its last prefix page, so that the victim it marks may end first.
+       Every repeat is compared bit for bit with its first run
+   * - ``spill_fill_abort_free``
+     - Six jobs on four contexts. SLVERR on a middle beat of the second read of tenant 2's save
+       area aborts that job while it is being filled, and FREE of tenant 1's sequence is rung as
+       its fill starts reading. The aborted job ends with AXI_ERROR and the others, and the FREE,
+       with OK
+   * - ``spill_errors_stint``
+     - Six jobs on four contexts at the default ``STINT``: SLVERR on the first spill write and
+       DECERR on the first fill read, then DECERR on a middle beat of the third save-area read
+   * - ``sched_settings_backlogged``
+     - Six tenants repeat 64-row trees over 256 tokens while ``QUANTUM`` (1 to 65,535),
+       ``STINT`` (0 to 65,535) and two tenants' ``WEIGHT`` are written every 15,000 cycles. Every
+       repeat equals its first run bit for bit and ``ARRAY_CYCLES`` matches the completed TREEs
+   * - ``spill_reset_takeover``
+     - A reset during the spill writes of a victim whose context a newcomer has taken over, and
+       again during the newcomer's query reads, every counter read as 0 after each, then a
+       serving step on the same sequence numbers
+   * - ``sched_fairness_stint*_quantum*``
+     - The 16 tenants of ``sched_fairness`` at ``STINT`` 0 and 1,536 and ``QUANTUM`` of 1, 2, 4
+       and 8 pages (``sched_fairness`` is 1,536 and one page), run by ``make perf``
    * - ``spec_cycle_tenants``
      - Three speculative-decoding rounds on each of four tenants at once, two of them on rings
        of 4 and 8 entries that wrap several times. A round is a TREE over
@@ -1184,6 +1259,104 @@ cases were not run again. The three ``spill_par_*`` cases, ``review_par_changed_
 Each passing case was also run once from a copy with one expectation made wrong (``USED`` of
 127 pages written as 126, ``unfilled`` lowered by one, a tenant with no job added to
 ``spilled``), and each copy failed at that check. The copies were not kept.
+
+The cases of the scheduler change were run on 2 jobs from one build of the design with spills
+ahead, stints, the first-ticket hold and the release bitmap (``STINT`` fixed at 1,536, with no
+register yet), each with the seed in its file. The table gives the cases that pass. The failures
+of ``sched_two_newcomers``, ``review_blocked_newcomers`` and ``sched_start_latency`` are in the
+known issues. ``sched_settings_backlogged`` and the fairness companions at ``STINT`` 0 were not
+run, because that design has no ``STINT`` register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycles
+     - Spills and fills since the last mark
+     - TREE outputs within 2 ulps
+   * - ``review_spill_six``
+     - 234,602
+     - 27 and 27 (model 24 to 42)
+     - 99.996%
+   * - ``review_par_changed_spilled``
+     - 258,113
+     - 30 and 30 (model 24 to 42)
+     - 99.998%
+   * - ``spill_ten_tenants``
+     - 306,327
+     - 44 and 44 (model 30 to 51)
+     - 100%
+   * - ``review_takeover_empty_prefix``
+     - 328,577
+     - 9 and 9
+     - 99.998%
+   * - ``review_takeover_spill_error``
+     - 297,373
+     - 6 and 5
+     - 99.998%
+   * - ``review_takeover_spill_error_rows``
+     - 281,645
+     - 5 and 4
+     - 100%
+   * - ``review_takeover_malformed``
+     - 315,212
+     - 6 and 6
+     - 100%
+   * - ``review_takeover_rows_up``
+     - 306,853
+     - 8 and 8
+     - 100%
+   * - ``review_takeover_rows_down``
+     - 323,065
+     - 8 and 8
+     - 99.997%
+   * - ``sched_victim_ends``
+     - 302,117
+     - 11 and 11
+     - 99.998%
+   * - ``spill_fill_abort_free``
+     - 224,535
+     - 22 and 22
+     - 100%
+   * - ``spill_errors_stint``
+     - 291,221
+     - 18 and 18 in the second round
+     - 100%
+   * - ``spill_reset_takeover``
+     - 330,539
+     - read as 0 after each reset
+     - 100%
+
+The fairness cases of ``make perf`` at the default ``STINT`` were run the same way, with
+``JOBS=2 HARNESS=build/dv/top/obj/Vharness bash dv/scripts/run_top.sh``. Each measures 400,000
+cycles after its warm-up. All four miss the relative target and pass the no-starvation check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (``QUANTUM``)
+     - Worst relative deviation
+     - Worst deviation (points)
+     - Array busy (lowest window)
+   * - ``sched_fairness`` (256)
+     - 82.5% (tenant 8)
+     - 2.55
+     - 33.5% (31.7%)
+   * - ``sched_fairness_stint1536_quantum2`` (512)
+     - 66.7% (tenant 12)
+     - 3.89
+     - 37.7% (36.8%)
+   * - ``sched_fairness_stint1536_quantum4`` (1,024)
+     - 58.1% (tenant 3)
+     - 5.81
+     - 47.7% (43.6%)
+   * - ``sched_fairness_stint1536_quantum8`` (2,048)
+     - 105.2% (tenant 9)
+     - 7.50
+     - 54.9% (49.4%)
+
+The figures of the page-level model in the case comments come from
+``python3 dv/scripts/sched_model.py`` and ``--stint 0``.
 
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~

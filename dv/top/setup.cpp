@@ -129,7 +129,7 @@ Setup Setup::defaults() {
 
 bool Setup::is_config(const Line& line) {
   return line.keyword == "pool" || line.keyword == "table" || line.keyword == "tenant" ||
-         line.keyword == "scale" || line.keyword == "quantum";
+         line.keyword == "scale" || line.keyword == "quantum" || line.keyword == "stint";
 }
 
 double Setup::scale() const {
@@ -179,6 +179,8 @@ std::vector<RegisterWrite> Setup::program() const {
       {YR_SOFTMAX_SCALE, scale_bits},
       {YR_QUANTUM, quantum},
   };
+  // Leave STINT at its reset value unless the case sets it
+  if (stint_written) writes.push_back({YR_STINT, stint});
   for (unsigned index = 0; index < kTenants; ++index) {
     auto ring = program_tenant(index);
     writes.insert(writes.end(), ring.begin(), ring.end());
@@ -211,6 +213,11 @@ std::vector<RegisterWrite> Setup::apply(const Line& line) {
   if (line.keyword == "quantum") {
     quantum = static_cast<uint32_t>(line.get("value"));
     return {{YR_QUANTUM, quantum}};
+  }
+  if (line.keyword == "stint") {
+    stint = static_cast<uint32_t>(line.get("value"));
+    stint_written = true;
+    return {{YR_STINT, stint}};
   }
 
   // Tenant settings

@@ -221,6 +221,7 @@ class Testbench {
   void share_report();
   bool sharing_reads_due() const;
   void latency_step();
+  void latency_poll(size_t index);
   void trigger_wait(const Line& line, bool read);
   void counters_directive(const Line& line);
 
@@ -323,8 +324,6 @@ class Testbench {
   uint64_t access_either_ = 0;
   uint64_t access_mismatches_ = 0;
   std::set<unsigned> access_required_;
-  bool latency_poll_pending_ = false;
-  bool latency_job_over_ = false;
 };
 
 }  // namespace yr
