@@ -487,12 +487,6 @@ the testbench's check of a fill's mask rows against the tree read at setup.
      - equal
      - ``test-bt_cache``
      - killed
-   * - M50
-     - ``yr_bt_cache_wb``
-     - control
-     - index
-     - ``test-bt_cache``
-     - killed
    * - M51
      - ``yr_bt_cache_wb``
      - data

@@ -1811,9 +1811,9 @@ names below are the cover labels that the report prints.
      - A tenant's new job that starts with the deficit left by its last job
    * - ``c_weight_zero_refused``
      - A ``WEIGHT`` write of 0 refused
-   * - ``c_victim_served``, ``c_victim_unserved``, ``c_victim_no_page``
-     - A spill of a victim whose visit has ended, of one whose visit has not, and of a job that
-       has issued no page
+   * - ``c_victim_ahead``, ``c_victim_newcomer``, ``c_victim_no_page``
+     - A spill ahead of the furthest-next-visit victim, a spill of the drain victim of a new
+       tenant, and a spill of a job that has issued no page
    * - ``c_takeover_at_start``, ``c_takeover_in_spill``
      - A new job that takes over a context in the cycle its spill starts, and while it runs
    * - ``c_fill_ahead``, ``c_finalize_not_spill``
@@ -1826,7 +1826,7 @@ names below are the cover labels that the report prints.
    * - ``c_reset_in_spill``, ``c_reset_in_fill``
      - A reset while a spill or a fill runs
 
-The scheduler's cover points (``c_jump`` to ``c_deficit_carried`` and ``c_victim_served`` to
+The scheduler's cover points (``c_jump`` to ``c_deficit_carried`` and ``c_victim_ahead`` to
 ``c_reset_in_fill``) read signals inside ``yr_sched``, ``yr_sched_issue`` and ``yr_sched_ctx``.
 When those units change, a renamed signal stops the build of the harness, and the bindings in
 ``dv/top/cover`` must then be pointed at the new names.

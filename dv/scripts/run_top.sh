@@ -95,7 +95,7 @@ if [ -n "$HARNESS" ]; then
 elif [ -f rtl/yr_engine.f ] && [ -f rtl/core/yr_engine.sv ]; then
   coverage_flags=()
   if [ "$COVERAGE" = 1 ]; then
-    coverage_flags=(--coverage-line --coverage-user)
+    coverage_flags=(--coverage-line --coverage-user dv/top/coverage.vlt)
   fi
   echo "run_top: building the engine with the testbench${coverage_flags[*]:+, with coverage}"
 
