@@ -1569,7 +1569,11 @@ a module with several instances counts as hit when any instance hit it.
    * - ``ring_fe``
      - ``yr_ring_fe``
      - The entries used in a completion ring plus the commands in flight never exceed the
-       ring's room, and a picked command keeps its room until it is consumed.
+       ring's room, and a picked command keeps its room until it is consumed. The proof lets
+       software free only published entries. Software that takes an entry by its phase bit can
+       free it before its write response moves the published tail, so the concurrent assertion in
+       the unit also accepts a head that runs ahead of that tail by up to the commands in flight,
+       for which the proof gives nothing
      - unbounded
      - 2 tenants, 8-entry rings, 16 sequences, 4 table slots
    * - ``kv_move``

@@ -717,16 +717,24 @@ module yr_ring_fe
   `YR_ASSERT_KNOWN(a_state_known, state_q)
 
 `ifndef SYNTHESIS
-  // Recheck the room of the ring at consume, which follows the pick by several cycles
+  // Recheck the room of the ring at consume, which follows the pick by several cycles. Software
+  // takes an entry by its phase bit, which it can see before the entry's B response moves the
+  // published tail, so the head may run ahead of the tail by up to the pending count. The room
+  // is then larger than the tail shows.
   ring_idx_t consume_used;
   ring_idx_t consume_free;
+  ring_idx_t consume_ahead;
   logic [PENDING_W:0] consume_room;
+  logic head_ahead;
 
   assign consume_used = (cq_tail_i[tenant_q] - cq_head_i[tenant_q]) & cq_mask_i[tenant_q];
   assign consume_free = cq_mask_i[tenant_q] - consume_used;
   assign consume_room = (PENDING_W + 1)'(consume_free);
+  assign consume_ahead = (cq_head_i[tenant_q] - cq_tail_i[tenant_q]) & cq_mask_i[tenant_q];
+  assign head_ahead = (consume_ahead != '0) &&
+                      ((PENDING_W + 1)'(consume_ahead) <= pending[tenant_q]);
 
-  `YR_ASSERT(a_consume_within_room, consume |-> (consume_room > pending[tenant_q]))
+  `YR_ASSERT(a_consume_within_room, consume |-> (consume_room > pending[tenant_q] || head_ahead))
 `endif
 
 endmodule
