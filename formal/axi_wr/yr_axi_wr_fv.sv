@@ -56,6 +56,8 @@ module yr_axi_wr_fv
       .rst_ni(rst_ni),
       .req_valid_i(req_valid_i),
       .req_i(req_array),
+      .req_sel_i('0),
+      .attr_cfg_i('0),
       .req_ready_o(req_ready),
       .beat_valid_i(beat_valid_i),
       .beat_i(beat_array),

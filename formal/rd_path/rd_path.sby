@@ -16,7 +16,7 @@ ROB_WORD_W = 32
 ROB_WORDS = 64
 
 [script]
-read_slang -I rtl/include rtl/pkg/yr_pkg.sv rtl/common/yr_ram_pkg.sv rtl/common/yr_ram_1p.sv rtl/common/yr_arb_rr.sv rtl/core/yr_rd_path_issue.sv rtl/core/yr_rd_path_gather.sv rtl/core/yr_rd_path_deliver.sv rtl/core/yr_rd_path.sv formal/rd_path/yr_rd_path_fv.sv --top yr_rd_path_fv
+read_slang -I rtl/include rtl/pkg/yr_pkg.sv rtl/common/yr_ram_pkg.sv rtl/common/yr_ram_1p.sv rtl/common/yr_arb_rr.sv rtl/core/yr_axi_attr.sv rtl/core/yr_rd_path_issue.sv rtl/core/yr_rd_path_gather.sv rtl/core/yr_rd_path_deliver.sv rtl/core/yr_rd_path.sv formal/rd_path/yr_rd_path_fv.sv --top yr_rd_path_fv
 prep -top yr_rd_path_fv
 
 [files]
@@ -25,6 +25,7 @@ rtl/pkg/yr_pkg.sv rtl/pkg/yr_pkg.sv
 rtl/common/yr_ram_pkg.sv rtl/common/yr_ram_pkg.sv
 rtl/common/yr_ram_1p.sv rtl/common/yr_ram_1p.sv
 rtl/common/yr_arb_rr.sv rtl/common/yr_arb_rr.sv
+rtl/core/yr_axi_attr.sv rtl/core/yr_axi_attr.sv
 rtl/core/yr_rd_path_issue.sv rtl/core/yr_rd_path_issue.sv
 rtl/core/yr_rd_path_gather.sv rtl/core/yr_rd_path_gather.sv
 rtl/core/yr_rd_path_deliver.sv rtl/core/yr_rd_path_deliver.sv

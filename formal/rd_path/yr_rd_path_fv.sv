@@ -53,6 +53,8 @@ module yr_rd_path_fv
       .rst_ni(rst_ni),
       .req_valid_i(req_valid_i),
       .req_i(req),
+      .req_sel_i('0),
+      .attr_cfg_i('0),
       .req_ready_o(req_ready),
       .word_o(word),
       .stream_is_v_o(stream_is_v),
