@@ -346,8 +346,16 @@ Verification not done yet
 * ``make formal`` proves the properties of the AXI write port, the tree-mask generator, the
   completion writer, the ring front end's completion room, the KV write mover and the page
   allocator's charges without a bound, and those of the reorder buffer only to a depth of 14
-  cycles (the Formal proofs section of the Top-level verification document). The page allocator's free
-  lists and reference counts, the scheduler and the block-table cache have no proof.
+  cycles (the Formal proofs section of the Top-level verification document). The page allocator's
+  free list is proved only to a depth of 12 cycles, for one list of 8 pages and 2 tenants, and no
+  helper invariants were found that close the induction. The reference counts, the take unit and
+  the allocator as a whole have no proof, so a page freed twice by the count unit is not ruled out
+  formally.
+* The block-table cache has no proof that a modified line is always in the cache, the write-back
+  buffer or memory.
+* The scheduler has no proof of one owner per context, of no context with tickets in flight being
+  spilled, filled or finalized, or of a bound on the service of a backlogged tenant.
+* The reorder buffer's proof is still bounded. Its properties were not proved without a bound.
 * Line and branch coverage, formal proofs and layout have not been run on the whole design. The
   synthesized netlist has not been proved equal to the RTL, has not been simulated, and its hold
   times have not been checked, because synthesis does not time hold.

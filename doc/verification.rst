@@ -1290,6 +1290,16 @@ Proved properties
        grant takes a tenant past its limit, and no charge counter wraps.
      - unbounded
      - 4 tenants, 5-bit page counts
+   * - ``page_list``
+     - ``yr_page_alloc_list``
+     - No page is handed out, from the linked list or the fresh range, while it is taken. The
+       pages in the free list, the deferred lists and the release queue plus the taken pages
+       always equal the pages handed out from the fresh range, and no length wraps. A freely
+       chosen page is always in exactly one place (not yet handed out, taken, queued, at a
+       followed position of the free list or of one tenant's deferred list), and it is handed
+       out from the head exactly when it reaches the front of the free list.
+     - bounded, depth 12
+     - 2 tenants, 8 pages per list
 
 The proofs rest on these input constraints, each of which the neighbouring unit keeps and most of
 which the unit checks with its own assertions: requests hold their payload until taken, clients
@@ -1298,7 +1308,10 @@ returns a burst's beats in order with ``RLAST`` on the last and answers only ope
 are powers of two and do not change, retires come only for commands in flight, the host moves the
 head of a completion ring only up to its tail, the read path returns a client's words in issue
 order, and the page allocator's other parts take pages only against a reservation and free only
-taken pages.
+taken pages. The free list proof also assumes that a page is released only while taken and only
+into a queue with room, that a take waits for a ready list and never meets a splice, that a splice
+follows its announcement by one cycle, and that the pool holds no more pages than the lists can
+name.
 
 The ACCEPT argument of the KV write document combines the ``kv_move`` property with the rule that
 rows move down in ascending order, which is a property of the command context and is not proved
@@ -1332,6 +1345,15 @@ Concurrent assertions
    * - ``yr_kv_write_move``
      - ``a_write_after_read``
      - ``make test-kv_write``
+   * - ``yr_page_alloc_list``
+     - ``held_over_fresh_a``, ``fresh_over_a``, ``pop_queued_a``
+     - ``make test-page_alloc``
+
+The free list does not know which pages are taken, so its assertions check a weaker form of the
+proved properties. The pages held in its lists and release queue never exceed the pages handed
+out from the fresh range, the fresh range never passes the list's pages, and the head is never
+taken while the same page waits in the release queue. The proof states the full form in its
+wrapper, where the taken pages are followed.
 
 Results
 ~~~~~~~

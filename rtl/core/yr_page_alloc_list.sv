@@ -445,4 +445,29 @@ module yr_page_alloc_list
       splice_valid_i && release_valid_i && release_defer_i && (release_tenant_i == splice_tenant_i))
   `YR_ASSERT_KNOWN(pop_known_a, {pop_linked_i, pop_fresh_i, release_valid_i, splice_valid_i})
 
+`ifndef SYNTHESIS
+  // Count the pages held in the lists and the queue
+  logic [FreshW+2:0] held_pages;
+  logic head_queued;
+
+  always_comb begin
+    held_pages = (FreshW + 3)'(length_q) + (FreshW + 3)'(queue_count_q);
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      held_pages = held_pages + (FreshW + 3)'(defer_length_q[t]);
+    end
+    head_queued = 1'b0;
+    for (int k = 0; k < QueueDepth; k++) begin
+      logic [QueuePtrW-1:0] offset;
+      offset = QueuePtrW'(k) - queue_read_q;
+      if (QueueCountW'(offset) < queue_count_q && queue_q[k].entry == head_q) begin
+        head_queued = 1'b1;
+      end
+    end
+  end
+`endif
+
+  `YR_ASSERT_NEVER(held_over_fresh_a, held_pages > (FreshW + 3)'(fresh_q))
+  `YR_ASSERT_NEVER(fresh_over_a, fresh_q > FreshW'(ListDepth))
+  `YR_ASSERT_NEVER(pop_queued_a, pop_linked_i && head_queued)
+
 endmodule
