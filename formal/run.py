@@ -47,9 +47,10 @@ def small_package(sizes, out):
     text = PACKAGE.read_text()
     for name, value in sizes.items():
         pattern = re.compile(r"(localparam\s+int\s+unsigned\s+" + name + r"\s*=\s*)[^;]+;")
+        # Set every definition, since a constant may be defined once per build variant
         text, count = pattern.subn(r"\g<1>" + value + ";", text)
-        if count != 1:
-            raise ValueError(f"package constant {name} found {count} times")
+        if count == 0:
+            raise ValueError(f"package constant {name} not found")
     out.parent.mkdir(parents=True, exist_ok=True)
     out.write_text(text)
 

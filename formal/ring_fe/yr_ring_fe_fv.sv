@@ -196,7 +196,7 @@ module yr_ring_fe_fv
   logic reserved;
 
   // Count the states from READ to DECIDE, in which the picked command is not yet consumed
-  assign reserved = (3'(u_dut.state_q) >= 3'd1) && (3'(u_dut.state_q) <= 3'd5);
+  assign reserved = (4'(u_dut.state_q) >= 4'd1) && (4'(u_dut.state_q) <= 4'd6);
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && !init_q) begin
