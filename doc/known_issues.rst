@@ -351,8 +351,10 @@ Verification not done yet
   helper invariants were found that close the induction. The reference counts, the take unit and
   the allocator as a whole have no proof, so a page freed twice by the count unit is not ruled out
   formally.
-* The block-table cache has no proof that a modified line is always in the cache, the write-back
-  buffer or memory.
+* The block-table cache's write-back buffer is proved to keep a line until memory has it or the
+  cache drops it, but the cache itself has no proof. That a modified line stays dirty in the
+  cache until it is evicted into the buffer, and that a dropped line is still dirty in the cache,
+  is not proved.
 * The scheduler has no proof of one owner per context, of no context with tickets in flight being
   spilled, filled or finalized, or of a bound on the service of a backlogged tenant.
 * The reorder buffer's proof is still bounded. Its properties were not proved without a bound.

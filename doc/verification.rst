@@ -1300,6 +1300,14 @@ Proved properties
        out from the head exactly when it reaches the front of the free list.
      - bounded, depth 12
      - 2 tenants, 8 pages per list
+   * - ``bt_wb``
+     - ``yr_bt_cache_wb``
+     - A line loaded into a freely chosen buffer entry stays there, unchanged, as the newest
+       copy of its line and the only entry of that line, until a B without error or a drop by
+       the cache. A search for the line finds that entry, and its write-back request and beat
+       carry the line's address and data. A line whose write failed therefore stays buffered.
+     - unbounded
+     - 4 entries, 16 sequences
 
 The proofs rest on these input constraints, each of which the neighbouring unit keeps and most of
 which the unit checks with its own assertions: requests hold their payload until taken, clients
@@ -1312,6 +1320,9 @@ taken pages. The free list proof also assumes that a page is released only while
 into a queue with room, that a take waits for a ready list and never meets a splice, that a splice
 follows its announcement by one cycle, and that the pool holds no more pages than the lists can
 name.
+The write-back buffer proof assumes that the cache takes only a free entry and only for a line
+with no copy left in the buffer, loads the data one cycle after the tag, drops only the newest
+copy, and that the write port answers each write once, after its beat.
 
 The ACCEPT argument of the KV write document combines the ``kv_move`` property with the rule that
 rows move down in ascending order, which is a property of the command context and is not proved
@@ -1348,12 +1359,19 @@ Concurrent assertions
    * - ``yr_page_alloc_list``
      - ``held_over_fresh_a``, ``fresh_over_a``, ``pop_queued_a``
      - ``make test-page_alloc``
+   * - ``yr_bt_cache_wb``
+     - ``a_line_kept``, ``a_line_found``
+     - ``make test-bt_cache``
 
 The free list does not know which pages are taken, so its assertions check a weaker form of the
 proved properties. The pages held in its lists and release queue never exceed the pages handed
 out from the fresh range, the fresh range never passes the list's pages, and the head is never
 taken while the same page waits in the release queue. The proof states the full form in its
 wrapper, where the taken pages are followed.
+
+The write-back buffer's assertions check that an unwritten line is kept and found. The address
+and data of its write-back are checked in the proof's wrapper only, because the buffer forms both
+directly from the entry.
 
 Results
 ~~~~~~~
@@ -1364,6 +1382,12 @@ an empty ``build/formal`` on a less loaded machine passed all seven in 2 minutes
 longest proof being ``kv_move`` at 153 s. Run alone, the
 ``axi_wr`` proof took 46 s, so the times can grow more than sixfold with the load, and the limit
 leaves room for that.
+
+With the ``page_list`` and ``bt_wb`` proofs added, one run of ``make formal`` with a single job
+(``FORMAL_JOBS=1``) passed all nine in 131 s, and the times of the two new proofs in the table
+are from that run. The ``page_list`` proof stops at depth 12 because the solver took more than
+seven minutes for step 13. An unbounded attempt with ABC ``pdr`` proved none of its assertions
+within 500 s.
 
 .. list-table::
    :header-rows: 1
@@ -1408,6 +1432,16 @@ leaves room for that.
      - unbounded, k-induction of depth 12
      - smtbmc, Yices
      - 78 s
+   * - ``page_list``
+     - PASS
+     - bounded, depth 12
+     - ABC ``bmc3``
+     - 8 s
+   * - ``bt_wb``
+     - PASS
+     - unbounded, k-induction of depth 10
+     - smtbmc, Bitwuzla
+     - 18 s
 
 Every proof was also run once against a planted fault in a copy of the tree, to see that it can
 fail. Each fault made its proof fail. Where the induction failed, the base case had found no
@@ -1440,6 +1474,12 @@ counterexample within its depth, and the proof ended as FAIL because it was unde
    * - ``tree_mask``
      - a parent equal to its own node accepted
      - counterexample at step 5 (``malformed_refused``)
+   * - ``page_list``
+     - a splice that leaves the tenant's deferred length in place
+     - counterexample at step 7 (``pages_conserved``)
+   * - ``bt_wb``
+     - an entry freed by a B with an error
+     - counterexample at step 9 (``line_kept``)
 
 Not proved
 ~~~~~~~~~~

@@ -290,4 +290,39 @@ module yr_bt_cache_wb
   `YR_ASSERT_STABLE(a_beat_stable, wb_beat_valid_o, wb_beat_ready_i, wb_beat_o)
   `YR_ASSERT_KNOWN(a_rsp_known, wb_rsp_valid_i)
 
+`ifndef SYNTHESIS
+  // Keep every line that memory does not yet hold until its B or a newer copy
+  for (genvar i = 0; i < DEPTH; i++) begin : g_kept
+    logic unwritten;
+    logic kept_q;
+    logic [BT_LINE_BITS-1:0] data_last_q;
+    logic [SEQ_W+LineW+SLOT_W-1:0] tag_last_q;
+
+    assign unwritten = (state_q[i] == ENTRY_WAIT || state_q[i] == ENTRY_SEND ||
+                        state_q[i] == ENTRY_FAILED) && newest_q[i];
+
+    // Compare with copies in flops, since Verilator cannot take $stable of an unpacked element
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        kept_q <= 1'b0;
+      end else begin
+        kept_q <= unwritten && !(responded[i] && !wb_rsp_i.err) &&
+            !(drop_valid_i && (drop_index_i == index_t'(i)));
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      data_last_q <= data_q[i];
+      tag_last_q  <= {seq_q[i], line_q[i], slot_q[i]};
+    end
+
+    `YR_ASSERT_NEVER(a_line_kept,
+                     kept_q && !(unwritten && (data_q[i] == data_last_q) &&
+                                 ({seq_q[i], line_q[i], slot_q[i]} == tag_last_q)))
+    `YR_ASSERT_NEVER(a_line_found,
+                     unwritten && (seq_q[i] == search_seq_i) && (line_q[i] == search_line_i) &&
+                         !(search_hit_o && (search_index_o == index_t'(i))))
+  end
+`endif
+
 endmodule
