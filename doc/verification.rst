@@ -1231,7 +1231,7 @@ compiles it in place of the package. The product's package is not changed, and e
 its sizes from the package, so the proved logic is the product's logic at the smaller size. Module
 parameters (the number of sources of ``yr_cpl`` and ``yr_kv_write_move``, and the queue depth of
 the mover) are set by the wrapper. Wrappers also tie off payload bits that a unit only passes
-through (AXI data above one bit, address bits above 4 KiB, write cookies).
+through (AXI data above one bit, address bits above 4 KiB, write cookies, access attributes).
 
 Proved properties
 ~~~~~~~~~~~~~~~~~
