@@ -29,8 +29,12 @@ Failing cases
   here needs the arrays to take groups of different pages in any order, which changes the page
   tickets of the scheduler.
 * ``sched_start_latency``: with four tenants' 64-row jobs in the four contexts, a fifth tenant's
-  64-row job has its first array cycle 3,092 cycles after its doorbell against 2,500, in the last
-  run of ``make test`` (``make test-top``). It was 3,344 before fills stopped reading the parent
+  64-row job has its first array cycle 3,140 cycles after its doorbell against 2,500, in a run of
+  the case with ``bash dv/scripts/run_top.sh`` on the design with spills ahead and stints. The
+  last run of ``make test`` before that change measured 3,092. A first build of spills ahead
+  measured 12,716, because the new job's context was spilled ahead before its first page, and the
+  job of a newly backlogged tenant is now kept until its first visit. With the victim chosen a
+  cycle ahead and the takeover a cycle after the spill start, the case measured 3,144. It was 3,344 before fills stopped reading the parent
   array, and 16,980 before the new job could take over a context being spilled. A trace of the
   AXI port in the run that measured 3,344, counted from the doorbell, shows where the time goes:
 
@@ -52,116 +56,134 @@ Failing cases
      * - 3,344
        - First array cycle, 500 cycles of latency later and behind one page of another context.
 
-  The spill's reads of 64 rows cannot end before about 1,250 cycles after it starts (64
-  statistics rows at one every three cycles, then 1,008 beats written before the last row is
-  taken), and the first page then needs its full read latency, so with the victim drained after
-  about 600 cycles the start cannot come before about 2,400 even with the setup and reservation
-  done early and no page ahead in the arrays. Two smaller steps were found but not built: end the
-  mask-write hold after the spill's first phase (the mask rows are read there or not at all), so
-  that setup and reservation finish before the hold ends, and load no page of another context
-  in the few hundred cycles before the new job's first page. Meeting 2,500 with margin needs the
-  arrays to hold the new job's first group until the spill has read each row, so that the first
-  page's read latency overlaps the spill, or a context kept free while tenants outnumber
-  contexts (design review R3-1). Before the context takeover the victim's drain took about 1,000
-  cycles (3,688 cycles in all), and choosing the context whose last page is oldest brought it to
-  about 600.
-* ``sched_few_rows`` (design review R2-5): the two tenants with two query rows take up to 26.26%
-  of the charged service against a weight share of 25%, a worst relative excess of 5.04% against
-  5%, in the last run of ``make test`` (``make test-top``). No context is spilled, filled or taken over in this case. The excess
-  follows from the service rule. A tenant takes part in the round only while its job has a page
-  to issue, so the cycles from a job's last page to its next job's first page are service lost to
-  its tenant. A traced run showed a 64-row tenant losing about 4,400 to 5,200 cycles at each job
-  end (its last tickets, finalize and the setup of 64 query rows) and a two-row tenant about 2,400
-  to 2,600, and the 64-row jobs are the shorter ones (36 pages against 65). A 100,000-cycle window
-  with three job ends of each 64-row tenant and one of each two-row tenant then gives the two-row
-  tenants about 26.3% (26.38% measured in that run). The figure moves with small shifts of timing,
-  which change where the 64-row tenants' job ends fall against each other and against the windows.
-  It was 4.5% on the design before the context takeover, 5.5% after it, 6.7% once the PV lanes
-  took one cycle more, and 5.04% once fills stopped reading the parent array. Counting a job in setup as owed, or crediting its skipped visits, would
-  change the service rule of the Interface specification, and a tenant's next TREE cannot be set up
-  while its previous job finalizes, because a tenant has one job at a time. None of these was
-  tried.
-* ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 26.6%
-  against 5% (tenant 14 at weight 3 got 5.51% of the array cycles against 7.5%), and the worst
-  deviation 2.12 percentage points, in the last run of ``make test`` (``make test-top``). No
-  tenant went without service in any window. Earlier designs gave 28.3% and 27.3%. The
-  takeover and the visit that gives way in ``V_WAIT`` do not change it beyond the spread between
-  runs. This is the miss that the design review predicted for the relative target (DR-13), and
-  the arithmetic that limits it is as follows. With 16 tenants on four contexts at least 12 of
-  every 16 visits need a fill, and the one loader runs one fill at a time, about 1,570 read
-  beats and 2,000 cycles or more for a 64-row job at 500 cycles of latency. A round therefore
-  takes about 35,000 cycles whatever the quantum, and a tenant's service in a window moves by one
-  visit when a window edge shifts, which is about one round in 200,000 cycles, or 15% to 18% of
-  its share, and more when a spill or a jump moves a visit across the edge. Visits of several
-  pages with the deficit carried hide the fills behind the stream but lengthen the round by the
-  same time, so the step per window grows. A visit order that alternates the direction of the
-  round keeps the last four tenants of one round resident for the first visits of the next and
-  saves at most 4 fills in 16, which leaves the step near 13%. Meeting 5% needs a round of about
-  10,000 cycles, so fills three to four times faster than the read path gives the loader. Neither
-  the alternating order nor a larger quantum was built and measured. The run stops at the missed
-  target, so this case's drain, its last bit-for-bit comparisons, its golden scores and its
-  final check were not run.
+  The QK array now has the holds that let the first page go out before the spill has read the
+  new job's rows: the first ticket waits at its input until the job's query and mask rows are
+  written, and each row of its first group waits until the spill has read that row's statistics
+  and accumulator row (see the Datapath document). The scheduler still holds the new job's mask
+  writes and pages until the spill has read the job's rows, and starts its stream only after
+  setup and reservation. A copy of the design with those two holds taken out ran
+  ``sched_start_latency``, ``review_start_latency``, ``spill_errors``, ``spill_mix_reset``,
+  ``spill_mix_shapes`` and ``several_tenants`` with every output checked, and all but
+  ``sched_start_latency`` passed. It measured the same 3,092 cycles, and a trace of that copy, counted from the doorbell,
+  shows why:
 
-Failing cases of spill and fill
--------------------------------
+  .. list-table::
+     :header-rows: 1
 
-These cases come from the design review of spill and fill and fail against the design as it
-stands, both on the slow progress of row R3-2. ``review_start_latency`` (R3-1) passes since a new
-job takes over a context as its spill starts.
+     * - Cycle
+       - Event
+     * - 11
+       - The descriptor is in fetch, and a victim is marked to drain.
+     * - 287
+       - The victim's spill starts.
+     * - 540
+       - The TREE is dispatched, and the new job takes the context over and starts its setup.
+     * - 2,155
+       - The spill ends, well before the setup.
+     * - 2,418
+       - The setup ends. Its 64 query rows share the read port with the three streaming
+         contexts, so the setup takes about 1,880 cycles.
+     * - 2,453
+       - The first page is loaded, after the reservation and the stream start.
+     * - 2,838
+       - The first ticket reaches the QK array.
+     * - 3,093
+       - First array cycle, behind one page of another context.
 
-* ``review_spill_six``: six 64-row jobs over 512-token prefixes at 200 to 300 cycles of latency
-  make slow progress, and no TREE completes within the 300,000-cycle progress watchdog. It is not
-  a deadlock. Run from a copy of the case with only the hang watchdog raised to 3,000,000 cycles,
-  the design before the changes below completed all six TREEs with every output within 2 ulps,
-  the first 319,190 cycles after the submissions and the last 362,007 cycles after them. With
-  tenants outnumbering contexts, every context is spilled as soon as its visit ends, so nearly
-  every one-page visit (256 read beats) waits for a fill of about 1,570 read beats, about 2,400
-  cycles at this latency, and the six jobs advance together. Letting the fill that the round waits for
-  past a pending TREE, and a victim taken last in round order, shortened this only a little (the
-  first TREE 314,479 cycles after the submissions, the last 355,371), and the victim rule was not
-  kept because with the context takeover the scheduler testbench saw an unexpected finalize. The case still fails
-  with seeds 74, 77 and 80. A second form of that victim rule was then built on a branch: the
-  victim is the context whose tenant's next visit lies furthest ahead in round order, the tenant
-  of the ended visit counting as furthest, and the spill waits for that context to drain. The
-  scheduler testbench passed with it (seed 1 in the simulator, seeds 1 to 3 in Verilator). With
-  the hang watchdog raised, the first and last TREEs came 324,503 and 355,438 cycles after the
-  submissions with seed 74 (335,991 and 369,074 without it) and 313,610 and 353,868 with seed 77
-  (324,948 and 386,270), about 3.5% sooner and still past the watchdog. It was not merged,
-  because its effect on ``sched_fairness`` and ``sched_few_rows`` was not measured. Fewer fills
-  per page need a change of the visit logic, such as carrying a spilled tenant's deficit until
-  its visit covers its fill, which the Spill and fill section does not allow as written and which
-  was not built. See design review R3-2.
-* ``review_par_changed_spilled`` runs the same six 64-row jobs on four contexts at 200 to 300
-  cycles of latency, and fails on the same watchdog: no TREE completes within 300,000 cycles of
-  the submissions. Its own point (R3-3) now holds. A fill rebuilds the masks from the job's copy
-  of its parent array, so the parent array made malformed at cycle 76,523 is never read again
-  and the job does not fail with MALFORMED_TREE. Run from a copy of the case with only the hang
-  watchdog raised to 3,000,000 cycles, all six TREEs completed with OK, the changed job last at
-  cycle 569,807, and 49,151 of the 49,152 output elements were within 2 ulps of the golden values
-  (worst 2.30 ulps). The harness does not count fills per tenant, so how often that job was
-  filled after the change was not measured.
+  The spill is therefore no longer what delays the start, and taking out the two holds alone
+  gains nothing here. The start follows the setup's query reads and then one page latency.
+  Loading the first page at the takeover, before setup and reservation end, would overlap that
+  latency with the setup and put the first row at about the end of the setup (about 2,420 by
+  this trace), with little margin. Giving the setup's reads more of the read port while a new job
+  is set up is the other part. None of these was built.
+  Before the context takeover the victim's drain took about 1,000 cycles (3,688 cycles in all),
+  and choosing the context whose last page is oldest brought it to about 600.
+* ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 82.5%
+  against 5% (tenant 8 at weight 1 got 4.56% of the array cycles against 2.5% in one window), and
+  the worst deviation 2.55 percentage points, with ``STINT`` at its default of 1,536, in a run of
+  the case with ``bash dv/scripts/run_top.sh`` on the design with spills ahead and stints. No
+  tenant went without service in any window. The design before stints gave 26.6%, and earlier
+  designs 28.3% and 27.3%. The increase is the trade that stints make: a weight-1 tenant that
+  needed a fill now streams six pages in one visit and then sits out about five rounds, so a
+  window edge can move six pages of its service instead of one. This is the miss that the design
+  review predicted for the relative target (DR-13). For one page to be 5% of a weight-1 tenant's
+  service it needs about 20 separate visits in every window, and 16 tenants at about 20 visits
+  each, with at least 12 in 16 of them needing a fill of about 1,570 read beats, need some
+  400,000 read beats of fills per window, twice what the port moves. The case was not run at
+  ``STINT`` 0 or at other quanta. The run stops at the missed target, so this case's drain, its
+  last bit-for-bit comparisons, its golden scores and its final check were not run.
+
+Cases of the scheduler change
+-----------------------------
+
+These cases cover design review rows S-1 to S-5 and the corner cases of spills ahead, stints and
+the newcomer takeover. They were written from the Interface specification and the plan and run
+with ``JOBS=2 bash dv/scripts/run_top.sh ...`` and the seed in each file, on two designs: the
+design with spills ahead, stints, the first-ticket hold and the release bitmap, in which ``STINT``
+was still fixed at 1,536 and had no register, and the design before that change, which has the
+register.
+
+* ``sched_two_newcomers`` (seed 97): with four 64-row jobs resident at 500 cycles of latency, two
+  newcomers rung 100 cycles apart started 3,474 and 4,813 cycles after their doorbells against
+  2,500. The first newcomer took 3,510 cycles on the design before the change. In the same run of
+  the design with the change, ``sched_start_latency`` measured its three single newcomers at
+  3,140, 3,840 and 3,844 cycles.
+* ``review_blocked_newcomers`` (seed 96): while tenant 4's TREE waited behind an APPEND of 2,048
+  tokens and tenant 5's behind a full completion ring, 6 spills and 5 fills were counted against
+  none, and tenants 1 and 2 had no array cycle in several 10,000-cycle windows from cycle 102,287.
+  On the design before the change it was 9 spills and 8 fills, and tenant 3 was starved. This is
+  the failing case of S-3. A later build, which adds the front end's rule that a TREE found waiting
+  on its sequence raises no hint, counted 1 spill and 1 fill while they waited and no starved
+  window, and ``sched_two_newcomers`` measured the same 3,474 and 4,813 cycles there. The
+  Scheduler document states that a doorbell of a jobless tenant for a command other than a TREE
+  still raises the hint while its descriptor is in fetch, which tenant 6 of the case does, so
+  that is the likely cause of the remaining spill. It was not traced.
+* ``sched_fairness`` and its companions at the default ``STINT`` miss the relative target, as
+  the arithmetic of DR-13 predicts, with a worst relative deviation of 82.5%, 66.7%, 58.1% and
+  105.2% at ``QUANTUM`` 256, 512, 1,024 and 2,048 (``make perf`` cases, figures in the
+  Verification document). A longer quantum keeps the array busier (33.5% to 54.9% of cycles) and
+  lets the worst deviation in points grow (2.55 to 7.50). The four companions at ``STINT`` 0 were
+  not run and are expected to miss it as well.
+
+``review_spill_six``, ``review_par_changed_spilled`` and ``spill_ten_tenants`` pass on the design
+with the change, well inside their watchdogs (234,602, 258,113 and 306,327 cycles in all), every
+output within 2 ulps in 99.996% or more of elements. They counted 27, 30 and 44 spills and as
+many fills, inside the ranges of the page-level model (24 to 42, 24 to 42 and 30 to 51), so they
+pass in the list above only as XPASS until their lines there are removed. The other new cases
+pass on the design with the change: ``review_takeover_empty_prefix``,
+``review_takeover_spill_error``, ``review_takeover_spill_error_rows``,
+``review_takeover_malformed``, ``review_takeover_rows_up``, ``review_takeover_rows_down``,
+``spill_reset_takeover``, ``sched_victim_ends``, ``spill_fill_abort_free`` and ``spill_errors_stint``. ``sched_settings_backlogged``
+writes ``STINT`` and was run on neither design, because the one with the change has no ``STINT``
+register and the other has no stints.
 
 Spill and fill
 --------------
 
-* ``spill_ten_tenants`` fails on the 300,000-cycle progress watchdog, and this is slow progress
-  rather than a livelock. Run from a copy of the case with only the hang watchdog raised to
-  3,000,000 cycles, the ten TREEs (272 pages in all) are submitted at cycle 75,184, the first ends
-  at cycle 496,350 and the last at 632,681, and every output is within 2 ulps of the golden
-  values. That is about 2,050 cycles a page, a spill and a fill per one-page visit of a weight-1
-  tenant, and because all ten jobs advance together the first one ends only near the end of the
-  run. The case as written is therefore too long for the default watchdog. It needs either a
-  longer hang watchdog, as ``sched_start_latency`` has, or shorter jobs, and that choice belongs
-  to the case, which is unchanged. The run did not read ``SPILL_COUNT``. The trace of
-  ``review_spill_six`` shows where such cycles go, one fill of about 1,570 read beats for each
-  one-page visit, with the loader busy all the time. ``spill_ten_tenants`` itself was not traced.
-
+* The new-job hint (``tree_pending_o`` of the front end) rises while a descriptor of a tenant
+  without a job is in fetch, before the front end knows that it is a TREE, so a doorbell for an
+  APPEND or ACCEPT also marks a victim to drain and holds the stream until the descriptor
+  arrives (about one read latency). A TREE that the front end has decoded and found waiting on
+  its sequence drops the hint. Design review S-3 asks for the hint only for a decoded TREE that
+  can dispatch. That rule was built and run on ``sched_start_latency``, which measured 3,644
+  cycles, and on ``review_start_latency``, whose tenant 7 then read ``ARRAY_CYCLES`` 0 at 2,500
+  cycles after its doorbell, because the victim is then marked about 550 cycles later while the
+  first page still waits for the setup. The rule can go in once the first page is issued at the
+  takeover.
 * A fill that is running when a new tenant's TREE arrives is not stopped. The new job's setup
   waits for it, up to about 2,000 cycles at 500 cycles of latency, which alone can exceed the
   2,500-cycle start-latency target.
-* With more backlogged tenants than contexts a context is spilled at the end of every visit, so a
-  job of a weight-1 tenant is spilled and filled once per page. Spill traffic (1,056 write beats
-  per spill) has priority over output writes at the write port.
+* With more backlogged tenants than contexts the loader fills one context after another, and a
+  fill of a 64-row job buys a stint of about six pages. Six 64-row jobs over 512-token prefixes on
+  four contexts at 200 to 300 cycles of latency (``review_spill_six``) now end 106,502 to 119,944
+  cycles after their submission, about 600 cycles a page, against 256 for the stream alone. Spill
+  traffic (1,056 write beats per spill) has priority over output writes at the write port.
+* In the same run of ``review_spill_six`` two of the 49,152 output elements lie beyond 2 BF16 ulps
+  of the golden values (worst 11.33 ulps, in the job of tenant 8), within the 99.9% target. Spill
+  and fill move the FP32 state exactly, which the scheduler testbench checks row by row, so the
+  two elements are taken to be the rounding of outputs near zero, but they were not traced. A
+  second build with a different spill timing gave the same two elements and the same worst
+  figure.
 
 FORK beside other traffic
 -------------------------
@@ -206,8 +228,21 @@ Synthesis
 of the last two designs had 20 ps to spare, on the page allocator's splice path, which was then
 shortened. The design as it stands has 306 ps to spare in three runs. Timed with ideal clocks,
 every instance meets the clock but ``u_sched``, which misses by 83.4 ps (234.1 ps on the earlier
-design) on paths from a job state flop of ``u_job``. Those paths belong to the scheduler and are
-not changed here. These points remain.
+design) on paths from a job state flop of ``u_job``. Those paths were measured before the
+scheduler change below. These points remain.
+
+The scheduler now chooses the tenant of its next claim one cycle ahead, so a job state reaches
+only the claim enable and not the fill's addresses. In a synthesis of ``yr_sched`` alone (``make
+synth SYNTH_TOP=yr_sched``) the worst path with ideal clocks, -307.8 ps, runs from that choice
+register through 21 cells, among them nets of high fan-out, to a context's busy flag, and the total
+negative slack is -1,696 ps. No path that misses starts at a job state flop. The spill ahead added a
+victim choice (round distances and a maximum over the contexts) that fed the spill's addresses in
+the cycle it was made. It gave -300.5 ps in a trial run with the ring front end's hint registered,
+where no port path hid it, so the victim is now chosen a cycle ahead as well. ``make synth`` of the whole engine was not
+run after the change. The ``tree_pending_i`` hint of the ring front end is combinational and
+depends on ``has_job_o``, and it still reaches the spill start, so in the engine a path runs from a
+job state flop out to the front end and back. Registering the hint inside the scheduler would cut
+it at one cycle of start latency. This was not built.
 
 * ``make synth`` needs about 8.3 GB of memory at its peak and took 6 to 16 minutes on three
   threads. Two earlier full-size runs were stopped for lack of memory on the shared machine, so
@@ -279,6 +314,26 @@ Run time of the checks
   before it had finished, so it was dropped without a measure of its simulation speed.
   Verilator's own default (``-Os`` for the fast code and ``-O0`` for the slow code) was not
   tried.
+* Coverage is now counted in every Verilator run of ``make test``, and it makes the top-level
+  model about 3.5 times slower. ``serving_step`` took 57.5 s of processor time on the model
+  with coverage against 16.4 s without, and ``spill_mix_quantum`` 75.0 s against 20.0 s, each
+  run once on a machine shared with other users. Applied to the 10,000 seconds of simulation of
+  the last CI run, that is about 35,000 seconds, so ``bash .ci/run`` would take more than an
+  hour on eight cores. It has not been run with coverage, and that figure is an estimate. How
+  the cost splits between the line points and the cover points was not measured.
+* The coverage points also made the slow code of each model (its construction and the
+  registration of the points) very slow to compile at ``-O1``. The engine build with coverage
+  had not finished after 53 minutes on three make jobs, one slow-code file alone having taken
+  28 minutes of processor time, and the datapath testbench build was killed when the machine ran
+  out of memory after 2,294 s of processor time. The slow code is now compiled at ``-O0`` and
+  the fast code still at ``-O1``. With coverage, the engine then built in 796 s on one make job
+  (495 s of processor time) and the datapath testbench in 521 s (422 s). Without coverage the
+  same engine build took 360 s (335 s), against 829 s of processor time for the build at
+  ``-O1`` throughout measured earlier. Building only the fast code at ``-O2``, and leaving the
+  macro models out of the instrumented code, were not tried.
+* ``fork_latency_quiet`` builds its 32,768-token table at a latency of 1 to 4 cycles instead of
+  20 to 60, so that it adds less than ``fork_latency_500`` to the run. Its run time has not been
+  measured.
 
 Weaknesses
 ----------
@@ -309,6 +364,21 @@ Weaknesses
   walk and release its own draft pages when the walk fails, but that has not been built.
   ``free_walk_tree_abort`` shows this outcome at the ports, with the walk's failure before the
   job's and with both about together, and the reference model follows it.
+* The attribute check tells a table walk read from a cache fill by its length, but the walk of a
+  table of one line reads one beat. A one-beat read of a table slot while a FORK or FREE of its
+  sequence runs is therefore accepted with either QoS. A read of ``par`` or ``q`` counts as
+  setup when its job has not read those beats before, and when two running TREEs share them the
+  read is charged to the older job. In ``wb_isolation`` only one write-back of tenant 3 fails,
+  although every table write of that tenant is refused, because its buffer entry keeps the failed
+  line until a FREE and no later write-back of the tenant is sent.
+
+Planted faults
+--------------
+
+* M64 survives the walk engine testbench and is listed in ``dv/mutants/known_survivors.txt``. It
+  sets the lane hold flag in idle cycles instead of clearing it, which only delays by one cycle
+  the completion of a FORK or FREE of a sequence of length 0. It is neither killed, proved
+  equivalent nor waived, and the Mutation testing document gives the reasons.
 
 Verification not done yet
 -------------------------
@@ -318,6 +388,19 @@ Verification not done yet
   read path, KV fetch and write port testbenches drive classes of their own and check only that
   each burst carries the attributes of its request's class. The top-level checks of the
   attributes have not been written yet.
+* The assertion of S-1 that no QK of a job reads a query row it has not written, and the bound of
+  S-2 on the release bits after a spill's end, are not visible at the ports. The top-level cases
+  see them only through scored outputs and the progress watchdog.
+* ``sched_victim_ends`` cannot choose the victim. It rings the newcomer near the ends of all four
+  jobs, so that the job it marks is likely, not certain, to end while marked.
+* ``spill_fill_abort_free`` aborts tenant 2's job only at its first fill, and fails on that job's
+  expected status if the engine never spills it.
+* The read-beat share of ``review_blocked_newcomers`` counts the APPEND's reads as well as the
+  stream's, so it is a weak check of the hold.
+* ``dv/scripts/sched_model.py`` follows the round at page granularity with one time per page and
+  drawn times for setup, spill, fill and finalize. Its ranges come from those draws and both
+  readings of the rule, not from a bound proved over every timing.
+
 * The reference model follows a TREE that aborts while FREE of its READING sequence is pending
   only when that FREE's descriptor was read before the job aborted. A FREE still waiting for a
   BUSY sequence at that time would find S = 0, and the model would report the draft pages as

@@ -39,6 +39,10 @@ document, and every TREE output is scored against float64 golden values computed
        save-area traffic
    * - ``dv/top/yr_engine_checks.sv``
      - Concurrent handshake assertions, bound into ``yr_engine``
+   * - ``dv/top/cover/*.sv``
+     - Cover points, each module bound into the unit it watches
+   * - ``dv/scripts/coverage_report.py``, ``dv/tests/coverage_exclusions.txt``
+     - Merge and report of the coverage files, and the exclusions with their reasons
    * - ``dv/top/main.cpp``
      - Simulator entry point
    * - ``dv/top/memory_selftest.cpp``, ``dv/top/ref_main.cpp``
@@ -46,7 +50,12 @@ document, and every TREE output is scored against float64 golden values computed
    * - ``dv/scripts/golden.py``, ``dv/scripts/run_top.sh``
      - Golden values and scoring, and the runner
    * - ``dv/scripts/sched_cases.py``
-     - Writes the scheduler and spill command files (``sched_*.cmd``, ``spill_*.cmd``)
+     - Writes the scheduler and spill command files (``sched_*.cmd``, ``spill_*.cmd``) and the
+       cases of the scheduler change (``review_takeover_*``, ``review_blocked_newcomers``)
+   * - ``dv/scripts/sched_model.py``
+     - Page-level model of the round, stints, spills ahead and the victim rule, which gives the
+       spill and fill counts of ``review_spill_six``, ``review_par_changed_spilled`` and
+       ``spill_ten_tenants``
    * - ``dv/scripts/spec_cases.py``
      - Writes the command files of repeated speculative-decoding cycles
        (``spec_cycle_tenants``, ``axi_ready_order``, ``axi_write_handshakes``)
@@ -58,6 +67,11 @@ document, and every TREE output is scored against float64 golden values computed
    * - ``dv/scripts/spill_par_cases.py``
      - Writes the command files of parent arrays changed after setup (``spill_par_*.cmd``) and of
        failed fills (``spill_fill_errors``)
+   * - ``dv/top/access_attributes.h``
+     - The ATTR registers as written on the register port, for the attribute check
+   * - ``dv/scripts/attr_cases.py``
+     - Writes the command files of the access attribute cases (``attr_classes``,
+       ``attr_changes``)
    * - ``dv/tests/cases/*.cmd``, ``dv/tests/known_issues.txt``
      - Command files and the known-issues list
    * - ``dv/tests/long_cases.txt``
@@ -188,8 +202,9 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
        any time (``LIMIT`` and ``RESERVE`` are written in the order the Registers document asks).
        The harness checks save-area traffic against the new ``save`` base at once, so move it
        only while the tenant has no TREE
-   * - ``scale bits=``, ``quantum value=``
-     - ``SOFTMAX_SCALE`` as FP32 bits, and ``QUANTUM``
+   * - ``scale bits=``, ``quantum value=``, ``stint value=``
+     - ``SOFTMAX_SCALE`` as FP32 bits, ``QUANTUM`` and ``STINT``. ``STINT`` is written only by a
+       case that sets it, and a reset then writes it again with the other registers
    * - ``mem read=MIN..MAX write=MIN..MAX rstall= arstall= awstall= wstall= interleave=on|off
        rorder=issue|ready reorder=on|off awwait=data|none wwait=address|none``
      - Memory latency in cycles, R-channel stall and AR, AW and W backpressure in percent, at
@@ -237,6 +252,10 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
      - Register access by the names of ``sw/yr_regs.h``. ``expect=model`` on ``USED`` compares
        with the model. ``prot`` gives AxPROT in place of the driver's choice (1 for the register
        blocks, 0 for the doorbell pages).
+   * - ``attr seen=CLASS,CLASS,...``
+     - At the end of the case, every listed class (``OPERAND``, ``TABLE``, ``SAVE``, ``RING``,
+       ``CPL`` or ``URGENT``) must have been seen on at least one burst. ``URGENT`` counts the
+       bursts that only the QoS of ``ATTR_URGENT`` explains.
    * - ``cq hold ten=T``, ``cq release ten=T``
      - Software stops and resumes consuming tenant T's completions. The harness still sees the
        entries arrive.
@@ -269,14 +288,17 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
        their weight share, ``report`` tenants only for starvation, and ``rows`` gives the query
        rows of a tenant whose jobs have fewer than 64
    * - ``measure start [max_cycles=N]``
-     - Start latency of the next TREE (see below), failing above N cycles
+     - Start latency of the next TREE (see below). A start above N cycles fails the case at its
+       end, so that every start reports. Several measurements can run at once, each polled on its
+       own
    * - ``wait read|write range=LOW..HIGH [timeout=N]``, ``wait read seq=S block=B|last``
      - Waits for the next read burst (AR handshake) or write burst (last W beat) that overlaps
        the range or the pool page of block B of sequence S, and fails after N cycles (2,000,000
        by default)
-   * - ``counters mark``, ``counters expect spills=moved|zero fills=moved|zero
-       [unfilled=N|LOW..HIGH]``
-     - Reads ``SPILL_COUNT`` and ``FILL_COUNT`` and checks their change since the mark.
+   * - ``counters mark``, ``counters expect spills=moved|zero|N|LOW..HIGH
+       fills=moved|zero|N|LOW..HIGH [unfilled=N|LOW..HIGH]``
+     - Reads ``SPILL_COUNT`` and ``FILL_COUNT`` and checks their change since the mark, against
+       a count or a range where the case has a model of the victim rule.
        ``unfilled`` gives how many more spills than fills there must be, the number of jobs that
        ended while spilled (a failed spill write ends its job so). A range is for a failed job
        that may or may not have been spilled when it failed
@@ -367,7 +389,9 @@ must complete with AXI_ERROR, unless it failed its reservation first (it then ma
 A failed read of a TREE's parent array or query rows gives AXI_ERROR before the tree check and
 the reservation. A failed write of a table slot that a running FORK names and no live sequence
 holds is the FORK's child table and is charged to it. Failed transfers on rings, MSI writes and
-table write-backs follow the table of failed transfers.
+table write-backs follow the table of failed transfers. A command of a tenant that has a live
+sequence with a table fault may also complete with AXI_ERROR, because its table writes that meet
+the tenant's stuck lines are refused.
 
 Checks
 ------
@@ -425,6 +449,9 @@ Checks
    * - A read of a save area covers only beats that the tenant's current job wrote there and
        whose write response has arrived
      - Every AR handshake on a save area
+   * - PROT, CACHE and QOS of the burst's access class (see Access attributes below), held
+       while the address valid waits
+     - Every AR handshake and every write response
 
 Accuracy
 ~~~~~~~~
@@ -462,8 +489,10 @@ share (its ``WEIGHT`` over the sum of the measured tenants' weights). Windows th
 every reading, so they are stepped by the interval. The run prints each tenant's lowest and
 highest share, and one ``measure:`` line with the worst relative deviation
 (``|share - weight share| / weight share``), the tenant and window where it occurred, and beside
-it the worst deviation in percentage points. A tenant with no array cycle in a window fails the
-case, and so does a worst relative deviation above the target (5%). The 16 readings of one round
+it the worst deviation in percentage points, the result of the no-starvation check and the share
+of cycles with the array busy (the sum of the tenants' increases over the cycles between the
+first and last readings, and the lowest such share of any window). A tenant with no array cycle
+in a window fails the case, and so does a worst relative deviation above the target (5%). The 16 readings of one round
 are taken one after the other, about 5 cycles apart, so a window's end points differ between
 tenants by less than 100 cycles.
 
@@ -503,6 +532,80 @@ rows in ascending order up to ``512 R`` bytes, before the next spill of the same
 root, is visible to every row on the job's first page, so every statistics record written must
 have its flag byte at 1, a finite m, a positive finite l and zero bytes 9 to 15, and the record
 after an odd last row must be zero.
+
+Access attributes
+~~~~~~~~~~~~~~~~~
+
+The memory model records AxPROT, AxCACHE and AxQOS of every burst, together with the edge at
+which its address valid rose. The harness then sorts the burst into an access class by its
+address, with the windows that the address checks use, and compares the attributes with the
+class register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 56 14 30
+
+   * - Burst
+     - Class
+     - QoS from
+   * - Read of a submission ring
+     - RING
+     - ``ATTR_RING``
+   * - Write of a completion ring or an MSI address
+     - CPL
+     - ``ATTR_CPL``
+   * - Read or write of a tenant's save area
+     - SAVE
+     - ``ATTR_SAVE``
+   * - Write of a table slot, or a one-beat read of one (cache fill)
+     - TABLE
+     - ``ATTR_TABLE``
+   * - Read of a table slot longer than one beat (FORK or FREE walk)
+     - TABLE
+     - ``ATTR_URGENT``
+   * - One-beat read of a table slot while a FORK or FREE of its sequence runs (fill or walk)
+     - TABLE
+     - Either
+   * - Read of ``par`` or ``q`` beats that the running TREE has not read before (setup)
+     - OPERAND
+     - ``ATTR_URGENT``
+   * - Read of ``par`` or ``q`` beats that the running TREE has read before (fill)
+     - OPERAND
+     - ``ATTR_OPERAND``
+   * - Any other read or write of a pool page or of a running command's operands
+     - OPERAND
+     - ``ATTR_OPERAND``
+
+The harness follows every write to the ATTR registers on the register port. A burst must carry
+the PROT and CACHE fields of one value that its class register may hold at the edge its valid
+rose, and the QOS field of that value or of ``ATTR_URGENT`` as the table gives. A written value
+may appear from the write's AW handshake on, and the old one until its B response, both edges
+included. A write answered SLVERR changes nothing. After every reset the harness reads the six
+reset values back.
+
+A burst that fits two rows of the table is accepted with either QoS and counted apart in the
+summary. This happens when the ``par`` or ``q`` ranges of two running TREEs overlap, when one
+burst holds beats read before and beats not read, and for a one-beat table read during a walk. A
+walk streams the table in bursts of up to 64 beats, but the walk of a table of one line reads a
+single beat, which looks like a fill. A setup read is charged to the oldest running TREE that
+has not read those beats, because a tenant sets up one job at a time. A burst outside every class
+fails the case through the address checks. The first ten mismatches are printed in full, and the
+case ends with their total. The last line of every case gives the bursts of each class.
+
+Spill and fill counts
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/scripts/sched_model.py`` follows the round page by page: the credit of every pick, pages
+charged as the Interface specification states, stints, spills ahead while tenants outnumber
+contexts, the furthest-next-visit victim (never the current or the next visit), the fill of the
+next tenant that is not resident, and the takeover of the context with the oldest last page by a
+newcomer. Timing enters only through the order of events, so the model draws the setup, spill,
+fill and finalize times and the arrival of each TREE from ranges that suit the case's latency.
+The rule leaves open whether a tenant that is still in debt after its credit counts as a next
+visit, and whether a stint counts charged or array cycles. The model runs both readings of each
+and reports the lowest and highest counts over every run. A case checks ``SPILL_COUNT`` and
+``FILL_COUNT`` against that range and says so in its comment. Run it with
+``python3 dv/scripts/sched_model.py`` (``--stint`` and ``--quantum`` change the settings).
 
 Test plan
 ---------
@@ -559,6 +662,10 @@ Test plan
      - FORK of a 32,768-token sequence at 500 cycles of memory latency and 10% R stalls, measured
        at the ports against 1,500 cycles three times: alone, beside TREE jobs and APPENDs of
        three other tenants, and after a chain of FORK and FREE through 16 sequence numbers
+   * - ``fork_latency_quiet``
+     - The same FORK measured against 1,500 cycles with no other tenant: alone, and after the
+       same chain. It guards the figures that ``fork_latency_500`` measures before its failing
+       FORK beside the other tenants
    * - ``undo_refill_error``
      - An APPEND that fails late, after TREE jobs of seven other tenants have evicted the first
        line of its table, with every read of that table failing, so that an undo through the
@@ -600,6 +707,20 @@ Test plan
    * - ``table_fault``
      - A failed write-back: FAULT_SEQ, AXI_ERROR for later commands, FREE of the faulted
        sequence with every page count checked, and the slot and number used again
+   * - ``wb_isolation``
+     - Every table write of tenant 3 fails and tenant 3 never frees, while tenants 0, 1, 2 and 4
+       append, fork, run trees, accept and free on sequences of the same cache set. Every
+       command of theirs must complete OK, their ``FAULT_SEQ`` stays 0, and ``USED`` and the page
+       counts of all five tenants check out at the end
+   * - ``attr_classes``
+     - Distinct values in every ATTR register, then FORK, five TREEs on four contexts (so a
+       spill and a fill), ACCEPT and FREE. Every class and the urgent QoS must be seen
+   * - ``attr_changes``
+     - 33 ATTR writes at random times during two rounds of serving steps of five tenants, three
+       writes with reserved bits refused with SLVERR, then FREE walks under the values that stood
+   * - ``attr_cache_msb``
+     - CACHE values with bit 7 set in the five class registers, read back, then a serving step
+       under them (fails, see Known issues)
    * - ``random_mix``
      - 300 random commands of four tenants with moderate latency and backpressure
    * - ``random_stress``
@@ -740,6 +861,55 @@ Test plan
      - A fifth tenant's doorbell 0, 150 and 400 cycles after the victim's read of its last
        prefix page, so that the victim has its last pages in flight when the tenant becomes
        owed service. Outputs, counts and counters checked
+   * - ``review_takeover_empty_prefix``
+     - S-1: four 64-row jobs over 1,536 tokens hold the contexts at 500-cycle latency and 10% R
+       stalls, then three newcomers with empty prefixes take over contexts one after the other
+       (16 nodes of 4 heads, 64 nodes, one node of 64 heads), so that each has no page ahead of
+       its first. Every output is scored and ``ARRAY_CYCLES`` must match the completed TREEs
+   * - ``review_takeover_spill_error``, ``review_takeover_spill_error_rows``
+     - S-1 and S-2: a 64-row newcomer takes over the context of a 64-row victim whose spill gets
+       SLVERR on its statistics burst, and of a 16-row victim whose spill gets DECERR on its third
+       burst. The victim ends with AXI_ERROR while spilled, the newcomer and a second newcomer
+       with OK
+   * - ``review_takeover_malformed``
+     - S-1: a newcomer whose parent array has a second root takes over a context and ends with
+       MALFORMED_TREE, and a second newcomer follows. Every other job ends with OK and its outputs
+       are scored, the victim's among them
+   * - ``review_takeover_rows_up``, ``review_takeover_rows_down``
+     - S-2: 16-row victims taken over by newcomers of 64 rows, and 64-row victims taken over by
+       newcomers of 16 rows and of one row, every output scored
+   * - ``review_blocked_newcomers``
+     - S-3: four tenants stream while one TREE waits behind an APPEND of 2,048 tokens on its
+       sequence, one waits behind a full completion ring and a sixth tenant rings for APPENDs and
+       an ACCEPT. While they wait no spill or fill may be counted and every streaming tenant must
+       have array cycles in every 10,000-cycle window, and the 2,048-token tree must reach 85% of
+       cycles with a read beat
+   * - ``sched_two_newcomers``
+     - S-4: the resident jobs of ``sched_start_latency``, then two newcomers 100 cycles apart,
+       each start measured from its own doorbell against 2,500 cycles, every output scored
+   * - ``sched_victim_ends``
+     - Four 256-token jobs near their ends when a newcomer rings 0, 200, 500 and 900 cycles
+       after one of them reads its last prefix page, so that the victim it marks may end first.
+       Every repeat is compared bit for bit with its first run
+   * - ``spill_fill_abort_free``
+     - Six jobs on four contexts. SLVERR on a middle beat of the second read of tenant 2's save
+       area aborts that job while it is being filled, and FREE of tenant 1's sequence is rung as
+       its fill starts reading. The aborted job ends with AXI_ERROR and the others, and the FREE,
+       with OK
+   * - ``spill_errors_stint``
+     - Six jobs on four contexts at the default ``STINT``: SLVERR on the first spill write and
+       DECERR on the first fill read, then DECERR on a middle beat of the third save-area read
+   * - ``sched_settings_backlogged``
+     - Six tenants repeat 64-row trees over 256 tokens while ``QUANTUM`` (1 to 65,535),
+       ``STINT`` (0 to 65,535) and two tenants' ``WEIGHT`` are written every 15,000 cycles. Every
+       repeat equals its first run bit for bit and ``ARRAY_CYCLES`` matches the completed TREEs
+   * - ``spill_reset_takeover``
+     - A reset during the spill writes of a victim whose context a newcomer has taken over, and
+       again during the newcomer's query reads, every counter read as 0 after each, then a
+       serving step on the same sequence numbers
+   * - ``sched_fairness_stint*_quantum*``
+     - The 16 tenants of ``sched_fairness`` at ``STINT`` 0 and 1,536 and ``QUANTUM`` of 1, 2, 4
+       and 8 pages (``sched_fairness`` is 1,536 and one page), run by ``make perf``
    * - ``spec_cycle_tenants``
      - Three speculative-decoding rounds on each of four tenants at once, two of them on rings
        of 4 and 8 entries that wrap several times. A round is a TREE over
@@ -1090,6 +1260,104 @@ Each passing case was also run once from a copy with one expectation made wrong 
 127 pages written as 126, ``unfilled`` lowered by one, a tenant with no job added to
 ``spilled``), and each copy failed at that check. The copies were not kept.
 
+The cases of the scheduler change were run on 2 jobs from one build of the design with spills
+ahead, stints, the first-ticket hold and the release bitmap (``STINT`` fixed at 1,536, with no
+register yet), each with the seed in its file. The table gives the cases that pass. The failures
+of ``sched_two_newcomers``, ``review_blocked_newcomers`` and ``sched_start_latency`` are in the
+known issues. ``sched_settings_backlogged`` and the fairness companions at ``STINT`` 0 were not
+run, because that design has no ``STINT`` register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycles
+     - Spills and fills since the last mark
+     - TREE outputs within 2 ulps
+   * - ``review_spill_six``
+     - 234,602
+     - 27 and 27 (model 24 to 42)
+     - 99.996%
+   * - ``review_par_changed_spilled``
+     - 258,113
+     - 30 and 30 (model 24 to 42)
+     - 99.998%
+   * - ``spill_ten_tenants``
+     - 306,327
+     - 44 and 44 (model 30 to 51)
+     - 100%
+   * - ``review_takeover_empty_prefix``
+     - 328,577
+     - 9 and 9
+     - 99.998%
+   * - ``review_takeover_spill_error``
+     - 297,373
+     - 6 and 5
+     - 99.998%
+   * - ``review_takeover_spill_error_rows``
+     - 281,645
+     - 5 and 4
+     - 100%
+   * - ``review_takeover_malformed``
+     - 315,212
+     - 6 and 6
+     - 100%
+   * - ``review_takeover_rows_up``
+     - 306,853
+     - 8 and 8
+     - 100%
+   * - ``review_takeover_rows_down``
+     - 323,065
+     - 8 and 8
+     - 99.997%
+   * - ``sched_victim_ends``
+     - 302,117
+     - 11 and 11
+     - 99.998%
+   * - ``spill_fill_abort_free``
+     - 224,535
+     - 22 and 22
+     - 100%
+   * - ``spill_errors_stint``
+     - 291,221
+     - 18 and 18 in the second round
+     - 100%
+   * - ``spill_reset_takeover``
+     - 330,539
+     - read as 0 after each reset
+     - 100%
+
+The fairness cases of ``make perf`` at the default ``STINT`` were run the same way, with
+``JOBS=2 HARNESS=build/dv/top/obj/Vharness bash dv/scripts/run_top.sh``. Each measures 400,000
+cycles after its warm-up. All four miss the relative target and pass the no-starvation check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (``QUANTUM``)
+     - Worst relative deviation
+     - Worst deviation (points)
+     - Array busy (lowest window)
+   * - ``sched_fairness`` (256)
+     - 82.5% (tenant 8)
+     - 2.55
+     - 33.5% (31.7%)
+   * - ``sched_fairness_stint1536_quantum2`` (512)
+     - 66.7% (tenant 12)
+     - 3.89
+     - 37.7% (36.8%)
+   * - ``sched_fairness_stint1536_quantum4`` (1,024)
+     - 58.1% (tenant 3)
+     - 5.81
+     - 47.7% (43.6%)
+   * - ``sched_fairness_stint1536_quantum8`` (2,048)
+     - 105.2% (tenant 9)
+     - 7.50
+     - 54.9% (49.4%)
+
+The figures of the page-level model in the case comments come from
+``python3 dv/scripts/sched_model.py`` and ``--stint 0``.
+
 Not covered at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1236,6 +1504,32 @@ through (AXI data above one bit, address bits above 4 KiB, write cookies, access
 Proved properties
 ~~~~~~~~~~~~~~~~~
 
+Coverage
+--------
+
+Every Verilator run of ``make test`` counts line and branch coverage and the cover points below.
+The unit testbenches and the top-level harness are built with ``--coverage-line`` and
+``--coverage-user``, and each run writes its own file (``build/unit/<unit>/coverage_<seed>.dat``
+and ``build/dv/top/run/<case>/coverage.dat``), also when the run fails. ``make coverage`` runs no
+simulation. It merges those files with ``verilator_coverage`` and prints the figures, so CI runs
+the suite once. It fails when a file of any case or seed is missing, when lines or branches are
+below 90%, or when a cover point is missed without a reason in
+``dv/tests/coverage_exclusions.txt``. The full report, with the points not hit, is placed in
+``build/coverage/report.txt``.
+
+.. code-block:: sh
+
+   make test       # writes the coverage files
+   make coverage   # merges them and judges the figures
+
+Set ``COVERAGE=0`` to build without coverage, as the planted-fault runs do. Coverage is counted
+in Verilator only, because the simulator counts none.
+
+The figures count Verilator's coverage points in the shipped RTL, every file under ``rtl/`` except
+the macro models in ``rtl/macros``, which do not ship. A line point is a block of statements that
+run together, and a branch point is one arm of an ``if``, a ``case`` item or a ``?:``. A point of
+a module with several instances counts as hit when any instance hit it.
+
 .. list-table::
    :header-rows: 1
 
@@ -1320,6 +1614,7 @@ taken pages. The free list proof also assumes that a page is released only while
 into a queue with room, that a take waits for a ready list and never meets a splice, that a splice
 follows its announcement by one cycle, and that the pool holds no more pages than the lists can
 name.
+
 The write-back buffer proof assumes that the cache takes only a free entry and only for a line
 with no copy left in the buffer, loads the data one cycle after the tag, drops only the newest
 copy, and that the write port answers each write once, after its beat.
@@ -1500,3 +1795,101 @@ These properties have no proof yet, and only their unit and top-level testbenche
   each client but not the stream's longer bursts or a full buffer. k-induction did not close
   within the time limit without many more helper invariants, and deeper bounds took several
   minutes.
+
+   * - Measure
+     - Target
+     - Measured
+     - Make target
+   * - Lines
+     - at least 90%
+     - 98.96% (1,426 of 1,441 points), partial
+     - ``make coverage``
+   * - Branches
+     - at least 90%
+     - 99.18% (1,807 of 1,822 points), partial
+     - ``make coverage``
+   * - Cover points
+     - every point hit or listed
+     - 61 of 79 hit, partial
+     - ``make coverage``
+
+These figures are partial. They merge the three seeds of every unit testbench with 16 of the 96
+top-level cases (``serving_step``, ``decode_foreign``, ``decode_malformed``, ``cq_flow_control``,
+``slot_reuse``, ``reserve_dr9``, ``weight_zero``, ``several_tenants``, ``count_overflow``,
+``status_order`` and the six ``axi_errors_*`` cases other than ``axi_errors_free_walk``), which
+were all that finished on a shared machine in the time there was. They were counted with
+``dv/scripts/coverage_report.py`` over the files that existed, which is what ``make coverage``
+runs, because ``make coverage`` itself refuses an incomplete set. Of the 18 cover points missed,
+14 belong to spill and fill and to the scheduler's victims and takeovers, whose cases had not
+finished. The others are ``c_cow_accept``, ``c_free_axi_error``, ``c_write_back_full`` and
+``c_write_back_all_failed``, the last listed with its reason. None has been judged against the
+whole suite yet.
+
+Exclusions
+~~~~~~~~~~
+
+The exclusions and the missed cover points are listed with their reasons in
+``dv/tests/coverage_exclusions.txt``:
+
+.. literalinclude:: ../dv/tests/coverage_exclusions.txt
+   :language: text
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are written as ``cover property`` statements in ``dv/top/cover``. Each file
+holds a small module that is bound into the unit it watches, so the design is not changed. The
+names below are the cover labels that the report prints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover points
+     - Event
+   * - ``c_<opcode>_<status>``
+     - A completion of each opcode with each status that the Checks at decode section of the
+       Interface specification allows, as the completion unit takes it (29 points)
+   * - ``c_read_error_<client>``
+     - A read word with an error response delivered to each of the six read clients
+   * - ``c_write_error_<client>``
+     - A failed write response to each of the six write clients
+   * - ``c_count_255``, ``c_count_overflow``
+     - A page count raised to 255, and an increment refused at 255
+   * - ``c_reserve_grant``, ``c_limit_refused``, ``c_pool_empty``, ``c_pool_held_for_reserves``
+     - A reservation within the tenant's ``RESERVE``, a refusal at ``LIMIT``, and POOL_EMPTY, also
+       while free pages are held for other tenants' reserves
+   * - ``c_completion_ring_full``
+     - A command held at the head of its ring because its completion ring is full
+   * - ``c_write_back_full``, ``c_write_back_all_failed``
+     - No free entry in the write-back buffer, and every entry holding a failed line
+   * - ``c_cow_append``, ``c_cow_tree``, ``c_cow_accept``
+     - A copy-on-write of a shared page by APPEND, by a TREE's draft rows and by ACCEPT
+   * - ``c_jump``, ``c_jump_resume``, ``c_second_job_no_jump``
+     - A newly backlogged tenant served ahead of its turn, the visit it interrupted resumed, and a
+       tenant's second job in one round that gets no jump
+   * - ``c_hold``
+     - A visit that stops issuing because the hold limits it to three pages in flight
+   * - ``c_deficit_carried``
+     - A tenant's new job that starts with the deficit left by its last job
+   * - ``c_weight_zero_refused``
+     - A ``WEIGHT`` write of 0 refused
+   * - ``c_victim_ahead``, ``c_victim_newcomer``, ``c_victim_no_page``
+     - A spill ahead of the furthest-next-visit victim, a spill of the drain victim of a new
+       tenant, and a spill of a job that has issued no page
+   * - ``c_takeover_at_start``, ``c_takeover_in_spill``
+     - A new job that takes over a context in the cycle its spill starts, and while it runs
+   * - ``c_fill_ahead``, ``c_finalize_not_spill``
+     - A fill started while another visit streams, and a job waiting for a context while a
+       resident job that has issued its last page is finalized instead of spilled
+   * - ``c_free_while_spilled``, ``c_fail_while_spilled``
+     - FREE of the sequence of a spilled job, and a job that fails while spilled
+   * - ``c_spill_write_error``, ``c_fill_read_error``
+     - An error response on a spill write, and a fill that ends with AXI_ERROR
+   * - ``c_reset_in_spill``, ``c_reset_in_fill``
+     - A reset while a spill or a fill runs
+
+The scheduler's cover points (``c_jump`` to ``c_deficit_carried`` and ``c_victim_ahead`` to
+``c_reset_in_fill``) read signals inside ``yr_sched``, ``yr_sched_issue`` and ``yr_sched_ctx``.
+When those units change, a renamed signal stops the build of the harness, and the bindings in
+``dv/top/cover`` must then be pointed at the new names.
