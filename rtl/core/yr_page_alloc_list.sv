@@ -447,13 +447,15 @@ module yr_page_alloc_list
 
 `ifndef SYNTHESIS
   // Count the pages held in the lists and the queue
-  logic [FreshW+2:0] held_pages;
+  localparam int unsigned HeldW = FreshW + $clog2(NUM_TENANTS + 2);
+
+  logic [HeldW-1:0] held_pages;
   logic head_queued;
 
   always_comb begin
-    held_pages = (FreshW + 3)'(length_q) + (FreshW + 3)'(queue_count_q);
+    held_pages = HeldW'(length_q) + HeldW'(queue_count_q);
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      held_pages = held_pages + (FreshW + 3)'(defer_length_q[t]);
+      held_pages = held_pages + HeldW'(defer_length_q[t]);
     end
     head_queued = 1'b0;
     for (int k = 0; k < QueueDepth; k++) begin
@@ -466,7 +468,7 @@ module yr_page_alloc_list
   end
 `endif
 
-  `YR_ASSERT_NEVER(held_over_fresh_a, held_pages > (FreshW + 3)'(fresh_q))
+  `YR_ASSERT_NEVER(held_over_fresh_a, held_pages > HeldW'(fresh_q))
   `YR_ASSERT_NEVER(fresh_over_a, fresh_q > FreshW'(ListDepth))
   `YR_ASSERT_NEVER(pop_queued_a, pop_linked_i && head_queued)
 
