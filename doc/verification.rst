@@ -1680,9 +1680,9 @@ leaves room for that.
 
 With the ``page_list`` and ``bt_wb`` proofs added, one run of ``make formal`` with a single job
 (``FORMAL_JOBS=1``) passed all nine in 131 s, and the times of the two new proofs in the table
-are from that run. A second run with two jobs passed all nine in 115 s. The ``page_list`` proof stops at depth 12 because the solver took more than
-seven minutes for step 13. An unbounded attempt with ABC ``pdr`` proved none of its assertions
-within 500 s.
+are from that run. A second run with two jobs passed all nine in 115 s. The ``page_list`` proof
+stops at depth 12 because the solver took more than seven minutes for step 13. An unbounded
+attempt with ABC ``pdr`` proved none of its assertions within 500 s.
 
 .. list-table::
    :header-rows: 1
