@@ -440,7 +440,9 @@ Verification not done yet
   is not proved.
 * The scheduler has no proof of one owner per context, of no context with tickets in flight being
   spilled, filled or finalized, or of a bound on the service of a backlogged tenant.
-* The reorder buffer's proof is still bounded. Its properties were not proved without a bound.
+* The reorder buffer's proof is still bounded. Without helper invariants, ABC ``pdr`` proved
+  none of its assertions in about nine minutes, and k-induction of depth 16 (smtbmc with Yices)
+  did not finish within 600 s, so the depth of 14 cycles is kept.
 * Line and branch coverage, formal proofs and layout have not been run on the whole design. The
   synthesized netlist has not been proved equal to the RTL, has not been simulated, and its hold
   times have not been checked, because synthesis does not time hold.
