@@ -429,8 +429,20 @@ Verification not done yet
 * ``make formal`` proves the properties of the AXI write port, the tree-mask generator, the
   completion writer, the ring front end's completion room, the KV write mover and the page
   allocator's charges without a bound, and those of the reorder buffer only to a depth of 14
-  cycles (the Formal proofs section of the Top-level verification document). The page allocator's free
-  lists and reference counts, the scheduler and the block-table cache have no proof.
+  cycles (the Formal proofs section of the Top-level verification document). The page allocator's
+  free list is proved only to a depth of 12 cycles, for one list of 8 pages and 2 tenants, and no
+  helper invariants were found that close the induction. The reference counts, the take unit and
+  the allocator as a whole have no proof, so a page freed twice by the count unit is not ruled out
+  formally.
+* The block-table cache's write-back buffer is proved to keep a line until memory has it or the
+  cache drops it, but the cache itself has no proof. That a modified line stays dirty in the
+  cache until it is evicted into the buffer, and that a dropped line is still dirty in the cache,
+  is not proved.
+* The scheduler has no proof of one owner per context, of no context with tickets in flight being
+  spilled, filled or finalized, or of a bound on the service of a backlogged tenant.
+* The reorder buffer's proof is still bounded. Without helper invariants, ABC ``pdr`` proved
+  none of its assertions in about nine minutes, and k-induction of depth 16 (smtbmc with Yices)
+  did not finish within 600 s, so the depth of 14 cycles is kept.
 * Line and branch coverage, formal proofs and layout have not been run on the whole design. The
   synthesized netlist has not been proved equal to the RTL, has not been simulated, and its hold
   times have not been checked, because synthesis does not time hold.

@@ -1499,7 +1499,7 @@ compiles it in place of the package. The product's package is not changed, and e
 its sizes from the package, so the proved logic is the product's logic at the smaller size. Module
 parameters (the number of sources of ``yr_cpl`` and ``yr_kv_write_move``, and the queue depth of
 the mover) are set by the wrapper. Wrappers also tie off payload bits that a unit only passes
-through (AXI data above one bit, address bits above 4 KiB, write cookies).
+through (AXI data above one bit, address bits above 4 KiB, write cookies, access attributes).
 
 Proved properties
 ~~~~~~~~~~~~~~~~~
@@ -1588,6 +1588,24 @@ a module with several instances counts as hit when any instance hit it.
        grant takes a tenant past its limit, and no charge counter wraps.
      - unbounded
      - 4 tenants, 5-bit page counts
+   * - ``page_list``
+     - ``yr_page_alloc_list``
+     - No page is handed out, from the linked list or the fresh range, while it is taken. The
+       pages in the free list, the deferred lists and the release queue plus the taken pages
+       always equal the pages handed out from the fresh range, and no length wraps. A freely
+       chosen page is always in exactly one place (not yet handed out, taken, queued, at a
+       followed position of the free list or of one tenant's deferred list), and it is handed
+       out from the head exactly when it reaches the front of the free list.
+     - bounded, depth 12
+     - 2 tenants, 8 pages per list
+   * - ``bt_wb``
+     - ``yr_bt_cache_wb``
+     - A line loaded into a freely chosen buffer entry stays there, unchanged, as the newest
+       copy of its line and the only entry of that line, until a B without error or a drop by
+       the cache. A search for the line finds that entry, and its write-back request and beat
+       carry the line's address and data. A line whose write failed therefore stays buffered.
+     - unbounded
+     - 4 entries, 16 sequences
 
 The proofs rest on these input constraints, each of which the neighbouring unit keeps and most of
 which the unit checks with its own assertions: requests hold their payload until taken, clients
@@ -1596,7 +1614,14 @@ returns a burst's beats in order with ``RLAST`` on the last and answers only ope
 are powers of two and do not change, retires come only for commands in flight, the host moves the
 head of a completion ring only up to its tail, the read path returns a client's words in issue
 order, and the page allocator's other parts take pages only against a reservation and free only
-taken pages.
+taken pages. The free list proof also assumes that a page is released only while taken and only
+into a queue with room, that a take waits for a ready list and never meets a splice, that a splice
+follows its announcement by one cycle, and that the pool holds no more pages than the lists can
+name.
+
+The write-back buffer proof assumes that the cache takes only a free entry and only for a line
+with no copy left in the buffer, loads the data one cycle after the tag, drops only the newest
+copy, and that the write port answers each write once, after its beat.
 
 The ACCEPT argument of the KV write document combines the ``kv_move`` property with the rule that
 rows move down in ascending order, which is a property of the command context and is not proved
@@ -1630,6 +1655,22 @@ Concurrent assertions
    * - ``yr_kv_write_move``
      - ``a_write_after_read``
      - ``make test-kv_write``
+   * - ``yr_page_alloc_list``
+     - ``held_over_fresh_a``, ``fresh_over_a``, ``pop_queued_a``
+     - ``make test-page_alloc``
+   * - ``yr_bt_cache_wb``
+     - ``a_line_kept``, ``a_line_found``
+     - ``make test-bt_cache``
+
+The free list does not know which pages are taken, so its assertions check a weaker form of the
+proved properties. The pages held in its lists and release queue never exceed the pages handed
+out from the fresh range, the fresh range never passes the list's pages, and the head is never
+taken while the same page waits in the release queue. The proof states the full form in its
+wrapper, where the taken pages are followed.
+
+The write-back buffer's assertions check that an unwritten line is kept and found. The address
+and data of its write-back are checked in the proof's wrapper only, because the buffer forms both
+directly from the entry.
 
 Results
 ~~~~~~~
@@ -1640,6 +1681,12 @@ an empty ``build/formal`` on a less loaded machine passed all seven in 2 minutes
 longest proof being ``kv_move`` at 153 s. Run alone, the
 ``axi_wr`` proof took 46 s, so the times can grow more than sixfold with the load, and the limit
 leaves room for that.
+
+With the ``page_list`` and ``bt_wb`` proofs added, one run of ``make formal`` with a single job
+(``FORMAL_JOBS=1``) passed all nine in 131 s, and the times of the two new proofs in the table
+are from that run. A second run with two jobs passed all nine in 115 s. The ``page_list`` proof
+stops at depth 12 because the solver took more than seven minutes for step 13. An unbounded
+attempt with ABC ``pdr`` proved none of its assertions within 500 s.
 
 .. list-table::
    :header-rows: 1
@@ -1684,6 +1731,16 @@ leaves room for that.
      - unbounded, k-induction of depth 12
      - smtbmc, Yices
      - 78 s
+   * - ``page_list``
+     - PASS
+     - bounded, depth 12
+     - ABC ``bmc3``
+     - 8 s
+   * - ``bt_wb``
+     - PASS
+     - unbounded, k-induction of depth 10
+     - smtbmc, Bitwuzla
+     - 18 s
 
 Every proof was also run once against a planted fault in a copy of the tree, to see that it can
 fail. Each fault made its proof fail. Where the induction failed, the base case had found no
@@ -1716,6 +1773,12 @@ counterexample within its depth, and the proof ended as FAIL because it was unde
    * - ``tree_mask``
      - a parent equal to its own node accepted
      - counterexample at step 5 (``malformed_refused``)
+   * - ``page_list``
+     - a splice that leaves the tenant's deferred length in place
+     - counterexample at step 7 (``pages_conserved``)
+   * - ``bt_wb``
+     - an entry freed by a B with an error
+     - counterexample at step 9 (``line_kept``)
 
 Not proved
 ~~~~~~~~~~
