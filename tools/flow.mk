@@ -20,8 +20,10 @@ SYN_RUN = TMPDIR=/tmp gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5) $(6) "$(7
 # $(1) output folder of one run
 SYN_SUMMARY = bash tools/synth_summary.sh $(1)
 
-# $(1) file list with cell models, $(2) top, $(3) seed. Four states with the cells' specify blocks off
-GATE_SIM_RUN = poppy sim -nospecify -f $(1) --top $(2) --seed $(3) --stop-after-errors 50
+# $(1) file list with cell models, $(2) top, $(3) seed, $(4) threads (1 if empty). Four states with
+# the cells' specify blocks off
+GATE_SIM_RUN = poppy sim -nospecify -f $(1) --top $(2) --seed $(3) --stop-after-errors 50 \
+  --threads $(or $(4),1) --build-threads $(or $(4),1)
 
 # $(1) layout config, $(2) work folder, $(3) top, $(4) netlist, $(5) cores. The virtual clock of the
 # port delays follows the arrival of the clock tree at the registers.
