@@ -173,17 +173,35 @@ pnr-unit:
 	exit $$status
 
 # Routed netlist from unknown values: every valid, ready and interrupt output known after reset
+X_START_NETLIST = $(PNR_FINAL)
+X_START_TOP = $(PNR_TOP)
+X_START_DIR = $(PNR_DIR)/x_start
+X_START_CYCLES = 32
+X_START_THREADS = 1
+
 pnr-x-start:
-	@mkdir -p $(PNR_DIR)/x_start
-	@python3 syn/x_start_tb.py $(PNR_FINAL) $(PNR_TOP) $(PNR_DIR)/x_start/tb_x_start.sv
+	@mkdir -p $(X_START_DIR)
+	@python3 syn/x_start_tb.py $(X_START_NETLIST) $(X_START_TOP) $(X_START_DIR)/tb_x_start.sv $(X_START_CYCLES)
 	@{ ls $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v; \
 	  echo $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v; \
 	  grep '^rtl/macros/' $(RTL_F); \
-	  echo $(PNR_FINAL); \
-	  echo $(PNR_DIR)/x_start/tb_x_start.sv; } > $(PNR_DIR)/x_start/files.f
-	@$(call GATE_SIM_RUN,$(PNR_DIR)/x_start/files.f,tb_x_start,1) > $(PNR_DIR)/x_start/sim.log 2>&1 \
-	  || { tail -20 $(PNR_DIR)/x_start/sim.log; echo "x_start: $(PNR_TOP): FAIL"; exit 1; }
-	@grep "x_start:" $(PNR_DIR)/x_start/sim.log
+	  echo $(X_START_NETLIST); \
+	  echo $(X_START_DIR)/tb_x_start.sv; } > $(X_START_DIR)/files.f
+	@/usr/bin/time -f "x_start: %e s wall, %M kB peak" \
+	  $(call GATE_SIM_RUN,$(X_START_DIR)/files.f,tb_x_start,1,$(X_START_THREADS)) > $(X_START_DIR)/sim.log 2>&1 \
+	  || { tail -20 $(X_START_DIR)/sim.log; echo "x_start: $(X_START_TOP): FAIL"; exit 1; }
+	@grep "x_start:" $(X_START_DIR)/sim.log
+
+# Synthesized yr_engine at the reduced sizes from unknown values. Synthesis needs about 8 GB.
+ENGINE_REDUCED_DIR = $(BUILD)/syn/yr_engine_reduced
+
+.PHONY: synth-x-start
+
+synth-x-start:
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=yr_engine SYNTH_DEFINES=YR_REDUCED \
+	  SYNTH_DIR=$(ENGINE_REDUCED_DIR)
+	@$(MAKE) --no-print-directory pnr-x-start X_START_NETLIST=$(ENGINE_REDUCED_DIR)/yr_engine.v \
+	  X_START_TOP=yr_engine X_START_DIR=$(ENGINE_REDUCED_DIR)/x_start X_START_CYCLES=300 X_START_THREADS=2
 
 # Unit testbenches of the reduced units at the reduced sizes, in the simulator
 REDUCED_TESTS := seq_table page_alloc sched

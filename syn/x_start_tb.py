@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Reset check of a routed netlist
+# Reset check of a routed or synthesized netlist
 
 import re
 import sys
@@ -7,7 +7,6 @@ from pathlib import Path
 
 CONTROL = re.compile(r"(valid|ready|irq|intr|interrupt|doorbell|halt|event)[a-z_]*_o$")
 RESET_CYCLES = 8
-CHECK_CYCLES = 32
 
 
 def read_ports(netlist, top):
@@ -25,7 +24,7 @@ def read_ports(netlist, top):
     return ports
 
 
-def write_testbench(ports, top, path):
+def write_testbench(ports, top, path, check_cycles):
     controls = [(width, name) for direction, width, name in ports
                 if direction == "output" and CONTROL.search(name)]
     if not controls:
@@ -34,7 +33,7 @@ def write_testbench(ports, top, path):
     if "clk_i" not in names or "rst_ni" not in names:
         sys.exit(f"x_start_tb: {top} lacks clk_i or rst_ni")
 
-    lines = ["// Reset check of a routed netlist", "", "`timescale 1ns / 1ps", "",
+    lines = ["// Reset check of a netlist", "", "`timescale 1ns / 1ps", "",
              "module tb_x_start;", ""]
     for direction, width, name in ports:
         lines.append(f"  logic [{width - 1}:0] {name};")
@@ -68,14 +67,14 @@ def write_testbench(ports, top, path):
               "    @(negedge clk_i);",
               "    check_controls(0);",
               "    rst_ni = 1'b1;",
-              f"    for (int cycle = 1; cycle <= {CHECK_CYCLES}; cycle++) begin",
+              f"    for (int cycle = 1; cycle <= {check_cycles}; cycle++) begin",
               "      @(negedge clk_i);",
               "      check_controls(cycle);",
               "    end",
               "    if (errors != 0) begin",
               "      $error(\"x_start: %0d unknown control values\", errors);",
               "    end else begin",
-              f"      $display(\"x_start: PASS, every control output known over {CHECK_CYCLES} "
+              f"      $display(\"x_start: PASS, every control output known over {check_cycles} "
               "cycles after reset\");",
               "    end",
               "    $finish;",
@@ -85,10 +84,11 @@ def write_testbench(ports, top, path):
 
 
 def main():
-    if len(sys.argv) != 4:
-        sys.exit("usage: x_start_tb.py NETLIST TOP TESTBENCH")
-    netlist, top, path = sys.argv[1:]
-    controls = write_testbench(read_ports(netlist, top), top, path)
+    if len(sys.argv) not in (4, 5):
+        sys.exit("usage: x_start_tb.py NETLIST TOP TESTBENCH [CYCLES]")
+    netlist, top, path = sys.argv[1:4]
+    check_cycles = int(sys.argv[4]) if len(sys.argv) == 5 else 32
+    controls = write_testbench(read_ports(netlist, top), top, path, check_cycles)
     print(f"x_start_tb: {top}, {len(controls)} control outputs: "
           + " ".join(name for _, name in controls))
 
