@@ -891,16 +891,16 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - ``make pnr``
    * - ``yr_page_alloc``
      - reduced
-     - 75,799
-     - 87,134
-     - 34,961.4
-     - 128
-     - +449.5
-     - +40.6
-     - +1004.6
-     - +13.9
+     - 72,061
+     - 85,623
+     - 120,852.1
+     - 32
+     - +476.6
+     - +60.8
+     - +946.4
+     - +14.0
      - 0
-     - ``make pnr``
+     - ``make pnr-unit PNR_TOP=yr_page_alloc``
    * - ``yr_sched``
      - reduced
      - 116,402
