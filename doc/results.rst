@@ -831,16 +831,16 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - ``make pnr``
    * - ``yr_kv_write``
      - full
-     - 26,674
-     - 30,976
-     - 11,928.1
-     - 12
-     - +326.4
-     - +23.8
-     - +930.8
-     - +4.3
+     - 26,515
+     - 32,011
+     - 13,994.2
+     - 5
+     - +396.0
+     - +25.0
+     - +1068.9
+     - +6.8
      - 0
-     - ``make pnr``
+     - ``make pnr-unit PNR_TOP=yr_kv_write``
    * - ``yr_ring_fe``
      - full
      - 22,620
