@@ -241,11 +241,14 @@ Layout
   of a group, which are tied to the row format (256-byte rows, 1,024-bit reorder words), so a
   reduced set for them needs changes to the read path and the arrays beyond a choice of package
   constants.
-* The synthesized ``yr_engine`` at reduced sizes was not simulated on a top-level case, and was
-  not started from unknown values. The reduced set leaves the arrays at full size, so that netlist
-  would still hold their 2.6 million cells, and it was not synthesized. The top-level testbench
-  and the reference model also take the product's sizes. The reset check from unknown values was
-  run instead on the routed netlist of every laid-out unit (``make pnr``).
+* The synthesized ``yr_engine`` at reduced sizes passes the reset check from unknown values
+  (``make synth-x-start``), but it was not run on a top-level case. That check holds every data
+  input at 0, so no transaction passes through the netlist. Building the C++ harness of the
+  top-level cases on a netlist of 3.1 million cells was out of reach of the time and was not
+  tried, and the harness and the reference model also take the product's sizes.
+* Synthesis of the reduced ``yr_engine`` for ``make synth-x-start`` peaked at 10,659 MB and took
+  1,029 s on three threads, above the 8.3 GB of the full-size runs, so run it where 11 GB are
+  free.
 * The reduced sizes keep every path of the three reduced units, but the wide selects over the
   sequences have three levels fewer (64 ways instead of 512), and page counts and identifiers are
   two bits narrower. The full-size depth of those paths is timed by synthesis only.

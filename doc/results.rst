@@ -931,6 +931,43 @@ data input at 0 and the reset held for eight cycles. Every routed netlist drove 
 all of its valid, ready, doorbell, halt and event outputs during reset and for 32 cycles after it
 (``make pnr``). The units have no interrupt wire, because completions are signalled by writes.
 
+Reset check of the synthesized engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-x-start`` synthesizes the whole ``yr_engine`` at the reduced sizes and runs the same
+reset check on that netlist for 300 cycles after reset. The reduced set leaves the arrays, the
+softmax and the read path at full size, so the netlist is barely smaller than the full-size one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Reduced sizes
+     - Target that measured it
+   * - Cells
+     - 3,117,895, of them 536,043 registers (3,154,011 at full size)
+     - ``make synth-x-start``
+   * - RAM macros
+     - 266 (302 at full size)
+     - ``make synth-x-start``
+   * - Area
+     - 818,479 um\ :sup:`2`
+     - ``make synth-x-start``
+   * - Worst setup slack, estimate of the layout
+     - +189 ps, met
+     - ``make synth-x-start``
+   * - Synthesis wall time and peak memory, three threads
+     - 1,029 s (about 17 minutes), 10,659 MB
+     - ``make synth-x-start``
+   * - Reset check, simulator on two threads
+     - Passed. The ten valid and ready outputs of both ports were known at the end of reset and in
+       each of the 300 cycles after it. 22 s of wall time, 3,962 MB peak
+     - ``make synth-x-start``
+
+In a copy of the same testbench that also printed the state of some data outputs,
+``s_axil_rdata_o`` stayed unknown through all 300 cycles, as its register is not reset and no
+read was made. The netlist therefore did start from unknown values.
+
 Run time of the checks
 ----------------------
 
