@@ -877,6 +877,18 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +15.2
      - 0
      - ``make pnr-unit PNR_TOP=yr_fork_cow``
+   * - ``yr_softmax``
+     - full
+     - 48,382
+     - 50,875
+     - 8,902.2
+     - 8
+     - +314.6
+     - +45.8
+     - +1071.6
+     - +21.1
+     - 0
+     - ``make pnr-unit PNR_TOP=yr_softmax``
    * - ``yr_seq_table``
      - reduced
      - 43,853
