@@ -137,7 +137,7 @@ synth-units:
 # routed netlist, one unit at a time. The units in PNR_REDUCED_UNITS are built at the reduced sizes
 # of yr_pkg (define YR_REDUCED), the others at full size.
 PNR_UNITS ?= yr_cpl yr_axi_wr yr_count_share yr_tree_mask yr_kv_write yr_ring_fe yr_regs yr_fork_cow \
-  yr_softmax yr_seq_table yr_page_alloc yr_sched
+  yr_softmax yr_kv_fetch yr_seq_table yr_page_alloc yr_sched
 PNR_REDUCED_UNITS := yr_seq_table yr_page_alloc yr_sched
 PNR_TOP ?= yr_cpl
 PNR_CORES ?= 2

@@ -234,13 +234,17 @@ not changed here. These points remain.
 Layout
 ------
 
-* ``yr_kv_fetch`` (64,652 cells at full size by ``make synth-units``), ``yr_softmax``
-  (47,894), ``yr_qk_array`` (947,898) and ``yr_pv_array`` (1,661,646) are not laid out, nor is
-  the whole ``yr_engine``. Each is past 40,000 cells, and the reduced size set changes only their
-  page and sequence widths. The arrays and the softmax are sized by the 128 dimensions and the four tokens
-  of a group, which are tied to the row format (256-byte rows, 1,024-bit reorder words), so a
-  reduced set for them needs changes to the read path and the arrays beyond a choice of package
-  constants.
+* ``yr_qk_array`` (947,898 cells at full size by ``make synth-units``) and ``yr_pv_array``
+  (1,661,646) are not laid out, nor is the whole ``yr_engine`` (3,117,895 cells even at the
+  reduced sizes, by ``make synth-x-start``). The reduced size set does not change the arrays, and
+  each of them is more than five times the largest layout made here (``yr_sched``, 174,794 cells
+  after layout), so no attempt was made. The arrays are sized by the 128 dimensions and the four
+  tokens of a group, which are tied to the row format (256-byte rows, 1,024-bit reorder words),
+  so a reduced set for them needs changes to the read path and the arrays beyond a choice of
+  package constants.
+* ``yr_softmax`` and ``yr_kv_fetch`` are laid out at full size. The reduced set does not change
+  the softmax and narrows only the page identifiers of the KV fetch, so neither has a reduced
+  layout.
 * The synthesized ``yr_engine`` at reduced sizes passes the reset check from unknown values
   (``make synth-x-start``), but it was not run on a top-level case. That check holds every data
   input at 0, so no transaction passes through the netlist. Building the C++ harness of the

@@ -889,6 +889,18 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +21.1
      - 0
      - ``make pnr-unit PNR_TOP=yr_softmax``
+   * - ``yr_kv_fetch``
+     - full
+     - 67,668
+     - 76,397
+     - 21,966.1
+     - 4
+     - +520.7
+     - +47.0
+     - +969.7
+     - +14.8
+     - 0
+     - ``make pnr-unit PNR_TOP=yr_kv_fetch``
    * - ``yr_seq_table``
      - reduced
      - 43,853
