@@ -903,16 +903,16 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - ``make pnr-unit PNR_TOP=yr_kv_fetch``
    * - ``yr_seq_table``
      - reduced
-     - 43,853
-     - 47,928
-     - 9,602.5
+     - 57,378
+     - 62,387
+     - 11,609.0
      - 1
-     - +332.6
-     - +55.7
-     - +984.1
-     - +23.3
+     - +587.6
+     - +56.3
+     - +990.6
+     - +33.5
      - 0
-     - ``make pnr``
+     - ``make pnr-unit PNR_TOP=yr_seq_table``
    * - ``yr_page_alloc``
      - reduced
      - 72,061
