@@ -843,16 +843,16 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - ``make pnr-unit PNR_TOP=yr_kv_write``
    * - ``yr_ring_fe``
      - full
-     - 22,620
-     - 38,619
-     - 6,358.4
+     - 25,084
+     - 42,788
+     - 6,750.9
      - 8
-     - +216.4
-     - +23.3
-     - +719.8
-     - +34.0
+     - +155.3
+     - +35.4
+     - +696.8
+     - +30.7
      - 0
-     - ``make pnr``
+     - ``make pnr-unit PNR_TOP=yr_ring_fe``
    * - ``yr_regs``
      - full
      - 27,545
