@@ -270,6 +270,16 @@ Layout
   they are. Some of these buffers may therefore guard against a pessimism of the constraints
   rather than of the design. How many was not measured, and timing each corner against its own
   latency was not tried.
+* ``yr_fork_cow`` fails ``make pnr-unit PNR_TOP=yr_fork_cow`` on the design as merged, which
+  is 664 cells smaller by synthesis than the one that passed. With the settings of
+  ``syn/config.mk`` (25% utilization, 6 um halo) the macro placer put one register-file macro
+  against the left die edge, and the router ended with 314 violations on M4, all along that
+  macro's pin edge between signal nets and the power straps. Timing was met (+547.8 and +34.5 ps
+  at WC, +1018.4 and +13.6 ps at BC), and the routed netlist passed the equivalence and reset
+  checks. A second attempt with a 10 um halo placed the macros away from the edges and ended with
+  21 violations (2 of them shorts) on M5, V4 and V5. Its final report then stopped because the
+  extraction found four nets touching other nets' metal, so it gave no timing figures. The
+  committed settings are those of the first attempt.
 * Units with many port bits have dies sized by their pins, not by their cells (``yr_ring_fe`` at
   6% utilization, ``yr_regs`` at 10%). Their layouts say little about the wire lengths inside the
   block, where these ports are short nets to neighbouring units.

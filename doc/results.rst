@@ -867,15 +867,15 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - ``make pnr``
    * - ``yr_fork_cow``
      - full
-     - 38,675
-     - 43,138
-     - 7,276.9
+     - 38,011
+     - 42,607
+     - 7,200.0
      - 4
-     - +504.5
-     - +37.1
-     - +1017.3
-     - +15.2
-     - 0
+     - +547.8
+     - +34.5
+     - +1018.4
+     - +13.6
+     - 314 (fails)
      - ``make pnr-unit PNR_TOP=yr_fork_cow``
    * - ``yr_softmax``
      - full
@@ -948,6 +948,9 @@ against a tree of about 300 ps. ``yr_fork_cow`` is placed at 25% utilization wit
 around its macros, because at 40% and 2 um the router ended with 693 violations along the pin
 edges of its register-file macros. ``yr_sched`` needs a die sized for its 14,637 port bits, and
 its first run stopped in pin placement.
+
+``yr_fork_cow`` fails ``make pnr-unit`` on the design as merged, with 314 violations on M4, and
+the known issues give both attempts. The other units pass.
 
 Every routed netlist above was proved equal to its RTL at the same sizes by the equivalence
 check of ``make pnr``. Each was also simulated from unknown values with the cell models, every
