@@ -783,16 +783,16 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - Target
    * - ``yr_cpl``
      - full
-     - 4,719
-     - 7,581
-     - 944.3
+     - 4,800
+     - 7,589
+     - 945.1
      - 0
-     - +486.5
-     - +46.3
-     - +970.9
-     - +37.7
+     - +490.8
+     - +45.9
+     - +940.6
+     - +37.5
      - 0
-     - ``make pnr``
+     - ``make pnr-unit PNR_TOP=yr_cpl``
    * - ``yr_axi_wr``
      - full
      - 4,663
