@@ -795,16 +795,16 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - ``make pnr-unit PNR_TOP=yr_cpl``
    * - ``yr_axi_wr``
      - full
-     - 4,663
-     - 7,307
-     - 835.1
+     - 4,761
+     - 7,487
+     - 856.8
      - 0
-     - +986.6
-     - +69.7
-     - +1133.0
-     - +34.2
+     - +1011.8
+     - +65.4
+     - +1142.4
+     - +34.8
      - 0
-     - ``make pnr``
+     - ``make pnr-unit PNR_TOP=yr_axi_wr``
    * - ``yr_count_share``
      - full
      - 479
@@ -816,19 +816,19 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1210.1
      - +41.9
      - 0
-     - ``make pnr``
+     - ``make pnr-unit PNR_TOP=yr_count_share``
    * - ``yr_tree_mask``
      - full
-     - 16,404
-     - 17,920
-     - 2,595.8
+     - 16,392
+     - 17,935
+     - 2,594.8
      - 0
-     - +541.5
-     - +55.8
-     - +1196.6
+     - +528.7
+     - +51.9
+     - +1191.8
      - +33.5
      - 0
-     - ``make pnr``
+     - ``make pnr-unit PNR_TOP=yr_tree_mask``
    * - ``yr_kv_write``
      - full
      - 26,515
