@@ -855,16 +855,16 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - ``make pnr-unit PNR_TOP=yr_ring_fe``
    * - ``yr_regs``
      - full
-     - 27,545
-     - 37,680
-     - 5,306.7
+     - 28,199
+     - 38,838
+     - 5,409.1
      - 0
-     - +594.1
-     - +41.4
-     - +1358.0
-     - +32.1
+     - +409.7
+     - +73.5
+     - +1328.9
+     - +33.7
      - 0
-     - ``make pnr``
+     - ``make pnr-unit PNR_TOP=yr_regs``
    * - ``yr_fork_cow``
      - full
      - 38,011
