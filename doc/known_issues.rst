@@ -280,6 +280,13 @@ Layout
   21 violations (2 of them shorts) on M5, V4 and V5. Its final report then stopped because the
   extraction found four nets touching other nets' metal, so it gave no timing figures. The
   committed settings are those of the first attempt.
+* ``yr_sched`` fails ``make pnr-unit PNR_TOP=yr_sched`` on the design as merged. Hold misses by
+  20.7 ps at WC and is met by 0.7 ps at BC, while setup is met (+229.5 ps at WC). Hold repair
+  found 19,144 failing endpoints, inserted 30,912 buffers in one step and 35,162 in a later one,
+  and then stopped with violations left, so the unit grew from 115,980 cells by synthesis to
+  206,283. The routed netlist passed the equivalence and reset checks. No second attempt was
+  made. The pessimism of the single port-clock latency described above may account for part of
+  this.
 * Units with many port bits have dies sized by their pins, not by their cells (``yr_ring_fe`` at
   6% utilization, ``yr_regs`` at 10%). Their layouts say little about the wire lengths inside the
   block, where these ports are short nets to neighbouring units.

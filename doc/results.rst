@@ -758,7 +758,7 @@ The latest run of each unit alone:
 Layout
 ------
 
-Each unit was placed and routed alone for ASAP7 with ``make pnr``, on two cores, from
+Each unit was placed and routed alone for ASAP7 with ``make pnr-unit``, on two cores, from
 ``syn/config.mk`` and ``syn/yr_engine.sdc`` at 2.222 ns (450 MHz). The README says which units
 are laid out at which sizes. Slack is taken after the final extraction, at the slow corner (WC)
 and the fast corner (BC), over the paths between registers and those to and from the ports.
@@ -927,14 +927,14 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - ``make pnr-unit PNR_TOP=yr_page_alloc``
    * - ``yr_sched``
      - reduced
-     - 116,402
-     - 174,794
-     - 23,389.1
+     - 115,980
+     - 206,283
+     - 25,677.8
      - 12
-     - +262.6
-     - +15.6
-     - +898.5
-     - +15.2
+     - +229.5
+     - -20.7 (fails)
+     - +773.8
+     - +0.7
      - 0
      - ``make pnr-unit PNR_TOP=yr_sched``
 
@@ -949,8 +949,9 @@ around its macros, because at 40% and 2 um the router ended with 693 violations 
 edges of its register-file macros. ``yr_sched`` needs a die sized for its 14,637 port bits, and
 its first run stopped in pin placement.
 
-``yr_fork_cow`` fails ``make pnr-unit`` on the design as merged, with 314 violations on M4, and
-the known issues give both attempts. The other units pass.
+On the design as merged two units fail ``make pnr-unit``. ``yr_fork_cow`` ends with 314
+violations on M4, and ``yr_sched`` misses hold at WC by 20.7 ps. The known issues give the
+details. The other units pass.
 
 Every routed netlist above was proved equal to its RTL at the same sizes by the equivalence
 check of ``make pnr``. Each was also simulated from unknown values with the cell models, every
