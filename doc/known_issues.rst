@@ -262,9 +262,9 @@ Layout
   ``XNOR2x2``, ``XOR2x1`` and ``XOR2x2`` in the platform's fast library, which the linked cells
   lack. Hold at BC may therefore
   not be timed through those arcs. This was not looked into further.
-* ``yr_sched`` grew from 116,402 cells by synthesis to 174,794 after layout, mostly by 33,614
-  hold buffers, and ``yr_kv_write`` took 946. In ``yr_sched`` the worst endpoint during hold
-  repair was first the ``valid_o`` flop of a job port and later bits of the wide output ports
+* On the design before the last merge, ``yr_sched`` grew from 116,402 cells by synthesis to
+  174,794 after layout, mostly by 33,614 hold buffers, and ``yr_kv_write`` took 946. In
+  ``yr_sched`` the worst endpoint during hold repair was first the ``valid_o`` flop of a job port and later bits of the wide output ports
   (``q_wr_o``, ``acc_wr_o``). The port clock follows the tree with one latency for both corners,
   while the tree differs by corner, and the router warns that port checks then read worse than
   they are. Some of these buffers may therefore guard against a pessimism of the constraints
