@@ -269,18 +269,25 @@ it at one cycle of start latency. This was not built.
 Layout
 ------
 
-* ``yr_kv_fetch`` (64,652 cells at full size by ``make synth-units``), ``yr_softmax``
-  (47,894), ``yr_qk_array`` (947,898) and ``yr_pv_array`` (1,661,646) are not laid out, nor is
-  the whole ``yr_engine``. Each is past 40,000 cells, and the reduced size set changes only their
-  page and sequence widths. The arrays and the softmax are sized by the 128 dimensions and the four tokens
-  of a group, which are tied to the row format (256-byte rows, 1,024-bit reorder words), so a
-  reduced set for them needs changes to the read path and the arrays beyond a choice of package
-  constants.
-* The synthesized ``yr_engine`` at reduced sizes was not simulated on a top-level case, and was
-  not started from unknown values. The reduced set leaves the arrays at full size, so that netlist
-  would still hold their 2.6 million cells, and it was not synthesized. The top-level testbench
-  and the reference model also take the product's sizes. The reset check from unknown values was
-  run instead on the routed netlist of every laid-out unit (``make pnr``).
+* ``yr_qk_array`` (947,898 cells at full size by ``make synth-units``) and ``yr_pv_array``
+  (1,661,646) are not laid out, nor is the whole ``yr_engine`` (3,117,895 cells even at the
+  reduced sizes, by ``make synth-x-start``). The reduced size set does not change the arrays, and
+  each of them is more than five times the largest layout made here (``yr_sched``, 174,794 cells
+  after layout), so no attempt was made. The arrays are sized by the 128 dimensions and the four
+  tokens of a group, which are tied to the row format (256-byte rows, 1,024-bit reorder words),
+  so a reduced set for them needs changes to the read path and the arrays beyond a choice of
+  package constants.
+* ``yr_softmax`` and ``yr_kv_fetch`` are laid out at full size. The reduced set does not change
+  the softmax and narrows only the page identifiers of the KV fetch, so neither has a reduced
+  layout.
+* The synthesized ``yr_engine`` at reduced sizes passes the reset check from unknown values
+  (``make synth-x-start``), but it was not run on a top-level case. That check holds every data
+  input at 0, so no transaction passes through the netlist. Building the C++ harness of the
+  top-level cases on a netlist of 3.1 million cells was out of reach of the time and was not
+  tried, and the harness and the reference model also take the product's sizes.
+* Synthesis of the reduced ``yr_engine`` for ``make synth-x-start`` peaked at 10,659 MB and took
+  1,029 s on three threads, above the 8.3 GB of the full-size runs, so run it where 11 GB are
+  free.
 * The reduced sizes keep every path of the three reduced units, but the wide selects over the
   sequences have three levels fewer (64 ways instead of 512), and page counts and identifiers are
   two bits narrower. The full-size depth of those paths is timed by synthesis only.
@@ -290,14 +297,31 @@ Layout
   ``XNOR2x2``, ``XOR2x1`` and ``XOR2x2`` in the platform's fast library, which the linked cells
   lack. Hold at BC may therefore
   not be timed through those arcs. This was not looked into further.
-* ``yr_sched`` grew from 116,402 cells by synthesis to 174,794 after layout, mostly by 33,614
-  hold buffers, and ``yr_kv_write`` took 946. In ``yr_sched`` the worst endpoint during hold
-  repair was first the ``valid_o`` flop of a job port and later bits of the wide output ports
+* On the design before the last merge, ``yr_sched`` grew from 116,402 cells by synthesis to
+  174,794 after layout, mostly by 33,614 hold buffers, and ``yr_kv_write`` took 946. In
+  ``yr_sched`` the worst endpoint during hold repair was first the ``valid_o`` flop of a job port and later bits of the wide output ports
   (``q_wr_o``, ``acc_wr_o``). The port clock follows the tree with one latency for both corners,
   while the tree differs by corner, and the router warns that port checks then read worse than
   they are. Some of these buffers may therefore guard against a pessimism of the constraints
   rather than of the design. How many was not measured, and timing each corner against its own
   latency was not tried.
+* ``yr_fork_cow`` fails ``make pnr-unit PNR_TOP=yr_fork_cow`` on the design as merged, which
+  is 664 cells smaller by synthesis than the one that passed. With the settings of
+  ``syn/config.mk`` (25% utilization, 6 um halo) the macro placer put one register-file macro
+  against the left die edge, and the router ended with 314 violations on M4, all along that
+  macro's pin edge between signal nets and the power straps. Timing was met (+547.8 and +34.5 ps
+  at WC, +1018.4 and +13.6 ps at BC), and the routed netlist passed the equivalence and reset
+  checks. A second attempt with a 10 um halo placed the macros away from the edges and ended with
+  21 violations (2 of them shorts) on M5, V4 and V5. Its final report then stopped because the
+  extraction found four nets touching other nets' metal, so it gave no timing figures. The
+  committed settings are those of the first attempt.
+* ``yr_sched`` fails ``make pnr-unit PNR_TOP=yr_sched`` on the design as merged. Hold misses by
+  20.7 ps at WC and is met by 0.7 ps at BC, while setup is met (+229.5 ps at WC). Hold repair
+  found 19,144 failing endpoints, inserted 30,912 buffers in one step and 35,162 in a later one,
+  and then stopped with violations left, so the unit grew from 115,980 cells by synthesis to
+  206,283. The routed netlist passed the equivalence and reset checks. No second attempt was
+  made. The pessimism of the single port-clock latency described above may account for part of
+  this.
 * Units with many port bits have dies sized by their pins, not by their cells (``yr_ring_fe`` at
   6% utilization, ``yr_regs`` at 10%). Their layouts say little about the wire lengths inside the
   block, where these ports are short nets to neighbouring units.

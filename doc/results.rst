@@ -763,7 +763,7 @@ The latest run of each unit alone:
 Layout
 ------
 
-Each unit was placed and routed alone for ASAP7 with ``make pnr``, on two cores, from
+Each unit was placed and routed alone for ASAP7 with ``make pnr-unit``, on two cores, from
 ``syn/config.mk`` and ``syn/yr_engine.sdc`` at 2.222 ns (450 MHz). The README says which units
 are laid out at which sizes. Slack is taken after the final extraction, at the slow corner (WC)
 and the fast corner (BC), over the paths between registers and those to and from the ports.
@@ -788,28 +788,28 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - Target
    * - ``yr_cpl``
      - full
-     - 4,719
-     - 7,581
-     - 944.3
+     - 4,800
+     - 7,589
+     - 945.1
      - 0
-     - +486.5
-     - +46.3
-     - +970.9
-     - +37.7
+     - +490.8
+     - +45.9
+     - +940.6
+     - +37.5
      - 0
-     - ``make pnr``
+     - ``make pnr-unit PNR_TOP=yr_cpl``
    * - ``yr_axi_wr``
      - full
-     - 4,663
-     - 7,307
-     - 835.1
+     - 4,761
+     - 7,487
+     - 856.8
      - 0
-     - +986.6
-     - +69.7
-     - +1133.0
-     - +34.2
+     - +1011.8
+     - +65.4
+     - +1142.4
+     - +34.8
      - 0
-     - ``make pnr``
+     - ``make pnr-unit PNR_TOP=yr_axi_wr``
    * - ``yr_count_share``
      - full
      - 479
@@ -821,101 +821,125 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1210.1
      - +41.9
      - 0
-     - ``make pnr``
+     - ``make pnr-unit PNR_TOP=yr_count_share``
    * - ``yr_tree_mask``
      - full
-     - 16,404
-     - 17,920
-     - 2,595.8
+     - 16,392
+     - 17,935
+     - 2,594.8
      - 0
-     - +541.5
-     - +55.8
-     - +1196.6
+     - +528.7
+     - +51.9
+     - +1191.8
      - +33.5
      - 0
-     - ``make pnr``
+     - ``make pnr-unit PNR_TOP=yr_tree_mask``
    * - ``yr_kv_write``
      - full
-     - 26,674
-     - 30,976
-     - 11,928.1
-     - 12
-     - +326.4
-     - +23.8
-     - +930.8
-     - +4.3
+     - 26,515
+     - 32,011
+     - 13,994.2
+     - 5
+     - +396.0
+     - +25.0
+     - +1068.9
+     - +6.8
      - 0
-     - ``make pnr``
+     - ``make pnr-unit PNR_TOP=yr_kv_write``
    * - ``yr_ring_fe``
      - full
-     - 22,620
-     - 38,619
-     - 6,358.4
+     - 25,084
+     - 42,788
+     - 6,750.9
      - 8
-     - +216.4
-     - +23.3
-     - +719.8
-     - +34.0
+     - +155.3
+     - +35.4
+     - +696.8
+     - +30.7
      - 0
-     - ``make pnr``
+     - ``make pnr-unit PNR_TOP=yr_ring_fe``
    * - ``yr_regs``
      - full
-     - 27,545
-     - 37,680
-     - 5,306.7
+     - 28,199
+     - 38,838
+     - 5,409.1
      - 0
-     - +594.1
-     - +41.4
-     - +1358.0
-     - +32.1
+     - +409.7
+     - +73.5
+     - +1328.9
+     - +33.7
      - 0
-     - ``make pnr``
+     - ``make pnr-unit PNR_TOP=yr_regs``
    * - ``yr_fork_cow``
      - full
-     - 38,675
-     - 43,138
-     - 7,276.9
+     - 38,011
+     - 42,607
+     - 7,200.0
      - 4
-     - +504.5
-     - +37.1
-     - +1017.3
-     - +15.2
-     - 0
+     - +547.8
+     - +34.5
+     - +1018.4
+     - +13.6
+     - 314 (fails)
      - ``make pnr-unit PNR_TOP=yr_fork_cow``
+   * - ``yr_softmax``
+     - full
+     - 48,382
+     - 50,875
+     - 8,902.2
+     - 8
+     - +314.6
+     - +45.8
+     - +1071.6
+     - +21.1
+     - 0
+     - ``make pnr-unit PNR_TOP=yr_softmax``
+   * - ``yr_kv_fetch``
+     - full
+     - 67,668
+     - 76,397
+     - 21,966.1
+     - 4
+     - +520.7
+     - +47.0
+     - +969.7
+     - +14.8
+     - 0
+     - ``make pnr-unit PNR_TOP=yr_kv_fetch``
    * - ``yr_seq_table``
      - reduced
-     - 43,853
-     - 47,928
-     - 9,602.5
+     - 57,378
+     - 62,387
+     - 11,609.0
      - 1
-     - +332.6
-     - +55.7
-     - +984.1
-     - +23.3
+     - +587.6
+     - +56.3
+     - +990.6
+     - +33.5
      - 0
-     - ``make pnr``
+     - ``make pnr-unit PNR_TOP=yr_seq_table``
    * - ``yr_page_alloc``
      - reduced
-     - 75,799
-     - 87,134
-     - 34,961.4
-     - 128
-     - +449.5
-     - +40.6
-     - +1004.6
-     - +13.9
+     - 72,061
+     - 85,623
+     - 120,852.1
+     - 32
+     - +476.6
+     - +60.8
+     - +946.4
+     - +14.0
      - 0
-     - ``make pnr``
+     - ``make pnr-unit PNR_TOP=yr_page_alloc``
    * - ``yr_sched``
      - reduced
-     - 116,402
-     - 174,794
-     - 23,389.1
+     - 115,980
+     - 206,283
+     - 25,677.8
      - 12
-     - +262.6
-     - +15.6
-     - +898.5
-     - +15.2
+     - +229.5
+     - -20.7 (fails)
+     - +773.8
+     - +0.7
      - 0
      - ``make pnr-unit PNR_TOP=yr_sched``
 
@@ -930,11 +954,52 @@ around its macros, because at 40% and 2 um the router ended with 693 violations 
 edges of its register-file macros. ``yr_sched`` needs a die sized for its 14,637 port bits, and
 its first run stopped in pin placement.
 
+On the design as merged two units fail ``make pnr-unit``. ``yr_fork_cow`` ends with 314
+violations on M4, and ``yr_sched`` misses hold at WC by 20.7 ps. The known issues give the
+details. The other units pass.
+
 Every routed netlist above was proved equal to its RTL at the same sizes by the equivalence
 check of ``make pnr``. Each was also simulated from unknown values with the cell models, every
 data input at 0 and the reset held for eight cycles. Every routed netlist drove known values on
 all of its valid, ready, doorbell, halt and event outputs during reset and for 32 cycles after it
 (``make pnr``). The units have no interrupt wire, because completions are signalled by writes.
+
+Reset check of the synthesized engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-x-start`` synthesizes the whole ``yr_engine`` at the reduced sizes and runs the same
+reset check on that netlist for 300 cycles after reset. The reduced set leaves the arrays, the
+softmax and the read path at full size, so the netlist is barely smaller than the full-size one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Reduced sizes
+     - Target that measured it
+   * - Cells
+     - 3,117,895, of them 536,043 registers (3,154,011 at full size)
+     - ``make synth-x-start``
+   * - RAM macros
+     - 266 (302 at full size)
+     - ``make synth-x-start``
+   * - Area
+     - 818,479 um\ :sup:`2`
+     - ``make synth-x-start``
+   * - Worst setup slack, estimate of the layout
+     - +189 ps, met
+     - ``make synth-x-start``
+   * - Synthesis wall time and peak memory, three threads
+     - 1,029 s (about 17 minutes), 10,659 MB
+     - ``make synth-x-start``
+   * - Reset check, simulator on two threads
+     - Passed. The ten valid and ready outputs of both ports were known at the end of reset and in
+       each of the 300 cycles after it. 22 s of wall time, 3,962 MB peak
+     - ``make synth-x-start``
+
+In a copy of the same testbench that also printed the state of some data outputs,
+``s_axil_rdata_o`` stayed unknown through all 300 cycles, as its register is not reset and no
+read was made. The netlist therefore did start from unknown values.
 
 Run time of the checks
 ----------------------
