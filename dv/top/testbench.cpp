@@ -1834,14 +1834,19 @@ void Testbench::on_read(const ReadEvent& event) {
     ++table_reads_;
 
     // Tell walks from cache fills by length. A walk of a table that holds one line also reads
-    // one beat, so such a read is either while a FORK or FREE of the slot's sequence runs.
+    // one beat, so such a read is either while a FORK or FREE of the slot's sequence runs. A
+    // FORK's child slot is claimed until the harness has seen its completion, and a FREE of the
+    // child may walk it before then, so a claimed slot counts as walked by any FORK or FREE.
     bool walking = false;
     auto held = model_.slots().find(slot);
+    bool claimed = held == model_.slots().end() && claimed_slots_.count(slot) != 0;
     for (const Ring& ring : rings_) {
       for (const auto& entry : ring.in_flight) {
         const Descriptor& descriptor = entry.second->descriptor;
         bool walker = descriptor.opcode() == kFork || descriptor.opcode() == kFree;
-        if (walker && held != model_.slots().end() && descriptor.seq() == held->second) walking = true;
+        if (walker && (claimed || (held != model_.slots().end() && descriptor.seq() == held->second))) {
+          walking = true;
+        }
       }
     }
     check_attributes(where, event.attributes, kClassTable, event.beats == 1, event.beats > 1 || walking);

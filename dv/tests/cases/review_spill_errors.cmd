@@ -70,8 +70,9 @@ wait
 # Tenant 4 fails on its first spill burst (statistics), tenant 5 on an accumulator burst,
 # tenant 6 on its first save-area read and tenant 8 on the first query burst of a fill.
 # Tenant 7's rule waits for a second read of par, which no fill makes, so its job ends with
-# OK. Tenants 3, 9 and 10 have no error. Tenant 5 is not spilled with this seed, so the model
-# decides its status from the burst that failed, if any.
+# OK. Tenants 3, 9 and 10 have no error. Whether tenants 5 and 8 are spilled and filled depends
+# on the victims that spills ahead choose, so the model decides their status from the burst that
+# failed, if any.
 error write range=0x4002040000..0x40020483ff count=1
 error write range=0x4002050000..0x40020583ff count=3
 error read range=0x4002060000..0x40020683ff count=1
@@ -80,7 +81,7 @@ error read range=0x40d0001000..0x40d0004fff count=9
 mem read=100..300 write=100..300
 # The first four jobs take contexts 0 to 3, and the lowest context is the first victim
 TREE seq=116 nodes=16 grp=4 par=0x4090000000 q=0x4090001000 kn=0x4090008000 vn=0x409000c000 out=0x4090020000 expect=AXI_ERROR
-TREE seq=118 nodes=16 grp=4 par=0x40d0000000 q=0x40d0001000 kn=0x40d0008000 vn=0x40d000c000 out=0x40d0020000 expect=AXI_ERROR
+TREE seq=118 nodes=16 grp=4 par=0x40d0000000 q=0x40d0001000 kn=0x40d0008000 vn=0x40d000c000 out=0x40d0020000
 TREE seq=114 nodes=16 grp=4 par=0x4050000000 q=0x4050001000 kn=0x4050008000 vn=0x405000c000 out=0x4050020000 expect=AXI_ERROR
 TREE seq=115 nodes=16 grp=4 par=0x4070000000 q=0x4070001000 kn=0x4070008000 vn=0x407000c000 out=0x4070020000
 TREE seq=117 nodes=16 grp=4 par=0x40b0000000 q=0x40b0001000 kn=0x40b0008000 vn=0x40b000c000 out=0x40b0020000 expect=OK
