@@ -1,7 +1,9 @@
 Known issues
 ============
-Every unit testbench in ``make test`` passes, and every planted fault of the table is killed,
-waived or proved equivalent. The top-level cases listed below fail. The list holds those cases,
+Every unit testbench in ``make test`` passes. Every planted fault of the table is killed, waived
+or proved equivalent, except M64 and M69, which survive and are listed as known survivors in
+``dv/mutants/known_survivors.txt`` (see the Mutation testing document). The top-level cases listed
+below fail. The list holds those cases,
 the missed targets and the weaknesses found by tests or by reading the design. Failing cases that
 do not fail CI are listed, with their reasons, in ``dv/tests/known_issues.txt``.
 
@@ -115,6 +117,34 @@ Failing cases
 
 Cases of the scheduler change
 -----------------------------
+
+The figures in this paragraph come from one run of ``bash .ci/run`` on the design with every
+part of the scheduler change merged (spills ahead, stints, service between jobs, the first-ticket
+hold, the release bitmap and the ``STINT`` register). ``sched_start_latency`` measured its three
+newcomers at 3,384, 5,684 and 5,576 cycles against 2,500, and ``sched_two_newcomers`` its first
+newcomer at 3,432. The later newcomers of ``sched_start_latency`` are slower than on the design
+with spills ahead alone (3,840 and 3,844), which was not traced. ``review_blocked_newcomers``
+failed on the read-beat share of its measured tree (82.5% against 85%), which counts the blocked
+APPEND's reads as well. ``sched_fairness`` gave 81.0%, and its companions the figures of the
+Scheduler document (Choosing STINT and QUANTUM), from 24.3% at ``STINT`` 0 with a one-page
+quantum to 106.2% at eight pages. ``spill_fill_errors``, ``spill_mix_ended`` and
+``spill_mix_save_unaligned`` were generated for the design that spilled every context at the end
+of its visit, and each expects a spill or fill of one tenant that the spill-ahead victims no longer
+make with the case's seed: two jobs complete with OK where an injected error was to fail them, and
+one tally finds no spill of its tenant. The outcomes are allowed by the Spill and fill section, but
+the cases do not yet force the spills they need, so they stay listed. ``review_spill_errors`` lets
+the reference model decide the status of tenant 8, whose fill the case can no longer count on, as
+it already did for tenant 5.
+
+The start latency is missed after two designs in this round: the first-ticket hold and release
+bitmap with the scheduler's mask-write and page holds kept (3,092 cycles, the same as before), and
+a copy with those two holds removed (also 3,092). A trace of that copy shows the limit. The new
+job's 64 query rows, 512 read beats, share the read port with three streaming contexts held to 9
+tags and take about 1,880 cycles after the takeover, and the first page is then loaded and needs
+its full read latency of about 500 cycles and one page of another context ahead of it in the
+arrays, so about 2,420 cycles is the earliest first row even with the first page issued at the
+takeover. The rule of design review S-3 (the new-job hint only for a decoded TREE that can
+dispatch) is built only in part, as the Spill and fill section of the Known issues lists.
 
 These cases cover design review rows S-1 to S-5 and the corner cases of spills ahead, stints and
 the newcomer takeover. They were written from the Interface specification and the plan and run

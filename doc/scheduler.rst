@@ -591,6 +591,72 @@ read beats, need some 400,000 read beats of fills per window, twice what the por
 widens the spread per window. The target is kept and measured as written, and the miss is listed
 in the Known issues document.
 
+Choosing STINT and QUANTUM
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``STINT`` and ``QUANTUM`` trade the fairness within a window for the share of cycles in which the
+arrays are busy. The table gives the figures of the 16-tenant fairness case (weights 1 to 4,
+64-row jobs, 500 cycles of latency, 20 windows of 200,000 cycles), run in ``make test`` as the
+``sched_fairness`` cases that ``make perf`` lists. No tenant went without array cycles in any
+window in any of the eight runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``STINT``
+     - ``QUANTUM``
+     - Worst relative deviation
+     - Worst deviation (points)
+     - Array busy
+   * - 0
+     - 256
+     - 24.3%
+     - 2.43
+     - 18.4%
+   * - 0
+     - 512
+     - 53.1%
+     - 4.07
+     - 29.9%
+   * - 0
+     - 1,024
+     - 66.2%
+     - 4.96
+     - 44.5%
+   * - 0
+     - 2,048
+     - 106.2%
+     - 7.78
+     - 55.2%
+   * - 1,536
+     - 256
+     - 81.0%
+     - 2.71
+     - 33.4%
+   * - 1,536
+     - 512
+     - 72.3%
+     - 3.25
+     - 37.0%
+   * - 1,536
+     - 1,024
+     - 59.4%
+     - 5.94
+     - 47.0%
+   * - 1,536
+     - 2,048
+     - 106.2%
+     - 7.78
+     - 55.2%
+
+Use ``STINT`` 0 with a ``QUANTUM`` of one page when the share of each tenant over short windows
+matters most, because it gives the most visits per window at the cost of an array that is busy
+in fewer than one cycle in five. The default ``STINT`` of 1,536 nearly doubles the busy share at
+a one-page quantum. A ``QUANTUM`` of eight pages gives the highest busy share whatever ``STINT``
+is, because every visit then streams longer than a stint, and the worst spread per window. The
+figures come from one run each, and the relative deviation of a window moves by several points
+between runs of one setting.
+
 For the start latency, a context is marked to drain as soon as a tenant without a job has a TREE
 on its way and no context is free, and it is spilled once its pages are back, about one page
 latency later. The new job takes the context over as the spill starts and sets up beside it, so
