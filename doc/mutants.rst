@@ -572,6 +572,42 @@ the testbench's check of a fill's mask rows against the tree read at setup.
      - constant
      - ``test-fork_cow``
      - survives, a known survivor
+   * - M65
+     - ``yr_sched_ctx``
+     - data
+     - logic
+     - ``test-sched``
+     - killed
+   * - M66
+     - ``yr_sched_ctx``
+     - data
+     - not_equal
+     - ``test-sched``
+     - killed
+   * - M67
+     - ``yr_sched_spill``
+     - control
+     - condition
+     - ``test-sched``
+     - killed
+   * - M68
+     - ``yr_sched_spill``
+     - control
+     - constant
+     - ``test-sched``
+     - killed
+   * - M69
+     - ``yr_sched_issue``
+     - data
+     - logic
+     - ``test-sched``
+     - survives, a known survivor
+   * - M70
+     - ``yr_qk_array_issue``
+     - data
+     - constant
+     - ``test-datapath``
+     - killed
 
 Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25 and M28 were drawn with the top-level suite
 as their test. The front end, walk engine and completion unit testbenches now kill all of them
@@ -643,7 +679,20 @@ before any of them ran. ``JOBS=1 bash dv/mutants/run.sh M59 M60 M61 M62 M63 M64`
 M62 and M63 within a few seconds each. ``JOBS=1 bash dv/mutants/run.sh M60 M64``, run after the
 ``walk_active_o`` check was added, killed M60 and left M64.
 
-The victim, hold and takeover logic of the scheduler gets its rows once it is merged. From the
-merged tree, you draw them with ``bash dv/mutants/draw.sh 3 rtl/core/yr_sched_ctx.sv
-rtl/core/yr_sched_issue.sv``, commit the table, and then run the new rows with ``bash
-dv/mutants/run.sh`` and their ids.
+Rows M65 to M68 were drawn with ``draw.sh 4 rtl/core/yr_sched_ctx.sv rtl/core/yr_sched_issue.sv
+rtl/core/yr_sched_spill.sv rtl/core/yr_qk_array_issue.sv`` once spills ahead, stints and the
+newcomer holds were merged. They fell on the victim's spill start and the takeover's wait in
+``yr_sched_ctx`` and on the release bitmap's row count and statistics register in
+``yr_sched_spill``. The draw reached neither the stint limit nor the QK array's hold, so M69 (the
+stint limit of the visit logic) and M70 (the QK array's hold of a loading context's ticket) were
+written by hand with the ``logic`` and ``constant`` faults of ``fault.pl``. All six were committed
+before any of them ran. ``JOBS=3 bash dv/mutants/run.sh M52 M65 M66 M67 M68 M69 M70`` killed all
+but M69. M69 lets every visit run until it has taken ``STINT``, not only a visit after a fill.
+Long-run shares stay exact, and the scheduler testbench bounds a visit after a fill from below
+only, so M69 survives and is listed as a known survivor.
+
+M50 left the table, because the free-entry search of the write-back buffer that it changed is
+gone with one entry per tenant. M52 was moved to the claim line that now holds its term (a new
+job or a due fill), and M13 to the line of the read path's issue unit that clears the stream's
+turn on a stream grant, whose text now occurs three times in the file. ``JOBS=2 bash
+dv/mutants/run.sh M13`` killed it again.
