@@ -42,25 +42,35 @@ Targets
      - 709 cycles at the ports with table write-backs outstanding, 816 cycles beside three
        APPENDs of the same tenant
      - ``make perf`` (case ``fork_timing``)
+   * - FORK of a 32,768-token sequence at 500 cycles of memory latency and 10% R stalls, alone
+       and after a FORK and FREE chain, with no other tenant
+     - at most 1,500 cycles
+     - 1,356 cycles alone and 1,363 after the chain, in a run of ``bash .ci/run`` on the design
+       with the scheduler change. The same FORK beside three other tenants took 2,075 cycles in
+       that run (``fork_latency_500``, missed)
+     - ``make perf`` (case ``fork_latency_quiet``)
    * - Outputs within 2 BF16 ulps of float64
      - at least 99.9%
-     - 99.9954% in the worst case (``dr6_many_tenants``), 100% in 19 of the 22 cases with
-       outputs, worst single element 4.9 ulps
-     - ``make test-top``
+     - 99.9878% in the worst of the 88 cases with scored outputs (``fork_beside_stream``), in a
+       run of ``bash .ci/run`` on the design with the scheduler change
+     - ``make test``
    * - Fairness, 16 tenants at weights 1 to 4
      - within 5% of the weight share per 200,000-cycle window
-     - worst relative deviation 26.6% (tenant 14 at weight 3, 5.51% of the array cycles against
-       7.5%), worst deviation 2.12 percentage points, no tenant without service in any of the 20
-       windows, in the last run of ``make test``. 28.3% and 27.3% on earlier designs. Missed, see
+     - worst relative deviation 81.0% at the default ``STINT`` of 1,536 and ``QUANTUM`` of 256
+       (tenant 8 at weight 1, 4.52% of the array cycles against 2.5%), worst deviation 2.71
+       percentage points, no tenant without service in any of the 20 windows, array busy in 33.4%
+       of the cycles. 26.6% before stints. At ``STINT`` 0 the case gave 24.3% (18.4% busy). The
+       other settings are in the Scheduler document (Choosing STINT and QUANTUM). Missed, see
        the known issues
-     - ``make test-top`` (case ``sched_fairness``)
+     - ``make perf`` (cases ``sched_fairness`` and ``sched_fairness_stint*``)
    * - Start of a newly backlogged tenant, all four contexts busy, 500-cycle latency, 10% R
        stalls
      - within 2,500 cycles of its doorbell
-     - 3,092 cycles for a 64-row job (upper bound, polled every 8 cycles or less) in the last run
-       of ``make test``, 3,344 before fills stopped reading the parent array and 16,980 before a
-       new job could take over a context being spilled. Missed, see the known issues
-     - ``make test-top`` (case ``sched_start_latency``)
+     - 3,384, 5,684 and 5,576 cycles for three 64-row newcomers in turn (upper bound, polled
+       every 8 cycles or less), and 3,432 cycles for the first of two newcomers rung 100 cycles
+       apart, in a run of ``bash .ci/run`` on the design with the scheduler change. 3,092 before
+       that change. Missed, see the known issues
+     - ``make perf`` (cases ``sched_start_latency``, ``sched_two_newcomers``)
    * - Start of a one-node TREE of a newly backlogged tenant, alone and with four 64-row jobs
        streaming, 500-cycle latency
      - ``ARRAY_CYCLES`` reads 1 at 2,500 cycles after its doorbell
