@@ -1504,32 +1504,6 @@ through (AXI data above one bit, address bits above 4 KiB, write cookies, access
 Proved properties
 ~~~~~~~~~~~~~~~~~
 
-Coverage
---------
-
-Every Verilator run of ``make test`` counts line and branch coverage and the cover points below.
-The unit testbenches and the top-level harness are built with ``--coverage-line`` and
-``--coverage-user``, and each run writes its own file (``build/unit/<unit>/coverage_<seed>.dat``
-and ``build/dv/top/run/<case>/coverage.dat``), also when the run fails. ``make coverage`` runs no
-simulation. It merges those files with ``verilator_coverage`` and prints the figures, so CI runs
-the suite once. It fails when a file of any case or seed is missing, when lines or branches are
-below 90%, or when a cover point is missed without a reason in
-``dv/tests/coverage_exclusions.txt``. The full report, with the points not hit, is placed in
-``build/coverage/report.txt``.
-
-.. code-block:: sh
-
-   make test       # writes the coverage files
-   make coverage   # merges them and judges the figures
-
-Set ``COVERAGE=0`` to build without coverage, as the planted-fault runs do. Coverage is counted
-in Verilator only, because the simulator counts none.
-
-The figures count Verilator's coverage points in the shipped RTL, every file under ``rtl/`` except
-the macro models in ``rtl/macros``, which do not ship. A line point is a block of statements that
-run together, and a branch point is one arm of an ``if``, a ``case`` item or a ``?:``. A point of
-a module with several instances counts as hit when any instance hit it.
-
 .. list-table::
    :header-rows: 1
 
@@ -1799,6 +1773,35 @@ These properties have no proof yet, and only their unit and top-level testbenche
   each client but not the stream's longer bursts or a full buffer. k-induction did not close
   within the time limit without many more helper invariants, and deeper bounds took several
   minutes.
+
+Coverage
+--------
+
+Every Verilator run of ``make test`` counts line and branch coverage and the cover points below.
+The unit testbenches and the top-level harness are built with ``--coverage-line`` and
+``--coverage-user``, and each run writes its own file (``build/unit/<unit>/coverage_<seed>.dat``
+and ``build/dv/top/run/<case>/coverage.dat``), also when the run fails. ``make coverage`` runs no
+simulation. It merges those files with ``verilator_coverage`` and prints the figures, so CI runs
+the suite once. It fails when a file of any case or seed is missing, when lines or branches are
+below 90%, or when a cover point is missed without a reason in
+``dv/tests/coverage_exclusions.txt``. The full report, with the points not hit, is placed in
+``build/coverage/report.txt``.
+
+.. code-block:: sh
+
+   make test       # writes the coverage files
+   make coverage   # merges them and judges the figures
+
+Set ``COVERAGE=0`` to build without coverage, as the planted-fault runs do. Coverage is counted
+in Verilator only, because the simulator counts none.
+
+The figures count Verilator's coverage points in the shipped RTL, every file under ``rtl/`` except
+the macro models in ``rtl/macros``, which do not ship. A line point is a block of statements that
+run together, and a branch point is one arm of an ``if``, a ``case`` item or a ``?:``. A point of
+a module with several instances counts as hit when any instance hit it.
+
+.. list-table::
+   :header-rows: 1
 
    * - Measure
      - Target
