@@ -127,11 +127,12 @@ with spills ahead alone (3,840 and 3,844), which was not traced. ``review_blocke
 failed on the read-beat share of its measured tree (82.5% against 85%), which counts the blocked
 APPEND's reads as well. ``sched_fairness`` gave 81.0%, and its companions the figures of the
 Scheduler document (Choosing STINT and QUANTUM), from 24.3% at ``STINT`` 0 with a one-page
-quantum to 106.2% at eight pages. ``spill_fill_errors``, ``spill_mix_ended`` and
-``spill_mix_save_unaligned`` were generated for the design that spilled every context at the end
-of its visit, and each expects a spill or fill of one tenant that the spill-ahead victims no longer
-make with the case's seed: two jobs complete with OK where an injected error was to fail them, and
-one tally finds no spill of its tenant. The outcomes are allowed by the Spill and fill section, but
+quantum to 106.2% at eight pages. ``spill_fill_errors``, ``spill_mix_ended``,
+``spill_mix_save_unaligned`` and ``spill_par_visits`` were generated for the design that spilled
+every context at the end of its visit, and each expects a spill or fill of one tenant that the
+spill-ahead victims no longer make with the case's seed: two jobs complete with OK where an
+injected error was to fail them, one tally finds no spill of its tenant, and one case waits in
+vain for a third spill of tenant 0's job. The outcomes are allowed by the Spill and fill section, but
 the cases do not yet force the spills they need, so they stay listed. ``review_spill_errors`` lets
 the reference model decide the status of tenant 8, whose fill the case can no longer count on, as
 it already did for tenant 5.
