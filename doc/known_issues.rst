@@ -360,22 +360,18 @@ Layout
 Run time of the checks
 ----------------------
 
-* ``bash .ci/run`` took 33 minutes 17 seconds on this machine of eight cores in its last run,
-  against the aim of 30 (32 minutes 10 seconds before eight top-level cases were added and the
-  runner moved its stand-alone checks beside the engine build). Most of the run is simulation of
-  the 95 top-level cases, 10,000 seconds on eight jobs after the engine build, and 96% of a
-  case's time is spent in the generated model.
-  Compiling the model at ``-O2`` instead of ``-O1`` cost more than the whole ``-O1`` build
-  before it had finished, so it was dropped without a measure of its simulation speed.
-  Verilator's own default (``-Os`` for the fast code and ``-O0`` for the slow code) was not
-  tried.
-* Coverage is now counted in every Verilator run of ``make test``, and it makes the top-level
-  model about 3.5 times slower. ``serving_step`` took 57.5 s of processor time on the model
-  with coverage against 16.4 s without, and ``spill_mix_quantum`` 75.0 s against 20.0 s, each
-  run once on a machine shared with other users. Applied to the 10,000 seconds of simulation of
-  the last CI run, that is about 35,000 seconds, so ``bash .ci/run`` would take more than an
-  hour on eight cores. It has not been run with coverage, and that figure is an estimate. How
-  the cost splits between the line points and the cover points was not measured.
+* ``bash .ci/run`` took 28 minutes 19 seconds from a clean clone with an empty ``HOME`` on this
+  machine of eight cores, with coverage and formal proofs in it, in its last run (208 minutes of
+  processor time), and ``make coverage`` then took 4 seconds. That run stopped on one top-level
+  case, ``spill_par_visits``, which is now listed, so the whole command has not run to its end in
+  one piece. It is within the aim of 30 minutes, but with little margin. Most of the run is the
+  simulation of the 123 top-level cases, the eight 16-tenant fairness cases taking about eight
+  minutes each.
+* Coverage is counted in every Verilator run of ``make test``. Counted over the whole engine it
+  made the top-level model about 3.5 times slower (``serving_step`` 57.5 s of processor time
+  against 16.4 s without coverage). The engine build now leaves the floating-point primitives and
+  the array lanes out of its coverage (``dv/top/coverage.vlt``), because their unit testbenches
+  count them, and ``serving_step`` then took 26.7 s, about 1.6 times the model without coverage.
 * The coverage points also made the slow code of each model (its construction and the
   registration of the points) very slow to compile at ``-O1``. The engine build with coverage
   had not finished after 53 minutes on three make jobs, one slow-code file alone having taken

@@ -45,7 +45,7 @@ Targets
    * - FORK of a 32,768-token sequence at 500 cycles of memory latency and 10% R stalls, alone
        and after a FORK and FREE chain, with no other tenant
      - at most 1,500 cycles
-     - 1,356 cycles alone and 1,363 after the chain, in a run of ``bash .ci/run`` on the design
+     - 1,359 cycles alone and 1,366 after the chain, in a run of ``bash .ci/run`` on the design
        with the scheduler change. The same FORK beside three other tenants took 2,075 cycles in
        that run (``fork_latency_500``, missed)
      - ``make perf`` (case ``fork_latency_quiet``)
