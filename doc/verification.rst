@@ -1809,28 +1809,24 @@ a module with several instances counts as hit when any instance hit it.
      - Make target
    * - Lines
      - at least 90%
-     - 98.96% (1,426 of 1,441 points), partial
+     - 99.15% (1,511 of 1,524 points)
      - ``make coverage``
    * - Branches
      - at least 90%
-     - 99.18% (1,807 of 1,822 points), partial
+     - 99.38% (1,932 of 1,944 points)
      - ``make coverage``
    * - Cover points
      - every point hit or listed
-     - 61 of 79 hit, partial
+     - 76 of 79 hit, the other three listed with their reasons
      - ``make coverage``
 
-These figures are partial. They merge the three seeds of every unit testbench with 16 of the 96
-top-level cases (``serving_step``, ``decode_foreign``, ``decode_malformed``, ``cq_flow_control``,
-``slot_reuse``, ``reserve_dr9``, ``weight_zero``, ``several_tenants``, ``count_overflow``,
-``status_order`` and the six ``axi_errors_*`` cases other than ``axi_errors_free_walk``), which
-were all that finished on a shared machine in the time there was. They were counted with
-``dv/scripts/coverage_report.py`` over the files that existed, which is what ``make coverage``
-runs, because ``make coverage`` itself refuses an incomplete set. Of the 18 cover points missed,
-14 belong to spill and fill and to the scheduler's victims and takeovers, whose cases had not
-finished. The others are ``c_cow_accept``, ``c_free_axi_error``, ``c_write_back_full`` and
-``c_write_back_all_failed``, the last listed with its reason. None has been judged against the
-whole suite yet.
+The figures come from ``make coverage`` after one run of ``bash .ci/run`` on the design as it
+stands, over the three seeds of every unit testbench and all 123 top-level cases. The engine
+build of the top-level cases leaves the floating-point primitives (``rtl/fp``), the adder trees
+and the lanes of the two arrays out of its coverage (``dv/top/coverage.vlt``), because they run
+in every cycle and made each case about three times slower. Their points are counted in the
+``fp_*`` and ``datapath`` unit testbenches, which build them with coverage, so no point of the
+shipped RTL leaves the figures.
 
 Exclusions
 ~~~~~~~~~~
