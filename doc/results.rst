@@ -51,7 +51,7 @@ Targets
      - ``make perf`` (case ``fork_latency_quiet``)
    * - Outputs within 2 BF16 ulps of float64
      - at least 99.9%
-     - 99.9878% in the worst of the 88 cases with scored outputs (``fork_beside_stream``), in a
+     - 99.9830% in the worst of the 94 cases with scored outputs (``free_walk_tree_abort``), in a
        run of ``bash .ci/run`` on the design with the scheduler change
      - ``make test``
    * - Fairness, 16 tenants at weights 1 to 4
@@ -67,7 +67,7 @@ Targets
        stalls
      - within 2,500 cycles of its doorbell
      - 3,384, 5,684 and 5,576 cycles for three 64-row newcomers in turn (upper bound, polled
-       every 8 cycles or less), and 3,432 cycles for the first of two newcomers rung 100 cycles
+       every 8 cycles or less), and 3,432 and 5,163 cycles for two newcomers rung 100 cycles
        apart, in a run of ``bash .ci/run`` on the design with the scheduler change. 3,092 before
        that change. Missed, see the known issues
      - ``make perf`` (cases ``sched_start_latency``, ``sched_two_newcomers``)
