@@ -121,7 +121,7 @@ Cases of the scheduler change
 The figures in this paragraph come from one run of ``bash .ci/run`` on the design with every
 part of the scheduler change merged (spills ahead, stints, service between jobs, the first-ticket
 hold, the release bitmap and the ``STINT`` register). ``sched_start_latency`` measured its three
-newcomers at 3,384, 5,684 and 5,576 cycles against 2,500, and ``sched_two_newcomers`` its first
+newcomers at 3,384, 5,684 and 5,576 cycles against 2,500, and ``sched_two_newcomers`` its two
 newcomers at 3,432 and 5,163. The later newcomers of ``sched_start_latency`` are slower than on the design
 with spills ahead alone (3,840 and 3,844), which was not traced. ``review_blocked_newcomers``
 failed on the read-beat share of its measured tree (82.5% against 85%), which counts the blocked
