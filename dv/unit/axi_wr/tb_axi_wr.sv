@@ -2,6 +2,7 @@
 
 module tb_axi_wr;
   import yr_pkg::*;
+  import yr_tb_pkg::*;
 
   localparam int unsigned Cycles = 40000;
   localparam int unsigned DrainCycles = 4000;
@@ -235,20 +236,6 @@ module tb_axi_wr;
       end
       expected_mem[addr] = want;
     end
-  endfunction
-
-  // Give the attributes of a class from the settings, written apart from the design
-  function automatic axi_attr_t expected_attr(axi_attr_cfg_t cfg, access_sel_t sel);
-    axi_attr_t attr;
-    case (sel.kind)
-      ACCESS_OPERAND: attr = cfg.kind[0];
-      ACCESS_TABLE:   attr = cfg.kind[1];
-      ACCESS_SAVE:    attr = cfg.kind[2];
-      ACCESS_RING:    attr = cfg.kind[3];
-      default:        attr = cfg.kind[4];
-    endcase
-    if (sel.urgent) attr.qos = cfg.urgent_qos;
-    return attr;
   endfunction
 
   // Run, reset twice in mid-traffic, drain and judge

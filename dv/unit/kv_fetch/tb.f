@@ -19,6 +19,7 @@ rtl/core/yr_rd_path_gather.sv
 rtl/core/yr_rd_path_deliver.sv
 rtl/core/yr_rd_path.sv
 rtl/core/yr_kv_fetch.sv
+dv/common/yr_tb_pkg.sv
 dv/common/yr_axi_mem.sv
 dv/common/yr_axi_rom.sv
 dv/unit/kv_fetch/tb_kv_fetch.sv

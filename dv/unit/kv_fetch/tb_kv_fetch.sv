@@ -2,6 +2,7 @@
 
 module tb_kv_fetch;
   import yr_pkg::*;
+  import yr_tb_pkg::*;
 
   localparam int unsigned CLIENTS = NUM_RD_CLIENTS;
   localparam int STREAM = int'(RD_STREAM);
@@ -693,20 +694,6 @@ module tb_kv_fetch;
     rd_req_next[STREAM] = {$urandom, $urandom};
     rd_req_sel_next[STREAM] = access_sel_t'($urandom);
     rd_word_ready_next[STREAM] = chance(50);
-  endfunction
-
-  // Give the attributes of a class from the settings, written apart from the design
-  function automatic axi_attr_t expected_attr(axi_attr_cfg_t cfg, access_sel_t sel);
-    axi_attr_t attr;
-    case (sel.kind)
-      ACCESS_OPERAND: attr = cfg.kind[0];
-      ACCESS_TABLE:   attr = cfg.kind[1];
-      ACCESS_SAVE:    attr = cfg.kind[2];
-      ACCESS_RING:    attr = cfg.kind[3];
-      default:        attr = cfg.kind[4];
-    endcase
-    if (sel.urgent) attr.qos = cfg.urgent_qos;
-    return attr;
   endfunction
 
   // Check the attributes of the AR shown, taken from the settings of its first cycle. Stream

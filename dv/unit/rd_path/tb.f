@@ -17,6 +17,7 @@ rtl/core/yr_rd_path_issue.sv
 rtl/core/yr_rd_path_gather.sv
 rtl/core/yr_rd_path_deliver.sv
 rtl/core/yr_rd_path.sv
+dv/common/yr_tb_pkg.sv
 dv/common/yr_axi_mem.sv
 dv/common/yr_axi_rom.sv
 dv/unit/rd_path/tb_rd_path.sv

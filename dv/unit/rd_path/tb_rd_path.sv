@@ -2,6 +2,7 @@
 
 module tb_rd_path;
   import yr_pkg::*;
+  import yr_tb_pkg::*;
 
   localparam int unsigned CLIENTS = NUM_RD_CLIENTS;
   localparam int STREAM = int'(RD_STREAM);
@@ -187,20 +188,6 @@ module tb_rd_path;
   function automatic void fail(string what);
     errors++;
     $error("cycle %0d: %s", cycle, what);
-  endfunction
-
-  // Give the attributes of a class from the settings, written apart from the design
-  function automatic axi_attr_t expected_attr(axi_attr_cfg_t cfg, access_sel_t sel);
-    axi_attr_t attr;
-    case (sel.kind)
-      ACCESS_OPERAND: attr = cfg.kind[0];
-      ACCESS_TABLE:   attr = cfg.kind[1];
-      ACCESS_SAVE:    attr = cfg.kind[2];
-      ACCESS_RING:    attr = cfg.kind[3];
-      default:        attr = cfg.kind[4];
-    endcase
-    if (sel.urgent) attr.qos = cfg.urgent_qos;
-    return attr;
   endfunction
 
   function automatic access_sel_t random_sel();
