@@ -190,6 +190,11 @@ dropped while the sequence is DRAINING. A failed FREE then sets the lock to IDLE
 AXI_ERROR. A TREE job that aborts while a FREE of its sequence runs leaves its draft pages to the
 FREE, so if that FREE fails, the draft pages stay in the table until the next FREE.
 
+A FORK or FREE of a sequence that holds no block (L + S = 0) has no line to walk and leaves the
+walk in its first cycle. The child update of such a FORK, or the first invalidate probe of such a
+FREE of a sequence that is not READING, is offered in the third cycle after the cycle in which the
+command is taken.
+
 Stream
 ------
 

@@ -1398,7 +1398,7 @@ of the unit's two queues, only to count that its phases filled them.
        one and three commands. The commands that have left the front end and not yet retired
        must never exceed that room, and ring 0 must be filled at least once.
    * - ``fork_cow``
-     - ``yr_fork_cow`` with ``yr_count_share``. FORK and FREE walks over tables of 1 to 32,768
+     - ``yr_fork_cow`` with ``yr_count_share``. FORK and FREE walks over tables of 0 to 32,768
        tokens, with about 30% of the lines held only in the cache (and stale in memory), random
        stalls on every port, planted read errors (from a random line of the table on, so that a
        FORK has counted the lines before it), write errors and counts at 255, FREE of READING
@@ -1412,7 +1412,11 @@ of the unit's two queues, only to count that its phases filled them.
        taken. While a FORK that will overflow runs, the lanes refuse three cycles in four, so that
        increments are still offered when the overflow returns. Until that has happened, a count at
        255 is planted only in tables of more than two groups of four pages, and one is made when
-       none is live. A run in which no increment is taken after an overflow fails.
+       none is live. A run in which no increment is taken after an overflow fails. About one
+       command in twelve walks an empty sequence, made as SEQ_NEW leaves it, and the child update
+       of such a FORK, or the first probe of such a FREE of a sequence that is not READING, must
+       come in exactly the cycle that the Page sharing section of the Microarchitecture document
+       gives. A run that times no such walk fails.
    * - ``cpl``
      - ``yr_cpl``. Four sources deliver 4,500 outcomes over three phases with new ring sizes (2
        to 32 entries), bases and MSI settings. Write responses return out of order after random

@@ -11,6 +11,7 @@ module tb_fork_cow;
   localparam int unsigned TableLines = MAX_SEQ_PAGES / BT_LINE_ENTRIES;
   localparam int unsigned SinglePageBase = 16'hf000;
   localparam addr_t TableBase = 40'h00_4000_0000;
+  localparam int unsigned EmptyWalkLatency = 3;
 
   typedef logic [BT_LINE_BITS-1:0] line_t;
 
@@ -70,6 +71,10 @@ module tb_fork_cow;
   int unsigned lane_withdrawn = 0;
   bit overflow_returned = 1'b0;
   int unsigned taken_after_overflow = 0;
+  int unsigned empty_due = 0;
+  seq_t empty_seq;
+  bit empty_fork;
+  int unsigned empty_walks = 0;
 
   logic cmd_valid = 1'b0;
   dispatch_t cmd = '0;
@@ -336,7 +341,8 @@ module tb_fork_cow;
     return MAX_TABLE_SLOTS;
   endfunction
 
-  function automatic int pick_seq(bit live, bit fork_parent);
+  // A live pick is of an empty sequence only when asked for one
+  function automatic int pick_seq(bit live, bit fork_parent, bit empty = 1'b0);
     int unsigned start;
     start = $urandom_range(NUM_SEQS - 1);
     for (int i = 0; i < NUM_SEQS; i++) begin
@@ -344,6 +350,7 @@ module tb_fork_cow;
       s = (start + i) % NUM_SEQS;
       if (seqs[s].busy || (seqs[s].live != live) || (wb_until[s] > cycle)) continue;
       if (fork_parent && (seqs[s].draft != 0)) continue;
+      if (live && ((seqs[s].pages.size() == 0) != empty)) continue;
       return s;
     end
     return -1;
@@ -401,7 +408,7 @@ module tb_fork_cow;
     item.parent_upd = 1'b0;
     item.release_upd = 1'b0;
     live = 0;
-    foreach (seqs[s]) if (seqs[s].live) live++;
+    foreach (seqs[s]) if (seqs[s].live && (seqs[s].pages.size() != 0)) live++;
 
     // Keep a few sequences alive, as SEQ_NEW and APPEND on other units would
     if ((live == 0) && (active.size() == 0)) begin
@@ -417,7 +424,17 @@ module tb_fork_cow;
       end
     end
     make_fork = (live < 4) || ($urandom_range(99) < 55);
-    ps = pick_seq(1'b1, make_fork);
+
+    // Now and then walk an empty sequence, as SEQ_NEW leaves it
+    ps = -1;
+    if ($urandom_range(11) == 0) begin
+      ps = pick_seq(1'b1, 1'b0, 1'b1);
+      if ((ps < 0) && (free_slot() != MAX_TABLE_SLOTS)) begin
+        ps = pick_seq(1'b0, 1'b0);
+        if (ps >= 0) create_seq(seq_t'(ps), 0, 0);
+      end
+    end
+    if (ps < 0) ps = pick_seq(1'b1, make_fork);
 
     // Free a sequence instead where every live one holds draft rows and none can be forked
     if ((ps < 0) && make_fork) begin
@@ -747,11 +764,31 @@ module tb_fork_cow;
       @(posedge clk_i);
       if (!rst_ni) continue;
 
+      // Check the first update of a FORK, or the first probe of a FREE, of an empty sequence
+      if (empty_due != 0) begin
+        bit offered;
+        offered = empty_fork ? (upd_valid && (upd.seq == empty_seq)) :
+                               (probe_valid && probe.invalidate && (probe.seq == empty_seq));
+        if (offered != (cycle == empty_due)) begin
+          $error("fork_cow: %s of empty seq %0d %s its first %s at cycle %0d, expected at %0d",
+                 empty_fork ? "FORK" : "FREE", empty_seq, offered ? "offered" : "had not offered",
+                 empty_fork ? "update" : "probe", cycle, empty_due);
+          errors++;
+        end
+        if (offered || (cycle >= empty_due)) empty_due = 0;
+      end
+
       // Commands
       if (cmd_valid && cmd_ready) begin
         active.push_back(pending);
         has_pending = 1'b0;
         issued++;
+        if ((pending.blocks == 0) && !pending.reading) begin
+          empty_fork = (pending.cmd.cmd.opcode == OP_FORK);
+          empty_seq = empty_fork ? pending.cmd.cmd.seq2 : pending.cmd.cmd.seq;
+          empty_due = cycle + EmptyWalkLatency;
+          empty_walks++;
+        end
       end
       if (upd_valid && upd_ready) check_update(upd);
       if (done_valid && done_ready) check_done(done);
@@ -1028,6 +1065,11 @@ module tb_fork_cow;
     $display("tb_fork_cow: %0d walks over 64 lines, %0d FREEs of READING sequences (%0d with a failed read), %0d cache hits, %0d probes behind another",
              long_walks, parked_frees, failed_parked_frees, probe_hits, probes_overlapped);
     $display("tb_fork_cow: %0d increments taken after an overflow returned", taken_after_overflow);
+    $display("tb_fork_cow: %0d walks of empty sequences timed", empty_walks);
+    if (empty_walks == 0) begin
+      $display("FAIL tb_fork_cow: no walk of an empty sequence was timed");
+      errors++;
+    end
     if ((status_seen[ST_OK] < Commands / 2) || (status_seen[ST_AXI_ERROR] == 0) ||
         (status_seen[ST_COUNT_OVERFLOW] == 0) || (long_walks == 0) || (single_done < 100) ||
         (probes_overlapped == 0) || (failed_parked_frees == 0) || (taken_after_overflow == 0)) begin
