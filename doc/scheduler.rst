@@ -297,7 +297,10 @@ is loaded. A full page therefore costs 256 for any R up to 64.
 
 A visit starts by adding ``WEIGHT x QUANTUM`` to the tenant's deficit (three cycles: pick,
 multiply, add). It issues the tenant's pages while the deficit is positive and the job has pages
-left, and then passes to the next tenant in index order that has a runnable job. A visit that
+left, and then passes to the next tenant in index order that has a runnable job. A visit without
+a stint therefore charges less than its carried deficit plus ``WEIGHT x QUANTUM`` plus the cost of
+its last page, and ends with a deficit of 0 or below unless its job ran out of pages, aborted or
+was interrupted. A visit that
 finds the page limits reached waits for a ticket to come back. When the pick wraps around past the
 highest index, a round ends, and every tenant that had no job at any time during that round gets a
 deficit of 0 and is marked newly backlogged. At reset every tenant is newly backlogged.
@@ -773,6 +776,20 @@ wait. After each fill, the first unbroken run of that job's pages must cost at l
 unless the job issued its last page, aborted or was spilled, or a new job's first page cut in. The
 model counts fills and rounds (each time the visit moves to a lower tenant index) and prints them
 for each phase.
+
+A second model bounds the length of a visit that needed no fill, and reads only the ports and the
+testbench's own jobs. It keeps an upper bound on each tenant's deficit, raised by ``WEIGHT x
+QUANTUM`` wherever a visit may have started and lowered by the cost of every page, and a lower
+bound after the tenant's last page (1 less the cost of that page, or of every page since the last
+fill while a stint may still run). A tenant whose job has issued a page, has pages left and has
+not aborted, and whose lower bound plus one credit is positive, is never passed over. While such a
+tenant waits, two pages of another tenant in a row therefore belong to one visit, and the second
+must be loaded with the upper bound still above 0 unless the visit may be a stint. When a run of
+pages that does not start a job follows a visit whose job still has pages, that visit ended on its
+deficit, and the upper bound falls to 0. Because a context marked to drain takes its tenant out of
+the round, nothing is concluded across a cycle in which a tenant without a job has
+``tree_pending_i`` set or a dispatched job has not started its setup. The count of pages checked
+is printed with the rules of each phase, and a run that checks none fails.
 
 .. list-table::
    :header-rows: 1

@@ -861,6 +861,135 @@ module tb_sched;
     model_target = target;
   endfunction
 
+  // Visit length without a fill. Keep bounds on each tenant's deficit from the credit rule and the
+  // page costs alone. A tenant with pages left whose deficit plus one credit is positive is never
+  // passed over, so while one waits, two pages of a tenant in a row belong to one visit, and that
+  // visit may load a page only while its deficit is positive.
+  localparam longint NewcomerMargin = 4;
+
+  longint deficit_high[NUM_TENANTS];
+  longint deficit_low[NUM_TENANTS];
+  bit deficit_unknown[NUM_TENANTS];
+  longint visit_credit[NUM_TENANTS];
+  bit visit_due[NUM_TENANTS];
+  bit visit_stint[NUM_TENANTS];
+  longint stint_spent[NUM_TENANTS];
+  job_c visit_job[NUM_TENANTS];
+  longint visit_loaded_at[NUM_TENANTS];
+  int visit_last_tenant;
+  longint newcomer_at;
+  longint page_loaded_at;
+  bit visit_valid_prev;
+  int visits_checked;
+  longint visits_checked_total;
+
+  function automatic longint credit_of(int t);
+    return longint'(weight[t]) * longint'(quantum);
+  endfunction
+
+  function automatic void clear_visits();
+    foreach (deficit_high[t]) begin
+      deficit_high[t] = 0;
+      deficit_low[t] = 0;
+      deficit_unknown[t] = 0;
+      visit_credit[t] = credit_of(t);
+      visit_due[t] = 0;
+      visit_stint[t] = 0;
+      stint_spent[t] = 0;
+      visit_job[t] = null;
+      visit_loaded_at[t] = cycle;
+    end
+    visit_last_tenant = -1;
+    newcomer_at = cycle;
+    page_loaded_at = cycle;
+    visit_valid_prev = 0;
+  endfunction
+
+  // Note new tenants, the largest credit and each page's load. A new tenant may mark a context to
+  // drain, which takes its tenant out of the round and may credit it without a page.
+  function automatic void watch_visits();
+    bit newcomer = (tree_pending & ~has_job) != '0;
+    foreach (by_tenant[t]) begin
+      if (by_tenant[t] != null && !by_tenant[t].setup_started) newcomer = 1;
+      if (credit_of(t) > visit_credit[t]) visit_credit[t] = credit_of(t);
+    end
+    if (newcomer) newcomer_at = cycle;
+    if (page_valid && !visit_valid_prev) page_loaded_at = cycle - 1;
+    visit_valid_prev = page_valid;
+  endfunction
+
+  function automatic bit newcomer_since(longint at);
+    return newcomer_at >= at - NewcomerMargin;
+  endfunction
+
+  function automatic void visit_page(job_c job, page_req_t p);
+    int tenant = int'(p.tenant);
+    int prev = visit_last_tenant;
+    int due_tenant = -1;
+    longint cost = longint'(page_cost(p));
+
+    // End the visit before a run that does not start a job. Only a new job can cut in, so that
+    // visit spent its deficit if it had pages left, and every stint begun before it is over.
+    if (prev != tenant && !p.first) begin
+      if (prev >= 0 && visit_job[prev] != null && !visit_job[prev].aborted &&
+          visit_job[prev].pages_issued < visit_job[prev].pages.size() &&
+          !newcomer_since(visit_loaded_at[prev])) begin
+        if (deficit_unknown[prev] || deficit_high[prev] > 0) deficit_high[prev] = 0;
+        deficit_unknown[prev] = 0;
+      end
+      foreach (visit_stint[t]) if (t != tenant) visit_stint[t] = 0;
+    end
+
+    // Find a tenant that would have been served between two visits
+    if (prev == tenant && visit_job[tenant] == job && !newcomer_since(visit_loaded_at[tenant])) begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        job_c other = by_tenant[t];
+        if (t == tenant || other == null || other.aborted) continue;
+        if (other.pages_issued == 0 || other.pages_issued >= other.pages.size()) continue;
+        if (deficit_low[t] + credit_of(t) > 0) begin
+          due_tenant = t;
+          break;
+        end
+      end
+    end
+
+    // Credit a new job, which may keep one visit's credit, and a visit that may be new
+    if (newcomer_since(visit_loaded_at[tenant])) deficit_unknown[tenant] = 1;
+    if (visit_job[tenant] != job) begin
+      deficit_high[tenant] = ((deficit_high[tenant] > 0) ? deficit_high[tenant] : 0) +
+                             visit_credit[tenant];
+    end
+    if (visit_due[tenant]) begin
+      visit_due[tenant] = 0;
+      visit_stint[tenant] = 1;
+      stint_spent[tenant] = 0;
+    end
+    if (due_tenant < 0) begin
+      deficit_high[tenant] = ((deficit_high[tenant] > 0) ? deficit_high[tenant] : 0) +
+                             visit_credit[tenant];
+    end else if (!visit_stint[tenant] && !deficit_unknown[tenant]) begin
+      visits_checked++;
+      visits_checked_total++;
+      if (deficit_high[tenant] <= 0) begin
+        fail($sformatf("tenant %0d loaded page %0d of job %0d with its deficit spent (at most %0d), while tenant %0d was due",
+                       tenant, job.pages_issued, job.id, deficit_high[tenant], due_tenant));
+      end
+    end
+
+    // Charge the page
+    deficit_high[tenant] -= cost;
+    if (visit_stint[tenant]) begin
+      stint_spent[tenant] += cost;
+      deficit_low[tenant] = 1 - stint_spent[tenant];
+    end else begin
+      deficit_low[tenant] = 1 - cost;
+    end
+    visit_credit[tenant] = credit_of(tenant);
+    visit_job[tenant] = job;
+    visit_loaded_at[tenant] = page_loaded_at;
+    visit_last_tenant = tenant;
+  endfunction
+
   // Close a run of pages of one tenant. A visit that follows a fill must take at least STINT,
   // unless its job ran out of pages, aborted or lost its context, or a new tenant cut in.
   function automatic void close_run(bit cut_in);
@@ -894,6 +1023,7 @@ module tb_sched;
     run_cost = 0;
     run_stint = 0;
     foreach (stint_job[t]) stint_job[t] = null;
+    clear_visits();
   endfunction
 
   // Count rounds as the visit passes the highest tenant, and the fills in them
@@ -1158,6 +1288,7 @@ module tb_sched;
           if (!found.away) fail($sformatf("job %0d filled without a spill", found.id));
           setup_job = found;
           stint_job[found.tenant] = found;
+          visit_due[found.tenant] = 1;
           found.pages_at_fill = found.pages_issued;
           found.pages_at_start = found.pages_issued;
           found.fills++;
@@ -1441,6 +1572,7 @@ module tb_sched;
         end
         spill_read(job.ctx, "page", job);
         count_run(job, page);
+        visit_page(job, page);
         if (job.first_page_at < 0) job.first_page_at = cycle;
         job.last_page_at = cycle;
         if (job.away && job.has_ctx) job.away = 0;
@@ -1753,6 +1885,7 @@ module tb_sched;
     choose_victim();
     if (u_dut.spill_start) check_victim();
     count_rounds();
+    watch_visits();
     if (spill_event) spill_events++;
     if (fill_event) begin
       if (fill_claimed) fail("a fill claimed before the last one read");
@@ -2337,6 +2470,9 @@ module tb_sched;
              name, victims_checked, newcomer_victims, stints_met, stints_cut);
     $display("rules: %s, %0d fills in %0d rounds, %0.2f a round", name, round_fills, rounds_seen,
              (rounds_seen == 0) ? 0.0 : real'(round_fills) / real'(rounds_seen));
+    $display("rules: %s, %0d pages checked against the deficit of their visit", name,
+             visits_checked);
+    visits_checked = 0;
     victims_checked = 0;
     newcomer_victims = 0;
     stints_met = 0;
@@ -2538,6 +2674,8 @@ module tb_sched;
 
     $display("tb_sched: release bitmap checked over %0d spills", release_spills);
     if (release_spills == 0) fail("no spill ran, so the release bitmap was not checked");
+    $display("tb_sched: %0d pages checked against the deficit of their visit", visits_checked_total);
+    if (visits_checked_total == 0) fail("no page was checked against the deficit of its visit");
     if (errors == 0) begin
       $display("PASS: tb_sched seed %0d, %0d jobs finished", seed, finished);
     end else begin
