@@ -1,8 +1,7 @@
 Known issues
 ============
 Every unit testbench in ``make test`` passes. Every planted fault of the table is killed, waived
-or proved equivalent, except M64 and M69, which survive and are listed as known survivors in
-``dv/mutants/known_survivors.txt`` (see the Mutation testing document). The top-level cases listed
+or proved equivalent (see the Mutation testing document). The top-level cases listed
 below fail. The list holds those cases,
 the missed targets and the weaknesses found by tests or by reading the design. Failing cases that
 do not fail CI are listed, with their reasons, in ``dv/tests/known_issues.txt``.
@@ -426,10 +425,15 @@ Weaknesses
 Planted faults
 --------------
 
-* M64 survives the walk engine testbench and is listed in ``dv/mutants/known_survivors.txt``. It
-  sets the lane hold flag in idle cycles instead of clearing it, which only delays by one cycle
-  the completion of a FORK or FREE of a sequence of length 0. It is neither killed, proved
-  equivalent nor waived, and the Mutation testing document gives the reasons.
+No planted fault survives unanswered. The checks that kill M64 and M69 leave these gaps:
+
+* The walk engine testbench times the first update or probe of an empty sequence's walk only for
+  a FORK and for a FREE of a sequence that is not READING. A parked FREE of an empty READING
+  sequence is not timed.
+* The scheduler testbench bounds a visit without a fill only at a page that follows a page of its
+  own tenant while another tenant with pages left is known to be due. It concludes nothing while
+  a tenant without a job waits to dispatch or a job waits for its setup, and nothing in a visit
+  that may be a stint. A tenant that streams alone is not bounded from above.
 
 Verification not done yet
 -------------------------

@@ -571,7 +571,8 @@ the testbench's check of a fill's mask rows against the tree read at setup.
      - control
      - constant
      - ``test-fork_cow``
-     - survives, a known survivor
+     - killed (first update or probe of an empty sequence's walk a cycle late), survived before
+       that check
    * - M65
      - ``yr_sched_ctx``
      - data
@@ -601,7 +602,8 @@ the testbench's check of a fill's mask rows against the tree read at setup.
      - data
      - logic
      - ``test-sched``
-     - survives, a known survivor
+     - killed (page loaded with the deficit spent while another tenant was due), survived before
+       that check
    * - M70
      - ``yr_qk_array_issue``
      - data
@@ -639,10 +641,25 @@ answered, and that check kills M60.
 
 M64 sets the lane hold flag in every idle cycle instead of clearing it. The flag is rewritten in
 the first cycle of every command, and until then it can only keep the count updates from being
-reported finished. That matters only for a FORK or FREE of a sequence of length 0, which the
-mutant completes one cycle later. No check at the ports can tell this from a correct design, and
-the two designs are not equal cycle by cycle, so a proof of equivalence cannot hold either. M64 is
-listed in ``dv/mutants/known_survivors.txt`` until a test or a bounded proof answers it.
+reported finished. That matters only for a FORK or FREE of a sequence that holds no block, which
+the mutant ends one cycle later. The walk engine testbench walked no such sequence, so M64
+survived. The Page sharing section of the Microarchitecture document now gives the cycle of the
+first update or probe of such a walk, and the testbench walks an empty sequence in about one
+command of twelve and checks that cycle, which kills M64.
+
+M69 lets every visit of the scheduler run until it has charged ``STINT``, not only a visit after
+a fill. Long-run shares stay exact, and the scheduler testbench then bounded a visit after a fill
+from below only, so M69 survived. The testbench now keeps its own bounds on each tenant's deficit
+and checks that a visit without a fill loads no page once its deficit is spent, wherever another
+tenant that cannot be passed over shows that two pages in a row belong to one visit (see the
+Verification section of the Scheduler document). M69 fails that check in the weighted shares
+phase, where a tenant of weight 3 loads a fourth page in one visit.
+
+With both checks in place, ``JOBS=1 bash dv/mutants/run.sh`` on the 11 rows of the walk engine
+testbench (M02, M03, M11, M14, M24 and M59 to M64) killed all of them in 21 seconds, and ``JOBS=2
+bash dv/mutants/run.sh`` on the 12 rows of the scheduler testbench (M37 to M39, M52 to M54, M58
+and M65 to M69) killed all of them in 3 minutes 56 seconds. M64 fell at cycle 1,980 of the
+four-state run and M69 at cycle 104,076. The waivers stay at two, M25 and M45.
 
 M25 and M45 are waived, with the reasons in ``dv/mutants/waivers.txt``. M25 loads the decoded
 command in every cycle. Since the ring front end takes ``TABLE_BASE`` and ``TABLE_SLOTS`` with the
@@ -687,9 +704,7 @@ newcomer holds were merged. They fell on the victim's spill start and the takeov
 stint limit of the visit logic) and M70 (the QK array's hold of a loading context's ticket) were
 written by hand with the ``logic`` and ``constant`` faults of ``fault.pl``. All six were committed
 before any of them ran. ``JOBS=3 bash dv/mutants/run.sh M52 M65 M66 M67 M68 M69 M70`` killed all
-but M69. M69 lets every visit run until it has taken ``STINT``, not only a visit after a fill.
-Long-run shares stay exact, and the scheduler testbench bounds a visit after a fill from below
-only, so M69 survives and is listed as a known survivor.
+but M69, which the Survivors section covers.
 
 M50 left the table, because the free-entry search of the write-back buffer that it changed is
 gone with one entry per tenant. M52 was moved to the claim line that now holds its term (a new

@@ -300,10 +300,10 @@ multiply, add). It issues the tenant's pages while the deficit is positive and t
 left, and then passes to the next tenant in index order that has a runnable job. A visit without
 a stint therefore charges less than its carried deficit plus ``WEIGHT x QUANTUM`` plus the cost of
 its last page, and ends with a deficit of 0 or below unless its job ran out of pages, aborted or
-was interrupted. A visit that
-finds the page limits reached waits for a ticket to come back. When the pick wraps around past the
-highest index, a round ends, and every tenant that had no job at any time during that round gets a
-deficit of 0 and is marked newly backlogged. At reset every tenant is newly backlogged.
+was interrupted. A visit that finds the page limits reached waits for a ticket to come back. When
+the pick wraps around past the highest index, a round ends, and every tenant that had no job at
+any time during that round gets a deficit of 0 and is marked newly backlogged. At reset every
+tenant is newly backlogged.
 
 A newly backlogged tenant whose job becomes runnable takes the next page decision: the current
 visit is interrupted, the new tenant gets a visit of its own with its credit, and the interrupted
@@ -893,6 +893,11 @@ chosen a cycle ahead.
        or a spill
      - 430 to 603, and 59 to 82, per run
      - every such visit, at least one in each stint phase with ``STINT`` above 0
+   * - Pages checked against the deficit of their visit (all seven runs)
+     - 772 to 949 per run, 331 to 334 of them before the spill phases and none with six jobs at
+       once
+     - every page that follows one of its own tenant while another tenant is due, at least one
+       per run
    * - Six jobs at once, fills and rounds
      - 22 to 27 fills in 89 to 170 rounds
      - printed only
