@@ -730,4 +730,31 @@ module yr_bt_cache
   `YR_ASSERT_KNOWN(a_req_known, req_valid_i)
   `YR_ASSERT_KNOWN(a_probe_known, probe_valid_i)
 
+  // Follow an install that leaves its stuck victim in place until the tags have been updated
+  logic stuck_q;
+  logic stuck_late_q;
+  logic [LineAddrW-1:0] stuck_index_q;
+  logic [LineAddrW-1:0] stuck_index_late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stuck_q <= 1'b0;
+      stuck_late_q <= 1'b0;
+    end else begin
+      stuck_q <= b_valid_q && (b_op_q.kind == KIND_INSTALL) && !hit && victim_stuck;
+      stuck_late_q <= stuck_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stuck_index_q <= {b_set_q, victim_way};
+    stuck_index_late_q <= stuck_index_q;
+  end
+
+  `YR_ASSERT_NEVER(a_dirty_evicted, c_valid_q && c_q.allocate && c_line_valid &&
+                                    u_tags.line_dirty_q[c_index] && !c_q.evict)
+  `YR_ASSERT_NEVER(a_drop_by_invalidate, c_valid_q && c_q.drop && !(c_q.probe && c_q.op.invalidate))
+  `YR_ASSERT_NEVER(a_stuck_victim_dirty, stuck_late_q && !(u_tags.line_valid_q[stuck_index_late_q] &&
+                                                           u_tags.line_dirty_q[stuck_index_late_q]))
+
 endmodule

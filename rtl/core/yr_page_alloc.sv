@@ -222,4 +222,115 @@ module yr_page_alloc
   `YR_ASSERT_KNOWN(job_live_known_a, job_live_i)
   `YR_ASSERT_KNOWN(ready_known_a, {reserve_ready_o, take_ready_o, count_ready_o, debug_ready_o})
 
+`ifndef SYNTHESIS
+  // Mark the pages taken and not yet released, with their owners. The marks are not reset, so
+  // only those of pages below a list's fresh counter are read.
+  localparam int unsigned NumPages = 1 << PAGE_W;
+  localparam int unsigned HeldW = FreshW + $clog2(NUM_TENANTS + 2);
+  localparam int unsigned SteadyW = 3;
+
+  logic held_q[NumPages];
+  tenant_t held_owner_q[NumPages];
+  logic [NUM_FREE_LISTS-1:0][FreshW-1:0] list_held_q;
+  logic take_held;
+  logic [NUM_FREE_LISTS-1:0] release_owned;
+  logic [NUM_FREE_LISTS-1:0] release_pages;
+  logic [NUM_FREE_LISTS-1:0] pages_conserved;
+  logic [$clog2(NumLanes+1)-1:0] freed_lanes;
+  logic [$clog2(NumLanes+1)-1:0] released_lists;
+
+  function automatic logic handed(page_t page);
+    return {1'b0, page[PAGE_W-1:LIST_W]} < fresh[page[LIST_W-1:0]];
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_held_q <= '0;
+    end else begin
+      for (int l = 0; l < NUM_FREE_LISTS; l++) begin
+        list_held_q[l] <= list_held_q[l]
+            + FreshW'(taken && (taken_page[LIST_W-1:0] == LIST_W'(l)))
+            - FreshW'(release_valid[l]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < NUM_FREE_LISTS; l++) begin
+      if (release_valid[l]) held_q[{release_entry[l], LIST_W'(l)}] <= 1'b0;
+    end
+    if (taken) begin
+      held_q[taken_page] <= 1'b1;
+      held_owner_q[taken_page] <= taken_tenant;
+    end
+  end
+
+  assign take_held = taken && handed(taken_page) && held_q[taken_page];
+
+  // Compare each list's pages with those its fresh range has handed out
+  always_comb begin
+    freed_lanes = '0;
+    released_lists = '0;
+    for (int p = 0; p < NumLanes; p++) begin
+      freed_lanes = freed_lanes + $bits(freed_lanes)'(freed_valid[p]);
+    end
+    for (int l = 0; l < NUM_FREE_LISTS; l++) begin
+      page_t page;
+      page = {release_entry[l], LIST_W'(l)};
+      released_lists = released_lists + $bits(released_lists)'(release_valid[l]);
+      release_owned[l] = handed(page) && held_q[page] && (held_owner_q[page] == release_tenant[l]);
+      release_pages[l] = !release_valid[l] || release_owned[l];
+    end
+  end
+
+  for (genvar l = 0; l < NUM_FREE_LISTS; l++) begin : g_conserve
+    assign pages_conserved[l] = (HeldW'(g_list[l].u_list.held_pages) + HeldW'(list_held_q[l]))
+        == HeldW'(fresh[l]);
+  end
+
+  // Count the cycles since each tenant's limit last moved
+  logic [NUM_TENANTS-1:0][SteadyW-1:0] limit_steady_q;
+  logic [NUM_TENANTS-1:0][PagesW-1:0] limit_last_q;
+  logic [NUM_TENANTS-1:0][PagesW-1:0] used_last_q;
+  logic [NUM_TENANTS-1:0] over_limit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_steady_q <= '0;
+      limit_last_q <= '0;
+      used_last_q <= '0;
+    end else begin
+      limit_last_q <= limit_i;
+      used_last_q <= used_o;
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (limit_i[t] != limit_last_q[t]) begin
+          limit_steady_q[t] <= '0;
+        end else if (limit_steady_q[t] != '1) begin
+          limit_steady_q[t] <= limit_steady_q[t] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // A charge grows only by a grant, whose decision read the limit of six cycles before
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      over_limit[t] = (used_o[t] > used_last_q[t]) && (used_o[t] > limit_i[t])
+          && (limit_steady_q[t] == '1);
+    end
+  end
+`endif
+
+  `YR_ASSERT_NEVER(a_take_held, take_held)
+  `YR_ASSERT(a_release_held, &release_pages)
+  `YR_ASSERT(a_release_per_list, freed_lanes == released_lists)
+  `YR_ASSERT(a_pages_conserved, &pages_conserved)
+  `YR_ASSERT_NEVER(a_over_limit, |over_limit)
+
+  for (genvar p = 0; p < NumLanes; p++) begin : g_count_checks
+    `YR_ASSERT_NEVER(a_count_wraps, count_rsp_valid_o[p] &&
+                     ((count_rsp_o[p].overflow && (count_rsp_o[p].count != COUNT_MAX)) ||
+                      (count_rsp_o[p].released && (count_rsp_o[p].count != '0))))
+  end
+
 endmodule
