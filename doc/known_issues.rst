@@ -478,22 +478,25 @@ Verification not done yet
 * When two running TREEs share an ``out`` range, a write there is charged to neither, so the
   check that a failed TREE leaves ``out`` untouched does not cover that case.
 * ``make formal`` proves the properties of the AXI write port, the tree-mask generator, the
-  completion writer, the ring front end's completion room, the KV write mover and the page
-  allocator's charges without a bound, and those of the reorder buffer only to a depth of 14
-  cycles (the Formal proofs section of the Top-level verification document). The page allocator's
-  free list is proved only to a depth of 12 cycles, for one list of 8 pages and 2 tenants, and no
-  helper invariants were found that close the induction. The reference counts, the take unit and
-  the allocator as a whole have no proof, so a page freed twice by the count unit is not ruled out
-  formally.
-* The block-table cache's write-back buffer is proved to keep a line until memory has it or the
-  cache drops it, but the cache itself has no proof. That a modified line stays dirty in the
-  cache until it is evicted into the buffer, and that a dropped line is still dirty in the cache,
-  is not proved.
+  completion writer, the ring front end's completion room, the KV write mover, the page
+  allocator's charges and the block-table write-back buffer without a bound. Those of the reorder
+  buffer hold only to a depth of 14 cycles and those of the page allocator's free list only to
+  12 cycles, for one list of 8 pages and 2 tenants (the Formal proofs section of the Top-level
+  verification document). No helper invariants were found that close the induction of either.
+  Without them, ABC ``pdr`` proved none of the reorder buffer's assertions in about nine minutes,
+  k-induction of depth 16 (smtbmc with Yices) did not finish within 600 s, and ABC ``pdr`` gave
+  no result on the free list within five minutes.
+* The page allocator as a whole, with its count, take, list and charge units, is proved only to
+  18 cycles from reset (``page_alloc`` and ``page_charge``). Within that bound no page is taken
+  twice or freed twice, no page is lost from its list, no reference count wraps and no charge
+  passes its limit. The first page is taken back from the free list at step 11, so a fault that
+  shows only after several rounds of reuse would not be found.
+* The block-table cache is proved only to 32 cycles (``bt_cache``). The proof does not reach a
+  written line that has been evicted and whose write-back has been answered, so the step from the
+  write-back buffer to memory rests on the ``bt_wb`` proof alone. ABC ``pdr`` ran for seven
+  minutes on the cache without a result.
 * The scheduler has no proof of one owner per context, of no context with tickets in flight being
   spilled, filled or finalized, or of a bound on the service of a backlogged tenant.
-* The reorder buffer's proof is still bounded. Without helper invariants, ABC ``pdr`` proved
-  none of its assertions in about nine minutes, and k-induction of depth 16 (smtbmc with Yices)
-  did not finish within 600 s, so the depth of 14 cycles is kept.
 * Line and branch coverage, formal proofs and layout have not been run on the whole design. The
   synthesized netlist has not been proved equal to the RTL, has not been simulated, and its hold
   times have not been checked, because synthesis does not time hold.

@@ -1497,8 +1497,9 @@ A proof that needs smaller sizes lists them in a ``[sizes]`` section of its ``.s
 ``formal/run.py`` then writes a copy of ``yr_pkg`` with those constants into the build folder and
 compiles it in place of the package. The product's package is not changed, and every unit reads
 its sizes from the package, so the proved logic is the product's logic at the smaller size. Module
-parameters (the number of sources of ``yr_cpl`` and ``yr_kv_write_move``, and the queue depth of
-the mover) are set by the wrapper. Wrappers also tie off payload bits that a unit only passes
+parameters (the number of sources of ``yr_cpl`` and ``yr_kv_write_move``, the queue depth of
+the mover, and the two clients of ``yr_bt_cache``, of which the proof drives one) are set by the
+wrapper. Wrappers also tie off payload bits that a unit only passes
 through (AXI data above one bit, address bits above 4 KiB, write cookies, access attributes).
 
 Proved properties
@@ -1580,6 +1581,32 @@ Proved properties
        carry the line's address and data. A line whose write failed therefore stays buffered.
      - unbounded
      - 4 entries, 16 sequences
+   * - ``page_alloc``
+     - ``yr_page_alloc`` with its count, take, list and charge units
+     - No page is taken while it is held, and every page released is held by the tenant that
+       owns it and has a count of 0, so no page is freed twice. The pages in each list's free
+       list, deferred lists and release queue plus the pages taken from it equal the pages its
+       fresh range has handed out. Every increment and decrement leaves the count, owner,
+       overflow and release flag that the counting rule gives, so no count wraps. Each page
+       freed by a lane reaches its list.
+     - bounded, depth 18
+     - 4 tenants, 2 lists of 2 pages, 3-bit counts, 1 update lane and the debug port
+   * - ``page_charge``
+     - ``yr_page_alloc`` with its count, take, list and charge units
+     - Each tenant's charge equals its unused reserve plus its held pages, its deferred pages and
+       the pages freed in the cycle before, and no charge exceeds the tenant's limit. Its
+       deferred count equals the pages that wait for it in the deferred lists and release
+       queues, plus the deferred pages freed in the cycle before.
+     - bounded, depth 18
+     - as ``page_alloc``
+   * - ``bt_cache``
+     - ``yr_bt_cache`` with its tags and write-back buffer
+     - A freely chosen line, with the entries the client has written, is always in the cache, in
+       the newest copy in the write-back buffer or in memory, until a probe invalidates it. While
+       the line is cached, its RAM word holds those entries, and a clean line is also held by the
+       buffer's newest copy or by memory. A read of the line returns the written entry.
+     - bounded, depth 32
+     - 2 buffer entries, 4 sequences, 2 sets of 2 ways, 2 entries per line, 1 client
 
 The proofs rest on these input constraints, each of which the neighbouring unit keeps and most of
 which the unit checks with its own assertions: requests hold their payload until taken, clients
@@ -1596,6 +1623,27 @@ name.
 The write-back buffer proof assumes that the cache takes only a free entry and only for a line
 with no copy left in the buffer, loads the data one cycle after the tag, drops only the newest
 copy, and that the write port answers each write once, after its beat.
+
+The page allocator proofs assume that a count update names a page that is taken and whose count
+covers every decrement in flight, an increment counting as one more, and that requests hold
+until they are accepted. The ``page_charge`` proof also assumes that a take spends a reservation
+and that a release returns only unused reserve, as ``page_quota`` does. The take path does not
+read the charges, so ``page_alloc`` leaves takes unconstrained and reaches its first release at
+step 9. The reference count is followed in the wrapper and compared where the count unit applies
+an update. A read is not compared, because it may race a take or a release of its page. With
+``COUNT_W`` set to 3, ``COUNT_MAX`` becomes 7, because the package gives it as a constant that
+is cut to that width.
+
+The cache proof follows one line from reset, with memory holding an arbitrary value at its
+address. It assumes that each sequence has its own table slot, that ``no_fill`` is set for the
+chosen line only before its first write, that a fill answers its own request once with one beat
+and returns memory's value for that address, and that the write port answers each write once,
+after its beat. Memory takes a write-back's data at its B without error. Only written entries
+are compared, because ``no_fill`` leaves the others undefined. The check pauses in the cycle in
+which an eviction's data or an install's RAM write is still on its way.
+Before ABC reads the cache model, the undefined bits of its out-of-range part selects are
+replaced with free values, which the AIGER writer needs and which only widens what the solver
+may choose.
 
 The ACCEPT argument of the KV write document combines the ``kv_move`` property with the rule that
 rows move down in ascending order, which is a property of the command context and is not proved
@@ -1635,12 +1683,33 @@ Concurrent assertions
    * - ``yr_bt_cache_wb``
      - ``a_line_kept``, ``a_line_found``
      - ``make test-bt_cache``
+   * - ``yr_page_alloc``
+     - ``a_take_held``, ``a_release_held``, ``a_release_per_list``, ``a_pages_conserved``,
+       ``a_over_limit``, ``a_count_wraps``
+     - ``make test-page_alloc``
+   * - ``yr_bt_cache``
+     - ``a_dirty_evicted``, ``a_drop_by_invalidate``, ``a_stuck_victim_dirty``
+     - ``make test-bt_cache``
 
 The free list does not know which pages are taken, so its assertions check a weaker form of the
 proved properties. The pages held in its lists and release queue never exceed the pages handed
 out from the fresh range, the fresh range never passes the list's pages, and the head is never
 taken while the same page waits in the release queue. The proof states the full form in its
 wrapper, where the taken pages are followed.
+
+The page allocator marks each page it takes and clears the mark at the release, with the owner
+beside it. The marks are not reset, so only those of pages below their list's fresh counter are
+read. Its assertions check the take, release and conservation properties in full. The counting
+rule needs the references that the clients hold, so ``a_count_wraps`` checks only that an
+overflow leaves the count at its maximum and a release at 0. ``a_over_limit`` checks a charge
+that grows only once the tenant's limit has stayed unchanged for seven cycles, because a grant
+uses the limit of six cycles before.
+
+The cache's assertions check how a line leaves it: a valid dirty line is replaced only by an
+eviction into the write-back buffer, a line is dropped only by an invalidating probe, and an
+install that gives up on a victim whose tenant's buffer entry is busy leaves that victim valid
+and dirty. The data of the line is compared in the proof only, because it needs the memory
+model of the wrapper.
 
 The write-back buffer's assertions check that an unwritten line is kept and found. The address
 and data of its write-back are checked in the proof's wrapper only, because the buffer forms both
@@ -1661,6 +1730,12 @@ With the ``page_list`` and ``bt_wb`` proofs added, one run of ``make formal`` wi
 are from that run. A second run with two jobs passed all nine in 115 s. The ``page_list`` proof
 stops at depth 12 because the solver took more than seven minutes for step 13. An unbounded
 attempt with ABC ``pdr`` proved none of its assertions within 500 s.
+
+With the ``page_alloc``, ``page_charge`` and ``bt_cache`` proofs added, one run of ``make formal``
+with two jobs passed all twelve in 436 s, on the machine of eight cores at a load average of
+about 18 from other builds. The times of the three new proofs in the table are from that run.
+Run alone earlier, with fewer other builds on the machine, ``page_charge`` took 48 s and
+``bt_cache`` 71 s. Each further step roughly doubles the solver's time, which set the depths.
 
 .. list-table::
    :header-rows: 1
@@ -1715,6 +1790,21 @@ attempt with ABC ``pdr`` proved none of its assertions within 500 s.
      - unbounded, k-induction of depth 10
      - smtbmc, Bitwuzla
      - 18 s
+   * - ``page_alloc``
+     - PASS
+     - bounded, depth 18
+     - ABC ``bmc3``
+     - 75 s
+   * - ``page_charge``
+     - PASS
+     - bounded, depth 18
+     - ABC ``bmc3``
+     - 47 s
+   * - ``bt_cache``
+     - PASS
+     - bounded, depth 32
+     - ABC ``bmc3``
+     - 146 s
 
 Every proof was also run once against a planted fault in a copy of the tree, to see that it can
 fail. Each fault made its proof fail. Where the induction failed, the base case had found no
@@ -1753,22 +1843,35 @@ counterexample within its depth, and the proof ended as FAIL because it was unde
    * - ``bt_wb``
      - an entry freed by a B with an error
      - counterexample at step 9 (``line_kept``)
+   * - ``page_alloc``
+     - an increment at the largest count that adds one instead of reporting an overflow
+     - counterexample at step 14 (``count_exact``)
+   * - ``page_charge``
+     - deferred frees reported to the charges as plain frees
+     - counterexample at step 16 (``deferred_exact``)
+   * - ``bt_cache``
+     - a dirty victim replaced without being evicted into the write-back buffer
+     - counterexample at step 25 (``line_below``)
 
 Not proved
 ~~~~~~~~~~
 
-These properties have no proof yet, and only their unit and top-level testbenches check them:
+These properties are proved only within a bound, or not at all, and beyond that only their unit
+and top-level testbenches check them:
 
-* Page allocator: that the free lists, the deferred lists and the allocated pages always make up
-  the pool, so that no page is lost or handed out twice, and that no reference count wraps. The
-  ``page_quota`` proof covers the charge counters only, with the free lists, the count banks and
-  the take path left as constraints on its inputs.
+* Page allocator: the properties of the allocator as a whole (``page_alloc`` and
+  ``page_charge``) hold only for 18 cycles from reset. The first release comes at step 9 and the
+  first page taken back from the free list at step 11, so only a few cycles of reuse are
+  covered. The free list alone (``page_list``) is bounded to 12 cycles.
 * Scheduler: one owner per context, no context with tickets in flight spilled, filled or
   finalized, and service of every backlogged tenant with a positive weight within a stated
   bound. The scheduler was being changed on other branches while these proofs were written, and
   no proof or added assertion of it was made.
-* Block-table cache: that a modified line is always in the cache, the write-back buffer or
-  memory. The cache was also being changed on another branch, and it has no proof.
+* Block-table cache: ``bt_cache`` holds only for 32 cycles from reset. No trace of that length
+  writes the chosen line, evicts it and has its write-back answered (a check for such a state
+  found none within 31 cycles), so the step from the buffer to memory is covered by the
+  unbounded ``bt_wb`` proof and not by this one. ABC ``pdr`` ran seven minutes on the cache
+  proof without a result.
 * The ``rd_path`` proof is bounded to 14 cycles from reset, which covers a few short bursts of
   each client but not the stream's longer bursts or a full buffer. k-induction did not close
   within the time limit without many more helper invariants, and deeper bounds took several
