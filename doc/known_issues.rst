@@ -490,7 +490,8 @@ Verification not done yet
   18 cycles from reset (``page_alloc`` and ``page_charge``). Within that bound no page is taken
   twice or freed twice, no page is lost from its list, no reference count wraps and no charge
   passes its limit. The first page is taken back from the free list at step 11, so a fault that
-  shows only after several rounds of reuse would not be found.
+  shows only after several rounds of reuse would not be found. ABC ``pdr`` ran 15 minutes on each
+  of the two proofs without a result, and no helper invariants have been written for them.
 * The block-table cache is proved only to 32 cycles (``bt_cache``). The proof does not reach a
   written line that has been evicted and whose write-back has been answered, so the step from the
   write-back buffer to memory rests on the ``bt_wb`` proof alone. ABC ``pdr`` ran for seven

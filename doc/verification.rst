@@ -1862,7 +1862,8 @@ and top-level testbenches check them:
 * Page allocator: the properties of the allocator as a whole (``page_alloc`` and
   ``page_charge``) hold only for 18 cycles from reset. The first release comes at step 9 and the
   first page taken back from the free list at step 11, so only a few cycles of reuse are
-  covered. The free list alone (``page_list``) is bounded to 12 cycles.
+  covered. ABC ``pdr`` ran 15 minutes on each of the two proofs without a result. The free
+  list alone (``page_list``) is bounded to 12 cycles.
 * Scheduler: one owner per context, no context with tickets in flight spilled, filled or
   finalized, and service of every backlogged tenant with a positive weight within a stated
   bound. The scheduler was being changed on other branches while these proofs were written, and
