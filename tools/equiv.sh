@@ -9,6 +9,7 @@ stages=$4
 work=$5
 defines=${6:-}
 threads=${7:-2}
+parameters=${8:-}
 
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 libs=()
@@ -35,6 +36,9 @@ done
 define_args=()
 for define in $defines; do
   define_args+=(-D "$define")
+done
+for parameter in $parameters; do
+  define_args+=(-G "$parameter")
 done
 
 # Keep the inputs one folder below the real working folder

@@ -1,7 +1,7 @@
 # Synthesis of one module for ASAP7 at the slow corner
 
 # Take the arguments
-lassign $argv top file_list sdc_file out_dir threads memory_bits defines
+lassign $argv top file_list sdc_file out_dir threads memory_bits defines parameters
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
 
@@ -36,6 +36,9 @@ set_design_rules -same_polarity
 set define_args [list]
 foreach define $defines {
   lappend define_args -define $define
+}
+foreach parameter $parameters {
+  lappend define_args -parameter $parameter
 }
 read_rtl -top $top -include rtl/include -ignore_assertions {*}$define_args $sources
 read_sdc $sdc_file
