@@ -136,6 +136,7 @@ SYNTH_THREADS ?= 3
 SYNTH_ARRAY_BITS ?= 4096
 SYNTH_SDC := syn/yr_engine.sdc
 SYNTH_DIR ?= $(BUILD)/syn/$(SYNTH_TOP)
+SYNTH_PARAMS ?=
 SYNTH_UNITS ?= yr_regs yr_ring_fe yr_cpl yr_seq_table yr_page_alloc yr_count_share yr_fork_cow \
   yr_kv_write yr_tree_mask yr_sched yr_kv_fetch yr_qk_array yr_softmax yr_pv_array yr_axi_wr
 
@@ -144,7 +145,7 @@ SYNTH_UNITS ?= yr_regs yr_ring_fe yr_cpl yr_seq_table yr_page_alloc yr_count_sha
 synth:
 	@mkdir -p $(SYNTH_DIR)
 	@echo "synth: $(SYNTH_TOP), $(SYNTH_THREADS) threads"
-	@$(call SYN_RUN,$(SYNTH_TOP),$(RTL_F),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_THREADS),$(SYNTH_ARRAY_BITS),$(SYNTH_DEFINES)) \
+	@$(call SYN_RUN,$(SYNTH_TOP),$(RTL_F),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_THREADS),$(SYNTH_ARRAY_BITS),$(SYNTH_DEFINES),$(SYNTH_PARAMS)) \
 	  > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/synth.log; echo "synth: FAIL"; exit 1; }
 	@$(call SYN_SUMMARY,$(SYNTH_DIR)) | tee $(SYNTH_DIR)/summary.txt
@@ -157,15 +158,27 @@ synth-units:
 
 # Layout for ASAP7, outside CI: synthesis, place and route, the report check and equivalence of the
 # routed netlist, one unit at a time. The units in PNR_REDUCED_UNITS are built at the reduced sizes
-# of yr_pkg (define YR_REDUCED), the others at full size.
+# of yr_pkg (define YR_REDUCED), the others at full size. A layout of a module at other parameters
+# than its defaults has a name of its own, which PNR_MODULE_ and PNR_PARAMS_ map to the module and
+# its parameters.
 PNR_UNITS ?= yr_cpl yr_axi_wr yr_count_share yr_tree_mask yr_kv_write yr_ring_fe yr_regs yr_fork_cow \
-  yr_softmax yr_kv_fetch yr_seq_table yr_page_alloc yr_sched
+  yr_softmax yr_kv_fetch yr_seq_table yr_page_alloc yr_sched yr_qk_array_lane yr_pv_array_lane \
+  yr_adder_tree_4
 PNR_REDUCED_UNITS := yr_seq_table yr_page_alloc yr_sched
 PNR_TOP ?= yr_cpl
 PNR_CORES ?= 2
 PNR_DIR = $(BUILD)/pnr/$(PNR_TOP)
 PNR_FINAL = $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v
 PNR_DEFINES = $(if $(filter $(PNR_TOP),$(PNR_REDUCED_UNITS)),YR_REDUCED)
+
+# Adder tree of the QK array, at its own 128 inputs and at 4, the fewest with a stage of adders fed
+# by adders
+PNR_MODULE_yr_adder_tree_4 := yr_adder_tree
+PNR_PARAMS_yr_adder_tree_4 := INPUTS=4 SATURATE=1
+PNR_MODULE_yr_adder_tree_128 := yr_adder_tree
+PNR_PARAMS_yr_adder_tree_128 := INPUTS=128 SATURATE=1
+PNR_MODULE = $(or $(PNR_MODULE_$(PNR_TOP)),$(PNR_TOP))
+PNR_PARAMS = $(PNR_PARAMS_$(PNR_TOP))
 
 .PHONY: pnr pnr-unit pnr-x-start test-reduced
 
@@ -181,22 +194,22 @@ pnr-unit:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME names no flow"; exit 1; }
 	@rm -rf $(PNR_DIR)
 	@mkdir -p $(PNR_DIR)
-	@echo "pnr: $(PNR_TOP), $(if $(PNR_DEFINES),reduced,full) sizes"
-	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(PNR_TOP) SYNTH_THREADS=$(PNR_CORES) \
-	  SYNTH_DIR=$(PNR_DIR)/syn SYNTH_DEFINES="$(PNR_DEFINES)"
+	@echo "pnr: $(PNR_TOP), $(if $(PNR_DEFINES),reduced,full) sizes$(if $(PNR_PARAMS), ($(PNR_MODULE) $(PNR_PARAMS)))"
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(PNR_MODULE) SYNTH_THREADS=$(PNR_CORES) \
+	  SYNTH_DIR=$(PNR_DIR)/syn SYNTH_DEFINES="$(PNR_DEFINES)" SYNTH_PARAMS="$(PNR_PARAMS)"
 	@echo "pnr: $(PNR_TOP), place and route on $(PNR_CORES) cores"
-	@$(call PNR_RUN,$(CURDIR)/syn/config.mk,$(abspath $(PNR_DIR)),$(PNR_TOP),$(abspath $(PNR_DIR)/syn/$(PNR_TOP).v),$(PNR_CORES)) \
+	@$(call PNR_RUN,$(CURDIR)/syn/config.mk,$(abspath $(PNR_DIR)),$(PNR_MODULE),$(abspath $(PNR_DIR)/syn/$(PNR_MODULE).v),$(PNR_CORES),$(PNR_TOP)) \
 	  > $(PNR_DIR)/flow.log 2>&1 || { tail -20 $(PNR_DIR)/flow.log; echo "pnr: $(PNR_TOP): FAIL"; exit 1; }
 	@echo "pnr: $(PNR_TOP), report check"
 	@status=0; python3 syn/check_layout.py $(PNR_DIR) || status=1; \
-	$(call EQUIV_RUN,$(PNR_TOP),$(RTL_F),$(PNR_FINAL),$(PNR_DIR)/syn/stages,$(PNR_DIR)/equiv,$(PNR_DEFINES)) \
+	$(call EQUIV_RUN,$(PNR_MODULE),$(RTL_F),$(PNR_FINAL),$(PNR_DIR)/syn/stages,$(PNR_DIR)/equiv,$(PNR_DEFINES),$(PNR_PARAMS)) \
 	  || status=1; \
 	$(MAKE) --no-print-directory pnr-x-start PNR_TOP=$(PNR_TOP) || status=1; \
 	exit $$status
 
 # Routed netlist from unknown values: every valid, ready and interrupt output known after reset
 X_START_NETLIST = $(PNR_FINAL)
-X_START_TOP = $(PNR_TOP)
+X_START_TOP = $(PNR_MODULE)
 X_START_DIR = $(PNR_DIR)/x_start
 X_START_CYCLES = 32
 X_START_THREADS = 1

@@ -3,24 +3,24 @@
 SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 PROJECT_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 
-# Top module of this layout, yr_engine or one of its units
+# Top module of this layout, yr_engine or one of its units, and the name of the layout, which
+# differs from the module's where the module is laid out at other parameters
 YR_TOP ?= yr_engine
+YR_LAYOUT ?= $(YR_TOP)
 
 export DESIGN_NAME = $(YR_TOP)
-export DESIGN_NICKNAME = $(YR_TOP)
+export DESIGN_NICKNAME = $(YR_LAYOUT)
 export PLATFORM = asap7
 
 # Netlist of make synth, and the constraints it was built for
 export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/syn/$(YR_TOP)/$(YR_TOP).v
 export SDC_FILE = $(SYN_DIR)/yr_engine.sdc
 
-# RAM macros that the wrappers can place
-YR_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
-  fakeram7_256x32 fakeram7_128x64 fakeram_512x8 fakeregfile_128x64 fakeregfile_64x64 \
-  fakeregfile_32x46
+# RAM macros that the wrappers can place, as the file list names their models
+YR_MACROS = $(basename $(notdir $(filter rtl/macros/%,$(shell cat $(PROJECT_DIR)/rtl/yr_engine.f))))
 export ADDITIONAL_LEFS = $(foreach m,$(YR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(YR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export MACRO_PLACE_HALO = $(or $(HALO_$(YR_TOP)),2 2)
+export MACRO_PLACE_HALO = $(or $(HALO_$(YR_LAYOUT)),2 2)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan. Most units have far more port bits than their cells need perimeter for, so their
@@ -31,7 +31,7 @@ UTILIZATION_yr_count_share = 25
 UTILIZATION_yr_ring_fe = 6
 UTILIZATION_yr_regs = 10
 UTILIZATION_yr_sched = 14
-export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(YR_TOP)),40)
+export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(YR_LAYOUT)),40)
 export PLACE_DENSITY ?= 0.60
 
 # Give the pin edges of the register-file macros of yr_fork_cow more room. At 40% and a 2 um halo

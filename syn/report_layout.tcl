@@ -22,7 +22,7 @@ foreach inst [$block getInsts] {
     set cell_area [expr {$cell_area + $area}]
   }
 }
-puts $channel "design $::env(DESIGN_NAME)"
+puts $channel "design $::env(DESIGN_NICKNAME)"
 puts $channel "cells $cells"
 puts $channel "macros $macros"
 puts $channel [format "cell_area %.1f" $cell_area]
