@@ -163,7 +163,7 @@ synth-units:
 # its parameters.
 PNR_UNITS ?= yr_cpl yr_axi_wr yr_count_share yr_tree_mask yr_kv_write yr_ring_fe yr_regs yr_fork_cow \
   yr_softmax yr_kv_fetch yr_seq_table yr_page_alloc yr_sched yr_qk_array_lane yr_pv_array_lane \
-  yr_adder_tree_4
+  yr_adder_tree_4 yr_adder_tree_128
 PNR_REDUCED_UNITS := yr_seq_table yr_page_alloc yr_sched
 PNR_TOP ?= yr_cpl
 PNR_CORES ?= 2

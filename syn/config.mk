@@ -40,6 +40,20 @@ export PLACE_DENSITY ?= 0.60
 UTILIZATION_yr_fork_cow = 25
 HALO_yr_fork_cow = 6 6
 
+# Repair hold in yr_sched to 30 ps on the estimates, and let hold repair add up to as many buffers
+# as the unit has cells. With no margin the routed layout missed hold by 20.7 ps at WC, and with the
+# margin alone repair stopped at its cap of 20% with hold 134 ps short after the clock tree. The
+# port clock takes its early latency from BC and its late one from WC, which differ by about 250 ps
+# on this die, so port paths need far more padding than a neighbour's tree would ask.
+HOLD_MARGIN_yr_sched = 30
+HOLD_BUFFERS_yr_sched = 100
+export HOLD_SLACK_MARGIN ?= $(HOLD_MARGIN_$(YR_LAYOUT))
+ifneq ($(HOLD_BUFFERS_$(YR_LAYOUT)),)
+export HOLD_BUFFER_PERCENT = $(HOLD_BUFFERS_$(YR_LAYOUT))
+export PRE_CTS_TCL = $(SYN_DIR)/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_buffers.tcl
+endif
+
 # Slow corner for setup, fast corner for hold
 export CORNER = WC
 export CORNERS = WC BC
