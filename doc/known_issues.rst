@@ -290,8 +290,7 @@ it at one cycle of start latency. This was not built.
 * The design holds 302 RAM macros, 65 of them ``fakeram7_2048x39`` and 164
   ``fakeram7_64x256``. The deep macros cost 128,565 um\ :sup:`2` of macro area over the 520
   small tiles they replace, because only 12 or 16 of their 39 columns are used. A floorplan for
-  the 302 macros has not been tried. The layout settings in ``syn/config.mk`` still list
-  ``fakeram_512x8`` and not ``fakeram7_2048x39`` among the macros.
+  the 302 macros has not been tried.
 * ``make elab`` warns that a read of the page allocator's five-entry response FIFOs can pass the
   end of their storage, since a 3-bit pointer can name eight entries. The pointers wrap after the
   fifth entry, so the read never passes it. A FIFO of eight entries would silence the warning at
@@ -301,13 +300,16 @@ Layout
 ------
 
 * ``yr_qk_array`` (947,898 cells at full size by ``make synth-units``) and ``yr_pv_array``
-  (1,661,646) are not laid out, nor is the whole ``yr_engine`` (3,117,895 cells even at the
-  reduced sizes, by ``make synth-x-start``). The reduced size set does not change the arrays, and
-  each of them is more than five times the largest layout made here (``yr_sched``, 174,794 cells
-  after layout), so no attempt was made. The arrays are sized by the 128 dimensions and the four
-  tokens of a group, which are tied to the row format (256-byte rows, 1,024-bit reorder words),
-  so a reduced set for them needs changes to the read path and the arrays beyond a choice of
-  package constants.
+  (1,661,646) are laid out only by their parts, and the whole ``yr_engine`` (3,117,895 cells even
+  at the reduced sizes, by ``make synth-x-start``) is not laid out. The arrays are sized by the
+  128 dimensions and the four tokens of a group, which are tied to the row format (256-byte rows,
+  1,024-bit reorder words), so the reduced set leaves them at full size. The layouts of
+  ``yr_qk_array_lane``, ``yr_pv_array_lane`` and ``yr_adder_tree`` (4 and 128 inputs) pass, but
+  they time each part against the port budgets of the SDC. The broadcast of the Q and K rows to
+  the 128 QK lanes, of the probabilities, V rows and the eight copies of ``alpha`` to the 128 PV
+  lanes, the gather of the products into the four adder trees, and the control of each array
+  (issue, stage registers, mask, scale multipliers, context RAMs and accumulator store) are timed
+  by synthesis alone. The Results document lists these paths.
 * ``yr_softmax`` and ``yr_kv_fetch`` are laid out at full size. The reduced set does not change
   the softmax and narrows only the page identifiers of the KV fetch, so neither has a reduced
   layout.
@@ -328,14 +330,24 @@ Layout
   ``XNOR2x2``, ``XOR2x1`` and ``XOR2x2`` in the platform's fast library, which the linked cells
   lack. Hold at BC may therefore
   not be timed through those arcs. This was not looked into further.
-* On the design before the last merge, ``yr_sched`` grew from 116,402 cells by synthesis to
-  174,794 after layout, mostly by 33,614 hold buffers, and ``yr_kv_write`` took 946. In
-  ``yr_sched`` the worst endpoint during hold repair was first the ``valid_o`` flop of a job port and later bits of the wide output ports
-  (``q_wr_o``, ``acc_wr_o``). The port clock follows the tree with one latency for both corners,
-  while the tree differs by corner, and the router warns that port checks then read worse than
-  they are. Some of these buffers may therefore guard against a pessimism of the constraints
-  rather than of the design. How many was not measured, and timing each corner against its own
-  latency was not tried.
+* ``yr_sched`` passes ``make pnr-unit PNR_TOP=yr_sched`` only with about 109,000 hold buffers
+  (97,496 after the clock tree and 11,478 on the global routes), which take it from 120,298
+  cells by synthesis to 256,184 after layout. The worst failing paths lie between ports and
+  registers, where the port clock is pessimistic, but how many of the buffers pad such paths was
+  not counted. The virtual clock of the ports has one latency for both
+  corners: the soonest arrival of the tree at BC (305 ps) as its early value and the last early
+  arrival at WC (554 ps) as its late value. An input at WC is therefore launched about 250 ps
+  before a neighbour with the same tree would launch it, and an output at BC is captured about
+  250 ps later. Within one corner the tree's skew is only about 44 ps. After the clock tree, the
+  worst hold path at WC ran from ``acc_rsp_i[1984]`` to ``u_ctx.u_spill.row_q[1984]``, 134 ps
+  short. Taken against the WC arrivals alone (535 ps at the soonest), the figures of that report
+  give the same path about 96 ps to spare.
+* Giving each corner its own port clock latency needs a timing mode for each corner, which the
+  router supports. The stock flow defines both corners in one mode at every step and re-reads the
+  constraints there, and a probe on a routed lane found that the corners of that mode cannot be
+  moved to modes of their own. So ``yr_sched`` takes a hold margin of 30 ps and a buffer cap of
+  100% of its cells instead. Hold at BC ends with 4.4 ps to spare. ``yr_kv_write`` took 946 hold
+  buffers on an earlier design, and how many of them this pessimism explains was not measured.
 * ``yr_fork_cow`` fails ``make pnr-unit PNR_TOP=yr_fork_cow`` on the design as merged, which
   is 664 cells smaller by synthesis than the one that passed. With the settings of
   ``syn/config.mk`` (25% utilization, 6 um halo) the macro placer put one register-file macro
@@ -346,13 +358,12 @@ Layout
   21 violations (2 of them shorts) on M5, V4 and V5. Its final report then stopped because the
   extraction found four nets touching other nets' metal, so it gave no timing figures. The
   committed settings are those of the first attempt.
-* ``yr_sched`` fails ``make pnr-unit PNR_TOP=yr_sched`` on the design as merged. Hold misses by
-  20.7 ps at WC and is met by 0.7 ps at BC, while setup is met (+229.5 ps at WC). Hold repair
-  found 19,144 failing endpoints, inserted 30,912 buffers in one step and 35,162 in a later one,
-  and then stopped with violations left, so the unit grew from 115,980 cells by synthesis to
-  206,283. The routed netlist passed the equivalence and reset checks. No second attempt was
-  made. The pessimism of the single port-clock latency described above may account for part of
-  this.
+* Before the spill victim was chosen a cycle ahead, ``yr_sched`` (115,980 cells by synthesis)
+  failed its layout with no hold margin and the default buffer cap. Hold repair inserted 30,912
+  and then 35,162 buffers, and the routed layout missed hold by 20.7 ps at WC. With a 30 ps
+  margin alone, the design as it stands had 23,494 failing endpoints after the clock tree, and
+  repair stopped at the cap of 20% with hold 134 ps short. That run was stopped before routing,
+  and the committed settings raise the cap as well.
 * Units with many port bits have dies sized by their pins, not by their cells (``yr_ring_fe`` at
   6% utilization, ``yr_regs`` at 10%). Their layouts say little about the wire lengths inside the
   block, where these ports are short nets to neighbouring units.

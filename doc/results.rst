@@ -773,7 +773,7 @@ The latest run of each unit alone:
 Layout
 ------
 
-Each unit was placed and routed alone for ASAP7 with ``make pnr-unit``, on two cores, from
+Each unit was placed and routed alone for ASAP7 with ``make pnr-unit``, on one or two cores, from
 ``syn/config.mk`` and ``syn/yr_engine.sdc`` at 2.222 ns (450 MHz). The README says which units
 are laid out at which sizes. Slack is taken after the final extraction, at the slow corner (WC)
 and the fast corner (BC), over the paths between registers and those to and from the ports.
@@ -940,33 +940,108 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +14.0
      - 0
      - ``make pnr-unit PNR_TOP=yr_page_alloc``
+   * - ``yr_qk_array_lane``
+     - full
+     - 1,464
+     - 1,685
+     - 209.9
+     - 0
+     - +638.5
+     - +86.7
+     - +1190.7
+     - +40.1
+     - 0
+     - ``make pnr-unit PNR_TOP=yr_qk_array_lane``
+   * - ``yr_pv_array_lane``
+     - full
+     - 11,738
+     - 12,296
+     - 1,611.7
+     - 0
+     - +339.0
+     - +62.2
+     - +1014.1
+     - +27.9
+     - 0
+     - ``make pnr-unit PNR_TOP=yr_pv_array_lane``
+   * - ``yr_adder_tree`` (``yr_adder_tree_4``)
+     - 4 inputs
+     - 3,917
+     - 4,165
+     - 522.9
+     - 0
+     - +665.2
+     - +84.5
+     - +1216.3
+     - +38.5
+     - 0
+     - ``make pnr-unit PNR_TOP=yr_adder_tree_4``
+   * - ``yr_adder_tree`` (``yr_adder_tree_128``)
+     - 128 inputs
+     - 163,723
+     - 174,504
+     - 22,083.9
+     - 0
+     - +659.7
+     - +51.4
+     - +1134.0
+     - +33.1
+     - 0
+     - ``make pnr-unit PNR_TOP=yr_adder_tree_128``
    * - ``yr_sched``
      - reduced
-     - 115,980
-     - 206,283
-     - 25,677.8
+     - 120,298
+     - 256,184
+     - 29,744.9
      - 12
-     - +229.5
-     - -20.7 (fails)
-     - +773.8
-     - +0.7
+     - +243.0
+     - +40.4
+     - +762.5
+     - +4.4
      - 0
      - ``make pnr-unit PNR_TOP=yr_sched``
 
 The testbenches of the three reduced units pass at the reduced sizes with ``make
 test-reduced``, seeds 1 to 3, each in four states and from a random two-state start.
 
-Three settings came from failed first attempts. The ports are timed against a virtual clock that
+The QK and PV arrays are laid out by their parts. ``yr_qk_array_lane`` and ``yr_pv_array_lane``
+are single lanes at full size. ``yr_adder_tree_128`` is the adder tree of the QK array at its own
+size (``INPUTS`` 128, ``SATURATE`` set), and ``yr_adder_tree_4`` is the same RTL with ``INPUTS``
+at 4. Four inputs is the smallest tree with both kinds of level: adders that sum two inputs, and
+an adder that sums the results of two smaller trees. A larger tree only adds levels of the second
+kind. The 128-input layout took 47 minutes on one core, and ``yr_sched`` 32 minutes on two, each
+at a peak of 3.4 GB or less.
+
+Each part is timed against the port budgets of the SDC, so these layouts do not cover the paths
+that cross an array:
+
+* the broadcast of the Q row (``q_row_q``, 2,048 bits) and the four K rows (``k_lane_q``) to the
+  128 QK lanes, and of the probabilities, the V rows (``v_lane_q``) and the multiply valids to the
+  128 PV lanes
+* the eight copies of ``alpha`` and its valid (``group_alpha``, ``group_scale_valid``), each of
+  which drives the rescale multipliers of 16 PV lanes
+* the gather of the products of the 128 lanes into the four adder trees, whose 4,096 input bits
+  are ports in the tree's layout and wires across the array in the design
+* the control of each array: issue, the stage registers (``valid_q``, ``tag_q``, ``stage_q``), the
+  mask, the scale multipliers, the context RAMs of the Q and mask rows, the accumulator store with
+  its reads and writes, and the output registers
+
+These paths are timed by synthesis alone (``make synth``), on its estimate of their wires.
+
+Four settings came from failed first attempts. The ports are timed against a virtual clock that
 follows the arrival of the clock tree, because against the clock port itself ``yr_kv_write``
 failed hold by 85.3 ps at WC and 23.8 ps at BC, from inputs whose 111 ps hold budget stood
 against a tree of about 300 ps. ``yr_fork_cow`` is placed at 25% utilization with a 6 um halo
 around its macros, because at 40% and 2 um the router ended with 693 violations along the pin
 edges of its register-file macros. ``yr_sched`` needs a die sized for its 14,637 port bits, and
-its first run stopped in pin placement.
+its first run stopped in pin placement. Its hold repair aims at 30 ps and may add as many buffers
+as the unit has cells (``syn/hold_buffers.tcl``). With no margin and the default cap of 20%, the
+routed layout of an earlier design (115,980 cells by synthesis, before the spill victim was chosen
+a cycle ahead) missed hold by 20.7 ps at WC. The Known issues document explains why the unit
+needs some 109,000 hold buffers.
 
-On the design as merged two units fail ``make pnr-unit``. ``yr_fork_cow`` ends with 314
-violations on M4, and ``yr_sched`` misses hold at WC by 20.7 ps. The known issues give the
-details. The other units pass.
+One unit fails ``make pnr-unit``. In its last run ``yr_fork_cow`` ended with 314 violations on
+M4, as the known issues describe. The other layouts pass.
 
 Every routed netlist above was proved equal to its RTL at the same sizes by the equivalence
 check of ``make pnr``. Each was also simulated from unknown values with the cell models, every
