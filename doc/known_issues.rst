@@ -127,15 +127,8 @@ with spills ahead alone (3,840 and 3,844), which was not traced. ``review_blocke
 failed on the read-beat share of its measured tree (82.5% against 85%), which counts the blocked
 APPEND's reads as well. ``sched_fairness`` gave 81.0%, and its companions the figures of the
 Scheduler document (Choosing STINT and QUANTUM), from 24.3% at ``STINT`` 0 with a one-page
-quantum to 106.2% at eight pages. ``spill_fill_errors``, ``spill_mix_ended``,
-``spill_mix_save_unaligned`` and ``spill_par_visits`` were generated for the design that spilled
-every context at the end of its visit, and each expects a spill or fill of one tenant that the
-spill-ahead victims no longer make with the case's seed: two jobs complete with OK where an
-injected error was to fail them, one tally finds no spill of its tenant, and one case waits in
-vain for a third spill of tenant 0's job. The outcomes are allowed by the Spill and fill section, but
-the cases do not yet force the spills they need, so they stay listed. ``review_spill_errors`` lets
-the reference model decide the status of tenant 8, whose fill the case can no longer count on, as
-it already did for tenant 5.
+quantum to 106.2% at eight pages. ``review_spill_errors`` lets the reference model decide the
+status of tenant 8, whose fill the case can no longer count on, as it already did for tenant 5.
 
 The start latency is missed after two designs in this round: the first-ticket hold and release
 bitmap with the scheduler's mask-write and page holds kept (3,092 cycles, the same as before), and
@@ -363,10 +356,10 @@ Run time of the checks
 * ``bash .ci/run`` took 28 minutes 19 seconds from a clean clone with an empty ``HOME`` on this
   machine of eight cores, with coverage and formal proofs in it, in its last run (208 minutes of
   processor time), and ``make coverage`` then took 4 seconds. That run stopped on one top-level
-  case, ``spill_par_visits``, which is now listed, so the whole command has not run to its end in
-  one piece. It is within the aim of 30 minutes, but with little margin. Most of the run is the
-  simulation of the 123 top-level cases, the eight 16-tenant fairness cases taking about eight
-  minutes each.
+  case, ``spill_par_visits``, which has since been changed to force the spills it waits for, so
+  the whole command has not run to its end in one piece. It is within the aim of 30 minutes, but
+  with little margin. Most of the run is the simulation of the 123 top-level cases, the eight
+  16-tenant fairness cases taking about eight minutes each.
 * Coverage is counted in every Verilator run of ``make test``. Counted over the whole engine it
   made the top-level model about 3.5 times slower (``serving_step`` 57.5 s of processor time
   against 16.4 s without coverage). The engine build now leaves the floating-point primitives and
@@ -446,6 +439,14 @@ Verification not done yet
   jobs, so that the job it marks is likely, not certain, to end while marked.
 * ``spill_fill_abort_free`` aborts tenant 2's job only at its first fill, and fails on that job's
   expected status if the engine never spills it.
+* ``spill_fill_errors``, ``spill_mix_ended``, ``spill_mix_save_unaligned`` and
+  ``spill_par_visits`` get the spills they need from the victim rule, with ``STINT`` 0 and a
+  visit of eight pages after that of each tenant they test. That such a visit outlasts the fill
+  and the spill in progress at its start is not a rule of the specification but holds at the
+  cases' memory latencies of 30 to 80 cycles. In runs with the cases' seeds and with seeds 11
+  and 12, the spill started at most about 1,300 cycles after the first page read of the long
+  visit once every job had started (up to 2,300 cycles before that), and the long visits took
+  1,800 to 5,600 cycles from their first page read to their last.
 * The read-beat share of ``review_blocked_newcomers`` counts the APPEND's reads as well as the
   stream's, so it is a weak check of the hold.
 * ``dv/scripts/sched_model.py`` follows the round at page granularity with one time per page and
@@ -461,7 +462,7 @@ Verification not done yet
   even that other tenants are unaffected, so there is nothing to check.
 * No case makes sure that a job is spilled before its first page, whose fill reads only ``q``.
   Such spills write nothing and are seen only as ``SPILL_COUNT`` moving beyond the statistics
-  writes seen at the port. In ``spill_fill_errors`` 57 spills were counted and 55 statistics
+  writes seen at the port. In ``spill_fill_errors`` 19 spills were counted and 17 statistics
   writes seen, so two spills wrote nothing, but which jobs they were is not visible.
 * After a failed ACCEPT the reference model keeps the draft rows it knows, where the Interface
   specification calls them undefined. A case that accepts a path again before a new TREE would

@@ -827,12 +827,15 @@ Test plan
        five tenants: that job completes with AXI_ERROR, the others with OK, and the pool is
        whole afterwards
    * - ``spill_fill_errors``
-     - Six tenants on four contexts at 40 to 80 cycles. DECERR on a middle beat of the ``q``
-       read of tenant 0's first fill, armed once the job has been spilled, SLVERR on the first
-       save-area read of tenant 1's second fill, and SLVERR on the first write of tenant 2's
-       second spill, so that job ends while spilled. The three jobs end with AXI_ERROR, the other
-       three with OK, exactly three error responses are given, and ``FILL_COUNT`` must have moved
-       by one less than ``SPILL_COUNT``
+     - Eight tenants on four contexts at 40 to 80 cycles with ``STINT`` 0. Tenants 0, 2 and 4
+       stream one page a visit and tenants 1, 3 and 5 eight pages, so each of the three is
+       spilled in every round during the long visit that follows its own, when it is the resident
+       whose next visit lies furthest ahead. DECERR on a middle beat of the ``q`` read of tenant
+       0's fill, armed once the job has been spilled, SLVERR on the save-area read of tenant 2's
+       fill after a fill and a spill, and SLVERR on the first write of tenant 4's spill after a
+       fill, so that job ends while spilled. The three jobs end with AXI_ERROR, the other five
+       with OK, exactly three error responses are given, and ``FILL_COUNT`` must have moved by one
+       less than ``SPILL_COUNT``
    * - ``spill_par_rewritten``
      - Six 64-row jobs on four contexts. While tenant 0's job is spilled its ``par`` becomes a
        chain, and while tenant 1's is spilled a star. Every job ends with OK, every output is
@@ -843,9 +846,11 @@ Test plan
        parent at its own node, a negative parent), then two more tenants make them spill. Every
        job ends with OK and its outputs are scored against the trees read at setup
    * - ``spill_par_visits``
-     - Six 32-row jobs on four contexts. Tenant 0's ``par`` is rewritten at three of its job's
-       spills, each after the fill before it: a chain, a malformed array and a star. Every job
-       ends with OK, with its outputs scored and one read of ``par``
+     - Six jobs on four contexts with ``STINT`` 0. Tenant 0's 32-row job streams one page a visit
+       and tenant 1 eight pages, so tenant 0 is spilled in every round as in
+       ``spill_fill_errors``. Its ``par`` is rewritten at three of its job's spills, each after
+       the fill before it: a chain, a malformed array and a star. Every job ends with OK, with its
+       outputs scored and one read of ``par``
    * - ``free_walk_tree_abort``
      - A TREE whose prefix read fails while FREE of its READING sequence is pending, and that
        FREE's walk read fails, first in that order and then with both failures about together.
@@ -998,13 +1003,17 @@ Test plan
    * - ``spill_mix_save_unaligned``
      - Six jobs of 64, 63, 1, 39, 5 and 64 query rows whose save areas start 256 to 3,840 bytes
        past a 4 KiB boundary, so that the statistics and the accumulator rows of a spill are cut
-       into more bursts. Every tenant must have written spill statistics, the record after an odd
+       into more bursts. With ``STINT`` 0 and every weight at 8, each visit streams eight pages
+       and each job has a whole visit left after its first, so it is spilled during the next
+       tenant's visit. A seventh tenant follows the sixth and starts first, so that no job of the
+       six streams alone. Every tenant must have written spill statistics, the record after an odd
        last row must be zero, and every job ends with OK
    * - ``spill_mix_ended``
-     - Seven tenants on four contexts. Tenant 0's first spill fails on its statistics burst and
-       tenant 1's second spill on an accumulator burst, so both jobs end while spilled, and the
-       fill of tenant 2's job fails on its query rows. ``FILL_COUNT`` must have moved by exactly
-       two less than ``SPILL_COUNT``
+     - Eight tenants on four contexts, with tenants 0, 2 and 4 spilled in every round as in
+       ``spill_fill_errors``. Tenant 0's first spill fails on its statistics burst and tenant 2's
+       spill after a fill on an accumulator burst, so both jobs end while spilled, and the fill of
+       tenant 4's job fails on its query rows. ``FILL_COUNT`` must have moved by exactly two less
+       than ``SPILL_COUNT``
    * - ``spill_mix_free_errors``
      - Seven tenants on four contexts. FREE of tenant 0's sequence once its job has been
        spilled, then DECERR on the job's next save-area read, and SLVERR on an accumulator write

@@ -13,6 +13,10 @@ SAVE_BYTES = 33 * 1024
 STINT_DEFAULT = 1536
 
 
+# Pages a visit of a long follower streams at STINT 0
+FOLLOWER_PAGES = 8
+
+
 def hex40(value):
     text = f"{value:010x}"
     return f"0x{text[:2]}_{text[2:6]}_{text[6:]}"
@@ -80,6 +84,18 @@ def jobs_setup(jobs):
         lines += job.data()
         lines += job.create()
     return lines
+
+
+def long_followers(followers):
+    """STINT 0 with visits of one page, and of FOLLOWER_PAGES for the followers' tenants.
+
+    With at least five tenants backlogged, a tenant with pages left is then spilled during the
+    long visit of the tenant after it in the round. That visit outlasts a fill and a spill, so the
+    spill unit comes idle within it with a spilled tenant due and no context free, and the tenant
+    just served is the resident whose next visit lies furthest ahead. A follower that is away
+    forces the same spill while the round waits for its fill.
+    """
+    return ["stint value=0"] + [f"tenant {job.tenant} weight={FOLLOWER_PAGES}" for job in followers]
 
 
 def setup(jobs):

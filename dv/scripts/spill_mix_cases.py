@@ -5,7 +5,7 @@ import argparse
 import pathlib
 import random
 
-from sched_cases import Job, hex40, jobs_setup, window, write_cases
+from sched_cases import FOLLOWER_PAGES, Job, hex40, jobs_setup, long_followers, window, write_cases
 
 
 def operands(tenant, slot):
@@ -326,15 +326,22 @@ def shapes(args):
 def save_unaligned(args):
     """Save areas aligned to 256 bytes but not to 4 KiB, so that 4 KiB boundaries cut the spills."""
     shapes_list = [(16, 4, 0xF00), (21, 3, 0xE00), (1, 1, 0xF00), (13, 3, 0x100), (5, 1, 0x800), (32, 2, 0x300)]
-    jobs = [Job(t, 140 + t, 128, nodes=nodes, grp=grp) for t, (nodes, grp, _) in enumerate(shapes_list)]
+    prefix = 16 * (2 * FOLLOWER_PAGES + 1)
+    jobs = [Job(t, 140 + t, prefix, nodes=nodes, grp=grp) for t, (nodes, grp, _) in enumerate(shapes_list)]
+    follower = Job(6, 146, 16 * FOLLOWER_PAGES * 5, nodes=16, grp=1)
     lines = ["# Six jobs of 64, 63, 1, 39, 5 and 64 query rows whose save areas start 256 to 3,840 bytes"
              " past a 4 KiB boundary", "seed 97", "watchdog hang=1000000"]
     lines += [f"tenant {t} save={hex40(0x40_0300_0000 + 0x1_0000 * t + offset)}"
               for t, (_, _, offset) in enumerate(shapes_list)]
-    lines += jobs_setup(jobs)
-    lines += ["wait", "", "tally mark", "counters mark", "mem read=30..60 write=30..60 rstall=5"]
+    lines += ["# Every visit streams eight pages, and each job has a whole visit and more left after its"
+              " jump, so it is spilled during the next tenant's visit"]
+    lines += long_followers(jobs + [follower])
+    lines += jobs_setup(jobs + [follower])
+    lines += ["wait", "", "tally mark", "counters mark", "mem read=30..60 write=30..60 rstall=5",
+              "# Tenant 6 streams first, so that no job of the six streams alone meanwhile",
+              follower.tree("expect=OK"), f"wait read seq={follower.seq} block=0 timeout=100000"]
     lines += [job.tree("expect=OK") for job in jobs]
-    lines += [f"ACCEPT seq={job.seq} path=0 expect=OK" for job in jobs]
+    lines += [f"ACCEPT seq={job.seq} path=0 expect=OK" for job in jobs + [follower]]
     lines += ["wait", "tally expect spilled=0,1,2,3,4,5", "counters expect spills=moved fills=moved unfilled=0",
               "check"]
     return lines
@@ -342,22 +349,29 @@ def save_unaligned(args):
 
 def ended_spilled(args):
     """Two jobs that end while spilled and one whose fill fails, for SPILL_COUNT and FILL_COUNT."""
-    jobs = [Job(t, 150 + t, 160, nodes=16, grp=2) for t in range(7)]
-    save = [0x40_0200_0000 + 0x1_0000 * job.tenant for job in jobs]
+    targets = [Job(t, 150 + t, 112, nodes=16, grp=2) for t in (0, 2, 4)]
+    followers = [Job(t, 150 + t, 16 * FOLLOWER_PAGES * visits, nodes=16, grp=1)
+                 for t, visits in ((1, 3), (3, 4), (5, 5))]
+    others = [Job(t, 150 + t, 112, nodes=16, grp=2) for t in (6, 7)]
+    jobs = sorted(targets + followers + others, key=lambda job: job.tenant)
+    save = {job.tenant: 0x40_0200_0000 + 0x1_0000 * job.tenant for job in targets}
     lines = ["# Failed spill writes end two jobs while spilled and a failed fill read ends a third, beside"
-             " four tenants that go on", "seed 96", "watchdog hang=1000000"]
+             " five tenants that go on", "seed 96", "watchdog hang=1000000",
+             "# Tenants 0, 2 and 4 stream a page a visit and each is followed by a long visit, so each is"
+             " spilled every round"]
+    lines += long_followers(followers)
     lines += jobs_setup(jobs)
     lines += ["wait", "", "tally mark", "counters mark", "mem read=30..60 write=30..60 rstall=5",
               "# Tenant 0's first spill fails on its statistics burst",
               f"error write range={hex40(save[0] + 0x8000)}..{hex40(save[0] + 0x8400)} count=1 resp=slverr"]
-    lines += [job.tree("expect=AXI_ERROR" if job.tenant < 3 else "expect=OK") for job in jobs]
-    lines += ["", "# Tenant 1's second spill fails on an accumulator burst",
-              f"wait read range={hex40(save[1])}..{hex40(save[1] + 0x8400)} timeout=400000",
-              f"error write range={hex40(save[1])}..{hex40(save[1] + 0x8000)} count=1 resp=decerr",
-              "", "# Tenant 2's next fill fails on its query rows",
-              f"wait write range={hex40(save[2])}..{hex40(save[2] + 0x8400)} timeout=400000",
-              f"error read range={hex40(jobs[2].q)}..{hex40(jobs[2].q + 256 * 32)} count=1 resp=slverr"]
-    lines += [f"ACCEPT seq={job.seq} path=0 expect=OK" for job in jobs[3:]]
+    lines += [job.tree("expect=AXI_ERROR" if job in targets else "expect=OK") for job in jobs]
+    lines += ["", "# Tenant 2's spill after a fill fails on an accumulator burst",
+              f"wait read range={hex40(save[2])}..{hex40(save[2] + 0x8400)} timeout=400000",
+              f"error write range={hex40(save[2])}..{hex40(save[2] + 0x8000)} count=1 resp=decerr",
+              "", "# Tenant 4's next fill fails on its query rows",
+              f"wait write range={hex40(save[4])}..{hex40(save[4] + 0x8400)} timeout=400000",
+              f"error read range={hex40(targets[2].q)}..{hex40(targets[2].q + 256 * 32)} count=1 resp=slverr"]
+    lines += [f"ACCEPT seq={job.seq} path=0 expect=OK" for job in jobs if job not in targets]
     lines += ["wait", "expect errors=3", "tally expect", "counters expect spills=moved fills=moved unfilled=2",
               "check"]
     return lines

@@ -5,7 +5,7 @@ spill_fill_errors.cmd)."""
 import argparse
 import pathlib
 
-from sched_cases import Job, SAVE_BASE, SAVE_STRIDE, hex40, jobs_setup, write_cases
+from sched_cases import FOLLOWER_PAGES, Job, SAVE_BASE, SAVE_STRIDE, hex40, jobs_setup, long_followers, write_cases
 
 
 def save_low(job):
@@ -62,13 +62,17 @@ def malformed_resident(args):
 
 def several_visits(args):
     """One tenant's parent array rewritten at each of three spills of its job."""
-    jobs = [Job(t, 220 + t, 160, nodes=16, grp=2) for t in range(6)]
-    target = jobs[0]
+    target = Job(0, 220, 112, nodes=16, grp=2)
+    follower = Job(1, 221, 16 * FOLLOWER_PAGES * 5, nodes=16, grp=1)
+    others = [Job(t, 220 + t, 80, nodes=16, grp=2) for t in range(2, 6)]
+    jobs = [target, follower] + others
     save = f"{hex40(save_low(target))}..{hex40(save_low(target) + 33 * 1024)}"
     rewrites = [("a chain", "nodes=16 shape=chain"), ("malformed, with a second root", "list=-1,0,-1"),
                 ("a star", "nodes=16 shape=star")]
     lines = ["# Tenant 0's parent array rewritten at three of its job's spills, valid, malformed and valid"
-             " again", "seed 93", "watchdog hang=1000000", "parent reads=once"]
+             " again", "seed 93", "watchdog hang=1000000", "parent reads=once",
+             "# Tenant 0 streams a page a visit and tenant 1 after it eight, so tenant 0 is spilled every round"]
+    lines += long_followers([follower])
     lines += jobs_setup(jobs)
     lines += ["wait", "", "tally mark", "counters mark", "mem read=40..80 write=40..80 rstall=5"]
     lines += [job.tree("expect=OK") for job in jobs]
@@ -85,28 +89,32 @@ def several_visits(args):
 
 def fill_errors(args):
     """A failed query read of a fill, a failed save-area read of a second fill and a failed write
-    of a second spill, beside five tenants that go on. Five jobs are left after the failures, so
-    the spills go on to the end."""
-    jobs = [Job(t, 230 + t, 192, nodes=16, grp=2) for t in range(8)]
-    saves = [f"{hex40(save_low(job))}..{hex40(save_low(job) + 33 * 1024)}" for job in jobs]
+    of a third spill, beside five tenants that go on. Tenants 0, 2 and 4 stream a page a visit and
+    each is followed by a long visit, so each is spilled every round, and five jobs are left after
+    the failures, so that the spills go on to the end."""
+    targets = [Job(t, 230 + t, 112, nodes=16, grp=2) for t in (0, 2, 4)]
+    followers = [Job(t, 230 + t, 16 * FOLLOWER_PAGES * visits, nodes=16, grp=1)
+                 for t, visits in ((1, 3), (3, 4), (5, 5))]
+    others = [Job(t, 230 + t, 112, nodes=16, grp=2) for t in (6, 7)]
+    jobs = sorted(targets + followers + others, key=lambda job: job.tenant)
+    saves = {job.tenant: f"{hex40(save_low(job))}..{hex40(save_low(job) + 33 * 1024)}" for job in targets}
     lines = ["# Failed fill reads of the query rows and of the save area, and a failed spill write after"
              " a fill, beside tenants without errors", "seed 94", "watchdog hang=1000000"]
+    lines += long_followers(followers)
     lines += jobs_setup(jobs)
     lines += ["wait", "", "tally mark", "counters mark", "mem read=40..80 write=40..80 rstall=5"]
-    lines += [jobs[0].tree("expect=AXI_ERROR"), jobs[1].tree("expect=AXI_ERROR"),
-              jobs[2].tree("expect=AXI_ERROR")]
-    lines += [job.tree("expect=OK") for job in jobs[3:]]
+    lines += [job.tree("expect=AXI_ERROR" if job in targets else "expect=OK") for job in jobs]
     lines += ["", "# Tenant 0's job is spilled, so its next query read is a fill's",
               f"wait write range={saves[0]} timeout=400000",
-              f"error read range={q_range(jobs[0])} count=1 resp=decerr beat=middle",
-              "", "# Tenant 1's second fill fails on its save area",
-              f"wait read range={saves[1]} timeout=400000",
-              f"wait write range={saves[1]} timeout=400000",
-              f"error read range={saves[1]} count=1 resp=slverr",
-              "", "# Tenant 2's job fails on a spill after its first fill, so it ends while spilled",
+              f"error read range={q_range(targets[0])} count=1 resp=decerr beat=middle",
+              "", "# Tenant 2's second fill fails on its save area",
               f"wait read range={saves[2]} timeout=400000",
-              f"error write range={saves[2]} count=1 resp=slverr"]
-    lines += [job.accept("expect=OK") for job in jobs[3:]]
+              f"wait write range={saves[2]} timeout=400000",
+              f"error read range={saves[2]} count=1 resp=slverr",
+              "", "# Tenant 4's job fails on a spill after a fill, so it ends while spilled",
+              f"wait read range={saves[4]} timeout=400000",
+              f"error write range={saves[4]} count=1 resp=slverr"]
+    lines += [job.accept("expect=OK") for job in jobs if job not in targets]
     lines += ["wait", "expect errors=3"]
     closing(lines, 1)
     return lines

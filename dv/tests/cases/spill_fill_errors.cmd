@@ -2,81 +2,85 @@
 # Failed fill reads of the query rows and of the save area, and a failed spill write after a fill, beside tenants without errors
 seed 94
 watchdog hang=1000000
-data addr=0x41_c000_0000 rows=192
-data addr=0x41_c400_0000 rows=192
+stint value=0
+tenant 1 weight=8
+tenant 3 weight=8
+tenant 5 weight=8
+data addr=0x41_c000_0000 rows=112
+data addr=0x41_c400_0000 rows=112
 parents addr=0x41_d000_0000 nodes=16 shape=random
 data addr=0x41_d000_1000 rows=32
 data addr=0x41_d000_8000 rows=16
 data addr=0x41_d000_c000 rows=16
 SEQ_NEW ten=0 seq=230
-APPEND seq=230 tok=192 k=0x41_c000_0000 v=0x41_c400_0000
-data addr=0x41_e000_0000 rows=192
-data addr=0x41_e400_0000 rows=192
+APPEND seq=230 tok=112 k=0x41_c000_0000 v=0x41_c400_0000
+data addr=0x41_e000_0000 rows=384
+data addr=0x41_e400_0000 rows=384
 parents addr=0x41_f000_0000 nodes=16 shape=random
-data addr=0x41_f000_1000 rows=32
+data addr=0x41_f000_1000 rows=16
 data addr=0x41_f000_8000 rows=16
 data addr=0x41_f000_c000 rows=16
 SEQ_NEW ten=1 seq=231
-APPEND seq=231 tok=192 k=0x41_e000_0000 v=0x41_e400_0000
-data addr=0x42_0000_0000 rows=192
-data addr=0x42_0400_0000 rows=192
+APPEND seq=231 tok=384 k=0x41_e000_0000 v=0x41_e400_0000
+data addr=0x42_0000_0000 rows=112
+data addr=0x42_0400_0000 rows=112
 parents addr=0x42_1000_0000 nodes=16 shape=random
 data addr=0x42_1000_1000 rows=32
 data addr=0x42_1000_8000 rows=16
 data addr=0x42_1000_c000 rows=16
 SEQ_NEW ten=2 seq=232
-APPEND seq=232 tok=192 k=0x42_0000_0000 v=0x42_0400_0000
-data addr=0x40_2000_0000 rows=192
-data addr=0x40_2400_0000 rows=192
+APPEND seq=232 tok=112 k=0x42_0000_0000 v=0x42_0400_0000
+data addr=0x40_2000_0000 rows=512
+data addr=0x40_2400_0000 rows=512
 parents addr=0x40_3000_0000 nodes=16 shape=random
-data addr=0x40_3000_1000 rows=32
+data addr=0x40_3000_1000 rows=16
 data addr=0x40_3000_8000 rows=16
 data addr=0x40_3000_c000 rows=16
 SEQ_NEW ten=3 seq=233
-APPEND seq=233 tok=192 k=0x40_2000_0000 v=0x40_2400_0000
-data addr=0x40_4000_0000 rows=192
-data addr=0x40_4400_0000 rows=192
+APPEND seq=233 tok=512 k=0x40_2000_0000 v=0x40_2400_0000
+data addr=0x40_4000_0000 rows=112
+data addr=0x40_4400_0000 rows=112
 parents addr=0x40_5000_0000 nodes=16 shape=random
 data addr=0x40_5000_1000 rows=32
 data addr=0x40_5000_8000 rows=16
 data addr=0x40_5000_c000 rows=16
 SEQ_NEW ten=4 seq=234
-APPEND seq=234 tok=192 k=0x40_4000_0000 v=0x40_4400_0000
-data addr=0x40_6000_0000 rows=192
-data addr=0x40_6400_0000 rows=192
+APPEND seq=234 tok=112 k=0x40_4000_0000 v=0x40_4400_0000
+data addr=0x40_6000_0000 rows=640
+data addr=0x40_6400_0000 rows=640
 parents addr=0x40_7000_0000 nodes=16 shape=random
-data addr=0x40_7000_1000 rows=32
+data addr=0x40_7000_1000 rows=16
 data addr=0x40_7000_8000 rows=16
 data addr=0x40_7000_c000 rows=16
 SEQ_NEW ten=5 seq=235
-APPEND seq=235 tok=192 k=0x40_6000_0000 v=0x40_6400_0000
-data addr=0x40_8000_0000 rows=192
-data addr=0x40_8400_0000 rows=192
+APPEND seq=235 tok=640 k=0x40_6000_0000 v=0x40_6400_0000
+data addr=0x40_8000_0000 rows=112
+data addr=0x40_8400_0000 rows=112
 parents addr=0x40_9000_0000 nodes=16 shape=random
 data addr=0x40_9000_1000 rows=32
 data addr=0x40_9000_8000 rows=16
 data addr=0x40_9000_c000 rows=16
 SEQ_NEW ten=6 seq=236
-APPEND seq=236 tok=192 k=0x40_8000_0000 v=0x40_8400_0000
-data addr=0x40_a000_0000 rows=192
-data addr=0x40_a400_0000 rows=192
+APPEND seq=236 tok=112 k=0x40_8000_0000 v=0x40_8400_0000
+data addr=0x40_a000_0000 rows=112
+data addr=0x40_a400_0000 rows=112
 parents addr=0x40_b000_0000 nodes=16 shape=random
 data addr=0x40_b000_1000 rows=32
 data addr=0x40_b000_8000 rows=16
 data addr=0x40_b000_c000 rows=16
 SEQ_NEW ten=7 seq=237
-APPEND seq=237 tok=192 k=0x40_a000_0000 v=0x40_a400_0000
+APPEND seq=237 tok=112 k=0x40_a000_0000 v=0x40_a400_0000
 wait
 
 tally mark
 counters mark
 mem read=40..80 write=40..80 rstall=5
 TREE seq=230 nodes=16 grp=2 par=0x41_d000_0000 q=0x41_d000_1000 kn=0x41_d000_8000 vn=0x41_d000_c000 out=0x41_d002_0000 expect=AXI_ERROR
-TREE seq=231 nodes=16 grp=2 par=0x41_f000_0000 q=0x41_f000_1000 kn=0x41_f000_8000 vn=0x41_f000_c000 out=0x41_f002_0000 expect=AXI_ERROR
+TREE seq=231 nodes=16 grp=1 par=0x41_f000_0000 q=0x41_f000_1000 kn=0x41_f000_8000 vn=0x41_f000_c000 out=0x41_f002_0000 expect=OK
 TREE seq=232 nodes=16 grp=2 par=0x42_1000_0000 q=0x42_1000_1000 kn=0x42_1000_8000 vn=0x42_1000_c000 out=0x42_1002_0000 expect=AXI_ERROR
-TREE seq=233 nodes=16 grp=2 par=0x40_3000_0000 q=0x40_3000_1000 kn=0x40_3000_8000 vn=0x40_3000_c000 out=0x40_3002_0000 expect=OK
-TREE seq=234 nodes=16 grp=2 par=0x40_5000_0000 q=0x40_5000_1000 kn=0x40_5000_8000 vn=0x40_5000_c000 out=0x40_5002_0000 expect=OK
-TREE seq=235 nodes=16 grp=2 par=0x40_7000_0000 q=0x40_7000_1000 kn=0x40_7000_8000 vn=0x40_7000_c000 out=0x40_7002_0000 expect=OK
+TREE seq=233 nodes=16 grp=1 par=0x40_3000_0000 q=0x40_3000_1000 kn=0x40_3000_8000 vn=0x40_3000_c000 out=0x40_3002_0000 expect=OK
+TREE seq=234 nodes=16 grp=2 par=0x40_5000_0000 q=0x40_5000_1000 kn=0x40_5000_8000 vn=0x40_5000_c000 out=0x40_5002_0000 expect=AXI_ERROR
+TREE seq=235 nodes=16 grp=1 par=0x40_7000_0000 q=0x40_7000_1000 kn=0x40_7000_8000 vn=0x40_7000_c000 out=0x40_7002_0000 expect=OK
 TREE seq=236 nodes=16 grp=2 par=0x40_9000_0000 q=0x40_9000_1000 kn=0x40_9000_8000 vn=0x40_9000_c000 out=0x40_9002_0000 expect=OK
 TREE seq=237 nodes=16 grp=2 par=0x40_b000_0000 q=0x40_b000_1000 kn=0x40_b000_8000 vn=0x40_b000_c000 out=0x40_b002_0000 expect=OK
 
@@ -84,16 +88,16 @@ TREE seq=237 nodes=16 grp=2 par=0x40_b000_0000 q=0x40_b000_1000 kn=0x40_b000_800
 wait write range=0x40_0200_0000..0x40_0200_8400 timeout=400000
 error read range=0x41_d000_1000..0x41_d000_3000 count=1 resp=decerr beat=middle
 
-# Tenant 1's second fill fails on its save area
-wait read range=0x40_0201_0000..0x40_0201_8400 timeout=400000
-wait write range=0x40_0201_0000..0x40_0201_8400 timeout=400000
-error read range=0x40_0201_0000..0x40_0201_8400 count=1 resp=slverr
-
-# Tenant 2's job fails on a spill after its first fill, so it ends while spilled
+# Tenant 2's second fill fails on its save area
 wait read range=0x40_0202_0000..0x40_0202_8400 timeout=400000
-error write range=0x40_0202_0000..0x40_0202_8400 count=1 resp=slverr
+wait write range=0x40_0202_0000..0x40_0202_8400 timeout=400000
+error read range=0x40_0202_0000..0x40_0202_8400 count=1 resp=slverr
+
+# Tenant 4's job fails on a spill after a fill, so it ends while spilled
+wait read range=0x40_0204_0000..0x40_0204_8400 timeout=400000
+error write range=0x40_0204_0000..0x40_0204_8400 count=1 resp=slverr
+ACCEPT seq=231 path= expect=OK
 ACCEPT seq=233 path= expect=OK
-ACCEPT seq=234 path= expect=OK
 ACCEPT seq=235 path= expect=OK
 ACCEPT seq=236 path= expect=OK
 ACCEPT seq=237 path= expect=OK

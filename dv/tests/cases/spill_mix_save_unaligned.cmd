@@ -8,59 +8,79 @@ tenant 2 save=0x40_0302_0f00
 tenant 3 save=0x40_0303_0100
 tenant 4 save=0x40_0304_0800
 tenant 5 save=0x40_0305_0300
-data addr=0x41_c000_0000 rows=128
-data addr=0x41_c400_0000 rows=128
+# Every visit streams eight pages, and each job has a whole visit and more left after its jump, so it is spilled during the next tenant's visit
+stint value=0
+tenant 0 weight=8
+tenant 1 weight=8
+tenant 2 weight=8
+tenant 3 weight=8
+tenant 4 weight=8
+tenant 5 weight=8
+tenant 6 weight=8
+data addr=0x41_c000_0000 rows=272
+data addr=0x41_c400_0000 rows=272
 parents addr=0x41_d000_0000 nodes=16 shape=random
 data addr=0x41_d000_1000 rows=64
 data addr=0x41_d000_8000 rows=16
 data addr=0x41_d000_c000 rows=16
 SEQ_NEW ten=0 seq=140
-APPEND seq=140 tok=128 k=0x41_c000_0000 v=0x41_c400_0000
-data addr=0x41_e000_0000 rows=128
-data addr=0x41_e400_0000 rows=128
+APPEND seq=140 tok=272 k=0x41_c000_0000 v=0x41_c400_0000
+data addr=0x41_e000_0000 rows=272
+data addr=0x41_e400_0000 rows=272
 parents addr=0x41_f000_0000 nodes=21 shape=random
 data addr=0x41_f000_1000 rows=63
 data addr=0x41_f000_8000 rows=21
 data addr=0x41_f000_c000 rows=21
 SEQ_NEW ten=1 seq=141
-APPEND seq=141 tok=128 k=0x41_e000_0000 v=0x41_e400_0000
-data addr=0x42_0000_0000 rows=128
-data addr=0x42_0400_0000 rows=128
+APPEND seq=141 tok=272 k=0x41_e000_0000 v=0x41_e400_0000
+data addr=0x42_0000_0000 rows=272
+data addr=0x42_0400_0000 rows=272
 parents addr=0x42_1000_0000 nodes=1 shape=random
 data addr=0x42_1000_1000 rows=1
 data addr=0x42_1000_8000 rows=1
 data addr=0x42_1000_c000 rows=1
 SEQ_NEW ten=2 seq=142
-APPEND seq=142 tok=128 k=0x42_0000_0000 v=0x42_0400_0000
-data addr=0x40_2000_0000 rows=128
-data addr=0x40_2400_0000 rows=128
+APPEND seq=142 tok=272 k=0x42_0000_0000 v=0x42_0400_0000
+data addr=0x40_2000_0000 rows=272
+data addr=0x40_2400_0000 rows=272
 parents addr=0x40_3000_0000 nodes=13 shape=random
 data addr=0x40_3000_1000 rows=39
 data addr=0x40_3000_8000 rows=13
 data addr=0x40_3000_c000 rows=13
 SEQ_NEW ten=3 seq=143
-APPEND seq=143 tok=128 k=0x40_2000_0000 v=0x40_2400_0000
-data addr=0x40_4000_0000 rows=128
-data addr=0x40_4400_0000 rows=128
+APPEND seq=143 tok=272 k=0x40_2000_0000 v=0x40_2400_0000
+data addr=0x40_4000_0000 rows=272
+data addr=0x40_4400_0000 rows=272
 parents addr=0x40_5000_0000 nodes=5 shape=random
 data addr=0x40_5000_1000 rows=5
 data addr=0x40_5000_8000 rows=5
 data addr=0x40_5000_c000 rows=5
 SEQ_NEW ten=4 seq=144
-APPEND seq=144 tok=128 k=0x40_4000_0000 v=0x40_4400_0000
-data addr=0x40_6000_0000 rows=128
-data addr=0x40_6400_0000 rows=128
+APPEND seq=144 tok=272 k=0x40_4000_0000 v=0x40_4400_0000
+data addr=0x40_6000_0000 rows=272
+data addr=0x40_6400_0000 rows=272
 parents addr=0x40_7000_0000 nodes=32 shape=random
 data addr=0x40_7000_1000 rows=64
 data addr=0x40_7000_8000 rows=32
 data addr=0x40_7000_c000 rows=32
 SEQ_NEW ten=5 seq=145
-APPEND seq=145 tok=128 k=0x40_6000_0000 v=0x40_6400_0000
+APPEND seq=145 tok=272 k=0x40_6000_0000 v=0x40_6400_0000
+data addr=0x40_8000_0000 rows=640
+data addr=0x40_8400_0000 rows=640
+parents addr=0x40_9000_0000 nodes=16 shape=random
+data addr=0x40_9000_1000 rows=16
+data addr=0x40_9000_8000 rows=16
+data addr=0x40_9000_c000 rows=16
+SEQ_NEW ten=6 seq=146
+APPEND seq=146 tok=640 k=0x40_8000_0000 v=0x40_8400_0000
 wait
 
 tally mark
 counters mark
 mem read=30..60 write=30..60 rstall=5
+# Tenant 6 streams first, so that no job of the six streams alone meanwhile
+TREE seq=146 nodes=16 grp=1 par=0x40_9000_0000 q=0x40_9000_1000 kn=0x40_9000_8000 vn=0x40_9000_c000 out=0x40_9002_0000 expect=OK
+wait read seq=146 block=0 timeout=100000
 TREE seq=140 nodes=16 grp=4 par=0x41_d000_0000 q=0x41_d000_1000 kn=0x41_d000_8000 vn=0x41_d000_c000 out=0x41_d002_0000 expect=OK
 TREE seq=141 nodes=21 grp=3 par=0x41_f000_0000 q=0x41_f000_1000 kn=0x41_f000_8000 vn=0x41_f000_c000 out=0x41_f002_0000 expect=OK
 TREE seq=142 nodes=1 grp=1 par=0x42_1000_0000 q=0x42_1000_1000 kn=0x42_1000_8000 vn=0x42_1000_c000 out=0x42_1002_0000 expect=OK
@@ -73,6 +93,7 @@ ACCEPT seq=142 path=0 expect=OK
 ACCEPT seq=143 path=0 expect=OK
 ACCEPT seq=144 path=0 expect=OK
 ACCEPT seq=145 path=0 expect=OK
+ACCEPT seq=146 path=0 expect=OK
 wait
 tally expect spilled=0,1,2,3,4,5
 counters expect spills=moved fills=moved unfilled=0

@@ -3,61 +3,64 @@
 seed 93
 watchdog hang=1000000
 parent reads=once
-data addr=0x41_c000_0000 rows=160
-data addr=0x41_c400_0000 rows=160
+# Tenant 0 streams a page a visit and tenant 1 after it eight, so tenant 0 is spilled every round
+stint value=0
+tenant 1 weight=8
+data addr=0x41_c000_0000 rows=112
+data addr=0x41_c400_0000 rows=112
 parents addr=0x41_d000_0000 nodes=16 shape=random
 data addr=0x41_d000_1000 rows=32
 data addr=0x41_d000_8000 rows=16
 data addr=0x41_d000_c000 rows=16
 SEQ_NEW ten=0 seq=220
-APPEND seq=220 tok=160 k=0x41_c000_0000 v=0x41_c400_0000
-data addr=0x41_e000_0000 rows=160
-data addr=0x41_e400_0000 rows=160
+APPEND seq=220 tok=112 k=0x41_c000_0000 v=0x41_c400_0000
+data addr=0x41_e000_0000 rows=640
+data addr=0x41_e400_0000 rows=640
 parents addr=0x41_f000_0000 nodes=16 shape=random
-data addr=0x41_f000_1000 rows=32
+data addr=0x41_f000_1000 rows=16
 data addr=0x41_f000_8000 rows=16
 data addr=0x41_f000_c000 rows=16
 SEQ_NEW ten=1 seq=221
-APPEND seq=221 tok=160 k=0x41_e000_0000 v=0x41_e400_0000
-data addr=0x42_0000_0000 rows=160
-data addr=0x42_0400_0000 rows=160
+APPEND seq=221 tok=640 k=0x41_e000_0000 v=0x41_e400_0000
+data addr=0x42_0000_0000 rows=80
+data addr=0x42_0400_0000 rows=80
 parents addr=0x42_1000_0000 nodes=16 shape=random
 data addr=0x42_1000_1000 rows=32
 data addr=0x42_1000_8000 rows=16
 data addr=0x42_1000_c000 rows=16
 SEQ_NEW ten=2 seq=222
-APPEND seq=222 tok=160 k=0x42_0000_0000 v=0x42_0400_0000
-data addr=0x40_2000_0000 rows=160
-data addr=0x40_2400_0000 rows=160
+APPEND seq=222 tok=80 k=0x42_0000_0000 v=0x42_0400_0000
+data addr=0x40_2000_0000 rows=80
+data addr=0x40_2400_0000 rows=80
 parents addr=0x40_3000_0000 nodes=16 shape=random
 data addr=0x40_3000_1000 rows=32
 data addr=0x40_3000_8000 rows=16
 data addr=0x40_3000_c000 rows=16
 SEQ_NEW ten=3 seq=223
-APPEND seq=223 tok=160 k=0x40_2000_0000 v=0x40_2400_0000
-data addr=0x40_4000_0000 rows=160
-data addr=0x40_4400_0000 rows=160
+APPEND seq=223 tok=80 k=0x40_2000_0000 v=0x40_2400_0000
+data addr=0x40_4000_0000 rows=80
+data addr=0x40_4400_0000 rows=80
 parents addr=0x40_5000_0000 nodes=16 shape=random
 data addr=0x40_5000_1000 rows=32
 data addr=0x40_5000_8000 rows=16
 data addr=0x40_5000_c000 rows=16
 SEQ_NEW ten=4 seq=224
-APPEND seq=224 tok=160 k=0x40_4000_0000 v=0x40_4400_0000
-data addr=0x40_6000_0000 rows=160
-data addr=0x40_6400_0000 rows=160
+APPEND seq=224 tok=80 k=0x40_4000_0000 v=0x40_4400_0000
+data addr=0x40_6000_0000 rows=80
+data addr=0x40_6400_0000 rows=80
 parents addr=0x40_7000_0000 nodes=16 shape=random
 data addr=0x40_7000_1000 rows=32
 data addr=0x40_7000_8000 rows=16
 data addr=0x40_7000_c000 rows=16
 SEQ_NEW ten=5 seq=225
-APPEND seq=225 tok=160 k=0x40_6000_0000 v=0x40_6400_0000
+APPEND seq=225 tok=80 k=0x40_6000_0000 v=0x40_6400_0000
 wait
 
 tally mark
 counters mark
 mem read=40..80 write=40..80 rstall=5
 TREE seq=220 nodes=16 grp=2 par=0x41_d000_0000 q=0x41_d000_1000 kn=0x41_d000_8000 vn=0x41_d000_c000 out=0x41_d002_0000 expect=OK
-TREE seq=221 nodes=16 grp=2 par=0x41_f000_0000 q=0x41_f000_1000 kn=0x41_f000_8000 vn=0x41_f000_c000 out=0x41_f002_0000 expect=OK
+TREE seq=221 nodes=16 grp=1 par=0x41_f000_0000 q=0x41_f000_1000 kn=0x41_f000_8000 vn=0x41_f000_c000 out=0x41_f002_0000 expect=OK
 TREE seq=222 nodes=16 grp=2 par=0x42_1000_0000 q=0x42_1000_1000 kn=0x42_1000_8000 vn=0x42_1000_c000 out=0x42_1002_0000 expect=OK
 TREE seq=223 nodes=16 grp=2 par=0x40_3000_0000 q=0x40_3000_1000 kn=0x40_3000_8000 vn=0x40_3000_c000 out=0x40_3002_0000 expect=OK
 TREE seq=224 nodes=16 grp=2 par=0x40_5000_0000 q=0x40_5000_1000 kn=0x40_5000_8000 vn=0x40_5000_c000 out=0x40_5002_0000 expect=OK
