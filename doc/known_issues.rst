@@ -423,6 +423,22 @@ Weaknesses
   although every table write of that tenant is refused, because its buffer entry keeps the failed
   line until a FREE and no later write-back of the tenant is sent.
 
+* A newly backlogged tenant that becomes ready between two visits, rather than during one, jumps
+  with no interrupted visit to resume, and the round then goes on after the jumper's index. The
+  tenants between the last visit and the jumper lose their turn in that round. A tenant that
+  stays ready can be passed over in this way round after round, when other tenants each leave
+  the round for a whole round and come back just after it wraps, so its wait has no bound. The
+  ``sched_round`` proof found such a trace (tenant 1 of 4 ready while the others started 10
+  visits) and proves the bound of 2 (N - 1) visits only where the pick after a jump resumes the
+  interrupted visit. Keeping the round's place in a register of its own across a jump would
+  remove the case. It has not been changed, and no top-level case arranges it.
+* The victim rules keep the tenant of the visit in progress and the next one, but not a tenant
+  whose visit a jump has interrupted. If that tenant is spilled and filled before it resumes, the
+  resumed visit starts a new stint, and its deficit can fall by up to another ``STINT`` + 256 for
+  each such fill. The credit bound of ``sched_round`` assumes that no interrupted tenant is
+  filled, and the scheduler's assertions stop checking that tenant until its deficit is positive
+  again. No test counts how often this happens.
+
 Planted faults
 --------------
 
@@ -478,19 +494,20 @@ Verification not done yet
 * When two running TREEs share an ``out`` range, a write there is charged to neither, so the
   check that a failed TREE leaves ``out`` untouched does not cover that case.
 * ``make formal`` proves the properties of the AXI write port, the tree-mask generator, the
-  completion writer, the ring front end's completion room, the KV write mover and the page
-  allocator's charges without a bound, and those of the reorder buffer only to a depth of 14
-  cycles (the Formal proofs section of the Top-level verification document). The page allocator's
-  free list is proved only to a depth of 12 cycles, for one list of 8 pages and 2 tenants, and no
-  helper invariants were found that close the induction. The reference counts, the take unit and
-  the allocator as a whole have no proof, so a page freed twice by the count unit is not ruled out
-  formally.
+  completion writer, the ring front end's completion room, the KV write mover, the page
+  allocator's charges and the scheduler's context rules and round without a bound, and those of
+  the reorder buffer only to a depth of 14 cycles (the Formal proofs section of the Top-level
+  verification document). The page allocator's free list is proved only to a depth of 12 cycles,
+  for one list of 8 pages and 2 tenants, and no helper invariants were found that close the
+  induction. The reference counts, the take unit and the allocator as a whole have no proof, so a
+  page freed twice by the count unit is not ruled out formally.
 * The block-table cache's write-back buffer is proved to keep a line until memory has it or the
   cache drops it, but the cache itself has no proof. That a modified line stays dirty in the
   cache until it is evicted into the buffer, and that a dropped line is still dirty in the cache,
   is not proved.
-* The scheduler has no proof of one owner per context, of no context with tickets in flight being
-  spilled, filled or finalized, or of a bound on the service of a backlogged tenant.
+* The scheduler's proofs leave its loader and spill engine free and prove the service bound on
+  the issue unit alone, under the two conditions of the Weaknesses section above (the Not proved
+  section of the Top-level verification document).
 * The reorder buffer's proof is still bounded. Without helper invariants, ABC ``pdr`` proved
   none of its assertions in about nine minutes, and k-induction of depth 16 (smtbmc with Yices)
   did not finish within 600 s, so the depth of 14 cycles is kept.

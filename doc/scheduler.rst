@@ -763,6 +763,13 @@ cycles without a handshake. A second check fails the run when jobs are live and 
 cycles no job has changed state and no page has been loaded. It catches a round that stands still
 while setup, spill and fill traffic keeps the handshake watchdog content.
 
+Two formal proofs cover the rules that the testbench samples (the Formal proofs section of the
+Top-level verification document). ``sched_own`` proves one owner per context and that no context
+with a ticket in flight is spilled, claimed or finalized. ``sched_round`` proves on
+``yr_sched_issue`` how many visits of other tenants and how many credited visits of its own a
+ready tenant can wait before its next page. The same properties are assertions of the units, so
+every run of ``make test-sched`` checks them too.
+
 A model of the victim and stint rules runs through every phase. At each spill that is not for a
 new tenant it takes the context owners, the job states and the round position (the current
 visit, the next visit and the tenant to be filled) from the design and picks the victim by the

@@ -1501,6 +1501,11 @@ parameters (the number of sources of ``yr_cpl`` and ``yr_kv_write_move``, and th
 the mover) are set by the wrapper. Wrappers also tie off payload bits that a unit only passes
 through (AXI data above one bit, address bits above 4 KiB, write cookies, access attributes).
 
+The ``sched_own`` proof reads its own versions of the scheduler's loader and spill engine from
+``formal/sched_own/``. They have the ports of ``yr_sched_load`` and ``yr_sched_spill`` and leave
+every output undriven, which the proof takes as a free value in every cycle, so the proof holds
+for any behaviour of those two units. A change to the ports of either unit must be copied there.
+
 Proved properties
 ~~~~~~~~~~~~~~~~~
 
@@ -1580,6 +1585,26 @@ Proved properties
        carry the line's address and data. A line whose write failed therefore stays buffered.
      - unbounded
      - 4 entries, 16 sequences
+   * - ``sched_own``
+     - ``yr_sched`` with ``yr_sched_job``, ``yr_sched_ctx`` and ``yr_sched_issue``
+     - A busy context is held by exactly one job, the context's recorded owner, and a free context
+       by none. A context's owner and busy flag change only by a claim, and the busy flag falls
+       only when the holder retires or ends its spill. A claim of a busy context is a new job's
+       takeover of a context whose owner is in its spill and whose spill has started. No spill
+       starts, no context is claimed for a setup or a fill, and no finalize is requested or open
+       while its context has a ticket in flight. Tickets are held only by a streaming or draining
+       job.
+     - unbounded
+     - 4 tenants, 2 contexts, 16 sequences, loader and spill engine free
+   * - ``sched_round``
+     - ``yr_sched_issue``
+     - While a tenant stays ready, the other tenants start at most 2 (N - 1) visits before it is
+       picked again (N tenants, at most one regular visit and one jump each), provided that the
+       pick after a jump resumes the visit the jump interrupted. The tenant's deficit stays above
+       -(``STINT`` + 256), and it is credited at most ceil((``STINT`` + 256) / (``WEIGHT`` x
+       ``QUANTUM``)) regular visits before its next page is loaded.
+     - unbounded
+     - 4 tenants, 2-bit weights, 6-bit ``QUANTUM``, 8-bit ``STINT``
 
 The proofs rest on these input constraints, each of which the neighbouring unit keeps and most of
 which the unit checks with its own assertions: requests hold their payload until taken, clients
@@ -1596,6 +1621,24 @@ name.
 The write-back buffer proof assumes that the cache takes only a free entry and only for a line
 with no copy left in the buffer, loads the data one cycle after the tag, drops only the newest
 copy, and that the write port answers each write once, after its beat.
+
+The ``sched_own`` proof leaves every input of ``yr_sched`` free except two: the arrays and the KV
+fetch unit report a page's outcome only for a context with a ticket in flight, and the finalize
+unit completes only a finalize it was given. Dispatches, locks, scratch events, ``tree_pending_i``
+and every handshake are free, and so are all outputs of the loader and the spill engine.
+
+A tenant is ready when its job has a context that is streaming and neither stopped nor marked to
+drain. The ``sched_round`` proof keeps ``WEIGHT``, ``QUANTUM`` and ``STINT`` fixed after reset
+with every weight and ``QUANTUM`` above 0, and constrains the inputs of ``yr_sched_issue`` to what
+the job table and the arrays do: a tenant with an active context or owed service is backlogged, a
+stream starts only on an idle context without tickets, for a tenant with no other active context
+and outside that tenant's own visit, with 1 to 16 tokens on its last pages, a context is parked
+only when drained and not visited, page outcomes name contexts with tickets, and a fill names a
+tenant with no active context that is neither visited nor interrupted. The ``sched_own`` proof
+shows that a visited tenant's job is never starting a stream. The proof also assumes that the pick
+after a jump resumes the interrupted visit, which the design does not always do (see the Known
+issues document), and the stated bound holds only under it. The concurrent assertion skips a
+window in which that pick goes elsewhere.
 
 The ACCEPT argument of the KV write document combines the ``kv_move`` property with the rule that
 rows move down in ascending order, which is a property of the command context and is not proved
@@ -1635,12 +1678,32 @@ Concurrent assertions
    * - ``yr_bt_cache_wb``
      - ``a_line_kept``, ``a_line_found``
      - ``make test-bt_cache``
+   * - ``yr_sched``
+     - ``a_ctx_one_owner``, ``a_ctx_two_owners``, ``a_ctx_owned``, ``a_ctx_freed_by_holder``,
+       ``a_owner_by_claim``, ``a_busy_by_claim``, ``a_claim_takeover``, ``a_fin_open_drained``
+     - ``make test-sched``
+   * - ``yr_sched_ctx``
+     - ``a_spill_drained``, ``a_claim_drained``
+     - ``make test-sched``
+   * - ``yr_sched_job``
+     - ``a_fin_drained``, ``a_state_holds_ctx``, ``a_state_no_ctx``, ``a_fin_state_issued``
+     - ``make test-sched``
+   * - ``yr_sched_issue``
+     - ``a_turn_bound``, ``a_deficit_floor``, ``a_credit_bound``, ``a_load_own_context``
+     - ``make test-sched``
 
 The free list does not know which pages are taken, so its assertions check a weaker form of the
 proved properties. The pages held in its lists and release queue never exceed the pages handed
 out from the fresh range, the fresh range never passes the list's pages, and the head is never
 taken while the same page waits in the release queue. The proof states the full form in its
 wrapper, where the taken pages are followed.
+
+The scheduler's assertions check every tenant at once, where the ``sched_round`` proof follows
+one tenant chosen freely. Because the testbench changes ``WEIGHT`` and ``STINT`` between phases,
+the deficit floor and the credit bound use the largest ``STINT`` seen since reset and the smallest
+credit of the tenant since its last page. A fill that meets the tenant's interrupted visit
+suspends both checks of that tenant until its deficit is positive again (see the Known issues
+document).
 
 The write-back buffer's assertions check that an unwritten line is kept and found. The address
 and data of its write-back are checked in the proof's wrapper only, because the buffer forms both
@@ -1661,6 +1724,13 @@ With the ``page_list`` and ``bt_wb`` proofs added, one run of ``make formal`` wi
 are from that run. A second run with two jobs passed all nine in 115 s. The ``page_list`` proof
 stops at depth 12 because the solver took more than seven minutes for step 13. An unbounded
 attempt with ABC ``pdr`` proved none of its assertions within 500 s.
+
+The times of the two scheduler proofs are from one run of those two alone with one job
+(``python3 formal/run.py --jobs 1 sched_own sched_round``, the script that ``make formal``
+calls). With Yices in place of Bitwuzla, ``sched_round`` did not finish within 500 s, and ABC
+``pdr`` on the visit count alone had not finished after several minutes. Without the assumption
+on the pick after a jump, ABC ``bmc3`` found a trace of 44 steps in which tenant 1 of 4 stayed
+ready while the other tenants started 10 visits (Known issues document).
 
 .. list-table::
    :header-rows: 1
@@ -1715,6 +1785,16 @@ attempt with ABC ``pdr`` proved none of its assertions within 500 s.
      - unbounded, k-induction of depth 10
      - smtbmc, Bitwuzla
      - 18 s
+   * - ``sched_own``
+     - PASS
+     - unbounded, k-induction of depth 6
+     - smtbmc, Bitwuzla
+     - 34 s
+   * - ``sched_round``
+     - PASS
+     - unbounded, k-induction of depth 3
+     - smtbmc, Bitwuzla
+     - 116 s
 
 Every proof was also run once against a planted fault in a copy of the tree, to see that it can
 fail. Each fault made its proof fail. Where the induction failed, the base case had found no
@@ -1753,6 +1833,15 @@ counterexample within its depth, and the proof ended as FAIL because it was unde
    * - ``bt_wb``
      - an entry freed by a B with an error
      - counterexample at step 9 (``line_kept``)
+   * - ``sched_own``
+     - a spill started without the check that its context has no ticket in flight
+     - induction fails (``spill_drained``)
+   * - ``sched_round``
+     - a jump that leaves its tenant newly backlogged
+     - induction fails
+   * - ``sched_round``
+     - a stint that does not count the cost it charges
+     - induction fails (``stint_sum``)
 
 Not proved
 ~~~~~~~~~~
@@ -1763,10 +1852,12 @@ These properties have no proof yet, and only their unit and top-level testbenche
   the pool, so that no page is lost or handed out twice, and that no reference count wraps. The
   ``page_quota`` proof covers the charge counters only, with the free lists, the count banks and
   the take path left as constraints on its inputs.
-* Scheduler: one owner per context, no context with tickets in flight spilled, filled or
-  finalized, and service of every backlogged tenant with a positive weight within a stated
-  bound. The scheduler was being changed on other branches while these proofs were written, and
-  no proof or added assertion of it was made.
+* Scheduler: the ``sched_own`` proof leaves the loader and the spill engine free, so it says
+  nothing of their own rules, such as the spill reading only the victim's rows or a fill writing
+  only what a spill saved. The service bound is proved on ``yr_sched_issue`` alone with its
+  inputs constrained, not on the whole scheduler, and only while every jump is followed by the
+  resumed visit and no interrupted tenant is filled. The bound counts visits and credits, not
+  cycles, because the time a visit takes depends on the page latency and the loader.
 * Block-table cache: that a modified line is always in the cache, the write-back buffer or
   memory. The cache was also being changed on another branch, and it has no proof.
 * The ``rd_path`` proof is bounded to 14 cycles from reset, which covers a few short bursts of

@@ -672,4 +672,38 @@ module yr_sched
     `YR_ASSERT_NEVER(a_ctx_two_owners, !$onehot0(ctx_holders[c]))
   end
 
+`ifndef SYNTHESIS
+  // Change a context's owner or busy flag only by a claim, and take over a busy context only
+  // from a job whose spill has started
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_owner_checks
+    `YR_ASSERT(a_owner_by_claim,
+               !$stable(ctx_owner_q[c]) |-> $past(claim && claim_ctx == ctx_t'(c)))
+    `YR_ASSERT(a_busy_by_claim, $rose(ctx_busy_q[c]) |-> $past(claim && claim_ctx == ctx_t'(c)))
+  end
+  `YR_ASSERT(a_claim_takeover,
+             (claim && ctx_busy_q[claim_ctx]) |-> (!claim_fill && in_spill[ctx_owner_q[claim_ctx]]))
+
+  // Follow each finalize to its completion, during which its context takes no page
+  logic [NUM_CONTEXTS-1:0] fin_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fin_open_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (fin_done_valid_i && fin_done_i.ctx == ctx_t'(c)) begin
+          fin_open_q[c] <= 1'b0;
+        end else if (fin_valid_o && fin_ready_i && fin_o.ctx == ctx_t'(c)) begin
+          fin_open_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_fin_checks
+    `YR_ASSERT(a_fin_open_drained,
+               fin_open_q[c] |-> (ctx_busy_q[c] && tickets[c] == '0 && issued_all[c]))
+  end
+`endif
+
 endmodule

@@ -639,4 +639,100 @@ module yr_sched_issue
   `YR_ASSERT(a_total_is_sum, total_q == tickets_q[0] + tickets_q[1] + tickets_q[2] + tickets_q[3])
   `YR_ASSERT_KNOWN(a_visit_known, visit_q)
 
+`ifndef SYNTHESIS
+  // Bound the visits that other tenants start while a tenant stays ready: at most one regular
+  // visit and one jump of each other tenant before its own pick. A jump without an interrupted
+  // visit to resume moves the round past the tenants between, so a window with such a pick is
+  // not checked.
+  localparam int unsigned TurnBound = 2 * (NUM_TENANTS - 1);
+
+  logic picking;
+  logic skip_pick;
+
+  assign picking = (visit_q == V_PICK) && pick_valid;
+  assign skip_pick = picking && jump_q && !pick_jump && !pick_resume;
+
+  for (genvar w = 0; w < NUM_TENANTS; w++) begin : g_turn_checks
+    logic [7:0] others_q;
+    logic broken_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        others_q <= '0;
+        broken_q <= 1'b0;
+      end else if (!tenant_ready[w] || (picking && pick == tenant_t'(w))) begin
+        others_q <= '0;
+        broken_q <= 1'b0;
+      end else begin
+        if (picking && !pick_resume) others_q <= others_q + 8'd1;
+        if (skip_pick) broken_q <= 1'b1;
+      end
+    end
+
+    `YR_ASSERT(a_turn_bound, !broken_q |-> (others_q <= 8'(TurnBound)))
+  end
+
+  // Keep every deficit above one stint and one page below zero, and credit a ready tenant at most
+  // the regular visits it needs to repay that before its next page. A fill that meets an
+  // interrupted visit of its tenant lets the resumed visit start a second stint, so the checks of
+  // that tenant wait until its deficit is positive again.
+  localparam int unsigned PageCost = MAX_ROWS * PAGE_GROUPS;
+
+  logic [STINT_W-1:0] stint_peak_q;
+  sum_t deficit_floor;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stint_peak_q <= '0;
+    end else if (stint_i > stint_peak_q) begin
+      stint_peak_q <= stint_i;
+    end
+  end
+
+  assign deficit_floor = -(sum_t'({1'b0, stint_peak_q}) + sum_t'(PageCost));
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_credit_checks
+    logic [7:0] credits_q;
+    logic [CreditW-1:0] credit_low_q;
+    logic [CreditW-1:0] credit_now;
+    logic restarted_q;
+    logic window_reset;
+
+    assign credit_now = CreditW'(weight_i[t]) * CreditW'(quantum_i);
+    assign window_reset = !tenant_ready[t] || (load && cur_q == tenant_t'(t)) || restarted_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        restarted_q <= 1'b0;
+      end else if (fill_i && fill_tenant_i == tenant_t'(t) && resume_valid_q &&
+                   resume_q == tenant_t'(t)) begin
+        restarted_q <= 1'b1;
+      end else if (!deficit_q[t][DeficitW-1] && deficit_q[t] != '0) begin
+        restarted_q <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        credits_q <= '0;
+        credit_low_q <= '0;
+      end else if (window_reset) begin
+        credits_q <= '0;
+        credit_low_q <= credit_now;
+      end else begin
+        if (visit_q == V_ADD && cur_q == tenant_t'(t) && !jump_q && credits_q != '1) begin
+          credits_q <= credits_q + 8'd1;
+        end
+        if (credit_now < credit_low_q) credit_low_q <= credit_now;
+      end
+    end
+
+    `YR_ASSERT(a_deficit_floor, !restarted_q |-> (sum_t'($signed(deficit_q[t])) > deficit_floor))
+    `YR_ASSERT(a_credit_bound,
+               (!restarted_q && credits_q != '0) |->
+               ((DeficitW + 8)'(credits_q - 8'd1) * (DeficitW + 8)'(credit_low_q) <
+                (DeficitW + 8)'(stint_peak_q) + (DeficitW + 8)'(PageCost)))
+  end
+`endif
+
 endmodule

@@ -575,4 +575,15 @@ module yr_sched_job
                      reading_q[t] && (state_q[t] == J_LOCK || state_q[t] == J_UNLOCK))
   end
 
+  // Hold a context in every state that uses one, and none before the claim or after the retire
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_ctx_state_checks
+    `YR_ASSERT(a_state_holds_ctx,
+               (state_q[t] inside {J_SETUP, J_RESERVE, J_RESERVING, J_START, J_STREAM, J_FILL,
+                                   J_FIN, J_FINISHING, J_WRITTEN}) |-> has_ctx_i[t])
+    `YR_ASSERT(a_state_no_ctx,
+               (state_q[t] inside {J_FREE, J_CTX, J_SPILLED, J_DONE}) |-> !has_ctx_i[t])
+    `YR_ASSERT(a_fin_state_issued,
+               (state_q[t] inside {J_FIN, J_FINISHING, J_WRITTEN}) |-> issued_all_i[ctx_i[t]])
+  end
+
 endmodule
