@@ -1604,7 +1604,7 @@ Proved properties
        -(``STINT`` + 256), and it is credited at most ceil((``STINT`` + 256) / (``WEIGHT`` x
        ``QUANTUM``)) regular visits before its next page is loaded.
      - unbounded
-     - 4 tenants, 2-bit weights, 6-bit ``QUANTUM``, 8-bit ``STINT``
+     - 16 tenants, 2-bit weights, 6-bit ``QUANTUM``, 8-bit ``STINT``
 
 The proofs rest on these input constraints, each of which the neighbouring unit keeps and most of
 which the unit checks with its own assertions: requests hold their payload until taken, clients
@@ -1725,12 +1725,13 @@ are from that run. A second run with two jobs passed all nine in 115 s. The ``pa
 stops at depth 12 because the solver took more than seven minutes for step 13. An unbounded
 attempt with ABC ``pdr`` proved none of its assertions within 500 s.
 
-The times of the two scheduler proofs are from one run of those two alone with one job
-(``python3 formal/run.py --jobs 1 sched_own sched_round``, the script that ``make formal``
-calls). With Yices in place of Bitwuzla, ``sched_round`` did not finish within 500 s, and ABC
-``pdr`` on the visit count alone had not finished after several minutes. Without the assumption
-on the pick after a jump, ABC ``bmc3`` found a trace of 44 steps in which tenant 1 of 4 stayed
-ready while the other tenants started 10 visits (Known issues document).
+The two scheduler proofs were added later. One run of ``make formal`` with two jobs
+(``FORMAL_JOBS=2``) then passed all eleven proofs in 193 s, and the times of the two in the table
+are from that run. At the full widths of ``WEIGHT``, ``QUANTUM`` and ``STINT``, ``sched_round``
+did not finish within 420 s. With 4 tenants and Yices in place of Bitwuzla it did not finish
+within 500 s, and ABC ``pdr`` on the visit count alone had not finished after 7 minutes. Without
+the assumption on the pick after a jump, ABC ``bmc3`` found a trace of 44 steps in which tenant 1
+of 4 stayed ready while the other tenants started 10 visits (Known issues document).
 
 .. list-table::
    :header-rows: 1
@@ -1789,12 +1790,12 @@ ready while the other tenants started 10 visits (Known issues document).
      - PASS
      - unbounded, k-induction of depth 6
      - smtbmc, Bitwuzla
-     - 34 s
+     - 12 s
    * - ``sched_round``
      - PASS
      - unbounded, k-induction of depth 3
      - smtbmc, Bitwuzla
-     - 116 s
+     - 52 s
 
 Every proof was also run once against a planted fault in a copy of the tree, to see that it can
 fail. Each fault made its proof fail. Where the induction failed, the base case had found no

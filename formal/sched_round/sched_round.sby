@@ -7,8 +7,6 @@ timeout 500
 smtbmc bitwuzla
 
 [sizes]
-NUM_TENANTS = 4
-TENANT_W = 2
 WEIGHT_W = 2
 QUANTUM_W = 6
 STINT_W = 8
