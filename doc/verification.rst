@@ -1595,7 +1595,8 @@ Proved properties
        while its context has a ticket in flight. Tickets are held only by a streaming or draining
        job.
      - unbounded
-     - 4 tenants, 2 contexts, 16 sequences, loader and spill engine free
+     - 16 tenants, 4 contexts, 16 sequences, 2-bit weights, 4-bit ``QUANTUM`` and ``STINT``,
+       loader and spill engine free
    * - ``sched_round``
      - ``yr_sched_issue``
      - While a tenant stays ready, the other tenants start at most 2 (N - 1) visits before it is
@@ -1726,7 +1727,7 @@ stops at depth 12 because the solver took more than seven minutes for step 13. A
 attempt with ABC ``pdr`` proved none of its assertions within 500 s.
 
 The two scheduler proofs were added later. One run of ``make formal`` with two jobs
-(``FORMAL_JOBS=2``) then passed all eleven proofs in 193 s, and the times of the two in the table
+(``FORMAL_JOBS=2``) then passed all eleven proofs in 231 s, and the times of the two in the table
 are from that run. At the full widths of ``WEIGHT``, ``QUANTUM`` and ``STINT``, ``sched_round``
 did not finish within 420 s. With 4 tenants and Yices in place of Bitwuzla it did not finish
 within 500 s, and ABC ``pdr`` on the visit count alone had not finished after 7 minutes. Without
@@ -1790,12 +1791,12 @@ of 4 stayed ready while the other tenants started 10 visits (Known issues docume
      - PASS
      - unbounded, k-induction of depth 6
      - smtbmc, Bitwuzla
-     - 12 s
+     - 63 s
    * - ``sched_round``
      - PASS
      - unbounded, k-induction of depth 3
      - smtbmc, Bitwuzla
-     - 52 s
+     - 56 s
 
 Every proof was also run once against a planted fault in a copy of the tree, to see that it can
 fail. Each fault made its proof fail. Where the induction failed, the base case had found no

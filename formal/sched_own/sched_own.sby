@@ -7,10 +7,6 @@ depth 6
 smtbmc bitwuzla
 
 [sizes]
-NUM_TENANTS = 4
-TENANT_W = 2
-NUM_CONTEXTS = 2
-CTX_W = 1
 NUM_SEQS = 16
 SEQ_W = 4
 WEIGHT_W = 2
