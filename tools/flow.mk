@@ -32,3 +32,6 @@ PNR_RUN = MAKEFLAGS= OPENROAD_EXE=/usr/local/bin/laypnr make -f $(FLOW_HOME)/Mak
 
 # $(1) top, $(2) file list, $(3) netlist, $(4) synthesis stage files, $(5) work folder, $(6) defines
 EQUIV_RUN = FLOW_HOME=$(FLOW_HOME) bash tools/equiv.sh $(1) $(2) $(3) $(4) $(5) "$(6)" 2
+
+# Builder of the C++ top-level harness on the control units' netlists. It takes Verilator's options.
+HARNESS_BUILDER := poppy verilate
