@@ -244,3 +244,60 @@ test-reduced:
 	  done; \
 	done
 	@echo "reduced: PASS"
+
+# Top-level case on the synthesized control units at full size, with the arrays, softmax and
+# floating-point datapath in RTL (outside CI)
+GLS_UNITS ?= yr_regs yr_ring_fe yr_cpl yr_axi_wr yr_count_share yr_tree_mask yr_fork_cow yr_kv_write \
+  yr_seq_table yr_page_alloc yr_kv_fetch yr_sched
+GLS_CASE ?= dv/tests/cases/two_tenant_step.cmd
+GLS_DIR = $(BUILD)/gls
+GLS_THREADS ?= 3
+GLS_JOBS ?= 2
+GLS_FREE_GB ?= 4
+GLS_NETLISTS = $(foreach unit,$(GLS_UNITS),$(GLS_DIR)/netlist/$(unit).v)
+RTL_SOURCES := $(filter-out +%,$(shell cat $(RTL_F))) $(wildcard rtl/include/*.svh)
+
+.PHONY: gls-top gls-netlists
+.SECONDARY: $(foreach unit,$(GLS_UNITS),$(GLS_DIR)/syn/$(unit).time)
+
+gls-netlists: $(GLS_NETLISTS)
+
+# Synthesize one unit, refusing to start where the machine lacks the memory. The time file marks a
+# finished run.
+$(GLS_DIR)/syn/%.time: $(RTL_SOURCES) $(SYNTH_SDC)
+	@free_gb=$$(awk '/MemAvailable/ { print int($$2 / 1048576) }' /proc/meminfo); \
+	if [ $$free_gb -lt $(GLS_FREE_GB) ]; then \
+	  echo "gls: $* not synthesized, $$free_gb GB available, $(GLS_FREE_GB) GB needed"; exit 1; fi
+	@mkdir -p $(@D)
+	@/usr/bin/time -f "gls: $* synthesized in %e s wall, %U s user, %M kB peak" -o $@.part \
+	  $(MAKE) --no-print-directory synth SYNTH_TOP=$* SYNTH_THREADS=$(GLS_THREADS) SYNTH_DIR=$(GLS_DIR)/syn/$* \
+	  SYNTH_DEFINES= || { cat $@.part; exit 1; }
+	@cat $@.part
+	@mv $@.part $@
+
+$(GLS_DIR)/netlist/%.v: $(GLS_DIR)/syn/%.time syn/gls_netlist.py
+	@mkdir -p $(@D)
+	@python3 syn/gls_netlist.py $* rtl/core/$*.sv $(GLS_DIR)/syn/$*/$*.v $@
+
+# Build the harness on the netlists and run the case through the top-level runner
+GLS_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v))
+
+gls-top: gls-netlists
+	@test -n "$(GLS_CELLS)" || { echo "gls: no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	@for unit in $(GLS_UNITS); do \
+	  grep -qx "rtl/core/$$unit.sv" $(RTL_F) || { echo "gls: $$unit is not a file of $(RTL_F)"; exit 1; }; \
+	done
+	@{ printf '%s\n' $(GLS_CELLS); \
+	  grep -vx $(foreach unit,$(GLS_UNITS),-e rtl/core/$(unit).sv) $(RTL_F); \
+	  printf '%s\n' $(GLS_NETLISTS); } > $(GLS_DIR)/engine.f
+	@free_gb=$$(awk '/MemAvailable/ { print int($$2 / 1048576) }' /proc/meminfo); \
+	if [ $$free_gb -lt $(GLS_FREE_GB) ]; then \
+	  echo "gls: harness not built, $$free_gb GB available, $(GLS_FREE_GB) GB needed"; exit 1; fi
+	@echo "gls: netlists of $(GLS_UNITS), every other unit in RTL"
+	@rm -rf $(GLS_DIR)/top
+	@TOP_BUILD=$(GLS_DIR)/top ENGINE_F=$(GLS_DIR)/engine.f ENGINE_BUILDER="$(HARNESS_BUILDER)" COVERAGE=0 \
+	  JOBS=$(GLS_JOBS) bash dv/scripts/run_top.sh $(GLS_CASE); status=$$?; \
+	for file in $(GLS_DIR)/top/run/*/time.txt; do \
+	  [ -f $$file ] && echo "gls: $$(basename $$(dirname $$file)) ran in $$(cat $$file)"; \
+	done; exit $$status
+

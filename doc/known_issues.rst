@@ -313,9 +313,20 @@ Layout
   layout.
 * The synthesized ``yr_engine`` at reduced sizes passes the reset check from unknown values
   (``make synth-x-start``), but it was not run on a top-level case. That check holds every data
-  input at 0, so no transaction passes through the netlist. Building the C++ harness of the
-  top-level cases on a netlist of 3.1 million cells was out of reach of the time and was not
-  tried, and the harness and the reference model also take the product's sizes.
+  input at 0, so no transaction passes through the netlist. The harness and the reference model
+  take the product's sizes, and the reduced build packs block-table lines differently, so the
+  reduced netlist cannot run a case without a reduced harness. A full-size netlist of the whole
+  engine (about 3.2 million cells) was not built for a case either. Its synthesis needs about
+  8.3 GB, and while the twelve units below were simulated another build on the shared machine
+  held 8 to 10 GB, so it was not started.
+* ``make gls-top`` runs one case, ``two_tenant_step``, on the netlists of twelve control units
+  synthesized alone at full size (490,236 cells, the units inside them included). It passes,
+  after the same 66,829 cycles as the RTL.
+  The arrays, ``yr_softmax``, the floating-point primitives and the parts of ``yr_engine``
+  itself stay in RTL. The netlists are those of synthesis, not of layout, the cells run without
+  timing, and the units were synthesized alone, so the optimization across units that ``make
+  synth`` applies to the whole engine is not simulated. Only one case with one seed has been run,
+  and how the simulator starts the flops of the cell models was not examined.
 * Synthesis of the reduced ``yr_engine`` for ``make synth-x-start`` peaked at 10,659 MB and took
   1,029 s on three threads, above the 8.3 GB of the full-size runs, so run it where 11 GB are
   free.

@@ -1011,6 +1011,152 @@ In a copy of the same testbench that also printed the state of some data outputs
 ``s_axil_rdata_o`` stayed unknown through all 300 cycles, as its register is not reset and no
 read was made. The netlist therefore did start from unknown values.
 
+Top-level case on the synthesized control units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-top`` runs one top-level case on an engine whose control units are gate netlists.
+Each unit of ``GLS_UNITS`` is synthesized alone at full size, the product's sizes, with the
+script and constraints of ``make synth-units``. Its netlist then replaces the unit's RTL in the
+build of the C++ harness of ``make test-top``, so the harness and the reference model apply
+unchanged. The cells are simulated with the ASAP7 RVT models of the flow's platform folder,
+without timing, and the RAM macros with their simulation models. The case is judged exactly as in
+an RTL run, by the harness's own checks against the reference model and by the scoring of the
+TREE outputs.
+
+The netlist covers these units, with the units inside them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - RAM macros
+     - Synthesis wall time (s)
+     - Peak memory (MB)
+   * - ``yr_regs``
+     - 28,211
+     - 6,774
+     - 0
+     - 30.1
+     - 244
+   * - ``yr_ring_fe``
+     - 25,344
+     - 3,273
+     - 8
+     - 62.7
+     - 342
+   * - ``yr_cpl``
+     - 4,800
+     - 881
+     - 0
+     - 12.1
+     - 99
+   * - ``yr_axi_wr``
+     - 4,761
+     - 960
+     - 0
+     - 8.9
+     - 99
+   * - ``yr_count_share``
+     - 479
+     - 42
+     - 0
+     - 2.1
+     - 75
+   * - ``yr_tree_mask``
+     - 16,392
+     - 4,624
+     - 0
+     - 17.1
+     - 161
+   * - ``yr_fork_cow``
+     - 38,011
+     - 9,523
+     - 4
+     - 117.4
+     - 364
+   * - ``yr_kv_write``
+     - 26,515
+     - 6,945
+     - 5
+     - 25.1
+     - 255
+   * - ``yr_seq_table`` (with ``yr_bt_cache``)
+     - 73,446
+     - 16,235
+     - 5
+     - 57.4
+     - 458
+   * - ``yr_page_alloc``
+     - 83,012
+     - 18,002
+     - 64
+     - 103.2
+     - 545
+   * - ``yr_kv_fetch`` (with ``yr_rd_path``)
+     - 67,668
+     - 18,636
+     - 4
+     - 45.2
+     - 438
+   * - ``yr_sched``
+     - 121,597
+     - 32,189
+     - 12
+     - 125.7
+     - 739
+   * - Total
+     - 490,236
+     - 118,084
+     - 102
+     - 606.8
+     -
+
+Everything else stays in RTL: ``yr_qk_array``, ``yr_softmax``, ``yr_pv_array``, the
+floating-point primitives inside them, and the parts of ``yr_engine`` itself (the reset
+synchronizer, the two command FIFOs and the wiring between the units). Each unit met the clock by
+the estimate of the layout. Synthesis ran on two threads on a machine shared with other builds (a
+load average of 15 to 19 on eight cores).
+
+``syn/gls_netlist.py`` renames each netlist and wraps it in a module with the RTL's ports and
+parameters. The wrapper flattens the unpacked array ports of ``yr_axi_wr`` in the order synthesis
+uses, element 0 in the top bits, which a three-element probe module confirmed. It stops the
+elaboration with an error where an instance sets a parameter to a value other than the one
+synthesized, and the script fails where the netlist's ports are not exactly those of the RTL. The
+unit's RTL file is taken out of the file list, so a missing netlist cannot fall back to the RTL.
+
+Case ``two_tenant_step`` gives tenants 3 and 12 one serving step each, side by side: SEQ_NEW,
+APPEND of 37 and 45 tokens, FORK, TREE of 8 and 12 nodes, ACCEPT, FREE of the parent and, after
+a wait, FREE of the child. The simulator built the harness (``make gls-top`` with
+``GLS_JOBS=2``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Harness build
+     - Case run
+     - Result
+   * - RTL, Verilator on one make job, without coverage (``dv/scripts/run_top.sh``)
+     - 2,147 s wall, 1,891 MB peak
+     - 220 s wall, 50 s user, 17 MB peak
+     - PASS after 66,829 cycles, 14 completions, 5,120 of 5,120 output elements within 2 ulps
+   * - Netlists of ``yr_regs`` and ``yr_cpl`` alone, simulator (trial of the build)
+     - 274 s wall, 762 MB peak
+     - 1,892 s wall, 197 MB peak
+     - PASS after 66,829 cycles, 14 completions, 5,120 of 5,120 within 2 ulps
+   * - Netlists of all twelve units (``make gls-top``)
+     - 514 s wall, 316 s user, 3,555 MB peak
+     - 121 s wall, 109 s user, 1,728 MB peak
+     - PASS after 66,829 cycles, 14 completions, 5,120 of 5,120 within 2 ulps
+
+All runs were made on the shared machine, so the wall times are inflated. The trial with two
+netlists ran while the RTL build and the unit syntheses shared the machine, and why it took 15
+times as long as the run with all twelve was not looked into. Most of each run
+(57,000 of its 66,829 cycles) is the harness's final check, which reads the count and owner of
+every page through the debug registers.
+
 Run time of the checks
 ----------------------
 

@@ -3,7 +3,9 @@
 set -u
 cd "$(dirname "$0")/../.."
 
-BUILD=build/dv/top
+BUILD=${TOP_BUILD:-build/dv/top}
+ENGINE_F=${ENGINE_F:-rtl/yr_engine.f}
+ENGINE_BUILDER=${ENGINE_BUILDER:-verilator}
 CASES_DIR=dv/tests/cases
 KNOWN=dv/tests/known_issues.txt
 JOBS=${JOBS:-$(nproc)}
@@ -87,32 +89,48 @@ rm -f "$BUILD/checks.txt"
 stand_alone_checks > "$BUILD/checks.txt" 2>&1 &
 checks_pid=$!
 
+# Time a step and keep its peak memory where GNU time is installed
+timed() {
+  local file=$1
+  shift
+  if [ -x /usr/bin/time ]; then
+    /usr/bin/time -f "%e s wall, %U s user, %M kB peak" -o "$file" "$@"
+  else
+    "$@"
+  fi
+}
+export -f timed
+
 # Build the simulation model of the engine once, or reuse the one named by HARNESS
 built=0
 export HARNESS=${HARNESS:-}
 if [ -n "$HARNESS" ]; then
   built=1
-elif [ -f rtl/yr_engine.f ] && [ -f rtl/core/yr_engine.sv ]; then
+elif [ -f "$ENGINE_F" ] && [ -f rtl/core/yr_engine.sv ]; then
+  # Bind the cover modules only with coverage, since they reach into units that a netlist can replace
   coverage_flags=()
+  cover_files=()
   if [ "$COVERAGE" = 1 ]; then
     coverage_flags=(--coverage-line --coverage-user dv/top/coverage.vlt)
+    cover_files=(dv/top/cover/*.sv)
   fi
   echo "run_top: building the engine with the testbench${coverage_flags[*]:+, with coverage}"
 
   # Compile the model's slow code, which builds the model and registers the coverage points, at
   # -O0. At -O1 the coverage points made that code take most of the build.
-  if verilator --cc --exe --build -j "$JOBS" --assert -Wno-fatal -Wno-lint -Wno-style "${coverage_flags[@]}" \
+  if timed "$BUILD/build_time.txt" $ENGINE_BUILDER --cc --exe --build -j "$JOBS" --assert -Wno-fatal -Wno-lint -Wno-style "${coverage_flags[@]}" \
        --x-initial unique --x-assign unique -O2 -CFLAGS "-std=c++17 -I$PWD/dv/top -I$PWD/sw" \
        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-       -Irtl/include -f rtl/yr_engine.f dv/top/yr_engine_checks.sv dv/top/cover/*.sv --top-module yr_engine \
+       -Irtl/include -f "$ENGINE_F" dv/top/yr_engine_checks.sv "${cover_files[@]}" --top-module yr_engine \
        -Mdir "$BUILD/obj" -o Vharness dv/top/main.cpp $HARNESS_CPP > "$BUILD/build.log" 2>&1; then
     built=1
     HARNESS=$BUILD/obj/Vharness
+    [ -f "$BUILD/build_time.txt" ] && echo "run_top: engine built, $(cat "$BUILD/build_time.txt")"
   else
     echo "run_top: engine build failed, see $BUILD/build.log"
   fi
 else
-  echo "run_top: rtl/yr_engine.f or rtl/core/yr_engine.sv is missing"
+  echo "run_top: $ENGINE_F or rtl/core/yr_engine.sv is missing"
 fi
 
 # Run one case and score its TREE outputs
@@ -124,7 +142,7 @@ run_case() {
   mkdir -p "$out"
   seed=$(awk '$1 == "seed" { print $2; exit }' "$file")
   seed=${seed:-1}
-  if ! "$HARNESS" +case="$file" +out="$out" +seed="$seed" +verilator+seed+"$seed" \
+  if ! timed "$out/time.txt" "$HARNESS" +case="$file" +out="$out" +seed="$seed" +verilator+seed+"$seed" \
        +verilator+rand+reset+2 +verilator+coverage+file+"$out/coverage.dat" > "$out/sim.log" 2>&1; then
     echo "$name FAIL $((SECONDS - start)) $(grep -m1 'FAIL' "$out/sim.log" || tail -1 "$out/sim.log")"
     return
