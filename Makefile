@@ -301,3 +301,26 @@ gls-top: gls-netlists
 	  [ -f $$file ] && echo "gls: $$(basename $$(dirname $$file)) ran in $$(cat $$file)"; \
 	done; exit $$status
 
+# The same case on the whole engine's netlist at full size, from make synth. The harness and the
+# reference model take the product's sizes, so the reduced netlist of make synth-x-start cannot
+# run it. The harness build has passed 16 GB, so it is refused below 20 GB of free memory.
+GLS_ENGINE_NETLIST ?= $(BUILD)/syn/yr_engine/yr_engine.v
+GLS_ENGINE_FREE_GB ?= 20
+
+.PHONY: gls-engine
+
+gls-engine:
+	@test -n "$(GLS_CELLS)" || { echo "gls: no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	@test -f $(GLS_ENGINE_NETLIST) || { echo "gls: no netlist $(GLS_ENGINE_NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	@{ printf '%s\n' $(GLS_CELLS); grep '^rtl/macros/' $(RTL_F); echo $(GLS_ENGINE_NETLIST); } > $(GLS_DIR)/engine_whole.f
+	@free_gb=$$(awk '/MemAvailable/ { print int($$2 / 1048576) }' /proc/meminfo); \
+	if [ $$free_gb -lt $(GLS_ENGINE_FREE_GB) ]; then \
+	  echo "gls: harness not built, $$free_gb GB available, $(GLS_ENGINE_FREE_GB) GB needed"; exit 1; fi
+	@echo "gls: the whole engine's netlist, $(GLS_ENGINE_NETLIST)"
+	@rm -rf $(GLS_DIR)/whole
+	@TOP_BUILD=$(GLS_DIR)/whole ENGINE_F=$(GLS_DIR)/engine_whole.f ENGINE_BUILDER="$(HARNESS_BUILDER)" COVERAGE=0 \
+	  JOBS=$(GLS_JOBS) bash dv/scripts/run_top.sh $(GLS_CASE); status=$$?; \
+	for file in $(GLS_DIR)/whole/run/*/time.txt; do \
+	  [ -f $$file ] && echo "gls: $$(basename $$(dirname $$file)) ran in $$(cat $$file)"; \
+	done; exit $$status

@@ -315,10 +315,10 @@ Layout
   (``make synth-x-start``), but it was not run on a top-level case. That check holds every data
   input at 0, so no transaction passes through the netlist. The harness and the reference model
   take the product's sizes, and the reduced build packs block-table lines differently, so the
-  reduced netlist cannot run a case without a reduced harness. A full-size netlist of the whole
-  engine (about 3.2 million cells) was not built for a case either. Its synthesis needs about
-  8.3 GB, and while the twelve units below were simulated another build on the shared machine
-  held 8 to 10 GB, so it was not started.
+  reduced netlist cannot run a case without a reduced harness. ``make gls-engine`` takes the
+  whole engine's netlist at full size (3,160,604 cells by ``make synth``) instead, but its
+  harness build was stopped at 16.2 GB, still growing, to keep the shared machine from running out
+  of memory, so no case has run on it. It needs a machine with 20 GB or more to spare.
 * ``make gls-top`` runs one case, ``two_tenant_step``, on the netlists of twelve control units
   synthesized alone at full size (490,236 cells, the units inside them included). It passes,
   after the same 66,829 cycles as the RTL.
