@@ -1152,8 +1152,8 @@ a wait, FREE of the child. The simulator built the harness (``make gls-top`` wit
      - PASS after 66,829 cycles, 14 completions, 5,120 of 5,120 within 2 ulps
 
 To show that the case sees the gates, a deliberate test bug was planted in a copy of the
-netlists (``make gls-top BUILD=`` a separate folder, with the copied netlist edited by hand). The
-product's netlists were not changed.
+netlists (``make gls-top`` with ``BUILD`` naming a separate folder, one cell of the copied
+netlist changed). The product's netlists were not changed.
 
 .. list-table::
    :header-rows: 1
@@ -1168,7 +1168,7 @@ product's netlists were not changed.
 ``make gls-engine`` runs the same case on the whole engine's netlist at full size from ``make
 synth``. It has not completed. ``make synth`` on three threads gave 3,160,604 cells, 542,999
 registers and 302 RAM macros in 780 s of wall time at a peak of 10,475 MB. The simulator's
-harness build on that netlist was stopped by hand after 263 s, when it held 16.2 GB and was still
+harness build on that netlist was stopped after 263 s, when it held 16.2 GB and was still
 growing, because the shared machine had 6 GB left. The reduced netlist of ``make synth-x-start``
 was not used, because the harness and the reference model take the product's sizes and the
 reduced build packs block-table lines differently.
