@@ -223,6 +223,55 @@ uint8_t AxiMemory::error_response(bool read, uint64_t address, unsigned beats, i
   return response;
 }
 
+bool AxiMemory::hold_match(bool read, uint64_t address, unsigned beats) {
+  uint64_t end = (address & ~uint64_t{kBeatBytes - 1}) + uint64_t{kBeatBytes} * beats;
+  bool held = false;
+  for (auto& rule : holds_) {
+    if (rule.spent || rule.on_read != read || end <= rule.low || address >= rule.high) continue;
+    if (++rule.seen != std::max(rule.count, 1u)) continue;
+    rule.spent = true;
+    held = true;
+  }
+  return held;
+}
+
+unsigned AxiMemory::release_holds(uint64_t low, uint64_t high) {
+  auto overlaps = [&](uint64_t address, unsigned beats) {
+    uint64_t end = (address & ~uint64_t{kBeatBytes - 1}) + uint64_t{kBeatBytes} * beats;
+    return address < high && low < end;
+  };
+  unsigned released = 0;
+  for (auto& burst : reads_) {
+    if (!burst.held || !overlaps(burst.address, burst.beats)) continue;
+    burst.held = false;
+    burst.ready_cycle = std::max(burst.ready_cycle, cycle_ + latency(settings_.read_latency_min, settings_.read_latency_max));
+    ++released;
+  }
+  for (auto* queue : {&write_addresses_, &write_responses_}) {
+    for (auto& burst : *queue) {
+      if (!burst.held || !overlaps(burst.address, burst.beats)) continue;
+      burst.held = false;
+      if (burst.data_done) {
+        burst.ready_cycle = std::max(burst.ready_cycle,
+                                     cycle_ + latency(settings_.write_latency_min, settings_.write_latency_max));
+      }
+      ++released;
+    }
+  }
+  for (auto& rule : holds_) {
+    if (rule.low < high && low < rule.high) rule.spent = true;
+  }
+  return released;
+}
+
+unsigned AxiMemory::held_bursts() const {
+  unsigned count = 0;
+  for (const auto& burst : reads_) count += burst.held;
+  for (const auto& burst : write_addresses_) count += burst.held;
+  for (const auto& burst : write_responses_) count += burst.held;
+  return count;
+}
+
 void AxiMemory::accept_read(const ManagerOut& out) {
   check_burst("AR", out.arid, out.araddr, out.arlen, out.arsize, out.arburst);
   uint8_t id = out.arid % kReadIds;
@@ -237,6 +286,7 @@ void AxiMemory::accept_read(const ManagerOut& out) {
   burst.beats = std::min<unsigned>(out.arlen + 1u, kMaxBurstBeats);
   burst.ready_cycle = cycle_ + latency(settings_.read_latency_min, settings_.read_latency_max);
   burst.attributes = AccessAttributes{out.arprot, out.arcache, out.arqos, read_valid_cycle_};
+  burst.held = hold_match(true, burst.address, burst.beats);
   burst.response = error_response(true, burst.address, burst.beats, &burst.error_beat);
   burst.data.resize(burst.beats);
   for (unsigned beat = 0; beat < burst.beats; ++beat) {
@@ -268,6 +318,7 @@ void AxiMemory::accept_write_address(const ManagerOut& out) {
   burst.address = out.awaddr & kAddressMask;
   burst.beats = std::min<unsigned>(out.awlen + 1u, kMaxBurstBeats);
   burst.attributes = AccessAttributes{out.awprot, out.awcache, out.awqos, write_valid_cycle_};
+  burst.held = hold_match(false, burst.address, burst.beats);
   write_addresses_.push_back(std::move(burst));
   pair_write_data();
 }
@@ -328,7 +379,7 @@ void AxiMemory::plan_read_data() {
   std::vector<int> ready;
   for (size_t index = 0; index < reads_.size(); ++index) {
     const ReadBurst& burst = reads_[index];
-    if (burst.ready_cycle > cycle_) continue;
+    if (burst.held || burst.ready_cycle > cycle_) continue;
     // Without interleaving a started burst runs to its end
     if (!settings_.interleave && burst.next != 0) {
       ready.assign(1, static_cast<int>(index));
@@ -361,7 +412,8 @@ void AxiMemory::plan_write_response() {
 
   std::vector<int> ready;
   for (size_t index = 0; index < write_responses_.size(); ++index) {
-    if (write_responses_[index].ready_cycle <= cycle_) ready.push_back(static_cast<int>(index));
+    const WriteBurst& burst = write_responses_[index];
+    if (!burst.held && burst.ready_cycle <= cycle_) ready.push_back(static_cast<int>(index));
   }
   if (ready.empty()) return;
   int chosen = settings_.reorder_b ? ready[random_() % ready.size()] : ready.front();

@@ -73,6 +73,17 @@ struct ErrorRule {
   int beat = -1;
 };
 
+// The data of a read burst or the B response of a write burst overlapping [low, high) waits for a
+// release, on the Nth such burst only (the first by default)
+struct HoldRule {
+  bool on_read = false;
+  uint64_t low = 0;
+  uint64_t high = 0;
+  unsigned count = 1;
+  unsigned seen = 0;
+  bool spent = false;
+};
+
 constexpr int kEveryBeat = -1;
 constexpr int kFirstBeat = 0;
 constexpr int kMiddleBeat = -2;
@@ -116,6 +127,11 @@ class AxiMemory {
   const MemorySettings& settings() const { return settings_; }
   void add_error(const ErrorRule& rule) { errors_.push_back(rule); }
   void clear_errors() { errors_.clear(); }
+  void add_hold(const HoldRule& rule) { holds_.push_back(rule); }
+  // Let the held bursts overlapping the range go after a fresh latency, and drop the rules that
+  // have not fired there; returns the number of bursts let go
+  unsigned release_holds(uint64_t low, uint64_t high);
+  unsigned held_bursts() const;
 
   // Call once per rising edge with the outputs sampled before it
   void step(const ManagerOut& out, ResetPhase phase, uint64_t cycles_running);
@@ -146,6 +162,7 @@ class AxiMemory {
     std::vector<Beat> data;
     int error_beat = kEveryBeat;
     AccessAttributes attributes;
+    bool held = false;
   };
   struct WriteBurst {
     uint8_t id;
@@ -157,6 +174,7 @@ class AxiMemory {
     uint64_t ready_cycle = 0;
     bool data_done = false;
     AccessAttributes attributes;
+    bool held = false;
   };
   struct WriteBeat {
     Beat data;
@@ -171,6 +189,7 @@ class AxiMemory {
                    uint8_t size, uint8_t burst);
   uint8_t error_response(bool read, uint64_t address, unsigned beats, int* beat = nullptr);
   unsigned latency(unsigned low, unsigned high);
+  bool hold_match(bool read, uint64_t address, unsigned beats);
   bool chance(unsigned percent);
   void accept_read(const ManagerOut& out);
   void accept_write_address(const ManagerOut& out);
@@ -184,6 +203,7 @@ class AxiMemory {
   SparseMemory& memory_;
   MemorySettings settings_;
   std::vector<ErrorRule> errors_;
+  std::vector<HoldRule> holds_;
   std::mt19937_64 random_;
   ManagerIn in_;
   ManagerOut last_out_;

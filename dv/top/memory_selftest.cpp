@@ -350,6 +350,65 @@ void beat_errors() {
   expect(beat_responses(kMiddleBeat) == middle, "beat errors: middle beat only");
 }
 
+// One read burst and one write burst under hold rules: no R beat and no B response until the release
+void holds() {
+  SparseMemory storage;
+  AxiMemory memory(storage, 9);
+  HoldRule read_hold;
+  read_hold.on_read = true;
+  read_hold.low = 0x40'0000'1000ull;
+  read_hold.high = 0x40'0000'2000ull;
+  memory.add_hold(read_hold);
+  HoldRule write_hold;
+  write_hold.low = 0x40'0000'3000ull;
+  write_hold.high = 0x40'0000'4000ull;
+  memory.add_hold(write_hold);
+
+  ManagerOut out;
+  out.arvalid = true;
+  out.araddr = 0x40'0000'1000ull;
+  out.arlen = 3;
+  out.arsize = 5;
+  out.arburst = 1;
+  out.awvalid = true;
+  out.awaddr = 0x40'0000'3000ull;
+  out.awlen = 0;
+  out.awsize = 5;
+  out.awburst = 1;
+  out.wvalid = true;
+  out.wlast = true;
+  out.wstrb = ~0u;
+  out.rready = true;
+  out.bready = true;
+  memory.step(ManagerOut{}, ResetPhase::kRunning, 0);
+  unsigned beats_held = 0;
+  unsigned responses_held = 0;
+  for (unsigned cycle = 0; cycle < 300; ++cycle) {
+    const ManagerIn& in = memory.in();
+    beats_held += in.rvalid;
+    responses_held += in.bvalid;
+    ManagerOut now = out;
+    memory.step(now, ResetPhase::kRunning, cycle + 2);
+    if (now.arvalid && in.arready) out.arvalid = false;
+    if (now.awvalid && in.awready) out.awvalid = false;
+    if (now.wvalid && in.wready) out.wvalid = false;
+  }
+  expect(beats_held == 0 && responses_held == 0 && memory.held_bursts() == 2,
+         "holds: no R beat and no B response while both bursts are held");
+
+  unsigned released = memory.release_holds(0, kAddressMask + 1);
+  unsigned beats = 0;
+  unsigned responses = 0;
+  for (unsigned cycle = 300; cycle < 600; ++cycle) {
+    const ManagerIn& in = memory.in();
+    beats += in.rvalid;
+    responses += in.bvalid;
+    memory.step(out, ResetPhase::kRunning, cycle + 2);
+  }
+  expect(released == 2 && beats == 4 && responses == 1 && memory.violations().empty(),
+         "holds: the release lets both bursts complete");
+}
+
 // Drive one hand-made cycle sequence and look for the named violation
 void breach(const std::string& name, const std::vector<ManagerOut>& cycles, const char* fragment,
             unsigned stall = 0) {
@@ -523,6 +582,7 @@ int main() {
 
   error_injection();
   beat_errors();
+  holds();
   breaches();
   attributes();
 

@@ -7,6 +7,7 @@
 #include <map>
 #include <set>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "command_file.h"
@@ -91,8 +92,8 @@ struct SchedState {
   bool trigger_armed = false;
   bool trigger_hit = false;
   bool trigger_read = true;
-  uint64_t trigger_low = 0;
-  uint64_t trigger_high = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> trigger_ranges;
+  std::vector<bool> trigger_seen;
   uint64_t trigger_cycle = 0;
 
   // Repeated TREE and ACCEPT pairs

@@ -334,6 +334,10 @@ bool Testbench::execute(const Line& line) {
     error_directive(line);
     return true;
   }
+  if (keyword == "hold") {
+    hold_directive(line);
+    return true;
+  }
   if (keyword == "lite") {
     bool delays = line.has("awdelay") || line.has("wdelay");
     if (line.has("stall") || (!line.has("doorbell_prot") && !delays)) {
@@ -523,6 +527,38 @@ void Testbench::error_directive(const Line& line) {
     throw ParseError(line.where() + ": resp must be slverr or decerr");
   }
   axi_->add_error(rule);
+}
+
+void Testbench::hold_directive(const Line& line) {
+  std::string kind = line.words.empty() ? std::string() : line.words[0];
+  uint64_t low = 0;
+  uint64_t high = kAddressMask + 1;
+  if (line.has("range")) {
+    const std::string& text = line.text("range");
+    size_t dots = text.find("..");
+    if (dots == std::string::npos) throw ParseError(line.where() + ": range=LOW..HIGH");
+    low = parse_number(text.substr(0, dots));
+    high = parse_number(text.substr(dots + 2));
+  }
+
+  // A release that finds nothing held means the burst the case waited for never came
+  if (kind == "release") {
+    unsigned released = axi_->release_holds(low, high);
+    if (released == 0) {
+      fail(line.where() + ": hold release found no held burst");
+    } else {
+      note("hold: released " + std::to_string(released) + " burst" + (released > 1 ? "s" : ""));
+    }
+    return;
+  }
+  if (kind != "read" && kind != "write") throw ParseError(line.where() + ": hold read, hold write or hold release");
+  if (!line.has("range")) throw ParseError(line.where() + ": hold needs range=LOW..HIGH");
+  HoldRule rule;
+  rule.on_read = kind == "read";
+  rule.low = low;
+  rule.high = high;
+  rule.count = static_cast<unsigned>(line.get("count", 1));
+  axi_->add_hold(rule);
 }
 
 void Testbench::wait_directive(const Line& line) {

@@ -149,6 +149,7 @@ class Testbench {
   void register_directive(const Line& line);
   void memory_directive(const Line& line);
   void error_directive(const Line& line);
+  void hold_directive(const Line& line);
   void wait_directive(const Line& line);
   void reset_directive(const Line& line);
   bool quiet() const;

@@ -412,12 +412,20 @@ bool Testbench::sched_repeat_output(const Command& command) {
 
 void Testbench::trigger_wait(const Line& line, bool read) {
   std::string text;
+  sched_.trigger_ranges.clear();
   if (line.has("range")) {
+    // Several ranges wait until a burst has reached each of them, in any order
     text = line.text("range");
-    size_t dots = text.find("..");
-    if (dots == std::string::npos) throw ParseError(line.where() + ": range=LOW..HIGH");
-    sched_.trigger_low = parse_number(text.substr(0, dots));
-    sched_.trigger_high = parse_number(text.substr(dots + 2));
+    size_t start = 0;
+    while (start <= text.size()) {
+      size_t comma = text.find(',', start);
+      std::string part = text.substr(start, comma == std::string::npos ? std::string::npos : comma - start);
+      size_t dots = part.find("..");
+      if (dots == std::string::npos) throw ParseError(line.where() + ": range=LOW..HIGH[,LOW..HIGH...]");
+      sched_.trigger_ranges.emplace_back(parse_number(part.substr(0, dots)), parse_number(part.substr(dots + 2)));
+      if (comma == std::string::npos) break;
+      start = comma + 1;
+    }
   } else {
     // Find the pool page that holds a block of a sequence
     uint16_t seq = static_cast<uint16_t>(line.get("seq"));
@@ -430,10 +438,11 @@ void Testbench::trigger_wait(const Line& line, bool read) {
       fail(line.where() + ": the page of block " + std::to_string(block) + " is not known");
       return;
     }
-    sched_.trigger_low = setup_.model.pool_base + uint64_t{kPageBytes} * static_cast<uint32_t>(physical);
-    sched_.trigger_high = sched_.trigger_low + kPageBytes;
+    uint64_t low = setup_.model.pool_base + uint64_t{kPageBytes} * static_cast<uint32_t>(physical);
+    sched_.trigger_ranges.emplace_back(low, low + kPageBytes);
     text = "block " + std::to_string(block) + " of seq " + std::to_string(seq) + " (page " + std::to_string(physical) + ")";
   }
+  sched_.trigger_seen.assign(sched_.trigger_ranges.size(), false);
   sched_.trigger_armed = true;
   sched_.trigger_hit = false;
   sched_.trigger_read = read;
@@ -456,7 +465,13 @@ void Testbench::trigger_wait(const Line& line, bool read) {
 
 void Testbench::sched_traffic(bool read, uint64_t address, uint64_t bytes) {
   if (!sched_.trigger_armed || sched_.trigger_hit || read != sched_.trigger_read) return;
-  if (address < sched_.trigger_high && sched_.trigger_low < address + bytes) {
+  bool all = true;
+  for (size_t index = 0; index < sched_.trigger_ranges.size(); ++index) {
+    const auto& range = sched_.trigger_ranges[index];
+    if (address < range.second && range.first < address + bytes) sched_.trigger_seen[index] = true;
+    all = all && sched_.trigger_seen[index];
+  }
+  if (all) {
     sched_.trigger_hit = true;
     sched_.trigger_armed = false;
     sched_.trigger_cycle = cycle_;
