@@ -450,41 +450,75 @@ def two_newcomers(args):
     return lines
 
 
+def out_range(job):
+    return f"{hex40(job.out)}..{hex40(job.out + 256 * job.nodes * job.grp)}"
+
+
+def q_range(job):
+    return f"{hex40(job.q)}..{hex40(job.q + 256 * job.nodes * job.grp)}"
+
+
 def victim_ends(args):
-    jobs = [Job(tenant, 490 + tenant, 256) for tenant in range(4)]
+    longs = [Job(tenant, 490 + tenant, 256) for tenant in range(4)]
+    shorts = [Job(tenant, 495 + tenant, 64, nodes=16, grp=4, slot=1) for tenant in range(4)]
+    for job in shorts:
+        job.k = window(job.tenant) + 0x0800_0000
+        job.v = window(job.tenant) + 0x0C00_0000
     late = Job(4, 494, 64, nodes=16, grp=4)
-    lines = ["# A job that ends while it is the victim chosen for a newcomer",
+    lines = ["# A job that ends while it is the victim marked for a newcomer, each of four tenants in turn",
              "seed 98", "watchdog hang=1000000"]
-    lines += setup(jobs + [late])
-    lines += reference_runs(jobs + [late])
-    lines += ["", "counters mark", "mem read=300..500 write=300..500 rstall=10"]
-    for delay in (0, 200, 500, 900):
-        lines += ["", f"# Four short jobs near their ends, the newcomer {delay} cycles after one reads its last page"]
-        lines += [job.tree("expect=OK") for job in jobs]
-        lines.append(f"wait read seq={jobs[delay // 200 % 4].seq} block=last timeout=600000")
-        if delay:
-            lines.append(f"wait cycles={delay}")
-        lines += [late.tree("expect=OK"), "wait"]
-        lines += [job.accept("expect=OK") for job in jobs + [late]]
-        lines.append("wait")
-    # A victim may be finalized rather than spilled, so only the balance is checked
-    lines += ["counters expect unfilled=0", "check"]
+    lines += setup(longs + shorts + [late])
+    lines += reference_runs(longs + shorts + [late])
+    lines.append("mem read=300..500 write=300..500 rstall=10")
+    for victim in shorts:
+        others = [job for job in longs if job.tenant != victim.tenant]
+        lines += ["", f"# Tenant {victim.tenant}'s job of five pages starts first and the other three have 17, so at",
+                  "# one page a visit it issues its last page first. The first output write of every job is",
+                  "# held, so that no job can retire",
+                  "tally mark", "counters mark", f"hold write range={out_range(victim)}"]
+        lines += [f"hold write range={out_range(job)}" for job in others]
+        lines += [victim.tree("expect=OK"), f"wait read seq={victim.seq} block=0 timeout=200000"]
+        lines += [job.tree("expect=OK") for job in others]
+        lines += [f"wait write range={out_range(victim)} timeout=600000",
+                  f"wait write range={','.join(out_range(job) for job in others)} timeout=600000",
+                  "# Every job has issued its last page, so none may be spilled, and the victim's is oldest",
+                  late.tree("expect=OK"), "wait fetched ten=4", "wait cycles=2000", "expect pending=1 ten=4",
+                  "counters expect spills=zero fills=zero",
+                  "# The marked job retires, and the newcomer sets up in its context while the others are held",
+                  f"hold release range={out_range(victim)}", f"wait read range={q_range(late)} timeout=100000",
+                  f"wait ten={victim.tenant}", "counters expect spills=zero fills=zero", "hold release", "wait"]
+        lines += [job.accept("expect=OK") for job in [victim] + others + [late]]
+        lines += ["wait", "tally expect", "counters expect spills=zero fills=zero unfilled=0"]
+    lines.append("check")
     return lines
 
 
 def fill_abort_free(args):
-    jobs = [Job(tenant, 500 + tenant, 512) for tenant in range(6)]
-    freed, failed = jobs[1], jobs[2]
+    """Tenants 0 and 2 stream a page a visit and each is followed by a long visit, so each is spilled
+    every round and filled again."""
+    freed, failed = (Job(tenant, 500 + tenant, 112, nodes=16, grp=2) for tenant in (0, 2))
+    followers = [Job(tenant, 500 + tenant, 16 * FOLLOWER_PAGES * visits, nodes=16, grp=1)
+                 for tenant, visits in ((1, 3), (3, 4))]
+    others = [Job(tenant, 500 + tenant, 112, nodes=16, grp=2) for tenant in (4, 5)]
+    jobs = sorted([freed, failed] + followers + others, key=lambda job: job.tenant)
     lines = ["# A job FREEd and a job aborted while their contexts are being filled",
              "seed 99", "watchdog hang=1000000"]
-    lines += setup(jobs)
-    lines += ["", "counters mark", "mem read=100..200 write=100..200 rstall=10",
+    lines += long_followers(followers)
+    lines += jobs_setup(jobs)
+    lines += ["wait", "", "tally mark", "counters mark", "mem read=40..80 write=40..80 rstall=5",
               "# The second read burst of tenant 2's save area is inside its first fill",
-              f"error read range={failed.save_range()} count=2 resp=slverr beat=middle"]
+              f"error read range={failed.save_range()} count=2 resp=slverr beat=middle",
+              "# The first read of tenant 0's save area starts a fill, and its data waits for the release",
+              f"hold read range={freed.save_range()}"]
     lines += [job.tree("expect=AXI_ERROR" if job is failed else "expect=OK") for job in jobs]
-    lines += ["", "# Free tenant 1's sequence as its fill reads the save area",
-              f"wait read range={freed.save_range()} timeout=600000", f"FREE seq={freed.seq} expect=OK",
-              "wait", "expect errors=1", "counters expect spills=moved fills=moved unfilled=0", "check"]
+    lines += ["", "# Free tenant 0's sequence while its fill waits for the save area",
+              f"wait read range={freed.save_range()} timeout=400000", f"FREE seq={freed.seq} expect=OK",
+              "wait fetched ten=0", "wait cycles=2000",
+              "# The FREE waits for the job, which waits for its fill", "expect pending=2 ten=0",
+              "hold release"]
+    lines += [job.accept("expect=OK") for job in jobs if job is not freed and job is not failed]
+    lines += ["wait", "expect errors=1", f"tally expect spilled={freed.tenant},{failed.tenant}",
+              "counters expect spills=moved fills=moved unfilled=0", "check"]
     return lines
 
 

@@ -291,20 +291,30 @@ def save_moved(args):
 
 
 def draft_failure(args):
-    """A draft-row write that fails late, while its job may be spilled."""
-    jobs = [Job(t, 506 + t, 96, nodes=16, grp=2) for t in range(5)]
-    lines = ["# A failed draft-row write whose response comes 2,500 cycles late, so that the job is"
-             " spilled or being spilled when it fails", "seed 89", "watchdog hang=1000000"]
+    """A draft-row write that fails while its job is being spilled. Tenant 0 streams a page a visit
+    and tenant 1 after it eight, so tenant 0 is spilled for the fifth tenant's job or at the latest
+    during tenant 1's visit, and the write's response is held until that spill has begun. Tenant 0 streams alone until the others have set
+    up, so its job is longer than theirs."""
+    target = Job(0, 506, 160, nodes=16, grp=2)
+    follower = Job(1, 507, 16 * FOLLOWER_PAGES * 4, nodes=16, grp=1)
+    others = [Job(t, 506 + t, 96, nodes=16, grp=2) for t in (2, 3, 4)]
+    jobs = [target, follower] + others
+    pool = "0x44_0000_0000..0x44_0200_0000"
+    save = target.save_range()
+    lines = ["# A failed draft-row write whose response is held until the job's spill has begun, so that"
+             " the job fails while it is spilled and is not filled again", "seed 89", "watchdog hang=1000000"]
+    lines += long_followers([follower])
     lines += jobs_setup(jobs)
-    lines += ["wait", "", "tally mark", "counters mark", "mem read=30..60 write=30..60 rstall=5"]
-    lines += ["mem write=2500..3000",
+    lines += ["wait", "", "tally mark", "counters mark", "mem read=30..60 write=30..60 rstall=5",
               "# Tenant 0's job is alone, so the next pool write is its first draft row",
-              "error write range=0x44_0000_0000..0x44_0200_0000 count=1",
-              jobs[0].tree("expect=AXI_ERROR"), "wait write range=0x44_0000_0000..0x44_0200_0000 timeout=100000"]
+              f"error write range={pool} count=1", f"hold write range={pool}",
+              target.tree("expect=AXI_ERROR"), f"wait write range={pool} timeout=100000"]
     lines += [job.tree("expect=OK") for job in jobs[1:]]
-    lines += ["wait ten=0", "mem write=30..60"]
+    lines += ["# The statistics burst opens the spill, and the accumulator rows take at least 512 more cycles",
+              f"wait write range={save} timeout=400000", "hold release", "wait ten=0"]
     lines += [job.accept("expect=OK") for job in jobs]
-    lines += ["wait", "expect errors=1", "tally expect", "counters expect spills=moved unfilled=0..1", "check"]
+    lines += ["wait", "expect errors=1", f"tally expect spilled={target.tenant}",
+              "counters expect spills=moved unfilled=1", "check"]
     return lines
 
 

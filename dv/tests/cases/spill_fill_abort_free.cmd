@@ -2,71 +2,87 @@
 # A job FREEd and a job aborted while their contexts are being filled
 seed 99
 watchdog hang=1000000
-data addr=0x41_c000_0000 rows=512
-data addr=0x41_c400_0000 rows=512
-parents addr=0x41_d000_0000 nodes=64 shape=random
-data addr=0x41_d000_1000 rows=64
-data addr=0x41_d000_8000 rows=64
-data addr=0x41_d000_c000 rows=64
+stint value=0
+tenant 1 weight=8
+tenant 3 weight=8
+data addr=0x41_c000_0000 rows=112
+data addr=0x41_c400_0000 rows=112
+parents addr=0x41_d000_0000 nodes=16 shape=random
+data addr=0x41_d000_1000 rows=32
+data addr=0x41_d000_8000 rows=16
+data addr=0x41_d000_c000 rows=16
 SEQ_NEW ten=0 seq=500
-APPEND seq=500 tok=512 k=0x41_c000_0000 v=0x41_c400_0000
-data addr=0x41_e000_0000 rows=512
-data addr=0x41_e400_0000 rows=512
-parents addr=0x41_f000_0000 nodes=64 shape=random
-data addr=0x41_f000_1000 rows=64
-data addr=0x41_f000_8000 rows=64
-data addr=0x41_f000_c000 rows=64
+APPEND seq=500 tok=112 k=0x41_c000_0000 v=0x41_c400_0000
+data addr=0x41_e000_0000 rows=384
+data addr=0x41_e400_0000 rows=384
+parents addr=0x41_f000_0000 nodes=16 shape=random
+data addr=0x41_f000_1000 rows=16
+data addr=0x41_f000_8000 rows=16
+data addr=0x41_f000_c000 rows=16
 SEQ_NEW ten=1 seq=501
-APPEND seq=501 tok=512 k=0x41_e000_0000 v=0x41_e400_0000
-data addr=0x42_0000_0000 rows=512
-data addr=0x42_0400_0000 rows=512
-parents addr=0x42_1000_0000 nodes=64 shape=random
-data addr=0x42_1000_1000 rows=64
-data addr=0x42_1000_8000 rows=64
-data addr=0x42_1000_c000 rows=64
+APPEND seq=501 tok=384 k=0x41_e000_0000 v=0x41_e400_0000
+data addr=0x42_0000_0000 rows=112
+data addr=0x42_0400_0000 rows=112
+parents addr=0x42_1000_0000 nodes=16 shape=random
+data addr=0x42_1000_1000 rows=32
+data addr=0x42_1000_8000 rows=16
+data addr=0x42_1000_c000 rows=16
 SEQ_NEW ten=2 seq=502
-APPEND seq=502 tok=512 k=0x42_0000_0000 v=0x42_0400_0000
+APPEND seq=502 tok=112 k=0x42_0000_0000 v=0x42_0400_0000
 data addr=0x40_2000_0000 rows=512
 data addr=0x40_2400_0000 rows=512
-parents addr=0x40_3000_0000 nodes=64 shape=random
-data addr=0x40_3000_1000 rows=64
-data addr=0x40_3000_8000 rows=64
-data addr=0x40_3000_c000 rows=64
+parents addr=0x40_3000_0000 nodes=16 shape=random
+data addr=0x40_3000_1000 rows=16
+data addr=0x40_3000_8000 rows=16
+data addr=0x40_3000_c000 rows=16
 SEQ_NEW ten=3 seq=503
 APPEND seq=503 tok=512 k=0x40_2000_0000 v=0x40_2400_0000
-data addr=0x40_4000_0000 rows=512
-data addr=0x40_4400_0000 rows=512
-parents addr=0x40_5000_0000 nodes=64 shape=random
-data addr=0x40_5000_1000 rows=64
-data addr=0x40_5000_8000 rows=64
-data addr=0x40_5000_c000 rows=64
+data addr=0x40_4000_0000 rows=112
+data addr=0x40_4400_0000 rows=112
+parents addr=0x40_5000_0000 nodes=16 shape=random
+data addr=0x40_5000_1000 rows=32
+data addr=0x40_5000_8000 rows=16
+data addr=0x40_5000_c000 rows=16
 SEQ_NEW ten=4 seq=504
-APPEND seq=504 tok=512 k=0x40_4000_0000 v=0x40_4400_0000
-data addr=0x40_6000_0000 rows=512
-data addr=0x40_6400_0000 rows=512
-parents addr=0x40_7000_0000 nodes=64 shape=random
-data addr=0x40_7000_1000 rows=64
-data addr=0x40_7000_8000 rows=64
-data addr=0x40_7000_c000 rows=64
+APPEND seq=504 tok=112 k=0x40_4000_0000 v=0x40_4400_0000
+data addr=0x40_6000_0000 rows=112
+data addr=0x40_6400_0000 rows=112
+parents addr=0x40_7000_0000 nodes=16 shape=random
+data addr=0x40_7000_1000 rows=32
+data addr=0x40_7000_8000 rows=16
+data addr=0x40_7000_c000 rows=16
 SEQ_NEW ten=5 seq=505
-APPEND seq=505 tok=512 k=0x40_6000_0000 v=0x40_6400_0000
+APPEND seq=505 tok=112 k=0x40_6000_0000 v=0x40_6400_0000
 wait
 
+tally mark
 counters mark
-mem read=100..200 write=100..200 rstall=10
+mem read=40..80 write=40..80 rstall=5
 # The second read burst of tenant 2's save area is inside its first fill
 error read range=0x40_0202_0000..0x40_0202_8400 count=2 resp=slverr beat=middle
-TREE seq=500 nodes=64 grp=1 par=0x41_d000_0000 q=0x41_d000_1000 kn=0x41_d000_8000 vn=0x41_d000_c000 out=0x41_d002_0000 expect=OK
-TREE seq=501 nodes=64 grp=1 par=0x41_f000_0000 q=0x41_f000_1000 kn=0x41_f000_8000 vn=0x41_f000_c000 out=0x41_f002_0000 expect=OK
-TREE seq=502 nodes=64 grp=1 par=0x42_1000_0000 q=0x42_1000_1000 kn=0x42_1000_8000 vn=0x42_1000_c000 out=0x42_1002_0000 expect=AXI_ERROR
-TREE seq=503 nodes=64 grp=1 par=0x40_3000_0000 q=0x40_3000_1000 kn=0x40_3000_8000 vn=0x40_3000_c000 out=0x40_3002_0000 expect=OK
-TREE seq=504 nodes=64 grp=1 par=0x40_5000_0000 q=0x40_5000_1000 kn=0x40_5000_8000 vn=0x40_5000_c000 out=0x40_5002_0000 expect=OK
-TREE seq=505 nodes=64 grp=1 par=0x40_7000_0000 q=0x40_7000_1000 kn=0x40_7000_8000 vn=0x40_7000_c000 out=0x40_7002_0000 expect=OK
+# The first read of tenant 0's save area starts a fill, and its data waits for the release
+hold read range=0x40_0200_0000..0x40_0200_8400
+TREE seq=500 nodes=16 grp=2 par=0x41_d000_0000 q=0x41_d000_1000 kn=0x41_d000_8000 vn=0x41_d000_c000 out=0x41_d002_0000 expect=OK
+TREE seq=501 nodes=16 grp=1 par=0x41_f000_0000 q=0x41_f000_1000 kn=0x41_f000_8000 vn=0x41_f000_c000 out=0x41_f002_0000 expect=OK
+TREE seq=502 nodes=16 grp=2 par=0x42_1000_0000 q=0x42_1000_1000 kn=0x42_1000_8000 vn=0x42_1000_c000 out=0x42_1002_0000 expect=AXI_ERROR
+TREE seq=503 nodes=16 grp=1 par=0x40_3000_0000 q=0x40_3000_1000 kn=0x40_3000_8000 vn=0x40_3000_c000 out=0x40_3002_0000 expect=OK
+TREE seq=504 nodes=16 grp=2 par=0x40_5000_0000 q=0x40_5000_1000 kn=0x40_5000_8000 vn=0x40_5000_c000 out=0x40_5002_0000 expect=OK
+TREE seq=505 nodes=16 grp=2 par=0x40_7000_0000 q=0x40_7000_1000 kn=0x40_7000_8000 vn=0x40_7000_c000 out=0x40_7002_0000 expect=OK
 
-# Free tenant 1's sequence as its fill reads the save area
-wait read range=0x40_0201_0000..0x40_0201_8400 timeout=600000
-FREE seq=501 expect=OK
+# Free tenant 0's sequence while its fill waits for the save area
+wait read range=0x40_0200_0000..0x40_0200_8400 timeout=400000
+FREE seq=500 expect=OK
+wait fetched ten=0
+wait cycles=2000
+# The FREE waits for the job, which waits for its fill
+expect pending=2 ten=0
+hold release
+ACCEPT seq=501 path= expect=OK
+ACCEPT seq=503 path= expect=OK
+ACCEPT seq=504 path= expect=OK
+ACCEPT seq=505 path= expect=OK
 wait
 expect errors=1
+tally expect spilled=0,2
 counters expect spills=moved fills=moved unfilled=0
 check
