@@ -450,18 +450,20 @@ Verification not done yet
 * The assertion of S-1 that no QK of a job reads a query row it has not written, and the bound of
   S-2 on the release bits after a spill's end, are not visible at the ports. The top-level cases
   see them only through scored outputs and the progress watchdog.
-* ``sched_victim_ends`` cannot choose the victim. It rings the newcomer near the ends of all four
-  jobs, so that the job it marks is likely, not certain, to end while marked.
-* ``spill_fill_abort_free`` aborts tenant 2's job only at its first fill, and fails on that job's
-  expected status if the engine never spills it.
-* ``spill_fill_errors``, ``spill_mix_ended``, ``spill_mix_save_unaligned`` and
-  ``spill_par_visits`` get the spills they need from the victim rule, with ``STINT`` 0 and a
-  visit of eight pages after that of each tenant they test. That such a visit outlasts the fill
-  and the spill in progress at its start is not a rule of the specification but holds at the
-  cases' memory latencies of 30 to 80 cycles. In runs with the cases' seeds and with seeds 11
+* ``spill_fill_errors``, ``spill_mix_ended``, ``spill_mix_save_unaligned``,
+  ``spill_par_visits``, ``spill_fill_abort_free`` and ``spill_mix_draft_failure`` get the spills
+  they need from the victim rule, with ``STINT`` 0 and a visit of eight pages after that of each
+  tenant they test. That such a visit outlasts the fill and the spill in progress at its start is
+  not a rule of the specification but holds at the cases' memory latencies of 30 to 80 cycles. In runs with the cases' seeds and with seeds 11
   and 12, the spill started at most about 1,300 cycles after the first page read of the long
   visit once every job had started (up to 2,300 cycles before that), and the long visits took
-  1,800 to 5,600 cycles from their first page read to their last.
+  1,800 to 5,600 cycles from their first page read to their last. These times were not measured
+  in ``spill_fill_abort_free`` and ``spill_mix_draft_failure``.
+* Which context a newcomer marks is not visible at the ports. ``sched_victim_ends`` shows only
+  that no spill or fill was counted while the newcomer waited and that the newcomer read its
+  query rows after the short job's output write was released, while the other three jobs were
+  still held. That the short job's last page was the oldest follows from the round at one page a
+  visit, with the short job started first and 12 pages shorter.
 * The read-beat share of ``review_blocked_newcomers`` counts the APPEND's reads as well as the
   stream's, so it is a weak check of the hold.
 * ``dv/scripts/sched_model.py`` follows the round at page granularity with one time per page and
@@ -517,12 +519,13 @@ Verification not done yet
 * Line and branch coverage, formal proofs and layout have not been run on the whole design. The
   synthesized netlist has not been proved equal to the RTL, has not been simulated, and its hold
   times have not been checked, because synthesis does not time hold.
-* A job that fails while it is spilled (a draft-row write that fails before its fill) is not
-  arranged for certain by any top-level case, because the engine chooses the scratch pages and
-  the moment of the spill. ``spill_mix_draft_failure`` fails a lone job's first draft-row write
-  with a late response while four more jobs arrive, but with seed 89 that job was not left
-  unfilled (two spills and two fills were counted), so the rule that such a job is not filled
-  again was not exercised.
+* ``spill_mix_draft_failure`` makes the draft-row write fail while the job's spill runs, after
+  its statistics burst. A draft-row failure that arrives after the spill has ended and before the
+  next fill is not arranged for certain, because no rule bounds how soon that fill starts.
+* In ``spill_fill_abort_free`` the FREE is fetched while tenant 0's fill waits for its first
+  save-area read, and the data is released 2,000 cycles later. That the FREE's table walk has
+  made the sequence DRAINING by then rests on the walk's one table read at 40 to 80 cycles, not
+  on a rule.
 * The Murphi models were cut to 3 pages and a count limit of 2 to stay within five minutes, as
   the Protocol models document describes.
 * Several faults in one cycle are checked in the register testbench with driven event counts.

@@ -291,10 +291,16 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
      - Start latency of the next TREE (see below). A start above N cycles fails the case at its
        end, so that every start reports. Several measurements can run at once, each polled on its
        own
-   * - ``wait read|write range=LOW..HIGH [timeout=N]``, ``wait read seq=S block=B|last``
+   * - ``wait read|write range=LOW..HIGH[,LOW..HIGH...] [timeout=N]``, ``wait read seq=S block=B|last``
      - Waits for the next read burst (AR handshake) or write burst (last W beat) that overlaps
        the range or the pool page of block B of sequence S, and fails after N cycles (2,000,000
-       by default)
+       by default). With several ranges it waits until a burst has overlapped each of them, in
+       any order
+   * - ``hold read|write range=LOW..HIGH [count=N]``, ``hold release [range=LOW..HIGH]``
+     - The memory keeps back the R beats of the Nth read burst, or the B response of the Nth
+       write burst, that overlaps the range (the first by default) until a release. A released
+       burst is then answered after a fresh latency. A release also drops the rules of its range
+       that have not fired, and it fails the case when it finds no burst held
    * - ``counters mark``, ``counters expect spills=moved|zero|N|LOW..HIGH
        fills=moved|zero|N|LOW..HIGH [unfilled=N|LOW..HIGH]``
      - Reads ``SPILL_COUNT`` and ``FILL_COUNT`` and checks their change since the mark, against
@@ -893,14 +899,24 @@ Test plan
      - S-4: the resident jobs of ``sched_start_latency``, then two newcomers 100 cycles apart,
        each start measured from its own doorbell against 2,500 cycles, every output scored
    * - ``sched_victim_ends``
-     - Four 256-token jobs near their ends when a newcomer rings 0, 200, 500 and 900 cycles
-       after one of them reads its last prefix page, so that the victim it marks may end first.
-       Every repeat is compared bit for bit with its first run
+     - Four rounds, one for each of tenants 0 to 3 as the victim. That tenant's job of five pages
+       starts first and three 17-page jobs of the other tenants follow, all at one page a visit,
+       so the short job issues its last page before the others. The first output write of every
+       job is held. Once all four have written outputs, none may be spilled and the short job's
+       last page is the oldest, so a newcomer marks it. No spill or fill may be counted while the
+       newcomer waits. The short job's write is then released, and the newcomer must read its
+       query rows while the other three are still held, so it has taken the context of the job
+       that ended while marked. Every repeat is compared bit for bit with its first run and
+       ``ARRAY_CYCLES`` must match each round's TREEs
    * - ``spill_fill_abort_free``
-     - Six jobs on four contexts. SLVERR on a middle beat of the second read of tenant 2's save
-       area aborts that job while it is being filled, and FREE of tenant 1's sequence is rung as
-       its fill starts reading. The aborted job ends with AXI_ERROR and the others, and the FREE,
-       with OK
+     - Six tenants on four contexts with ``STINT`` 0. Tenants 0 and 2 stream one page a visit and
+       tenants 1 and 3 eight, so tenants 0 and 2 are spilled in every round as in
+       ``spill_fill_errors``. SLVERR on a middle beat of the second read of tenant 2's save area
+       aborts that job in its first fill. The first read of tenant 0's save area is held, and FREE
+       of its sequence is rung and fetched while the fill waits for it. Both the TREE and the FREE
+       must still be pending 2,000 cycles later. The aborted job ends with AXI_ERROR, the others
+       and the FREE with OK, both tenants must have written spill statistics, and ``FILL_COUNT``
+       must have moved as much as ``SPILL_COUNT``
    * - ``spill_errors_stint``
      - Six jobs on four contexts at the default ``STINT``: SLVERR on the first spill write and
        DECERR on the first fill read, then DECERR on a middle beat of the third save-area read
@@ -1021,14 +1037,19 @@ Test plan
        both FREEs with OK, both tenants are left with no page charged, and ``FILL_COUNT`` must
        have moved by one less than ``SPILL_COUNT``
    * - ``spill_mix_draft_failure``
-     - A lone job's first draft-row write fails with its response 2,500 cycles late, and four
-       more jobs arrive meanwhile, so that the failing job can be spilled when it fails. The
-       others must complete
+     - Five tenants on four contexts with ``STINT`` 0. Tenant 0 streams one page a visit and
+       tenant 1 after it eight, so tenant 0 is spilled for the fifth tenant's new job or at the
+       latest during tenant 1's visit. Tenant 0's first
+       draft-row write gets SLVERR, and its response is held until the statistics burst of that
+       job's spill has been written, while the spill still has at least 512 accumulator beats to
+       write. The job ends with AXI_ERROR and is not filled again, so ``FILL_COUNT`` must have
+       moved by exactly one less than ``SPILL_COUNT``. Tenant 0 must have written spill
+       statistics, and the other four jobs end with OK
 
 The runner also runs the memory model's self-test (legal random traffic with latency, stalls,
-interleaving and reordering, error injection, and one hand-made breach of each rule), the
-reference model alone over every case (its statuses against each ``expect``), and the golden
-script's self-test.
+interleaving and reordering, error injection, a held read and a held write response, and one
+hand-made breach of each rule), the reference model alone over every case (its statuses against
+each ``expect``), and the golden script's self-test.
 
 Results
 ~~~~~~~
@@ -1161,7 +1182,8 @@ due, and the same step with 90% stalls on R, AR, AW and W and on the register re
 
 The ``spill_mix_*`` cases were added later and run on the design as it stands, one or two at a
 time from one build, and all ten pass with every output within 2 BF16 ulps. The table gives their
-lengths and the spills and fills counted. On the shared machine each took 70 to 280 seconds,
+lengths and the spills and fills counted. ``spill_mix_draft_failure`` has been rewritten since, and
+its results are given below with those of the other rewritten cases. On the shared machine each took 70 to 280 seconds,
 more than the minute they were written for.
 
 .. list-table::
@@ -1194,9 +1216,6 @@ more than the minute they were written for.
    * - ``spill_mix_save_moved``
      - 151,776
      - 28 and 28, then 25 and 25 into the moved areas
-   * - ``spill_mix_draft_failure``
-     - 75,704
-     - 2 and 2
    * - ``spill_mix_shapes``
      - 113,230
      - 17 and 17
@@ -1271,7 +1290,8 @@ Each passing case was also run once from a copy with one expectation made wrong 
 
 The cases of the scheduler change were run on 2 jobs from one build of the design with spills
 ahead, stints, the first-ticket hold and the release bitmap (``STINT`` fixed at 1,536, with no
-register yet), each with the seed in its file. The table gives the cases that pass. The failures
+register yet), each with the seed in its file. The table gives the cases that pass, without
+``sched_victim_ends`` and ``spill_fill_abort_free``, which have been rewritten since. The failures
 of ``sched_two_newcomers``, ``review_blocked_newcomers`` and ``sched_start_latency`` are in the
 known issues. ``sched_settings_backlogged`` and the fairness companions at ``STINT`` 0 were not
 run, because that design has no ``STINT`` register.
@@ -1319,14 +1339,6 @@ run, because that design has no ``STINT`` register.
      - 323,065
      - 8 and 8
      - 99.997%
-   * - ``sched_victim_ends``
-     - 302,117
-     - 11 and 11
-     - 99.998%
-   * - ``spill_fill_abort_free``
-     - 224,535
-     - 22 and 22
-     - 100%
    * - ``spill_errors_stint``
      - 291,221
      - 18 and 18 in the second round
@@ -1335,6 +1347,89 @@ run, because that design has no ``STINT`` register.
      - 330,539
      - read as 0 after each reset
      - 100%
+
+``sched_victim_ends``, ``spill_fill_abort_free`` and ``spill_mix_draft_failure`` were later
+rewritten so that each forces what it tests, with held memory responses and the long visits of
+``spill_fill_errors``. Each was run on the design as it stands with ``JOBS=2 bash
+dv/scripts/run_top.sh``, with the seed in its file and again with seeds 11, 12 and 13 from copies
+that differ only in the seed. The copies were not kept. Every run passes, and the table gives the
+figures of each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Seed
+     - Cycles
+     - Spills and fills since the last mark
+     - TREE outputs within 2 ulps
+   * - ``sched_victim_ends``
+     - 98
+     - 276,945
+     - 0 and 0 in each of the four rounds
+     - 99.9986%
+   * - ``sched_victim_ends``
+     - 11
+     - 276,485
+     - 0 and 0 in each of the four rounds
+     - 99.9986%
+   * - ``sched_victim_ends``
+     - 12
+     - 276,903
+     - 0 and 0 in each of the four rounds
+     - 99.9986%
+   * - ``sched_victim_ends``
+     - 13
+     - 277,176
+     - 0 and 0 in each of the four rounds
+     - 100%
+   * - ``spill_fill_abort_free``
+     - 99
+     - 122,167
+     - 11 and 11
+     - 99.994%
+   * - ``spill_fill_abort_free``
+     - 11
+     - 122,125
+     - 11 and 11
+     - 100%
+   * - ``spill_fill_abort_free``
+     - 12
+     - 122,120
+     - 11 and 11
+     - 100%
+   * - ``spill_fill_abort_free``
+     - 13
+     - 123,815
+     - 12 and 12
+     - 100%
+   * - ``spill_mix_draft_failure``
+     - 89
+     - 97,745
+     - 1 and 0
+     - 100%
+   * - ``spill_mix_draft_failure``
+     - 11
+     - 98,121
+     - 2 and 1
+     - 100%
+   * - ``spill_mix_draft_failure``
+     - 12
+     - 98,233
+     - 2 and 1
+     - 100%
+   * - ``spill_mix_draft_failure``
+     - 13
+     - 98,087
+     - 2 and 1
+     - 100%
+
+The earlier versions took 302,117, 224,535 and 75,704 cycles. The final read of all 4,096 pages
+takes about 57,000 of the cycles of ``spill_mix_draft_failure``. With two cases running at a time,
+``sched_victim_ends`` took 207 to 338 seconds, ``spill_fill_abort_free`` 87 to 143 and
+``spill_mix_draft_failure`` 80 to 129. Four runs have one output element beyond 2 ulps, at 10.6,
+4.9 and 226.9 ulps in ``sched_victim_ends`` with seeds 98, 11 and 12 and at 27.1 ulps in
+``spill_fill_abort_free`` with seed 99. These elements were not traced.
 
 The fairness cases of ``make perf`` at the default ``STINT`` were run the same way, with
 ``JOBS=2 HARNESS=build/dv/top/obj/Vharness bash dv/scripts/run_top.sh``. Each measures 400,000
