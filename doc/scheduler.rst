@@ -435,9 +435,9 @@ which can happen when a tenant in debt becomes due again after later tenants wer
 
 The spill starts once that context has no ticket in flight. Its tenant is neither the current
 visit's nor the next one's, so it loads no page meanwhile and its tickets come back within one
-page latency. The victim of either kind is chosen one cycle ahead into a register, and the spill
-start checks that the chosen context still meets the rules of its kind, so that the choice
-reaches the spill's addresses and the saved cursor from a register. With four contexts and tenants served
+page latency. The victim of either kind and its owner are chosen one cycle ahead into registers,
+and the spill start checks that the chosen context still meets the rules of its kind, so that the
+choice reaches the spill's addresses and the saved cursor from a register. With four contexts and tenants served
 in turn, the tenant whose visit has just ended is normally the victim, since its next visit is a
 whole round away.
 
@@ -535,9 +535,12 @@ the only fill claimed is that of the spilled tenant the visit logic waits for, b
 streams while the round waits.
 
 The tenant of the next claim, a new job or a fill, is chosen one cycle ahead into a register, and
-the claim checks only that the chosen job is still in ``J_CTX`` or ``J_SPILLED``. The job states
-thus reach the claim enable but not the addresses of the setup and the fill, which the chosen
-tenant's register selects. A new job still goes before any fill, because the choice prefers it.
+the claim checks only that the chosen job is still in ``J_CTX`` or ``J_SPILLED``. The chosen job's
+rows, ``par``, ``q`` and ``SAVE_BASE`` are taken into registers with the choice, so the job states
+reach the claim enable but not the addresses of the setup and the fill. A job's fields cannot
+change while it waits for its claim. A claim uses ``SAVE_BASE`` as it was one cycle before, which
+differs only where software changes it while a TREE runs, as the interface forbids. A new job
+still goes before any fill, because the choice prefers it.
 
 ``yr_sched_load`` then runs the setup and ``yr_sched_fill`` on the one read client. For a fill the
 setup issues no read of ``par``. It reads the job's word from the parent store in the cycle of

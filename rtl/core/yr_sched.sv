@@ -259,12 +259,11 @@ module yr_sched
 
   // Context claims, fills and spills
   logic [NUM_TENANTS-1:0] claim_req;
-  logic [NUM_TENANTS-1:0] claim_grant;
+  logic [NUM_TENANTS-1:0] claim_sel;
   tenant_t claim_tenant;
   ctx_t claim_ctx;
   logic claim;
   logic claim_fill;
-  tenant_t fill_tenant;
   logic load_done;
   status_e load_status;
   tenant_t load_owner_q;
@@ -340,10 +339,9 @@ module yr_sched
       .paged_i           (paged),
       .claim_o           (claim),
       .claim_fill_o      (claim_fill),
-      .claim_grant_o     (claim_grant),
+      .claim_sel_o       (claim_sel),
       .claim_tenant_o    (claim_tenant),
       .claim_ctx_o       (claim_ctx),
-      .fill_tenant_o     (fill_tenant),
       .load_done_o       (load_done),
       .load_status_o     (load_status),
       .load_owner_o      (load_owner_q),
@@ -509,13 +507,12 @@ module yr_sched
           cur_tree_page_q[t] <= '0;
           cur_tree_left_q[t] <= new_job.tree_pages;
           cur_first_q[t] <= 1'b1;
-        end else if (retire_accept[t]) begin
-          if (has_ctx_q[t]) ctx_busy_q[ctx_q[t]] <= 1'b0;
-          has_ctx_q[t] <= 1'b0;
         end
 
-        // Free the context at the end of a spill, unless a new job has taken it over
-        if (spill_end[t]) begin
+        // Free the context at the retire, or at the end of a spill unless a new job has taken it
+        // over. A tenant in its retire takes no dispatch, so the dispatch does not gate this and
+        // stays off the path into the busy flags.
+        if (retire_accept[t] || spill_end[t]) begin
           if (has_ctx_q[t]) ctx_busy_q[ctx_q[t]] <= 1'b0;
           has_ctx_q[t] <= 1'b0;
         end
@@ -529,13 +526,19 @@ module yr_sched
       end
       if (claim) begin
         if (ctx_busy_q[claim_ctx]) has_ctx_q[ctx_owner_q[claim_ctx]] <= 1'b0;
-        ctx_q[claim_tenant] <= claim_ctx;
+        for (int t = 0; t < NUM_TENANTS; t++) begin
+          if (claim_sel[t]) begin
+            ctx_q[t] <= claim_ctx;
+            has_ctx_q[t] <= 1'b1;
+          end
+        end
         ctx_busy_q[claim_ctx] <= 1'b1;
         ctx_owner_q[claim_ctx] <= claim_tenant;
-        has_ctx_q[claim_tenant] <= 1'b1;
       end
     end
   end
+
+  `YR_ASSERT_NEVER(a_take_retire, take && retire_accept[cmd_i.cmd.tenant])
 
   always_ff @(posedge clk_i) begin
     if (take) begin
@@ -564,8 +567,7 @@ module yr_sched
       .issued_all_i           (issued_all),
       .claim_i                (claim),
       .claim_fill_i           (claim_fill),
-      .claim_grant_i          (claim_grant),
-      .fill_tenant_i          (fill_tenant),
+      .claim_sel_i            (claim_sel),
       .load_done_i            (load_done),
       .load_status_i          (load_status),
       .load_owner_i           (load_owner_q),

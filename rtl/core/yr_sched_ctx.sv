@@ -44,10 +44,9 @@ module yr_sched_ctx
     // Claims and loads
     output logic                      claim_o,
     output logic                      claim_fill_o,
-    output logic    [NUM_TENANTS-1:0] claim_grant_o,
+    output logic    [NUM_TENANTS-1:0] claim_sel_o,
     output tenant_t                   claim_tenant_o,
     output ctx_t                      claim_ctx_o,
-    output tenant_t                   fill_tenant_o,
     output logic                      load_done_o,
     output status_e                   load_status_o,
     output tenant_t                   load_owner_o,
@@ -180,37 +179,82 @@ module yr_sched_ctx
   // Choose the tenant of the next claim a cycle ahead. The choice is checked against the job
   // states when it is used, so that a job state reaches only the claim enable and never the
   // addresses of the load.
+  logic new_waiting;
+  tenant_t choice_tenant_d;
   logic choice_new_q;
   tenant_t choice_tenant_q;
+
+  // Keep the choice one-hot for the claim enable and in a binary copy for the compares with the
+  // visit, so that neither waits on the fan-out of the register that feeds the load. The copy is
+  // kept, or synthesis would join it with choice_tenant_q.
+  logic [NUM_TENANTS-1:0] choice_sel_q;
+  (* keep *) tenant_t choice_copy_q;
+  logic choice_spilled;
+
+  assign new_waiting = (new_job_i != '0);
+  assign choice_tenant_d = new_waiting ? new_tenant : fill_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       choice_new_q <= 1'b0;
       choice_tenant_q <= '0;
+      choice_sel_q <= NUM_TENANTS'(1);
+      choice_copy_q <= '0;
       fill_found_q <= 1'b0;
     end else begin
-      choice_new_q <= (new_job_i != '0);
-      choice_tenant_q <= (new_job_i != '0) ? new_tenant : fill_next;
+      choice_new_q <= new_waiting;
+      choice_tenant_q <= choice_tenant_d;
+      choice_copy_q <= choice_tenant_d;
       fill_found_q <= fill_next_found;
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        choice_sel_q[t] <= (choice_tenant_d == tenant_t'(t));
+      end
     end
   end
 
+  `YR_ASSERT(a_choice_copies,
+             choice_sel_q == (NUM_TENANTS'(1) << choice_tenant_q) && choice_copy_q == choice_tenant_q)
+
+  // Take the chosen job's fields with the choice. A claimed job waits for its claim or its fill in
+  // both cycles, so its fields cannot change in between, and software must leave SAVE_BASE alone
+  // while the job runs.
+  logic [NODE_CNT_W-1:0] choice_nodes_q;
+  logic [NODE_CNT_W-1:0] choice_grp_q;
+  row_idx_t choice_rows_m1_q;
+  addr_t choice_par_q;
+  addr_t choice_query_q;
+  addr_t choice_base_q;
+  logic choice_first_q;
+
+  always_ff @(posedge clk_i) begin
+    choice_nodes_q <= job_nodes_i[choice_tenant_d];
+    choice_grp_q <= job_grp_i[choice_tenant_d];
+    choice_rows_m1_q <= job_rows_m1_i[choice_tenant_d];
+    choice_par_q <= job_par_i[choice_tenant_d];
+    choice_query_q <= job_q_i[choice_tenant_d];
+    choice_base_q <= save_base_i[choice_tenant_d];
+    choice_first_q <= job_first_i[choice_tenant_d];
+  end
+
+  `YR_ASSERT(a_choice_fields,
+             claim_o |-> ({choice_nodes_q, choice_grp_q, choice_rows_m1_q, choice_par_q,
+                           choice_query_q, choice_base_q, choice_first_q} ==
+                          {job_nodes_i[choice_tenant_q], job_grp_i[choice_tenant_q],
+                           job_rows_m1_i[choice_tenant_q], job_par_i[choice_tenant_q],
+                           job_q_i[choice_tenant_q], save_base_i[choice_tenant_q],
+                           job_first_i[choice_tenant_q]}))
+
   // Look-ahead fills stop while a new job is on its way
-  assign claim_new = choice_new_q && new_job_i[choice_tenant_q];
-  assign fill_allowed = !choice_new_q && fill_found_q && spilled_i[choice_tenant_q] &&
-                        (new_job_i == '0) &&
-                        (!new_pending_i || (visit_waiting_i && choice_tenant_q == visit_tenant_i));
+  assign claim_new = choice_new_q && ((new_job_i & choice_sel_q) != '0);
+  assign choice_spilled = (spilled_i & choice_sel_q) != '0;
+  assign fill_allowed = !choice_new_q && fill_found_q && choice_spilled && !new_waiting &&
+                        (!new_pending_i || (visit_waiting_i && choice_copy_q == visit_tenant_i));
   assign claim_ctx_found = free_found || handover;
   assign claim_o = !load_busy && claim_ctx_found && (claim_new || fill_allowed);
   assign claim_ctx_o = free_found ? free_ctx : handover_ctx;
   assign claim_fill_o = !choice_new_q;
   assign claim_tenant_o = choice_tenant_q;
-  assign fill_tenant_o = choice_tenant_q;
-
-  always_comb begin
-    claim_grant_o = '0;
-    claim_grant_o[choice_tenant_q] = claim_new;
-  end
+  assign claim_sel_o = choice_sel_q;
 
   yr_arb_rr #(
       .N(NUM_TENANTS)
@@ -243,15 +287,15 @@ module yr_sched_ctx
       .rst_ni          (rst_ni),
       .start_i         (claim_o),
       .resume_i        (claim_fill_o),
-      .fill_i          (claim_fill_o && !job_first_i[claim_tenant_o]),
+      .fill_i          (claim_fill_o && !choice_first_q),
       .job_i           (claim_tenant_o),
       .ctx_i           (claim_ctx_o),
-      .nodes_i         (job_nodes_i[claim_tenant_o]),
-      .grp_i           (job_grp_i[claim_tenant_o]),
-      .rows_m1_i       (job_rows_m1_i[claim_tenant_o]),
-      .par_i           (job_par_i[claim_tenant_o]),
-      .q_i             (job_q_i[claim_tenant_o]),
-      .save_base_i     (save_base_i[claim_tenant_o]),
+      .nodes_i         (choice_nodes_q),
+      .grp_i           (choice_grp_q),
+      .rows_m1_i       (choice_rows_m1_q),
+      .par_i           (choice_par_q),
+      .q_i             (choice_query_q),
+      .save_base_i     (choice_base_q),
       .busy_o          (load_busy),
       .status_o        (load_status_o),
       .loading_o       (loading_o),
@@ -297,22 +341,27 @@ module yr_sched_ctx
   // Spill a drained context when a job waits or a fill is due and no context is free. For a new
   // tenant any drained context qualifies.
   logic spill_need;
-  logic spill_want;
+  logic spill_ready;
   logic spill_busy;
   logic newcomer;
   logic [NUM_CONTEXTS-1:0] victim_ok;
   ctx_t newcomer_ctx;
+  tenant_t newcomer_owner;
   tenant_t spill_owner_q;
 
-  assign newcomer = (new_job_i != '0) || new_pending_i;
+  assign newcomer = new_waiting || new_pending_i;
 
   always_comb begin
     victim_ok = '0;
     newcomer_ctx = '0;
+    newcomer_owner = ctx_owner_i[0];
     for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
       victim_ok[c] = ctx_busy_i[c] && streaming_i[ctx_owner_i[c]] && tickets_i[c] == '0 &&
                      !issued_all_i[c] && !(visit_ctx_valid_i && visit_ctx_i == ctx_t'(c));
-      if (victim_ok[c]) newcomer_ctx = ctx_t'(c);
+      if (victim_ok[c]) begin
+        newcomer_ctx = ctx_t'(c);
+        newcomer_owner = ctx_owner_i[c];
+      end
     end
   end
 
@@ -323,16 +372,18 @@ module yr_sched_ctx
   // and so is a newly backlogged tenant that is about to jump.
   logic ahead_found;
   ctx_t ahead_ctx;
+  tenant_t ahead_owner;
   tenant_t target_distance;
   logic fill_target;
 
-  assign target_distance = choice_tenant_q - visit_tenant_i;
-  assign fill_target = !choice_new_q && spilled_i[choice_tenant_q];
+  assign target_distance = choice_copy_q - visit_tenant_i;
+  assign fill_target = !choice_new_q && choice_spilled;
 
   always_comb begin
     tenant_t furthest;
     ahead_found = 1'b0;
     ahead_ctx = '0;
+    ahead_owner = ctx_owner_i[0];
     furthest = '0;
     for (int c = 0; c < NUM_CONTEXTS; c++) begin
       tenant_t owner;
@@ -347,75 +398,91 @@ module yr_sched_ctx
       if (candidate && (!ahead_found || distance > furthest)) begin
         ahead_found = 1'b1;
         ahead_ctx = ctx_t'(c);
+        ahead_owner = owner;
         furthest = distance;
       end
     end
   end
 
-  // Choose the victim a cycle ahead, so that the choice reaches the spill's addresses and the
-  // saved cursor from a register. The spill start checks again that the chosen context may go.
+  // Choose the victim and its owner a cycle ahead, so that the choice reaches the spill's
+  // addresses and the saved cursor from a register. The spill start checks again that the chosen
+  // context may go. The owner cannot change in between, because only a handover claims a busy
+  // context and a context being handed over is in its spill, never streaming.
   logic victim_valid_q;
   logic victim_newcomer_q;
   ctx_t victim_q;
-  tenant_t victim_owner;
-  logic victim_still;
+  tenant_t victim_owner_q;
+  logic victim_kept;
+  logic victim_for_new;
+  logic victim_for_fill;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       victim_valid_q <= 1'b0;
       victim_newcomer_q <= 1'b0;
       victim_q <= '0;
+      victim_owner_q <= '0;
     end else begin
       victim_valid_q <= newcomer ? (victim_ok != '0) : (fill_target && ahead_found);
       victim_newcomer_q <= newcomer;
       victim_q <= newcomer ? newcomer_ctx : ahead_ctx;
+      victim_owner_q <= newcomer ? newcomer_owner : ahead_owner;
     end
   end
 
-  assign victim_owner = ctx_owner_i[victim_q];
-  assign victim_still = victim_valid_q && (victim_newcomer_q == newcomer) &&
-                        ctx_busy_i[victim_q] && streaming_i[victim_owner] &&
-                        tickets_i[victim_q] == '0 && !issued_all_i[victim_q] &&
-                        !(visit_ctx_valid_i && visit_ctx_i == victim_q) &&
-                        (newcomer || (fill_target && victim_owner != visit_tenant_i &&
-                                      !(next_valid_i && victim_owner == next_tenant_i)));
+  `YR_ASSERT(a_victim_owner,
+             (victim_valid_q && ctx_busy_i[victim_q]) |-> victim_owner_q == ctx_owner_i[victim_q])
+
+  // Check the victim for both kinds of spill, so that the new-job hint only selects at the end
+  assign victim_kept = victim_valid_q && ctx_busy_i[victim_q] && streaming_i[victim_owner_q] &&
+                       tickets_i[victim_q] == '0 && !issued_all_i[victim_q] &&
+                       !(visit_ctx_valid_i && visit_ctx_i == victim_q);
+  assign victim_for_new = victim_kept && victim_newcomer_q;
+  assign victim_for_fill = victim_kept && !victim_newcomer_q && fill_target &&
+                           victim_owner_q != visit_tenant_i &&
+                           !(next_valid_i && victim_owner_q == next_tenant_i);
 
   assign victim_ctx_o = victim_q;
-  assign victim_tenant_o = victim_owner;
+  assign victim_tenant_o = victim_owner_q;
   assign victim_data_o = !ctx_first_i[victim_q];
   // Start freeing a context already at the doorbell of a new tenant, to save its dispatch time
-  assign spill_need = ((new_job_i != '0) || fill_found_q || new_pending_i) && !free_found;
-  assign spill_want = spill_need && !spill_busy && (in_spill_i == '0);
-  assign spill_start_o = spill_want && victim_still;
+  assign spill_need = (newcomer || fill_found_q) && !free_found;
+  assign spill_ready = !free_found && !spill_busy && (in_spill_i == '0);
+  assign spill_start_o = spill_ready &&
+                         (newcomer ? victim_for_new : (fill_found_q && victim_for_fill));
 
   // Hand the context being freed to a new job: at the spill start, or later while the spill runs.
   // Setup writes only query and mask rows, so it may overlap the spill's reads, but its mask
   // writes and the first page wait until the spill has read its last row (spill_hold_o).
   logic freeing_q;
   ctx_t freeing_ctx_q;
+  tenant_t freeing_owner_q;
   ctx_t spill_ctx_q;
 
   // A victim whose spill fails keeps the context to drain, so only a running spill hands over
   logic freeing_ok;
 
-  assign freeing_ok = freeing_q && ctx_busy_i[freeing_ctx_q] &&
-                      in_spill_i[ctx_owner_i[freeing_ctx_q]];
+  assign freeing_ok = freeing_q && ctx_busy_i[freeing_ctx_q] && in_spill_i[freeing_owner_q];
   // Take a context over from the cycle after its spill starts, to keep the spill start out of the
   // claim
   assign handover_ctx = freeing_ctx_q;
-  assign handover = (new_job_i != '0) && !free_found && freeing_ok;
+  assign handover = new_waiting && !free_found && freeing_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freeing_q <= 1'b0;
       freeing_ctx_q <= '0;
+      freeing_owner_q <= '0;
     end else if (spill_start_o) begin
       freeing_q <= 1'b1;
       freeing_ctx_q <= victim_ctx_o;
+      freeing_owner_q <= victim_tenant_o;
     end else if ((claim_o && handover) || !freeing_ok) begin
       freeing_q <= 1'b0;
     end
   end
+
+  `YR_ASSERT(a_freeing_owner, freeing_q |-> freeing_owner_q == ctx_owner_i[freeing_ctx_q])
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -448,7 +515,7 @@ module yr_sched_ctx
     if (!rst_ni) begin
       owner_rows_q <= '0;
     end else if (claim_o && handover) begin
-      owner_rows_q <= (ROW_W + 1)'(job_rows_m1_i[claim_tenant_o]) + (ROW_W + 1)'(1);
+      owner_rows_q <= (ROW_W + 1)'(choice_rows_m1_q) + (ROW_W + 1)'(1);
     end else if (spill_start_o) begin
       owner_rows_q <= (ROW_W + 1)'(job_rows_m1_i[victim_tenant_o]) + (ROW_W + 1)'(1);
     end

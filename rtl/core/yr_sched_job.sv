@@ -31,8 +31,7 @@ module yr_sched_job
     // Claims, loads and spills
     input logic                      claim_i,
     input logic                      claim_fill_i,
-    input logic    [NUM_TENANTS-1:0] claim_grant_i,
-    input tenant_t                   fill_tenant_i,
+    input logic    [NUM_TENANTS-1:0] claim_sel_i,
     input logic                      load_done_i,
     input status_e                   load_status_i,
     input tenant_t                   load_owner_i,
@@ -124,11 +123,13 @@ module yr_sched_job
   // Job states and flags
   job_state_e [NUM_TENANTS-1:0] state_q;
   job_state_e [NUM_TENANTS-1:0] state_d;
+  job_state_e [NUM_TENANTS-1:0] state_held;
   status_e [NUM_TENANTS-1:0] status_q;
   status_e [NUM_TENANTS-1:0] status_d;
   logic [NUM_TENANTS-1:0] live_q;
   logic [NUM_TENANTS-1:0] abort_q;
   logic [NUM_TENANTS-1:0] abort_d;
+  logic [NUM_TENANTS-1:0] abort_held;
   logic [NUM_TENANTS-1:0] written_q;
   logic [NUM_TENANTS-1:0] written_d;
   logic [NUM_TENANTS-1:0] reading_q;
@@ -281,16 +282,9 @@ module yr_sched_job
       end
 
       unique case (state_q[t])
-        J_FREE: begin
-          if (take_i && take_tenant_i == tenant_t'(t)) begin
-            state_d[t]   = J_CTX;
-            status_d[t]  = ST_OK;
-            abort_d[t]   = 1'b0;
-            written_d[t] = 1'b0;
-            reading_d[t] = 1'b0;
-          end
-        end
-        J_CTX: if (claim_i && !claim_fill_i && claim_grant_i[t]) state_d[t] = J_SETUP;
+        // Dispatches are taken below
+        J_FREE: ;
+        J_CTX: if (claim_i && !claim_fill_i && claim_sel_i[t]) state_d[t] = J_SETUP;
         J_SETUP: begin
           if (load_done_i && load_owner_i == tenant_t'(t)) begin
             if (load_status_i == ST_OK) begin
@@ -336,7 +330,7 @@ module yr_sched_job
         J_SPILLED: begin
           if (abort_q[t]) begin
             state_d[t] = J_DRAIN;
-          end else if (claim_i && claim_fill_i && fill_tenant_i == tenant_t'(t)) begin
+          end else if (claim_i && claim_fill_i && claim_sel_i[t]) begin
             state_d[t] = J_FILL;
           end
         end
@@ -368,6 +362,18 @@ module yr_sched_job
         J_DONE: if (done_accept[t]) state_d[t] = J_FREE;
         default: state_d[t] = J_FREE;
       endcase
+
+      // Take a dispatch last. The flags of the later states are loaded from the next state
+      // without it, which a dispatch cannot change, so that they do not wait for the dispatch.
+      state_held[t] = state_d[t];
+      abort_held[t] = abort_d[t];
+      if (state_q[t] == J_FREE && take_i && take_tenant_i == tenant_t'(t)) begin
+        state_d[t]   = J_CTX;
+        status_d[t]  = ST_OK;
+        abort_d[t]   = 1'b0;
+        written_d[t] = 1'b0;
+        reading_d[t] = 1'b0;
+      end
     end
   end
 
@@ -395,6 +401,41 @@ module yr_sched_job
       end
       if (spill_start_i) nodata_q[victim_tenant_i] <= !victim_data_i;
     end
+  end
+
+  // Keep the job flags that the claim and spill logic reads in flops of their own, loaded from the
+  // next state, so that their readers start at a register and not at a decode of the state.
+  logic [NUM_TENANTS-1:0] has_job_q;
+  logic [NUM_TENANTS-1:0] claim_req_q;
+  logic [NUM_TENANTS-1:0] spilled_q;
+  logic [NUM_TENANTS-1:0] streaming_q;
+  logic [NUM_TENANTS-1:0] in_spill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      has_job_q <= '0;
+      claim_req_q <= '0;
+      spilled_q <= '0;
+      streaming_q <= '0;
+      in_spill_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        has_job_q[t] <= (state_d[t] != J_FREE);
+        claim_req_q[t] <= (state_d[t] == J_CTX);
+        spilled_q[t] <= (state_held[t] == J_SPILLED) && !abort_held[t];
+        streaming_q[t] <= (state_held[t] == J_STREAM) && !abort_held[t];
+        in_spill_q[t] <= (state_held[t] == J_SPILL);
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_flag_checks
+    `YR_ASSERT(a_flags_follow_state,
+               {claim_req_q[t], spilled_q[t], streaming_q[t], in_spill_q[t]} ==
+               {state_q[t] == J_CTX, state_q[t] == J_SPILLED && !abort_q[t],
+                state_q[t] == J_STREAM && !abort_q[t], state_q[t] == J_SPILL})
+    `YR_ASSERT(a_spill_end_state,
+               spill_end_o[t] == (state_q[t] == J_SPILL && state_d[t] != J_SPILL))
   end
 
   // Requests of each job on the shared ports
@@ -531,15 +572,16 @@ module yr_sched_job
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      has_job_o[t] = (state_q[t] != J_FREE);
-      claim_req_o[t] = (state_q[t] == J_CTX);
-      spilled_o[t] = (state_q[t] == J_SPILLED) && !abort_q[t];
-      streaming_o[t] = (state_q[t] == J_STREAM) && !abort_q[t];
-      in_spill_o[t] = (state_q[t] == J_SPILL);
+      has_job_o[t] = has_job_q[t];
+      claim_req_o[t] = claim_req_q[t];
+      spilled_o[t] = spilled_q[t];
+      streaming_o[t] = streaming_q[t];
+      in_spill_o[t] = in_spill_q[t];
       in_setup_o[t] = (state_q[t] == J_SETUP) || (state_q[t] == J_RESERVE) ||
                       (state_q[t] == J_RESERVING) || (state_q[t] == J_FILL);
       in_check[t] = (state_q[t] == J_CHECK);
-      spill_end_o[t] = (state_q[t] == J_SPILL) && (state_d[t] != J_SPILL);
+      spill_end_o[t] = in_spill_q[t] &&
+                       (nodata_q[t] || (spill_done_i && spill_owner_i == tenant_t'(t)));
 
       // Flag jobs between their last page and the next job's stream
       finishing[t] = (state_q[t] == J_STREAM && has_ctx_i[t] && issued_all_i[ctx_i[t]]) ||
