@@ -255,29 +255,42 @@ Targets not fully measured
 Synthesis
 ---------
 
-``make synth`` meets 2.222 ns at the ASAP7 slow corner by the estimate of the layout. The worse
-of the last two designs had 20 ps to spare, on the page allocator's splice path, which was then
-shortened. The design as it stands has 306 ps to spare in three runs. Timed with ideal clocks,
-every instance meets the clock but ``u_sched``, which misses by 83.4 ps (234.1 ps on the earlier
-design) on paths from a job state flop of ``u_job``. Those paths were measured before the
-scheduler change below. These points remain.
+``make synth`` meets 2.222 ns at the ASAP7 slow corner by the estimate of the layout, with 84 ps to
+spare in the worse of the last two runs and 171 ps on the design as it stands. Timed with ideal
+clocks, the target that no instance misses is not met:
 
-The scheduler now chooses the tenant of its next claim one cycle ahead, so a job state reaches
-only the claim enable and not the fill's addresses. In a synthesis of ``yr_sched`` alone (``make
-synth SYNTH_TOP=yr_sched``) the worst path with ideal clocks, -307.8 ps, runs from that choice
-register through 21 cells, among them nets of high fan-out, to a context's busy flag, and the total
-negative slack is -1,696 ps. No path that misses starts at a job state flop. The spill ahead added a
-victim choice (round distances and a maximum over the contexts) that fed the spill's addresses in
-the cycle it was made. It gave -300.5 ps in a trial run with the ring front end's hint registered,
-where no port path hid it, so the victim is now chosen a cycle ahead as well. ``make synth`` of the whole engine was not
-run after the change. The ``tree_pending_i`` hint of the ring front end is combinational and
-depends on ``has_job_o``, and it still reaches the spill start, so in the engine a path runs from a
-job state flop out to the front end and back. Registering the hint inside the scheduler would cut
-it at one cycle of start latency. This was not built.
+* On the design as it stands, two bits of the PV array output writer's read address
+  (``u_pv_array.u_out.rd_addr_q``) miss by 29.9 ps and 0.9 ps, from the write port's client
+  choice (``u_axi_wr.w_client_q``). The worst path into that register had 12.5 ps to spare before
+  the scheduler's sixth timing pass (see the Results document, Synthesis), which changed neither
+  unit, so the miss comes from the rebuild of the whole design. It was not shortened.
+* In the run during that pass, 1,268 endpoints missed, by up to 83.1 ps, almost all of them on
+  paths from the front end's command register (``u_ring_fe.cmd_q``) through its dispatch
+  decision into the sequence table's entries and the scheduler's registers that a dispatch
+  writes. The front end's
+  decision is the deepest logic on these paths, and it meets by 253.4 ps into the sequence
+  table in the run as it stands. The front end was not changed.
 
-* ``make synth`` needs about 8.3 GB of memory at its peak and took 6 to 16 minutes on three
-  threads. Two earlier full-size runs were stopped for lack of memory on the shared machine, so
-  run it where 10 GB are free.
+The scheduler meets with ideal clocks in the run as it stands, by 24.5 ps, and ``yr_sched`` alone
+meets by 14.8 ps (``make synth SYNTH_TOP=yr_sched``). Before the pass the unit alone missed by
+33.6 ps, and an earlier design by 307.8 ps. The worst path of the unit alone is the choice of the
+victim ahead (the furthest tenant in round order over four contexts), which was not changed.
+
+The front end's ``tree_pending_i`` hint is still combinational. It depends on ``has_job_o``, which
+now comes from a flop of its own, and it only selects between two results at the end of the spill
+start and goes on into the choice of a context to drain. In the engine the scheduler's worst path,
+at +24.5 ps, runs from the completion unit's ring tail through the front end's room check and this
+hint into the drain choice. Registering the hint inside the scheduler would cut the path at one
+cycle of start latency, which already misses its target, so it was not built.
+
+A claim takes ``SAVE_BASE`` as it was in the cycle before the claim. Only software that changes
+``SAVE_BASE`` while a TREE of the tenant runs, which the interface forbids, can see a difference.
+
+These points remain:
+
+* ``make synth`` needed 10.6 to 11.3 GB of memory at its peak in the last three runs and took
+  13 to 28 minutes on three threads. Two earlier full-size runs were stopped for lack of memory on
+  the shared machine, so run it where 12 GB are free.
 * Synthesis aims at 92% of the period, which leaves about 178 ps of every path unused by the
   estimate. Without the aim, a build only just meets the estimate and then misses by up to 90 ps
   with ideal clocks (``yr_softmax`` alone, -90.0 ps into a maximum unit and -26.9 ps in an exp2

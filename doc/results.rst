@@ -210,48 +210,69 @@ builds on nets of high fan-out, wire loads and the clock tree, and is the figure
 synth`` passes or fails on. The timing with ideal clocks takes every net as the netlist drives it,
 before any buffering.
 
-``make synth`` was run four times after the fifth pass below. Run 1 was made before the page
-allocator took the splice list a cycle ahead, runs 2 and 3 after it, and run 4 after the last
-edits of comments and formatting. Runs 2 to 4 gave the same figures in every report, since
-synthesis writes the same netlist for the same design. A small change of the design moves the
-figures by about 100 ps, so the worse of runs 1 and 2 is the one to quote: 20 ps to spare by the
-estimate.
+``make synth`` was run three times around the sixth pass below, which changed only the
+scheduler: before the pass, during it (before a retire was freed from the dispatch and the job
+flags were loaded without it), and on the design as it stands. Synthesis writes the same netlist
+for the same design, but a small change of the design moves the figures by about 100 ps anywhere
+in the engine, so the worse of the last two runs is the one to quote: 84 ps to spare by the
+estimate and -83.1 ps with ideal clocks.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Runs 2 to 4, design as it stands
-     - Run 1
+     - Design as it stands
+     - During the sixth pass
+     - Before the sixth pass
      - Target that measured it
    * - Worst setup slack, estimate of the layout
-     - +306 ps, met (a copy of ``alpha`` in the PV array into a lane's rescale multiplier)
-     - +20 ps, met (``retire_tenant_q`` of the page allocator through a free list's splice length
-       into its ``link_addr_q``)
+     - +171 ps, met
+     - +84 ps, met
+     - +197 ps, met
      - ``make synth``
    * - Worst setup slack, ideal clocks and unbuffered nets
-     - -83.4 ps in ``u_sched`` (``u_job.state_q`` to the fill's ``addr_q``), total -478.9 ps.
-       Every other instance meets the clock
-     - -234.1 ps in ``u_sched`` (``u_job.state_q`` to ``ctx_busy_q``), total -876.3 ps. Every
+     - -29.9 ps in ``u_pv_array`` (``u_axi_wr.w_client_q`` to ``u_out.rd_addr_q``), total
+       -30.7 ps over two endpoints. Every other instance meets the clock
+     - -83.1 ps in ``u_seq_table`` (``u_ring_fe.cmd_q`` to ``tenant_q``), total -23,738 ps over
+       1,268 endpoints: 1,246 in ``u_seq_table``, 18 in ``u_sched`` and two each in
+       ``u_qk_array`` and ``u_softmax``
+     - -6.7 ps in ``u_sched`` (``u_issue.cur_q`` to ``u_issue.credit_q``), total -6.7 ps. Every
        other instance meets the clock
      - ``make synth``
    * - Cells
-     - 3,154,011, of them 538,991 flops
-     - 3,144,521, of them 538,399 flops
+     - 3,166,122, of them 543,236 flops
+     - 3,163,039, of them 543,236 flops
+     - 3,160,604, of them 542,999 flops
      - ``make synth``
    * - RAM macros
      - 302
      - 302
+     - 302
      - ``make synth``
    * - Area
-     - 931,465 um\ :sup:`2` (macros 494,814, flops 160,747, other cells 275,905)
-     - 930,107 um\ :sup:`2` (macros 494,814, flops 160,538, other cells 274,755)
+     - 933,800 um\ :sup:`2` (macros 494,814, flops 162,055, other cells 276,931)
+     - 932,978 um\ :sup:`2` (macros 494,814, flops 162,046, other cells 276,118)
+     - 933,091 um\ :sup:`2` (macros 494,814, flops 161,988, other cells 276,289)
      - ``make synth``
    * - Wall time and peak memory, three threads
-     - 6 minutes 16 seconds to 15 minutes 17 seconds on the shared machine, 7.6 GB
-     - 15 minutes 52 seconds, 8.3 GB
+     - 12 minutes 41 seconds, 10.7 GB
+     - 28 minutes 2 seconds, 11.3 GB
+     - 25 minutes 2 seconds, 10.6 GB
      - ``make synth``
 
+The latest path by the estimate runs from the ring front end's operand window (``win_low_q``) into
+``format_bad_q`` in all three runs. In the run during the pass the front end's dispatch decision
+came out slower, and the paths from its command register (``cmd_q``) through the decision missed,
+into the sequence table's entries and into the scheduler's registers that a dispatch or a lock
+update writes. In the run on the design as it
+stands those paths meet (+253.4 ps in ``u_seq_table``), and the only misses are two bits of the PV
+array output writer's read address, which the write port's client choice steers. That path had
++12.5 ps before the pass, and neither unit was changed. The scheduler's worst path, +24.5 ps, runs
+from the completion unit's ring tail (``u_cpl.pub_tail_q``) through the front end's new-job hint
+into the choice of a context to drain (``u_ctx.drain_ctx_q``), 51 cells.
+
+After the fifth pass and before the scheduler's spill-ahead changes, the design met the estimate
+with 306 ps to spare, and only ``u_sched`` missed with ideal clocks, by 83.4 ps.
 The run before the fifth pass, with 757 RAM macros, missed the clock by 56 ps by the estimate of
 the layout, on the path from the ring front end's descriptor buffer into ``format_bad_q``, and by
 474 ps with ideal clocks, in ``u_sched``. It counted 3,135,865 cells, 535,588 of them flops, in
@@ -265,85 +286,105 @@ unbuffered nets:
    :header-rows: 1
 
    * - Instance
-     - Run 1 (ps)
-     - Runs 2 to 4 (ps)
-     - Endpoint in runs 2 to 4
+     - Before the sixth pass (ps)
+     - During it (ps)
+     - Design as it stands (ps)
+     - Endpoint as it stands
    * - (top level)
-     - +678.8
-     - +660.4
-     - ``fault_seq_q[20]``
+     - +749.9
+     - +719.2
+     - +707.0
+     - ``fault_seq_q[116]``
    * - ``u_axi_wr``
-     - +895.9
-     - +1039.9
-     - ``u_axi_wr.u_aw_slice.out_q[3]``
+     - +1066.9
+     - +954.2
+     - +960.9
+     - ``u_axi_wr.u_aw_slice.skid_q[9]``
    * - ``u_count_share``
-     - +794.0
-     - +762.7
+     - +727.4
+     - +796.4
+     - +829.3
      - ``u_count_share.g_lane[1].g_shared.u_owner.count_q[3]``
    * - ``u_cpl``
-     - +302.6
-     - +301.9
-     - ``u_cpl.req_q[44]``
+     - +371.5
+     - +245.7
+     - +290.6
+     - ``u_cpl.req_q[53]``
    * - ``u_fork_cow``
-     - +320.3
-     - +452.4
-     - ``u_fork_cow.counts_out_q[6]``
+     - +464.1
+     - +408.1
+     - +398.1
+     - ``u_fork_cow.table_q[39]``
    * - ``u_fork_queue``
-     - +411.7
-     - +616.2
-     - ``u_fork_queue.count_q[2]``
+     - +607.0
+     - +346.5
+     - +633.6
+     - ``u_fork_queue.count_q[1]``
    * - ``u_kv_fetch``
-     - +110.1
-     - +209.7
+     - +317.2
+     - +175.9
+     - +213.5
      - ``u_kv_fetch.u_rd_path.u_deliver.count_q[4][4]``
    * - ``u_kv_write``
-     - +154.6
-     - +286.8
-     - ``u_kv_write.u_draft.job_q[158]``
+     - +364.5
+     - +196.5
+     - +233.7
+     - ``u_kv_write.u_cmd_ctx.value_q[38]``
    * - ``u_kvw_queue``
-     - +632.5
-     - +522.4
-     - ``u_kvw_queue.storage_q[3][44]``
+     - +669.9
+     - +295.2
+     - +557.9
+     - ``u_kvw_queue.storage_q[1][396]``
    * - ``u_page_alloc``
-     - +59.0
-     - +277.0
-     - ``u_page_alloc.g_list[9].u_list.link_addr_q[4]``
+     - +114.1
+     - +174.3
+     - +209.3
+     - ``u_page_alloc.u_quota.used_q[168]``
    * - ``u_pv_array``
-     - +39.7
-     - +86.4
-     - ``u_pv_array.g_dim[100].u_lane.u_rescale.high_high_s1_q[22]``
+     - +12.5
+     - +14.6
+     - -29.9
+     - ``u_pv_array.u_out.rd_addr_q[5]``
    * - ``u_qk_array``
-     - +72.8
-     - +45.9
-     - ``u_qk_array.g_dim[15].u_lane.g_token[0].u_mul.prod_s1_q[15]``
+     - +181.0
+     - -28.5
+     - +155.6
+     - ``u_qk_array.g_token[3].u_scale_mul.high_high_s1_q[23]``
    * - ``u_regs``
-     - +210.5
-     - +353.0
+     - +211.5
+     - +313.7
+     - +326.0
      - ``u_regs.u_write.reserve_room_q[20]``
    * - ``u_ring_fe``
-     - +131.4
-     - +90.8
-     - ``u_ring_fe.u_fetch.valid_q[58]``
+     - +152.1
+     - +52.7
+     - +86.9
+     - ``u_ring_fe.format_bad_q``
    * - ``u_rst_sync``
+     - +1793.4
      - +1793.4
      - +1793.4
      - ``u_rst_sync.stage_q[0]`` (reset pin)
    * - ``u_sched``
-     - -234.1
-     - -83.4
-     - ``u_sched.u_ctx.u_load.u_fill.addr_q[34]``
+     - -6.7
+     - -50.2
+     - +24.5
+     - ``u_sched.u_ctx.drain_ctx_q[0]``
    * - ``u_seq_table``
-     - +270.9
-     - +223.1
-     - ``u_seq_table.tenant_q[452]``
+     - +286.1
+     - -83.1
+     - +253.4
+     - ``u_seq_table.tenant_q[1556]``
    * - ``u_softmax``
-     - +71.5
-     - +153.6
-     - ``u_softmax.g_power[3].u_exp2.linear_high_s3_q[31]``
+     - +143.8
+     - -15.7
+     - +139.8
+     - ``u_softmax.g_power[2].u_exp2.high_low_s4_q[23]``
    * - ``u_tree_mask``
-     - +723.8
-     - +640.9
-     - ``u_tree_mask.ancestors_q[115]``
+     - +582.0
+     - +694.1
+     - +698.8
+     - ``u_tree_mask.ancestors_q[268]``
 
 RAM macros
 ~~~~~~~~~~
@@ -679,9 +720,79 @@ the change with ``make synth SYNTH_TOP=...`` (two threads):
      - +44.6
      - ``queue_read_q`` of a free list into its ``link_addr_q``
 
+A sixth pass shortened the scheduler's paths from its claim and victim choices into the context
+flags:
+
+* The claim choice is also kept one-hot, which selects the job flags for the claim enable by an
+  AND-OR, and in a kept binary copy for the compares with the visit. The binary register no longer
+  drives the select pins of the load's fields.
+* The chosen job's rows, ``par``, ``q`` and ``SAVE_BASE`` are taken into registers with the
+  choice. The owners of the spill victim and of the context being handed over are taken into
+  registers with those contexts.
+* ``yr_sched_job`` keeps ``has_job_o`` and the flags that the claim and spill logic read (new
+  job, spilled, streaming, in spill) in flops loaded from the next state. The last three are
+  loaded without the dispatch, which cannot change them. A spill ends by its own condition
+  instead of a compare of the next state.
+* The spill start checks the chosen victim for both kinds of spill, and the new-job hint of the
+  front end only selects between the two results.
+* A retire frees its context without waiting for the dispatch decision, since a tenant in its
+  retire takes no dispatch.
+
+No port changes its cycle behaviour, except that a claim takes ``SAVE_BASE`` as it was one cycle
+before, which the Scheduler document explains. An assertion beside each new register checks it
+against the value it replaces. ``make test-sched`` passes, the planted faults M52, M65 and M66 of
+``yr_sched_ctx`` are killed (``dv/mutants/run.sh``), and the top-level cases
+``review_spill_six``, ``spill_ten_tenants``, ``spill_errors`` and ``several_tenants`` pass
+(``JOBS=2 bash dv/scripts/run_top.sh``). ``sched_start_latency`` fails as listed in the known
+issues, with the same first start latency of 3,384 cycles. ``yr_sched`` was synthesized alone
+with ``make synth SYNTH_TOP=yr_sched`` before the pass and four times during it. The table gives
+the last two runs. Run 2 was made before the flags were loaded without the dispatch, and run 3 on
+the design as it stands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - Run 2
+     - Run 3
+   * - Slack by the estimate
+     - +219 ps
+     - +258 ps
+     - +203 ps
+   * - Worst slack, ideal clocks (ps)
+     - -33.6 (``u_issue.cur_q`` to ``u_issue.credit_q``)
+     - +138.8 (``ctx_owner_q`` to ``u_ctx.drain_ctx_q``)
+     - +14.8 (``ctx_owner_q`` to ``u_ctx.victim_owner_q``, 46 cells)
+   * - Total negative slack, ideal clocks (ps)
+     - -107.5
+     - 0
+     - 0
+   * - Claim choice to ``ctx_busy_q``, ideal clocks (ps)
+     - -28.5 (``u_ctx.choice_tenant_q``, 24 cells)
+     - above +901.1, the last of the 5,000 worst endpoints
+     - above +880.9, the last of the 5,000 worst endpoints
+   * - Cells
+     - 121,597
+     - 121,482
+     - 121,469
+   * - Flops
+     - 32,189
+     - 32,434
+     - 32,434
+   * - Area (um\ :sup:`2`)
+     - 18,860
+     - 18,914
+     - 18,901
+
+The two earlier runs gave +186 ps by the estimate and +19.4 ps with ideal clocks before the job
+fields were taken with the choice, and +223 ps and +42.6 ps after it. The worst path of run 3 is the choice of the victim ahead, the
+furthest tenant in round order over the four contexts, which was not changed. The paths of the
+whole engine after the pass are given at the top of this section.
+
 In the table below the rows of ``yr_softmax`` and ``yr_page_alloc`` come from the runs after
-this fifth pass, aimed at 92% of the period, and those of ``yr_qk_array`` and ``yr_pv_array``
-from the runs after the fourth pass. The page allocator's area now holds 64 macros of
+the fifth pass, aimed at 92% of the period, the row of ``yr_sched`` from run 3 of the sixth
+pass, and those of ``yr_qk_array`` and ``yr_pv_array`` from the runs after the fourth pass. The page allocator's area now holds 64 macros of
 ``fakeram7_2048x39``.
 
 The latest run of each unit alone:
@@ -740,10 +851,10 @@ The latest run of each unit alone:
      - 2,437
      - +16 ps
    * - ``yr_sched``
-     - 63,438
-     - 15,036
-     - 8,937
-     - +2 ps
+     - 121,469
+     - 32,434
+     - 18,901
+     - +203 ps
    * - ``yr_kv_fetch``
      - 64,652
      - 17,569

@@ -714,9 +714,8 @@ an estimate of the layout. The flops are mostly the job table (16 jobs), the set
 word, half query row, query row register) and the 4 Kbit ancestor store, which the RAM wrapper
 keeps in flops at that size. These figures were measured before the parent store was added.
 
-The design with spills ahead and stints was synthesized alone with ``make synth
-SYNTH_TOP=yr_sched``. The results are below. Paths that start at an input port carry the port's
-input delay and latency of 444 ps.
+The design as it stands was synthesized alone with ``make synth SYNTH_TOP=yr_sched``. The results
+are below. Paths that start at an input port carry the port's input delay and latency of 444 ps.
 
 .. list-table::
    :header-rows: 1
@@ -724,14 +723,19 @@ input delay and latency of 444 ps.
    * - Figure
      - Value
    * - Cells, registers, area
-     - 120,328, 32,050, 18,711 um\ :sup:`2`, and twelve ``fakeregfile_32x46`` tiles
+     - 121,469, 32,434, 18,901 um\ :sup:`2`, and twelve ``fakeregfile_32x46`` tiles
    * - Clock of 2,222 ps by the estimate of the layout
-     - met with 17 ps to spare
+     - met with 203 ps to spare
    * - Worst slack with ideal clocks, total negative slack
-     - -307.8 ps and -1,696 ps, from the registered claim choice to ``ctx_busy_q``, 21 cells on
-       a net of high fan-out
-   * - Worst slack in ``yr_sched_ctx``
-     - -90.1 ps, from the context owners through the victim choice into its register
+     - +14.8 ps and 0, from the context owners through the choice of the victim ahead into
+       ``victim_owner_q``, 46 cells
+   * - Worst slack in ``yr_sched_job``, ``yr_sched_issue`` and the top of the unit
+     - +56.2 ps, +120.9 ps and +52.8 ps
+
+An earlier run of the design with spills ahead and stints missed by 307.8 ps with ideal clocks
+(total -1,696 ps), from the claim choice to ``ctx_busy_q``. A run on the design just before the
+sixth timing pass of the Results document missed by 33.6 ps (total -107.5 ps), in
+``yr_sched_issue``, and by 28.5 ps from the claim choice to ``ctx_busy_q``.
 
 The parent store (16 x 512 bits) is a ``yr_ram_1r1w``. At 8,192 bits it is above the wrapper's
 limit of 4,096 bits for flops, so the wrapper places it as twelve ``fakeregfile_32x46`` tiles in
