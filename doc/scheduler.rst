@@ -438,9 +438,9 @@ which can happen when a tenant in debt becomes due again after later tenants wer
 
 The spill starts once that context has no ticket in flight. Its tenant is neither the current
 visit's nor the next one's, so it loads no page meanwhile and its tickets come back within one
-page latency. The victim of either kind is chosen one cycle ahead into a register, and the spill
-start checks that the chosen context still meets the rules of its kind, so that the choice
-reaches the spill's addresses and the saved cursor from a register. With four contexts and tenants served
+page latency. The victim of either kind and its owner are chosen one cycle ahead into registers,
+and the spill start checks that the chosen context still meets the rules of its kind, so that the
+choice reaches the spill's addresses and the saved cursor from a register. With four contexts and tenants served
 in turn, the tenant whose visit has just ended is normally the victim, since its next visit is a
 whole round away.
 
@@ -538,9 +538,12 @@ the only fill claimed is that of the spilled tenant the visit logic waits for, b
 streams while the round waits.
 
 The tenant of the next claim, a new job or a fill, is chosen one cycle ahead into a register, and
-the claim checks only that the chosen job is still in ``J_CTX`` or ``J_SPILLED``. The job states
-thus reach the claim enable but not the addresses of the setup and the fill, which the chosen
-tenant's register selects. A new job still goes before any fill, because the choice prefers it.
+the claim checks only that the chosen job is still in ``J_CTX`` or ``J_SPILLED``. The chosen job's
+rows, ``par``, ``q`` and ``SAVE_BASE`` are taken into registers with the choice, so the job states
+reach the claim enable but not the addresses of the setup and the fill. A job's fields cannot
+change while it waits for its claim. A claim uses ``SAVE_BASE`` as it was one cycle before, which
+differs only where software changes it while a TREE runs, as the interface forbids. A new job
+still goes before any fill, because the choice prefers it.
 
 ``yr_sched_load`` then runs the setup and ``yr_sched_fill`` on the one read client. For a fill the
 setup issues no read of ``par``. It reads the job's word from the parent store in the cycle of
@@ -714,9 +717,8 @@ an estimate of the layout. The flops are mostly the job table (16 jobs), the set
 word, half query row, query row register) and the 4 Kbit ancestor store, which the RAM wrapper
 keeps in flops at that size. These figures were measured before the parent store was added.
 
-The design with spills ahead and stints was synthesized alone with ``make synth
-SYNTH_TOP=yr_sched``. The results are below. Paths that start at an input port carry the port's
-input delay and latency of 444 ps.
+The design as it stands was synthesized alone with ``make synth SYNTH_TOP=yr_sched``. The results
+are below. Paths that start at an input port carry the port's input delay and latency of 444 ps.
 
 .. list-table::
    :header-rows: 1
@@ -724,14 +726,19 @@ input delay and latency of 444 ps.
    * - Figure
      - Value
    * - Cells, registers, area
-     - 120,328, 32,050, 18,711 um\ :sup:`2`, and twelve ``fakeregfile_32x46`` tiles
+     - 121,469, 32,434, 18,901 um\ :sup:`2`, and twelve ``fakeregfile_32x46`` tiles
    * - Clock of 2,222 ps by the estimate of the layout
-     - met with 17 ps to spare
+     - met with 203 ps to spare
    * - Worst slack with ideal clocks, total negative slack
-     - -307.8 ps and -1,696 ps, from the registered claim choice to ``ctx_busy_q``, 21 cells on
-       a net of high fan-out
-   * - Worst slack in ``yr_sched_ctx``
-     - -90.1 ps, from the context owners through the victim choice into its register
+     - +14.8 ps and 0, from the context owners through the choice of the victim ahead into
+       ``victim_owner_q``, 46 cells
+   * - Worst slack in ``yr_sched_job``, ``yr_sched_issue`` and the top of the unit
+     - +56.2 ps, +120.9 ps and +52.8 ps
+
+An earlier run of the design with spills ahead and stints missed by 307.8 ps with ideal clocks
+(total -1,696 ps), from the claim choice to ``ctx_busy_q``. A run on the design just before the
+sixth timing pass of the Results document missed by 33.6 ps (total -107.5 ps), in
+``yr_sched_issue``, and by 28.5 ps from the claim choice to ``ctx_busy_q``.
 
 The parent store (16 x 512 bits) is a ``yr_ram_1r1w``. At 8,192 bits it is above the wrapper's
 limit of 4,096 bits for flops, so the wrapper places it as twelve ``fakeregfile_32x46`` tiles in
