@@ -61,6 +61,14 @@ Ports
      - in
      - 1
      - Limit the stream to 9 tags instead of 12
+   * - ``stream_held_i``, ``stream_ctx_i``
+     - in
+     - 1, ``ctx_t``
+     - The stream request is part of a first page whose context is loading, and that context
+   * - ``loading_i``
+     - in
+     - 4
+     - Contexts whose query and mask rows are being loaded
    * - ``stream_tags_o``
      - out
      - 5
@@ -122,9 +130,11 @@ credit. The stream and the other clients compete for a free tag as follows:
 * When both request in the same cycle, the other client is granted first.
 * After another client is granted while the stream was waiting, the next grant goes to the
   stream if it is still waiting. The stream's turn is dropped as soon as it is no longer waiting.
+* A request of ``RD_SETUP`` with the urgent flag (the ``par`` and ``q`` reads of a new job) is
+  granted ahead of the stream even on the stream's turn, which the stream keeps.
 
-The stream therefore waits for at most one grant to another client, and the other clients as a
-group wait for at most one grant to the stream. Within the group the priority is strict, so a
+The stream therefore waits for at most one grant to another client, apart from a new job's
+setup reads, and the other clients as a group wait for at most one grant to the stream. Within the group the priority is strict, so a
 lower-priority client can be held off for as long as a higher-priority client keeps requesting.
 
 A tag is freed when the last word of its burst is taken by its client. ``stream_tags_o`` counts
@@ -166,6 +176,13 @@ client must therefore never make ``word_ready_i`` depend on a word of another re
 because a word that is not taken blocks all others. Clients whose ready was high in the previous
 cycle are served first, and a client that raises ready only when it sees a valid word is still
 served when no other client waits.
+
+A stream burst granted with ``stream_held_i`` set is noted with its context. No word of it is
+read from the buffer while ``loading_i`` of that context is set, and the stream's later bursts
+wait behind it, while the other clients are served as usual. The KV fetch unit sets the flag for
+the bursts of a new job's first page, which the scheduler issues before the job's query rows are
+loaded and whose ticket the QK array holds until then. A word of that page at the shared output
+would otherwise block the setup's query words, which the hold waits for.
 
 Errors
 ------
@@ -324,7 +341,8 @@ Verification
 The testbench (``dv/unit/rd_path``) drives all six clients with random requests, stream pairs
 included, against the AXI memory model of ``dv/common``. It runs phases with latency of 1 to 500
 cycles, R stalls of 0 to 30%, interleaved and whole-burst returns, AR back-pressure, errors by
-address range and by burst number, random consumer readiness and a toggling ``hold_i``. One phase
+address range and by burst number, random consumer readiness and a toggling ``hold_i``, with random loading contexts and a random
+held flag and context on the stream's requests. One phase
 resets the block in mid-traffic and then requests on the stream and the setup client in the first
 cycle after reset. The testbench checks every word of every client against the memory, in the
 expected order, with its beat count, ``last``, ``err`` and ``stream_is_v_o``. It also checks the
@@ -333,8 +351,10 @@ grant rule above against its own copy of the issue credit, the stream's tag coun
 spread over 300 to 700 cycles, with interleaved beats and with whole bursts in random order. A
 watchdog ends the run after 20,000 cycles without progress, and the random phases must reach each
 of these cases at least once: the stream at 12 tags, the stream at 9 tags under hold, a stream
-grant by turn, all 16 tags busy, a word with an error, interleaved beats and the stream held back
-by its credit. Every request also gets a random class and urgent flag, and the attribute settings
+grant by turn, all 16 tags busy, a word with an error, interleaved beats, the stream held back
+by its credit, an urgent setup read granted over the stream's turn, and the stream's next word
+kept for a loading context. It fails the run if a stream word is read from the buffer while its
+burst's context is loading. Every request also gets a random class and urgent flag, and the attribute settings
 change every 1 to 60 cycles. In every cycle of ARVALID the testbench compares PROT, CACHE and QOS
 with its own lookup of the request's class in the settings of the burst's first ARVALID cycle.
 The random phases must change the settings at least once under a waiting AR and issue an urgent

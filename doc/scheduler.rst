@@ -52,7 +52,7 @@ and are taken in the cycle they are valid.
      - in
      - 16
      - Tenant without a job has a TREE at its ring head that has not been found waiting on its
-       sequence, or a descriptor in fetch
+       sequence
    * - ``hold_o``
      - out
      - 1
@@ -280,9 +280,24 @@ A page holds a ticket from the cycle it is loaded into the page register until a
 ``ticket_done`` or a ``page_fail`` names its context. The scheduler keeps a count per context and
 loads a page only while these rules hold:
 
-* at most 4 tickets are in flight over all contexts,
+* at most 4 tickets are in flight over all contexts, and at most 3 while a tenant without a job
+  has ``tree_pending_i`` set or a new job waits in ``J_CTX``, so that a ticket is free for the new
+  job's first page,
 * while ``hold_o`` is high, the context has fewer than 3 tickets in flight,
 * the page register is empty and the previous page has been charged.
+
+A new job's first page does not wait for a visit. In the cycle after the job claims its context,
+the job starts the context's stream cursor as primed (``start_prime_o`` of ``yr_sched_job``), and
+the issue unit loads that one page as soon as the page register is free and fewer than 4 tickets
+are in flight, ahead of any page of the visit in progress. Its cost is charged to the new job's
+tenant as for any page. The setup, the reservation and the stream start then follow as usual,
+and the stream start keeps the primed cursor (``start_keep_o``) instead of loading it again. A
+setup or reservation that fails retires the job only once the primed page's ticket is back.
+The primed page reaches the QK array before the job's query and mask rows are written, and the
+array holds its ticket until they are (see the Datapath document). Its read bursts are marked
+at their grant, and the read path keeps their words in its buffer while the context is loading
+(see the Read path document). Without that, a word of the held page would wait at the read
+path's shared output and block the setup's own words, and the engine would stop.
 
 The scheduler therefore loads at most one page every three cycles, which is well above the rate of
 the KV fetch unit.
@@ -460,35 +475,25 @@ A new job waiting in ``J_CTX`` takes over the context being spilled, from the cy
 spill starts to the end of the spill, provided the loader is idle and no context is free. Waiting
 one cycle keeps the spill start out of the claim logic.
 The victim then no longer holds the context, and the end of its spill does not free it. The new
-job's setup runs beside the spill, and is held at two points so that the spill reads only the
-victim's rows:
+job's setup runs beside the spill, its first page is loaded in the cycles after the claim (see
+Page issue), and its later pages follow its reservation without waiting for the spill. The QK
+array's holds keep the spill's reads apart from the new job's updates, row by row (below).
 
-* The setup's mask writes wait until the spill has read the new job's R accumulator rows
-  (``spill_hold_o`` of ``yr_sched_ctx``). The spill reads every row statistic first and then the
-  accumulator rows in ascending order, and the accumulator store returns a row as it was at the
-  request, so the hold counts the accumulator reads taken and ends at R of them. The new job uses
-  only rows below its own R. A 64-row job therefore waits for the whole spill read, and a
-  one-row job only for the statistics and row 0.
-* The new job's pages wait for the same point. The issue unit treats a held context as marked to
-  drain, so the tenant is not ready and its jump waits.
-
-The spill does not read the mask rows, because a fill rebuilds them from the parent store. Query
-rows go in at once, because a spill never reads them either. A context whose spill has not
+The spill reads neither the query nor the mask rows, because a fill reloads them, so the new
+job writes both at once. A context whose spill has not
 read every row is not free for any other claim, even if the new job fails its setup and retires
 in the meantime, and a fill never takes over a context, because it writes the statistics and
 accumulator rows that the spill reads.
 
 The front end raises ``tree_pending_i`` for a tenant without a job whose completion ring has room,
-while a descriptor of it is in fetch or a TREE is at its ring head. Once the front end has decoded
-that TREE and found it waiting on its sequence (BUSY, READING or DRAINING), the hint stays down
-until the ring head moves or a later decode of the same TREE gives another verdict. A TREE behind
-a long APPEND on its sequence therefore holds no context drained and no stream. The hint is not
-delayed to the decode of the descriptor, as design review S-3 asks, because the victim would then
-be marked about one descriptor read later. That was built and run, and the start of a new job
-then came about 550 cycles later (3,644 cycles in ``sched_start_latency`` and a miss in
-``review_start_latency``), since the new job's first page still waits for its setup. A doorbell
-of a jobless tenant for a command other than a TREE still raises the hint for the time its
-descriptor is in fetch, which the Known issues document lists.
+while a TREE is at its ring head. A descriptor still in fetch raises no hint, so a doorbell for
+an APPEND or ACCEPT marks no context to drain. Once the front end has decoded the TREE and found
+it waiting on its sequence (BUSY, READING or DRAINING), the hint stays down until the ring head
+moves or a later decode of the same TREE gives another verdict. A TREE behind a long APPEND on its
+sequence, or one whose completion ring is full, therefore holds no context drained and no stream.
+Between the TREE's arrival at the head and its first decode the hint is up for a few cycles
+before the front end knows whether the TREE can dispatch. A TREE that can dispatch is dispatched
+at that decode, and the new job in ``J_CTX`` then keeps the drain mark.
 
 The spill and the setup also report what the QK array needs for its takeover holds (see the
 Datapath document). The setup sets ``loading_o`` of the context it writes from the cycle after
@@ -499,15 +504,11 @@ others are clear. A row's statistics bit is set when the spill takes that row's 
 its accumulator bit when the spill takes the accumulator row into its row register. Every bit is
 set again when the spill returns to idle, and by reset, so a held row never waits for a read that
 does not come. The spill never stops early on a write error or on an abort of the victim, so apart
-from reset the end of the spill is the only release of rows it has not read. ``rows_read_o`` of ``yr_sched_spill`` is high while
+from reset the end of the spill is the only release of rows it has not read. These holds are
+what keeps a taken-over context safe, since the new job's query and mask rows and its pages no
+longer wait for the spill. ``rows_read_o`` of ``yr_sched_spill`` is high while
 a spill runs once it has taken every accumulator row, for the rule that frees a taken-over
 context.
-
-While the mask-write hold and the page hold above stand, the new job's first page reaches the QK
-array only after the spill has read the job's rows, so neither takeover hold of the QK array has
-an effect yet. The holds are what allows those two to be dropped. A copy of the design without
-them passed six top-level cases with every output checked, and its start latency was unchanged,
-because the new job's setup reads end after the spill (see the Known issues document).
 
 A taken-over context is therefore freed only when the spill has read its last row and the job
 using it has ended. The victim's abort or spill error never frees it, because the victim gave the

@@ -907,6 +907,7 @@ module yr_engine
       .page_fail_valid_o(page_fail_valid),
       .page_fail_o      (page_fail),
       .hold_i           (hold),
+      .loading_i        (ctx_loading),
       .stream_tags_o    (),
       .ticket_valid_o   (ticket_valid),
       .ticket_o         (ticket),

@@ -21,6 +21,7 @@ module yr_kv_fetch
     output logic                                   page_fail_valid_o,
     output page_fail_t                             page_fail_o,
     input  logic                                   hold_i,
+    input  logic                  [NUM_CONTEXTS-1:0] loading_i,
     output logic       [$clog2(NUM_RD_TAGS+1)-1:0] stream_tags_o,
 
     // Tickets and words to the arrays
@@ -316,6 +317,9 @@ module yr_kv_fetch
       .word_valid_o   (path_word_valid),
       .word_ready_i   (path_word_ready),
       .hold_i         (hold_i),
+      .stream_held_i  (loading_i[issue_page.ticket.ctx]),
+      .stream_ctx_i   (issue_page.ticket.ctx),
+      .loading_i      (loading_i),
       .stream_tags_o  (stream_tags_o),
       .attr_cfg_i     (attr_cfg_i),
       .m_axi_arvalid_o(m_axi_arvalid_o),

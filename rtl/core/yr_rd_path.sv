@@ -21,6 +21,9 @@ module yr_rd_path
     input  logic     [NUM_RD_CLIENTS-1:0] word_ready_i,
 
     input  logic                 hold_i,
+    input  logic                 stream_held_i,
+    input  ctx_t                 stream_ctx_i,
+    input  logic [NUM_CONTEXTS-1:0] loading_i,
     output logic [TagCountW-1:0] stream_tags_o,
 
     input axi_attr_cfg_t attr_cfg_i,
@@ -54,6 +57,7 @@ module yr_rd_path
   logic [ClientW-1:0] grant_client;
   logic [NUM_RD_TAGS-1:0] tag_busy;
   logic [BEATS_W-1:0] tag_beats_m1[NUM_RD_TAGS];
+  logic [NUM_RD_TAGS-1:0] tag_held;
   logic free_valid;
   logic [TagW-1:0] free_tag;
 
@@ -81,6 +85,9 @@ module yr_rd_path
       .req_sel_i      (req_sel_i),
       .req_ready_o    (req_ready_o),
       .hold_i         (hold_i),
+      .stream_held_i  (stream_held_i),
+      .stream_ctx_i   (stream_ctx_i),
+      .loading_i      (loading_i),
       .attr_cfg_i     (attr_cfg_i),
       .stream_tags_o  (stream_tags_o),
       .grant_valid_o  (grant_valid),
@@ -88,6 +95,7 @@ module yr_rd_path
       .grant_client_o (grant_client),
       .tag_busy_o     (tag_busy),
       .tag_beats_m1_o (tag_beats_m1),
+      .tag_held_o     (tag_held),
       .free_valid_i   (free_valid),
       .free_tag_i     (free_tag),
       .m_axi_arvalid_o(m_axi_arvalid_o),
@@ -129,6 +137,7 @@ module yr_rd_path
       .grant_tag_i   (grant_tag),
       .grant_client_i(grant_client),
       .tag_beats_m1_i(tag_beats_m1),
+      .tag_held_i    (tag_held),
       .write_valid_i (write_valid),
       .write_tag_i   (write_tag),
       .write_word_i  (write_word),

@@ -18,6 +18,7 @@ module yr_rd_path_deliver
     input logic [   TagW-1:0] grant_tag_i,
     input logic [ClientW-1:0] grant_client_i,
     input logic [BEATS_W-1:0] tag_beats_m1_i[NUM_RD_TAGS],
+    input logic [NUM_RD_TAGS-1:0] tag_held_i,
 
     input logic             write_valid_i,
     input logic [ TagW-1:0] write_tag_i,
@@ -147,7 +148,8 @@ module yr_rd_path_deliver
       cand_lanes_m1[c] = tag_beats_m1_i[cand_tag[c]][LaneW-1:0];
       cand_err[c] = err_q[cand_tag[c]][cand_word[c]];
       cand_last[c] = cand_word[c] == cand_words_m1[c];
-      cand_valid[c] = ((c == int'(RD_STREAM)) ? stream_have : count_q[c] != '0) &&
+      cand_valid[c] = ((c == int'(RD_STREAM)) ? stream_have && !tag_held_i[cand_tag[c]]
+                                              : count_q[c] != '0) &&
           (WrittenW'(cand_word[c]) < written_q[cand_tag[c]]);
     end
   end

@@ -17,6 +17,9 @@ module yr_rd_path_issue
     input  access_sel_t   [NUM_RD_CLIENTS-1:0] req_sel_i,
     output logic          [NUM_RD_CLIENTS-1:0] req_ready_o,
     input  logic                               hold_i,
+    input  logic                               stream_held_i,
+    input  ctx_t                               stream_ctx_i,
+    input  logic          [  NUM_CONTEXTS-1:0] loading_i,
     input  axi_attr_cfg_t                      attr_cfg_i,
     output logic          [     TagCountW-1:0] stream_tags_o,
 
@@ -25,6 +28,7 @@ module yr_rd_path_issue
     output logic [    ClientW-1:0] grant_client_o,
     output logic [NUM_RD_TAGS-1:0] tag_busy_o,
     output logic [    BEATS_W-1:0] tag_beats_m1_o[NUM_RD_TAGS],
+    output logic [NUM_RD_TAGS-1:0] tag_held_o,
 
     input logic            free_valid_i,
     input logic [TagW-1:0] free_tag_i,
@@ -98,7 +102,10 @@ module yr_rd_path_issue
   assign can_accept = active_q && any_free && !skid_valid_q;
 
   // Choose between the stream and the fixed-priority clients
-  assign stream_limit = hold_i ? TagCountW'(STREAM_TAGS_HELD) : TagCountW'(STREAM_TAGS_MAX);
+  // Keep the stream to fewer tags while a first page waits for its rows, because the stream's
+  // later bursts cannot deliver before it and would only keep tags from the setup
+  assign stream_limit = (tag_held_o != '0) ? TagCountW'(STREAM_TAGS_LOADING) :
+                        hold_i ? TagCountW'(STREAM_TAGS_HELD) : TagCountW'(STREAM_TAGS_MAX);
   assign stream_eligible = req_valid_i[RD_STREAM] && (stream_tags_q < stream_limit);
   assign stream_paced = stream_eligible && (credit_q >= CreditW'(MAX_BURST_BEATS));
 
@@ -112,8 +119,12 @@ module yr_rd_path_issue
   end
 
   // A grant to another client while the stream waits gives the stream the next grant, so that
-  // neither side can starve the other.
-  assign pick_stream = stream_paced && (other_valid == '0 || stream_turn_q);
+  // neither side can starve the other. The setup of a new job goes first, because its start
+  // waits for these reads and the stream waits for the new job only once.
+  logic setup_first;
+
+  assign setup_first = req_valid_i[RD_SETUP] && req_sel_i[RD_SETUP].urgent;
+  assign pick_stream = stream_paced && (other_valid == '0 || (stream_turn_q && !setup_first));
 
   always_comb begin
     grant = '0;
@@ -172,6 +183,30 @@ module yr_rd_path_issue
 
   always_ff @(posedge clk_i) begin
     if (granted) beats_m1_q[new_tag] <= grant_req.beats_m1;
+  end
+
+  // Note the stream bursts of a first page whose context is still loading. Their words stay in the
+  // buffer until the rows are written, because the QK array holds the page's ticket until then
+  // and a word waiting at the shared output would block the setup's own words.
+  logic [NUM_RD_TAGS-1:0] held_q;
+  ctx_t [NUM_RD_TAGS-1:0] held_ctx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else if (granted) begin
+      held_q[new_tag] <= pick_stream && stream_held_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (granted) held_ctx_q[new_tag] <= stream_ctx_i;
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_RD_TAGS; t++) begin
+      tag_held_o[t] = held_q[t] && !free_q[t] && loading_i[held_ctx_q[t]];
+    end
   end
 
   // Pace the stream at one beat per cycle once its first pair is out. Bursts issued together fall

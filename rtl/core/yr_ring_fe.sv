@@ -125,7 +125,6 @@ module yr_ring_fe
   ring_idx_t [NUM_TENANTS-1:0] head;
   logic [NUM_TENANTS-1:0] head_valid;
   logic [NUM_TENANTS-1:0] head_is_tree;
-  logic [NUM_TENANTS-1:0] fetch_busy;
   logic fetch_error;
   tenant_t fetch_error_tenant;
   logic buffer_read;
@@ -152,7 +151,6 @@ module yr_ring_fe
       .head_o              (head),
       .head_valid_o        (head_valid),
       .head_is_tree_o      (head_is_tree),
-      .fetch_busy_o        (fetch_busy),
       .read_i              (buffer_read),
       .read_tenant_i       (tenant_q),
       .desc_o              (buffer_desc),
@@ -671,11 +669,9 @@ module yr_ring_fe
 
   assign ring_status_o = status_q;
 
-  // Hint that a new job is on its way: a TREE at the ring head, or a descriptor still in fetch.
-  // A TREE found at decode to wait on its sequence drops the hint until its head moves or it
-  // decodes again with another verdict, so that a TREE that cannot dispatch holds no context
-  // drained and no stream. The descriptor in fetch keeps its hint, because a hint only at decode
-  // marks the victim about one read latency later and the new job then misses its start target.
+  // Hint that a new job is on its way: a TREE at the ring head. A TREE found at decode to wait on
+  // its sequence drops the hint until its head moves or it decodes again with another verdict, so
+  // that a TREE that cannot dispatch holds no context drained and no stream.
   logic [NUM_TENANTS-1:0] tree_blocked_q;
   logic [NUM_TENANTS-1:0] tree_blocked_d;
 
@@ -697,8 +693,7 @@ module yr_ring_fe
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
       tree_pending_o[t] = enable_i && ring_enable_i[t] && !halted[t] && !has_job_i[t] &&
-                          cq_room[t] && ((head_valid[t] && head_is_tree[t] && !tree_blocked_q[t]) ||
-                                         (!head_valid[t] && fetch_busy[t]));
+                          cq_room[t] && head_valid[t] && head_is_tree[t] && !tree_blocked_q[t];
     end
   end
 

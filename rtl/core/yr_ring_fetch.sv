@@ -37,7 +37,6 @@ module yr_ring_fetch
     output ring_idx_t [NUM_TENANTS-1:0] head_o,
     output logic      [NUM_TENANTS-1:0] head_valid_o,
     output logic      [NUM_TENANTS-1:0] head_is_tree_o,
-    output logic      [NUM_TENANTS-1:0] fetch_busy_o,
     input  logic                        read_i,
     input  tenant_t                     read_tenant_i,
     output desc_t                       desc_o,
@@ -227,7 +226,6 @@ module yr_ring_fetch
       head_o[t] = head_q[t];
       head_valid_o[t] = valid_q[t][head_q[t][BUF_W-1:0]] && !flush[t];
       head_is_tree_o[t] = tree_q[t][head_q[t][BUF_W-1:0]];
-      fetch_busy_o[t] = active[t] && (fetch_q[t] != head_q[t]);
     end
   end
 

@@ -187,7 +187,10 @@ module yr_sched
   logic [NUM_TENANTS-1:0] spill_end;
   logic [NUM_TENANTS-1:0] retire_accept;
   logic stream_start;
+  logic start_prime;
+  logic start_keep;
   tenant_t start_tenant;
+  logic [NUM_TENANTS-1:0] prime_ok;
 
   // Stream cursor of each job while it has no context
   logic [NUM_TENANTS-1:0][BLOCK_W:0] cur_block_q;
@@ -205,7 +208,6 @@ module yr_sched
   logic [NUM_CONTEXTS-1:0] stop;
   logic [NUM_CONTEXTS-1:0] park;
   logic [NUM_CONTEXTS-1:0] drain;
-  logic [NUM_CONTEXTS-1:0] spill_hold;
   logic [NUM_CONTEXTS-1:0] ctx_first;
   logic [NUM_CONTEXTS-1:0][BLOCK_W:0] ctx_block;
   logic [NUM_CONTEXTS-1:0][BLOCK_W:0] ctx_prefix_left;
@@ -349,7 +351,6 @@ module yr_sched
       .load_owner_o      (load_owner_q),
       .spill_start_o     (spill_start),
       .drain_o           (drain),
-      .spill_hold_o      (spill_hold),
       .victim_ctx_o      (victim_ctx),
       .victim_tenant_o   (victim_tenant),
       .victim_data_o     (victim_data),
@@ -427,6 +428,22 @@ module yr_sched
     end
   end
 
+  // Let a primed context load its first page only while its new job sets up or waits to stream
+  logic [NUM_CONTEXTS-1:0] ctx_prime_ok_q;
+  logic reserve_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_prime_ok_q <= '0;
+      reserve_q <= 1'b0;
+    end else begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        ctx_prime_ok_q[c] <= ctx_busy_q[c] && prime_ok[ctx_owner_q[c]];
+      end
+      reserve_q <= ((tree_pending_i & ~has_job_o) != '0) || (claim_req != '0);
+    end
+  end
+
   addr_t start_offset;
 
   assign start_offset = addr_t'(cur_tree_page_q[start_tenant]) << KeyShift;
@@ -446,7 +463,10 @@ module yr_sched
       .fill_i             (claim && claim_fill),
       .fill_tenant_i      (claim_tenant),
       .hold_i             (hold_o),
+      .reserve_i          (reserve_q),
       .start_i            (stream_start),
+      .start_prime_i      (start_prime),
+      .start_keep_i       (start_keep),
       .start_ctx_i        (ctx_q[start_tenant]),
       .start_tenant_i     (start_tenant),
       .start_seq_i        (job_q[start_tenant].seq),
@@ -463,7 +483,8 @@ module yr_sched
       .start_first_i      (cur_first_q[start_tenant]),
       .stop_i             (stop),
       .park_i             (park),
-      .drain_i            (drain | spill_hold),
+      .drain_i            (drain),
+      .prime_ok_i         (ctx_prime_ok_q),
       .issued_all_o       (issued_all),
       .tickets_o          (tickets),
       .age_o              (page_age),
@@ -588,7 +609,10 @@ module yr_sched
       .spill_end_o            (spill_end),
       .retire_accept_o        (retire_accept),
       .stream_start_o         (stream_start),
+      .start_prime_o          (start_prime),
+      .start_keep_o           (start_keep),
       .start_tenant_o         (start_tenant),
+      .prime_ok_o             (prime_ok),
       .seq_lock_i             (seq_lock_i),
       .upd_valid_o            (upd_valid_o),
       .upd_o                  (upd_o),
@@ -646,7 +670,6 @@ module yr_sched
   `YR_ASSERT(a_claim_free,
              claim |-> (!ctx_busy_q[claim_ctx] || in_spill[ctx_owner_q[claim_ctx]] ||
                         (spill_start && victim_ctx == claim_ctx)))
-  `YR_ASSERT_NEVER(a_page_in_spill, page_valid_o && spill_hold[page_o.ctx])
   `YR_ASSERT_NEVER(a_fail_unowned, page_fail_valid_i && !ctx_busy_q[page_fail_i.ctx])
   `YR_ASSERT_NEVER(a_ticket_unowned, ticket_done_valid_i && !ctx_busy_q[ticket_done_i.ctx])
   `YR_ASSERT_NEVER(a_fin_unowned, fin_done_valid_i && !ctx_busy_q[fin_done_i.ctx])

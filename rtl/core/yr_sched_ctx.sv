@@ -55,7 +55,6 @@ module yr_sched_ctx
     // Spills
     output logic    spill_start_o,
     output logic    [NUM_CONTEXTS-1:0] drain_o,
-    output logic    [NUM_CONTEXTS-1:0] spill_hold_o,
     output ctx_t    victim_ctx_o,
     output tenant_t victim_tenant_o,
     output logic    victim_data_o,
@@ -235,9 +234,6 @@ module yr_sched_ctx
     end
   end
 
-  logic load_mask_valid;
-  logic mask_hold;
-
   yr_sched_load u_load (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -275,9 +271,9 @@ module yr_sched_ctx
       .q_wr_valid_o    (q_wr_valid_o),
       .q_wr_o          (q_wr_o),
       .q_wr_ready_i    (q_wr_ready_i),
-      .mask_wr_valid_o (load_mask_valid),
+      .mask_wr_valid_o (mask_wr_valid_o),
       .mask_wr_o       (mask_wr_o),
-      .mask_wr_ready_i (mask_wr_ready_i && !mask_hold),
+      .mask_wr_ready_i (mask_wr_ready_i),
       .stat_wr_valid_o (stat_wr_valid_o),
       .stat_wr_o       (stat_wr_o),
       .stat_wr_ready_i (stat_wr_ready_i),
@@ -285,11 +281,6 @@ module yr_sched_ctx
       .acc_wr_o        (acc_wr_o),
       .acc_wr_ready_i  (acc_wr_ready_i)
   );
-
-  // Keep a new job's mask rows out of a context until its spill has read every row, so that a
-  // spill that saves the mask rows never reads the new job's
-  assign mask_hold = spill_hold_o[mask_wr_o.ctx];
-  assign mask_wr_valid_o = load_mask_valid && !mask_hold;
 
   assign load_done_o  = loading_q && !load_busy;
   assign load_owner_o = load_owner_q;
@@ -388,9 +379,9 @@ module yr_sched_ctx
   assign spill_want = spill_need && !spill_busy && (in_spill_i == '0);
   assign spill_start_o = spill_want && victim_still;
 
-  // Hand the context being freed to a new job: at the spill start, or later while the spill runs.
-  // Setup writes only query and mask rows, so it may overlap the spill's reads, but its mask
-  // writes and the first page wait until the spill has read its last row (spill_hold_o).
+  // Hand the context being freed to a new job while its spill runs. Setup writes only query and
+  // mask rows, which the spill never reads. The QK array holds the new job's first ticket until
+  // those rows are written, and each row's first update until the spill has read that row.
   logic freeing_q;
   ctx_t freeing_ctx_q;
   ctx_t spill_ctx_q;
@@ -425,12 +416,10 @@ module yr_sched_ctx
     end
   end
 
-  // Count the spill's accumulator row reads, which go in ascending order after the statistics and
-  // any other rows saved with them. A new job that took the context over uses only its own R rows,
-  // so its hold ends once the spill has read that many accumulator rows. Other claims wait for all.
+  // Count the spill's accumulator row reads, which go in ascending order after the statistics.
+  // No claim but a takeover may meet the context before the last of them.
   logic [ROW_W:0] spill_rows_q;
   logic [ROW_W:0] spill_reads_q;
-  logic [ROW_W:0] owner_rows_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -444,25 +433,11 @@ module yr_sched_ctx
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owner_rows_q <= '0;
-    end else if (claim_o && handover) begin
-      owner_rows_q <= (ROW_W + 1)'(job_rows_m1_i[claim_tenant_o]) + (ROW_W + 1)'(1);
-    end else if (spill_start_o) begin
-      owner_rows_q <= (ROW_W + 1)'(job_rows_m1_i[victim_tenant_o]) + (ROW_W + 1)'(1);
-    end
-  end
-
   assign spill_reading = spill_busy && (spill_reads_q != spill_rows_q);
 
   always_comb begin
     spill_rows_left = '0;
-    spill_hold_o = '0;
-    if (spill_reading) begin
-      spill_rows_left[spill_ctx_q] = 1'b1;
-      spill_hold_o[spill_ctx_q] = spill_reads_q < owner_rows_q;
-    end
+    if (spill_reading) spill_rows_left[spill_ctx_q] = 1'b1;
   end
 
   // Mark a context to drain for a new tenant at its doorbell, also one whose visit has not ended

@@ -25,9 +25,12 @@ module yr_sched_issue
     input logic                                 fill_i,
     input tenant_t                              fill_tenant_i,
     input logic                                 hold_i,
+    input logic                                 reserve_i,
 
     // Stream of a job whose draft rows are reserved
     input logic                            start_i,
+    input logic                            start_prime_i,
+    input logic                            start_keep_i,
     input ctx_t                            start_ctx_i,
     input tenant_t                         start_tenant_i,
     input seq_t                            start_seq_i,
@@ -47,6 +50,7 @@ module yr_sched_issue
     input  logic [NUM_CONTEXTS-1:0]                stop_i,
     input  logic [NUM_CONTEXTS-1:0]                park_i,
     input  logic [NUM_CONTEXTS-1:0]                drain_i,
+    input  logic [NUM_CONTEXTS-1:0]                prime_ok_i,
     output logic [NUM_CONTEXTS-1:0]                issued_all_o,
     output logic [NUM_CONTEXTS-1:0][  TicketW-1:0] tickets_o,
     output logic [NUM_CONTEXTS-1:0][   AgeW-1:0] age_o,
@@ -129,6 +133,9 @@ module yr_sched_issue
   logic [NUM_TENANTS-1:0] had_job_q;
   logic charge_cost_q;
   logic charge_sub_q;
+  logic charge_visit_q;
+  logic charge_visit_sub_q;
+  tenant_t charge_tenant_q;
   logic [CostW-1:0] cost_q;
 
   // Find the tenants with a page to issue, and those between jobs that keep their turn
@@ -154,33 +161,49 @@ module yr_sched_issue
     in_round = tenant_ready | owed_i | passing;
   end
 
-  // Next page of the visited context
+  // Load a primed context's first page ahead of the visits. The choice comes from flops only.
+  logic [NUM_CONTEXTS-1:0] primed_q;
+  logic prime_pending;
+  ctx_t prime_ctx;
+  ctx_t page_ctx;
+
+  always_comb begin
+    prime_ctx = '0;
+    for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
+      if (primed_q[c]) prime_ctx = ctx_t'(c);
+    end
+  end
+
+  assign prime_pending = (primed_q != '0);
+  assign page_ctx = prime_pending ? prime_ctx : cur_ctx_q;
+
+  // Next page of the primed or visited context
   page_req_t next_page;
   logic next_prefix;
 
-  assign next_prefix = prefix_left_q[cur_ctx_q] != '0;
+  assign next_prefix = prefix_left_q[page_ctx] != '0;
 
   always_comb begin
     next_page = '0;
-    next_page.ctx = cur_ctx_q;
-    next_page.tenant = tenant_q[cur_ctx_q];
-    next_page.seq = seq_q[cur_ctx_q];
-    next_page.slot = slot_q[cur_ctx_q];
-    next_page.rows_m1 = rows_m1_q[cur_ctx_q];
-    next_page.first = first_q[cur_ctx_q];
+    next_page.ctx = page_ctx;
+    next_page.tenant = tenant_q[page_ctx];
+    next_page.seq = seq_q[page_ctx];
+    next_page.slot = slot_q[page_ctx];
+    next_page.rows_m1 = rows_m1_q[page_ctx];
+    next_page.first = first_q[page_ctx];
     next_page.tokens = 5'(PAGE_TOKENS);
     if (next_prefix) begin
-      next_page.block = block_t'(block_q[cur_ctx_q]);
-      if (prefix_left_q[cur_ctx_q] == (BLOCK_W + 1)'(1)) begin
-        next_page.tokens = prefix_last_q[cur_ctx_q];
+      next_page.block = block_t'(block_q[page_ctx]);
+      if (prefix_left_q[page_ctx] == (BLOCK_W + 1)'(1)) begin
+        next_page.tokens = prefix_last_q[page_ctx];
       end
     end else begin
       next_page.tree = 1'b1;
-      next_page.key_addr = key_q[cur_ctx_q];
-      next_page.value_addr = value_q[cur_ctx_q];
-      next_page.node_base = NODE_W'({tree_page_q[cur_ctx_q], SLOT_IN_PAGE_W'(0)});
-      if (tree_left_q[cur_ctx_q] == TreeCntW'(1)) begin
-        next_page.tokens = tree_last_q[cur_ctx_q];
+      next_page.key_addr = key_q[page_ctx];
+      next_page.value_addr = value_q[page_ctx];
+      next_page.node_base = NODE_W'({tree_page_q[page_ctx], SLOT_IN_PAGE_W'(0)});
+      if (tree_left_q[page_ctx] == TreeCntW'(1)) begin
+        next_page.tokens = tree_last_q[page_ctx];
         next_page.last   = 1'b1;
       end
     end
@@ -192,7 +215,9 @@ module yr_sched_issue
   logic [NUM_TENANTS-1:0] jumpers;
   logic [NUM_TENANTS-1:0] later;
   logic issue_room;
+  logic prime_load;
   logic load;
+  logic any_load;
   logic interrupt;
   logic visit_over;
   logic stint_more;
@@ -214,11 +239,16 @@ module yr_sched_issue
     end
   end
 
-  assign issue_room = !page_valid_o && (total_q < TotalW'(MAX_PAGES)) &&
+  // Keep one ticket for a new job's first page while one is on its way
+  assign issue_room = !page_valid_o && !prime_pending &&
+                      (total_q < (reserve_i ? TotalW'(MAX_PAGES - 1) : TotalW'(MAX_PAGES))) &&
                       (!hold_i || tickets_q[cur_ctx_q] < TicketW'(HOLD_PAGES));
   assign visit_over = !tenant_ready[cur_q] || (!deficit_positive && !stint_more);
   assign interrupt = !jump_q && (jumpers != '0);
   assign load = (visit_q == V_SERVE) && !charging && !visit_over && !interrupt && issue_room;
+  assign prime_load = prime_pending && !page_valid_o && !charging &&
+                      (total_q < TotalW'(MAX_PAGES));
+  assign any_load = load || prime_load;
 
   function automatic tenant_t lowest(logic [NUM_TENANTS-1:0] set);
     tenant_t index;
@@ -284,7 +314,7 @@ module yr_sched_issue
           end
         end
         V_CREDIT: visit_q <= V_ADD;
-        V_ADD: visit_q <= V_WAIT;
+        V_ADD: if (!charging) visit_q <= V_WAIT;
 
         // Serve once the tenant is resident. A visit that earns no positive deficit ends here,
         // so that a spilled tenant is credited without a fill. A newly backlogged tenant does not
@@ -340,7 +370,7 @@ module yr_sched_issue
         end else begin
           stint_used_q <= resume_used_q;
         end
-      end else if (charge_sub_q && stint_used_q[STINT_W] == 1'b0) begin
+      end else if (charge_sub_q && charge_visit_sub_q && stint_used_q[STINT_W] == 1'b0) begin
         stint_used_q <= stint_used_q + (STINT_W + 1)'(cost_q);
       end
     end
@@ -373,10 +403,16 @@ module yr_sched_issue
       credit_q <= '0;
       charge_cost_q <= 1'b0;
       charge_sub_q <= 1'b0;
+      charge_visit_q <= 1'b0;
+      charge_visit_sub_q <= 1'b0;
+      charge_tenant_q <= '0;
       cost_q <= '0;
     end else begin
-      charge_cost_q <= load;
+      charge_cost_q <= any_load;
       charge_sub_q  <= charge_cost_q;
+      charge_visit_q <= load;
+      charge_visit_sub_q <= charge_visit_q;
+      if (any_load) charge_tenant_q <= tenant_q[page_ctx];
       if (charge_cost_q) begin
         cost_q <= (array_cost > read_cost) ? array_cost : read_cost;
       end
@@ -399,7 +435,7 @@ module yr_sched_issue
         had_job_q <= had_job_q | backlogged_i;
       end
 
-      if (visit_q == V_ADD) begin
+      if (visit_q == V_ADD && !charging) begin
         if (passing[cur_q] && !tenant_ready[cur_q] && credited > credit_bound) begin
           deficit_q[cur_q] <= deficit_kept;
         end else begin
@@ -407,7 +443,7 @@ module yr_sched_issue
         end
       end
       if (charge_sub_q) begin
-        deficit_q[cur_q] <= deficit_q[cur_q] - DeficitW'(cost_q);
+        deficit_q[charge_tenant_q] <= deficit_q[charge_tenant_q] - DeficitW'(cost_q);
       end
     end
   end
@@ -416,7 +452,7 @@ module yr_sched_issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       page_valid_o <= 1'b0;
-    end else if (load) begin
+    end else if (any_load) begin
       page_valid_o <= 1'b1;
     end else if (page_ready_i) begin
       page_valid_o <= 1'b0;
@@ -424,7 +460,7 @@ module yr_sched_issue
   end
 
   always_ff @(posedge clk_i) begin
-    if (load) begin
+    if (any_load) begin
       page_o <= next_page;
     end
   end
@@ -438,17 +474,23 @@ module yr_sched_issue
       prefix_left_q <= '0;
       tree_page_q <= '0;
       tree_left_q <= '0;
+      primed_q <= '0;
     end else begin
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        if (start_i && start_ctx_i == ctx_t'(c)) begin
-          active_q[c] <= 1'b1;
+        if (start_i && start_keep_i && start_ctx_i == ctx_t'(c)) begin
+          active_q[c] <= !issued_all_q[c];
+          primed_q[c] <= 1'b0;
+        end else if (start_i && start_ctx_i == ctx_t'(c)) begin
+          active_q[c] <= !start_prime_i;
+          primed_q[c] <= start_prime_i;
           issued_all_q[c] <= 1'b0;
           first_q[c] <= start_first_i;
           block_q[c] <= start_block_i;
           prefix_left_q[c] <= start_prefix_left_i;
           tree_page_q[c] <= start_tree_page_i;
           tree_left_q[c] <= start_tree_left_i;
-        end else if (load && cur_ctx_q == ctx_t'(c)) begin
+        end else if (any_load && page_ctx == ctx_t'(c)) begin
+          primed_q[c] <= 1'b0;
           first_q[c] <= 1'b0;
           if (next_prefix) begin
             block_q[c] <= block_q[c] + (BLOCK_W + 1)'(1);
@@ -463,6 +505,9 @@ module yr_sched_issue
           end
         end else if (stop_i[c] || park_i[c]) begin
           active_q[c] <= 1'b0;
+          primed_q[c] <= 1'b0;
+        end else if (!prime_ok_i[c]) begin
+          primed_q[c] <= 1'b0;
         end
       end
     end
@@ -470,7 +515,7 @@ module yr_sched_issue
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NUM_CONTEXTS; c++) begin
-      if (start_i && start_ctx_i == ctx_t'(c)) begin
+      if (start_i && !start_keep_i && start_ctx_i == ctx_t'(c)) begin
         tenant_q[c] <= start_tenant_i;
         seq_q[c] <= start_seq_i;
         slot_q[c] <= start_slot_i;
@@ -479,7 +524,7 @@ module yr_sched_issue
         value_q[c] <= start_value_i;
         prefix_last_q[c] <= start_prefix_last_i;
         tree_last_q[c] <= start_tree_last_i;
-      end else if (load && cur_ctx_q == ctx_t'(c) && !next_prefix) begin
+      end else if (any_load && page_ctx == ctx_t'(c) && !next_prefix) begin
         key_q[c]   <= key_q[c] + (addr_t'(1) << KeyShift);
         value_q[c] <= value_q[c] + (addr_t'(1) << KeyShift);
       end
@@ -493,7 +538,7 @@ module yr_sched_issue
 
   always_comb begin
     for (int c = 0; c < NUM_CONTEXTS; c++) begin
-      ticket_add[c]  = load && cur_ctx_q == ctx_t'(c);
+      ticket_add[c]  = any_load && page_ctx == ctx_t'(c);
       ticket_done[c] = ticket_done_valid_i && ticket_done_ctx_i == ctx_t'(c);
       ticket_fail[c] = page_fail_valid_i && page_fail_ctx_i == ctx_t'(c);
     end
@@ -508,7 +553,7 @@ module yr_sched_issue
         tickets_q[c] <= tickets_q[c] + TicketW'(ticket_add[c]) - TicketW'(ticket_done[c]) -
                         TicketW'(ticket_fail[c]);
       end
-      total_q <= total_q + TotalW'(load) - TotalW'(ticket_done_valid_i) -
+      total_q <= total_q + TotalW'(any_load) - TotalW'(ticket_done_valid_i) -
                  TotalW'(page_fail_valid_i);
     end
   end
@@ -523,9 +568,9 @@ module yr_sched_issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       age_q <= '1;
-    end else if (load) begin
+    end else if (any_load) begin
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        if (cur_ctx_q == ctx_t'(c)) begin
+        if (page_ctx == ctx_t'(c)) begin
           age_q[c] <= '0;
         end else if (age_q[c] != '1) begin
           age_q[c] <= age_q[c] + AgeW'(1);
@@ -625,9 +670,11 @@ module yr_sched_issue
                         (ticket_done_ctx_i == page_fail_ctx_i);
   `YR_ASSERT_NEVER(a_both_underflow, same_ctx_out && tickets_q[page_fail_ctx_i] < TicketW'(2))
   `YR_ASSERT_NEVER(a_start_active, start_i && active_q[start_ctx_i])
-  `YR_ASSERT_NEVER(a_start_tickets, start_i && tickets_q[start_ctx_i] != '0)
-  `YR_ASSERT(a_start_pages, start_i |-> (start_tree_left_i != '0))
-  `YR_ASSERT_NEVER(a_park_loaded, load && park_i[cur_ctx_q])
+  `YR_ASSERT_NEVER(a_start_tickets, start_i && !start_keep_i && tickets_q[start_ctx_i] != '0)
+  `YR_ASSERT(a_start_pages, (start_i && !start_keep_i) |-> (start_tree_left_i != '0))
+  `YR_ASSERT(a_prime_first, prime_load |-> first_q[prime_ctx])
+  `YR_ASSERT_NEVER(a_prime_and_visit, prime_load && load)
+  `YR_ASSERT_NEVER(a_park_loaded, any_load && park_i[page_ctx])
   `YR_ASSERT_NEVER(a_drain_loaded, load && drain_i[cur_ctx_q])
 
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_park_checks

@@ -57,7 +57,10 @@ module yr_sched_job
     output logic    [NUM_TENANTS-1:0] spill_end_o,
     output logic    [NUM_TENANTS-1:0] retire_accept_o,
     output logic                      stream_start_o,
+    output logic                      start_prime_o,
+    output logic                      start_keep_o,
     output tenant_t                   start_tenant_o,
+    output logic    [NUM_TENANTS-1:0] prime_ok_o,
 
     // Sequence table
     input  lock_e    [NUM_SEQS-1:0] seq_lock_i,
@@ -134,6 +137,8 @@ module yr_sched_job
   logic [NUM_TENANTS-1:0] reading_q;
   logic [NUM_TENANTS-1:0] reading_d;
   logic [NUM_TENANTS-1:0] nodata_q;
+  logic [NUM_TENANTS-1:0] prime_due_q;
+  logic [NUM_TENANTS-1:0] primed_q;
 
   // Shared ports, each owned by one job at a time
   logic [NUM_TENANTS-1:0] upd_req;
@@ -177,17 +182,21 @@ module yr_sched_job
     end
   end
 
-  // Start or resume one job's stream a cycle
+  // Start or resume one job's stream a cycle. A new job's context is primed with its first page
+  // as soon as it is claimed, so that the page's reads overlap the setup.
   logic stream_start;
+  logic start_prime;
   tenant_t start_tenant;
   logic [NUM_TENANTS-1:0] owed;
 
   always_comb begin
     stream_start = 1'b0;
+    start_prime = 1'b0;
     start_tenant = '0;
     for (int t = NUM_TENANTS - 1; t >= 0; t--) begin
-      if (state_q[t] == J_START && !abort_q[t]) begin
+      if ((state_q[t] == J_START && !abort_q[t]) || prime_due_q[t]) begin
         stream_start = 1'b1;
+        start_prime = prime_due_q[t];
         start_tenant = tenant_t'(t);
       end
     end
@@ -198,6 +207,8 @@ module yr_sched_job
   end
 
   assign stream_start_o = stream_start;
+  assign start_prime_o = start_prime;
+  assign start_keep_o = primed_q[start_tenant];
   assign start_tenant_o = start_tenant;
   assign owed_o = owed;
 
@@ -315,7 +326,7 @@ module yr_sched_job
         J_START: begin
           if (abort_q[t]) begin
             state_d[t] = J_DRAIN;
-          end else if (start_tenant == tenant_t'(t)) begin
+          end else if (stream_start && !start_prime && start_tenant == tenant_t'(t)) begin
             state_d[t] = J_STREAM;
           end
         end
@@ -380,6 +391,8 @@ module yr_sched_job
       written_q <= '0;
       reading_q <= '0;
       nodata_q <= '0;
+      prime_due_q <= '0;
+      primed_q <= '0;
     end else begin
       state_q   <= state_d;
       status_q  <= status_d;
@@ -394,6 +407,24 @@ module yr_sched_job
         end
       end
       if (spill_start_i) nodata_q[victim_tenant_i] <= !victim_data_i;
+
+      // Prime a new job's context once, and start its stream later from the primed cursor
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (state_q[t] == J_CTX && state_d[t] == J_SETUP) begin
+          prime_due_q[t] <= 1'b1;
+        end else if (stream_start && start_prime && start_tenant == tenant_t'(t)) begin
+          prime_due_q[t] <= 1'b0;
+          primed_q[t] <= 1'b1;
+        end else if (state_d[t] != J_SETUP) begin
+          prime_due_q[t] <= 1'b0;
+        end
+        if (state_q[t] != J_SETUP && state_q[t] != J_RESERVE && state_q[t] != J_RESERVING &&
+            state_q[t] != J_START) begin
+          primed_q[t] <= 1'b0;
+        end else if (stream_start && !start_prime && start_tenant == tenant_t'(t)) begin
+          primed_q[t] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -427,7 +458,9 @@ module yr_sched_job
       fin_payload[t].rows_m1 = job_rows_m1_i[t];
       fin_payload[t].out = job_out_i[t];
 
-      retire_req[t] = (state_q[t] == J_RETIRE);
+      // Keep the context of a failed setup until its primed page is back
+      retire_req[t] = (state_q[t] == J_RETIRE) &&
+                      (!has_ctx_i[t] || (tickets_i[ctx_i[t]] == '0));
       retire_payload[t].tenant = tenant_t'(t);
       retire_payload[t].seq = job_seq_i[t];
 
@@ -540,6 +573,8 @@ module yr_sched_job
                       (state_q[t] == J_RESERVING) || (state_q[t] == J_FILL);
       in_check[t] = (state_q[t] == J_CHECK);
       spill_end_o[t] = (state_q[t] == J_SPILL) && (state_d[t] != J_SPILL);
+      prime_ok_o[t] = (state_q[t] == J_SETUP) || (state_q[t] == J_RESERVE) ||
+                      (state_q[t] == J_RESERVING) || (state_q[t] == J_START && !abort_q[t]);
 
       // Flag jobs between their last page and the next job's stream
       finishing[t] = (state_q[t] == J_STREAM && has_ctx_i[t] && issued_all_i[ctx_i[t]]) ||
@@ -566,6 +601,7 @@ module yr_sched_job
   `YR_ASSERT(a_one_check, $onehot0(in_check))
   `YR_ASSERT(a_spill_owner, spill_start_i |-> (state_q[victim_tenant_i] == J_STREAM))
   `YR_ASSERT_NEVER(a_spill_engine_idle, spill_done_i && state_q[spill_owner_i] != J_SPILL)
+  `YR_ASSERT(a_prime_new_job, (stream_start && start_prime) |-> (state_q[start_tenant] == J_SETUP))
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_job_checks
     `YR_ASSERT(a_has_job_state, has_job_o[t] == (state_q[t] != J_FREE))

@@ -142,6 +142,7 @@ module tb_kv_fetch;
       .page_fail_valid_o(page_fail_valid),
       .page_fail_o      (page_fail),
       .hold_i           (hold),
+      .loading_i        ('0),
       .stream_tags_o    (stream_tags),
       .ticket_valid_o   (ticket_valid),
       .ticket_o         (ticket),

@@ -43,6 +43,13 @@ module tb_rd_path;
   rd_req_t [CLIENTS-1:0] req_next;
   logic [CLIENTS-1:0] word_ready_next;
   logic hold_next;
+  logic [NUM_CONTEXTS-1:0] loading;
+  logic [NUM_CONTEXTS-1:0] loading_next;
+  ctx_t stream_ctx;
+  ctx_t stream_ctx_next;
+  int unsigned seen_held_words;
+  bit held_at_grant[NUM_RD_TAGS];
+  ctx_t ctx_at_grant[NUM_RD_TAGS];
   logic [4:0] stream_tags;
   access_sel_t [CLIENTS-1:0] req_sel;
   access_sel_t [CLIENTS-1:0] req_sel_next;
@@ -83,6 +90,9 @@ module tb_rd_path;
       .word_valid_o   (word_valid),
       .word_ready_i   (word_ready),
       .hold_i         (hold),
+      .stream_held_i  (loading[stream_ctx]),
+      .stream_ctx_i   (stream_ctx),
+      .loading_i      (loading),
       .stream_tags_o  (stream_tags),
       .attr_cfg_i     (attr_cfg),
       .m_axi_arvalid_o(arvalid),
@@ -175,6 +185,7 @@ module tb_rd_path;
   longint unsigned attrs_checked;
   int unsigned seen_attr_change;
   int unsigned seen_urgent;
+  int unsigned seen_setup_first;
 
   function automatic int unsigned pick(int unsigned lo, int unsigned hi);
     return lo + ($urandom % (hi - lo + 1));
@@ -342,7 +353,8 @@ module tb_rd_path;
   function automatic void check_grants();
     logic [CLIENTS-1:0] granted = req_valid & req_ready;
     logic [CLIENTS-1:0] others = req_valid;
-    int unsigned limit = hold ? STREAM_TAGS_HELD : STREAM_TAGS_MAX;
+    int unsigned limit = (u_dut.tag_held != '0) ? STREAM_TAGS_LOADING :
+                         hold ? STREAM_TAGS_HELD : STREAM_TAGS_MAX;
     bit below_limit = req_valid[STREAM] && stream_held < limit;
     bit stream_eligible = below_limit && credit >= MAX_BURST_BEATS;
     others[STREAM] = 1'b0;
@@ -361,6 +373,7 @@ module tb_rd_path;
       if (credit < MAX_BURST_BEATS)
         fail($sformatf("stream granted with %0d beats of credit", credit));
       if (others != '0 && !stream_owed) fail("stream granted ahead of a waiting client");
+      if (req_valid[SETUP] && req_sel[SETUP].urgent) fail("stream granted ahead of a new job's setup read");
       stream_owed = 1'b0;
       stream_held++;
     end else if (granted != '0) begin
@@ -369,7 +382,14 @@ module tb_rd_path;
           fail($sformatf("client %0d granted over a higher-priority client", c));
         end
       end
-      if (stream_eligible && stream_owed) fail("stream passed over twice");
+      // A new job's setup read goes ahead of the stream even when the stream is owed a grant
+      if (stream_eligible && stream_owed) begin
+        if (granted[SETUP] && req_sel[SETUP].urgent) begin
+          seen_setup_first++;
+        end else begin
+          fail("stream passed over twice");
+        end
+      end
       stream_owed = stream_eligible;
     end else if (!stream_eligible) begin
       stream_owed = 1'b0;
@@ -489,6 +509,8 @@ module tb_rd_path;
       if (hold_timer == 0) begin
         hold_next  = !hold_next;
         hold_timer = pick(20, 600);
+        loading_next = chance(50) ? '0 : NUM_CONTEXTS'($urandom);
+        stream_ctx_next = ctx_t'($urandom);
       end else begin
         hold_timer--;
       end
@@ -497,6 +519,20 @@ module tb_rd_path;
 
   task automatic step();
     cycle++;
+    // Note each stream burst's flag and context at its grant. No word of a flagged burst may be
+    // read from the buffer while its context is loading.
+    if (rst_ni && u_dut.u_deliver.stream_have &&
+        held_at_grant[u_dut.u_deliver.cand_tag[STREAM]] &&
+        loading[ctx_at_grant[u_dut.u_deliver.cand_tag[STREAM]]])
+      seen_held_words++;
+    if (rst_ni && u_dut.u_deliver.picked && u_dut.u_deliver.pick[STREAM] &&
+        held_at_grant[u_dut.u_deliver.pick_tag] && loading[ctx_at_grant[u_dut.u_deliver.pick_tag]])
+      fail("stream word read out while its context is loading");
+    if (!rst_ni) held_at_grant = '{default: 1'b0};
+    if (rst_ni && u_dut.grant_valid && u_dut.grant_client == STREAM) begin
+      held_at_grant[u_dut.grant_tag] = loading[stream_ctx];
+      ctx_at_grant[u_dut.grant_tag] = stream_ctx;
+    end
     if (rst_ni) begin
       watch_bus();
       drive();
@@ -513,6 +549,8 @@ module tb_rd_path;
     attr_cfg   <= attr_cfg_next;
     word_ready <= word_ready_next;
     hold       <= hold_next;
+    loading    <= loading_next;
+    stream_ctx <= stream_ctx_next;
   endtask
 
   // Advance one clock and run the traffic and checks of that edge
@@ -632,6 +670,7 @@ module tb_rd_path;
     #2 rst_ni = 1'b0;
     clear_model();
     hold_next = 1'b0;
+    loading_next = '0;
     apply_inputs();
     repeat (pick(1, 5)) next_cycle();
     @(negedge clk_i);
@@ -667,6 +706,7 @@ module tb_rd_path;
     error_pct = 0;
     hold_toggle = 1'b0;
     hold_next = 1'b0;
+    loading_next = '0;
     stream_full_bursts = 1'b1;
     for (int c = 0; c < CLIENTS; c++) begin
       requests_left[c] = 0;
@@ -699,6 +739,10 @@ module tb_rd_path;
         attrs_checked, seen_urgent, seen_attr_change);
     if (seen_urgent == 0 || seen_attr_change == 0)
       fail("the random phases missed an attribute case");
+    $display("scenarios: %0d grants to a new job's setup read over an owed stream, %0d cycles with the stream's next word held for a loading context",
+             seen_setup_first, seen_held_words);
+    if (seen_held_words == 0) fail("no stream word was held for a loading context");
+    if (seen_setup_first == 0) fail("no setup read went ahead of an owed stream");
     $display(
         "scenarios: stream at 12 tags %0d, at 9 under hold %0d, stream turns %0d, all tags busy %0d, error words %0d, interleaved beats %0d, stream paced %0d",
         seen_stream_full, seen_stream_held, seen_stream_turn, seen_tags_exhausted,
@@ -746,10 +790,14 @@ module tb_rd_path;
     req_next = '0;
     word_ready_next = '0;
     hold_next = 1'b0;
+    loading_next = '0;
     req_valid = '0;
     req = '0;
     word_ready = '0;
     hold = 1'b0;
+    loading = '0;
+    stream_ctx = '0;
+    stream_ctx_next = '0;
     error_pct = 0;
     max_beats = MAX_BURST_BEATS;
     stream_full_bursts = 1'b0;

@@ -792,8 +792,9 @@ module tb_ring_fe;
     judge();
   end
 
-  // The new-job hint is never up while the tenant has a job, and it drops for a TREE at the ring
-  // head whose sequence has not been IDLE for HintDropCycles, by which time it has been decoded
+  // The new-job hint is up only for a TREE at the ring head of a tenant without a job, and it drops
+  // for such a TREE whose sequence has not been IDLE for HintDropCycles, by which time it has been
+  // decoded
   localparam int unsigned HintDropCycles = 100;
   int hint_cycles = 0;
   int hint_dropped = 0;
@@ -817,6 +818,10 @@ module tb_ring_fe;
         hint_cycles++;
         if (world.has_job[t]) begin
           $error("ring_fe: tenant %0d hints a new job while it has one", t);
+          errors++;
+        end
+        if (sq_head[t] == sq_tail[t] || opcode_e'(head.opcode) != OP_TREE) begin
+          $error("ring_fe: tenant %0d hints a new job without a TREE at its ring head", t);
           errors++;
         end
         if (busy_head_cycles[t] > HintDropCycles) begin

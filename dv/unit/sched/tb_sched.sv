@@ -88,6 +88,7 @@ module tb_sched;
     lock_e upd_log[$];
     bit retired;
     longint first_page_at;
+    bit primed;
     longint last_page_at;
     longint cost_sum;
 
@@ -131,6 +132,7 @@ module tb_sched;
       drained = 0;
       retired = 0;
       first_page_at = -1;
+      primed = 0;
       last_page_at = -1;
       cost_sum = 0;
       away = 0;
@@ -520,6 +522,9 @@ module tb_sched;
   int seen_refills;
   int seen_away_abort;
   int seen_handovers;
+  int seen_primed;
+  int seen_primed_early;
+  int release_waits;
   int seen_away_drain;
   int seen_spill_err;
   int seen_fill_err;
@@ -559,6 +564,7 @@ module tb_sched;
   longint run_cost;
   bit run_stint;
   job_c stint_job[NUM_TENANTS];
+  longint run_start;
 
   // Save areas, spill bursts and the array walk over context rows
   typedef struct {
@@ -764,6 +770,12 @@ module tb_sched;
     seen_spills++;
   endfunction
 
+  // The only page in flight in a context is its new job's first, loaded at the claim
+  function automatic bit primed_only(int ctx);
+    job_c owner = ctx_owner[ctx];
+    return owner != null && owner.fills == 0 && owner.pages_issued == 1;
+  endfunction
+
   // A context taken over while its spill runs: the victim's checks, with the beats counted on
   function automatic void hand_over(job_c owner, int ctx);
     int beats = owner.spill_beats;
@@ -871,17 +883,18 @@ module tb_sched;
                  run_job.away || run_job.abort_at >= 0 || cut_in) begin
       stints_cut++;
     end else begin
-      fail($sformatf("tenant %0d streamed %0d after its fill, STINT %0d", run_tenant, run_cost,
-                     stint));
+      fail($sformatf("tenant %0d streamed %0d after its fill, STINT %0d, from cycle %0d", run_tenant, run_cost,
+                     stint, run_start));
     end
   endfunction
 
-  function automatic void count_run(job_c job, page_req_t p);
+  function automatic void count_run(job_c job, page_req_t p, bit first_visit);
     if (int'(p.tenant) != run_tenant || job != run_job) begin
-      close_run(p.first);
+      close_run(p.first || first_visit);
       run_tenant = int'(p.tenant);
       run_job = job;
       run_cost = 0;
+      run_start = cycle;
       run_stint = (stint_job[p.tenant] == job) && stint != 0;
       stint_job[p.tenant] = null;
     end
@@ -1257,7 +1270,6 @@ module tb_sched;
       return;
     end
     take_ctx(job, ctx);
-    spill_read(ctx, "mask row", job);
     if (r >= job.rows || job.mask_done[r]) begin
       fail($sformatf("mask row %0d unexpected", r));
     end else if (!malformed(job) && mask != job.ancestors[r/job.grp]) begin
@@ -1424,10 +1436,20 @@ module tb_sched;
       if (job == null || job.pages_issued >= job.pages.size()) begin
         fail("page for no job");
       end else begin
+        // A new job's first page goes out at its claim, before its setup and reservation. The
+        // array stand-in holds it until the rows are written and the spill has read them.
+        bit primed = (job.fills == 0 && job.pages_issued == 0);
+        if (primed) begin
+          take_ctx(job, int'(page.ctx));
+          job.pages_at_start = 1;
+          job.primed = 1;
+          seen_primed++;
+          if (job.q_rows != job.rows || job.mask_rows != job.rows) seen_primed_early++;
+        end
         want = job.pages[job.pages_issued];
         want.ctx = ctx_t'(job.ctx);
-        if (!job.reserved) fail("page before the reservation");
-        if (job.q_rows != job.rows || job.mask_rows != job.rows) begin
+        if (!job.reserved && !primed) fail("page before the reservation");
+        if (!primed && (job.q_rows != job.rows || job.mask_rows != job.rows)) begin
           fail($sformatf("job %0d page %0d with %0d query and %0d mask rows of %0d loaded (fill %0d)",
                          job.id, job.pages_issued, job.q_rows, job.mask_rows, job.rows, job.fills));
         end
@@ -1439,8 +1461,8 @@ module tb_sched;
           fail($sformatf("job %0d page %0d: %p, expected %p", job.id, job.pages_issued, page, want
                ));
         end
-        spill_read(job.ctx, "page", job);
-        count_run(job, page);
+        if (job.fills != 0) spill_read(job.ctx, "page", job);
+        count_run(job, page, job.primed && job.pages_issued == 1);
         if (job.first_page_at < 0) job.first_page_at = cycle;
         job.last_page_at = cycle;
         if (job.away && job.has_ctx) job.away = 0;
@@ -1466,7 +1488,8 @@ module tb_sched;
     end
 
     n_ticket_done_valid = 1'b0;
-    if (arraying.size() != 0 && !walking && walks.size() == 0) begin
+    if (arraying.size() != 0 && !walking && walks.size() == 0 &&
+        (array_left >= 0 || !ctx_loading[arraying[0].ctx])) begin
       if (array_left < 0) array_left = (arraying[0].cost + array_div - 1) / array_div;
       array_left--;
       if (array_left <= 0) begin
@@ -1533,7 +1556,12 @@ module tb_sched;
         end
       end
     end
-    if (walking) begin
+    // Hold a row of a page until the spill of its context has read that row
+    if (walking && !walk.fin && walk_step % 3 == 0 && walk_step / 3 < walk_rows.size() &&
+        walk.ctx == int'(release_ctx) && (!release_stat[walk_rows[walk_step/3]] ||
+                                          !release_acc[walk_rows[walk_step/3]])) begin
+      release_waits++;
+    end else if (walking) begin
       int i = walk_step;
       if (i % 3 == 0 && i / 3 < walk_rows.size()) begin
         n_arr_rd_valid = 1'b1;
@@ -1591,7 +1619,7 @@ module tb_sched;
         if (int'(spill_req.addr[11:0]) + BEAT_BYTES * beats > 4096) fail("spill write crosses 4 KiB");
         if (spill_req.addr == save_base_of(t) + addr_t'(StatOffset)) begin
           if (!job.has_ctx && !job.handed) fail("spill of a job without a context");
-          if (inflight[job.ctx] != 0) fail("spill started with tickets in flight");
+          if (!job.handed && inflight[job.ctx] != 0) fail("spill started with tickets in flight");
           if (job.pages_issued >= job.pages.size()) fail("spill started after the last page");
           job.spill_beats = 0;
           job.spills++;
@@ -1806,16 +1834,18 @@ module tb_sched;
     if (acc_rd_valid && acc_rd_ready) spill_acc_reads[acc_rd.ctx]++;
 
     // No spill read or fill write meets a context with tickets in flight
-    if (stat_rd_valid && inflight[stat_rd.ctx] != 0) fail("spill reads a context in use");
-    if (acc_rd_valid && inflight[acc_rd.ctx] != 0 &&
-        !(spilling[acc_rd.ctx] != null && ctx_owner[acc_rd.ctx] != null &&
-          int'(acc_rd.row) >= ctx_owner[acc_rd.ctx].rows)) begin
+    // A new job that took the context over may have pages in flight there, which the array
+    // stand-in holds row by row until the spill has read the row
+    if (stat_rd_valid && inflight[stat_rd.ctx] != 0 && spilling[stat_rd.ctx] == null)
+      fail("spill reads a context in use");
+    if (acc_rd_valid && inflight[acc_rd.ctx] != 0 && spilling[acc_rd.ctx] == null)
       fail("spill reads a row in use");
-    end
     if (stat_wr_valid && inflight[stat_wr.ctx] != 0) fail("fill writes a context in use");
     if (acc_wr_valid && inflight[acc_wr.ctx] != 0) fail("fill writes a context in use");
-    if (q_wr_valid && inflight[q_wr.ctx] != 0) fail("query load into a context in use");
-    if (mask_wr_valid && inflight[mask_wr.ctx] != 0) fail("mask load into a context in use");
+    if (q_wr_valid && inflight[q_wr.ctx] != 0 && !primed_only(q_wr.ctx))
+      fail("query load into a context in use");
+    if (mask_wr_valid && inflight[mask_wr.ctx] != 0 && !primed_only(mask_wr.ctx))
+      fail("mask load into a context in use");
 
   endtask
 
@@ -2538,6 +2568,9 @@ module tb_sched;
 
     $display("tb_sched: release bitmap checked over %0d spills", release_spills);
     if (release_spills == 0) fail("no spill ran, so the release bitmap was not checked");
+    $display("tb_sched: %0d first pages loaded at the claim, %0d of them before the job's rows, %0d row waits for a spill read",
+             seen_primed, seen_primed_early, release_waits);
+    if (seen_primed_early == 0) fail("no first page went out before its job's rows, so the array holds were not used");
     if (errors == 0) begin
       $display("PASS: tb_sched seed %0d, %0d jobs finished", seed, finished);
     end else begin
