@@ -30,76 +30,41 @@ Failing cases
   points needs about 22 stream tags for 85%, more than the 16 IDs of the port. Meeting the target
   here needs the arrays to take groups of different pages in any order, which changes the page
   tickets of the scheduler.
-* ``sched_start_latency``: with four tenants' 64-row jobs in the four contexts, a fifth tenant's
-  64-row job has its first array cycle 3,140 cycles after its doorbell against 2,500, in a run of
-  the case with ``bash dv/scripts/run_top.sh`` on the design with spills ahead and stints. The
-  last run of ``make test`` before that change measured 3,092. A first build of spills ahead
-  measured 12,716, because the new job's context was spilled ahead before its first page, and the
-  job of a newly backlogged tenant is now kept until its first visit. With the victim chosen a
-  cycle ahead and the takeover a cycle after the spill start, the case measured 3,144. It was 3,344 before fills stopped reading the parent
-  array, and 16,980 before the new job could take over a context being spilled. A trace of the
-  AXI port in the run that measured 3,344, counted from the doorbell, shows where the time goes:
+* ``sched_start_latency``: with four tenants' 64-row jobs in the four contexts, the first of three
+  newcomers (a 64-row job) has its first array cycle 3,024 cycles after its doorbell against
+  2,500. The second and third start after 2,116 and 2,036 cycles. The run was made with ``bash
+  dv/scripts/run_top.sh`` on the design that loads the first page at the claim. The last run of
+  ``make test`` before this design measured 3,384, 5,684 and 5,576. A trace of the scheduler in
+  that run, counted from the first newcomer's doorbell, shows where the time goes:
 
   .. list-table::
      :header-rows: 1
 
      * - Cycle
        - Event
-     * - 33
-       - Descriptor read. The TREE is seen in fetch and a victim is marked to drain.
-     * - 642
-       - The victim has drained. Its spill starts, the new job takes its context over and reads
-         ``par`` and its 64 query rows (data in by about 1,750).
-     * - 834 to 2,205
-       - The spill writes 32 statistics beats and 1,024 accumulator beats. The last accumulator
-         row is read at about 2,250, which ends the hold of the mask writes and the first page.
-     * - 2,466
-       - First read of the new job's first page, after its setup, reservation and jump.
-     * - 3,344
-       - First array cycle, 500 cycles of latency later and behind one page of another context.
+     * - about 536
+       - The TREE reaches the ring head, raises the hint and is dispatched 6 cycles later. A
+         victim is marked to drain.
+     * - about 1,101
+       - The victim has drained (565 cycles). Its spill starts, the new job takes its context
+         over, and its first page is loaded 12 cycles later.
+     * - about 2,571
+       - The query and mask rows are written (1,470 cycles of setup). The first page's words,
+         kept in the read buffer until now, go to the arrays.
+     * - 3,024
+       - First array cycle.
 
-  The QK array now has the holds that let the first page go out before the spill has read the
-  new job's rows: the first ticket waits at its input until the job's query and mask rows are
-  written, and each row of its first group waits until the spill has read that row's statistics
-  and accumulator row (see the Datapath document). The scheduler still holds the new job's mask
-  writes and pages until the spill has read the job's rows, and starts its stream only after
-  setup and reservation. A copy of the design with those two holds taken out ran
-  ``sched_start_latency``, ``review_start_latency``, ``spill_errors``, ``spill_mix_reset``,
-  ``spill_mix_shapes`` and ``several_tenants`` with every output checked, and all but
-  ``sched_start_latency`` passed. It measured the same 3,092 cycles, and a trace of that copy, counted from the doorbell,
-  shows why:
-
-  .. list-table::
-     :header-rows: 1
-
-     * - Cycle
-       - Event
-     * - 11
-       - The descriptor is in fetch, and a victim is marked to drain.
-     * - 287
-       - The victim's spill starts.
-     * - 540
-       - The TREE is dispatched, and the new job takes the context over and starts its setup.
-     * - 2,155
-       - The spill ends, well before the setup.
-     * - 2,418
-       - The setup ends. Its 64 query rows share the read port with the three streaming
-         contexts, so the setup takes about 1,880 cycles.
-     * - 2,453
-       - The first page is loaded, after the reservation and the stream start.
-     * - 2,838
-       - The first ticket reaches the QK array.
-     * - 3,093
-       - First array cycle, behind one page of another context.
-
-  The spill is therefore no longer what delays the start, and taking out the two holds alone
-  gains nothing here. The start follows the setup's query reads and then one page latency.
-  Loading the first page at the takeover, before setup and reservation end, would overlap that
-  latency with the setup and put the first row at about the end of the setup (about 2,420 by
-  this trace), with little margin. Giving the setup's reads more of the read port while a new job
-  is set up is the other part. None of these was built.
-  Before the context takeover the victim's drain took about 1,000 cycles (3,688 cycles in all),
-  and choosing the context whose last page is oldest brought it to about 600.
+  The setup reads are granted ahead of the stream, but the stream's bursts already issued before
+  the takeover fall due first, so the 513 setup beats finish about 1,470 cycles after the claim
+  instead of the 1,070 that 500 cycles of latency and the port's rate would allow. The 450
+  cycles after the rows are written are the first page's own path, whose block-table lookup for
+  the new sequence and K and V reads start only behind the pages already in the KV fetch unit.
+  Marking the victim at the TREE's decode, as design review S-3 asks, costs about 530 cycles
+  against the earlier design, which marked it while the descriptor was in fetch. That is the
+  margin by which the first newcomer misses. The second newcomer (traced the same way) found a
+  context free two cycles after its dispatch, the one that the spills ahead keep free for the
+  next fill, so it waited for no drain, and its first array cycle came about 45 cycles after its
+  rows were written. The third was not traced.
 * ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 82.5%
   against 5% (tenant 8 at weight 1 got 4.56% of the array cycles against 2.5% in one window), and
   the worst deviation 2.55 percentage points, with ``STINT`` at its default of 1,536, in a run of
@@ -125,7 +90,7 @@ newcomers at 3,384, 5,684 and 5,576 cycles against 2,500, and ``sched_two_newcom
 newcomers at 3,432 and 5,163. The later newcomers of ``sched_start_latency`` are slower than on the design
 with spills ahead alone (3,840 and 3,844), which was not traced. ``review_blocked_newcomers``
 failed on the read-beat share of its measured tree (82.5% against 85%), which counts the blocked
-APPEND's reads as well. ``sched_fairness`` gave 81.0%, and its companions the figures of the
+APPEND's reads as well, and still does with the hint rule of S-3 built (82.4%). ``sched_fairness`` gave 81.0%, and its companions the figures of the
 Scheduler document (Choosing STINT and QUANTUM), from 24.3% at ``STINT`` 0 with a one-page
 quantum to 106.2% at eight pages. ``spill_fill_errors``, ``spill_mix_ended``,
 ``spill_mix_save_unaligned`` and ``spill_par_visits`` were generated for the design that spilled
@@ -137,15 +102,15 @@ the cases do not yet force the spills they need, so they stay listed. ``review_s
 the reference model decide the status of tenant 8, whose fill the case can no longer count on, as
 it already did for tenant 5.
 
-The start latency is missed after two designs in this round: the first-ticket hold and release
-bitmap with the scheduler's mask-write and page holds kept (3,092 cycles, the same as before), and
-a copy with those two holds removed (also 3,092). A trace of that copy shows the limit. The new
-job's 64 query rows, 512 read beats, share the read port with three streaming contexts held to 9
-tags and take about 1,880 cycles after the takeover, and the first page is then loaded and needs
-its full read latency of about 500 cycles and one page of another context ahead of it in the
-arrays, so about 2,420 cycles is the earliest first row even with the first page issued at the
-takeover. The rule of design review S-3 (the new-job hint only for a decoded TREE that can
-dispatch) is built only in part, as the Spill and fill section of the Known issues lists.
+On the design that loads a new job's first page at its claim, with the hint only for a TREE at
+the ring head (S-3), ``sched_start_latency`` measured 3,024, 2,116 and 2,036 cycles and
+``sched_two_newcomers`` 2,796 and 4,611, in one run of each with ``bash dv/scripts/run_top.sh``.
+The first newcomer of each still misses 2,500 (see Failing cases above). The second newcomer of
+``sched_two_newcomers`` waits for the spill unit: its victim's spill starts only when the first
+newcomer's spill ends, 2,066 cycles after the first started, and the new job takes that context
+over in the next cycle. One spill at a time is the plan's rule, and a newcomer that cannot take a
+context over has no setup to overlap. A running fill is not stopped for a new job either (see
+Spill and fill below).
 
 These cases cover design review rows S-1 to S-5 and the corner cases of spills ahead, stints and
 the newcomer takeover. They were written from the Interface specification and the plan and run
@@ -158,7 +123,8 @@ register.
   newcomers rung 100 cycles apart started 3,474 and 4,813 cycles after their doorbells against
   2,500. The first newcomer took 3,510 cycles on the design before the change. In the same run of
   the design with the change, ``sched_start_latency`` measured its three single newcomers at
-  3,140, 3,840 and 3,844 cycles.
+  3,140, 3,840 and 3,844 cycles. The design that loads the first page at the claim measures 2,796
+  and 4,611 (above).
 * ``review_blocked_newcomers`` (seed 96): while tenant 4's TREE waited behind an APPEND of 2,048
   tokens and tenant 5's behind a full completion ring, 6 spills and 5 fills were counted against
   none, and tenants 1 and 2 had no array cycle in several 10,000-cycle windows from cycle 102,287.
@@ -168,7 +134,10 @@ register.
   window, and ``sched_two_newcomers`` measured the same 3,474 and 4,813 cycles there. The
   Scheduler document states that a doorbell of a jobless tenant for a command other than a TREE
   still raises the hint while its descriptor is in fetch, which tenant 6 of the case does, so
-  that is the likely cause of the remaining spill. It was not traced.
+  that is the likely cause of the remaining spill. It was not traced. With the hint only for a
+  TREE at the ring head, the case counted no spill and no fill while the TREEs waited and no
+  starved window, but the measured tree still read a beat in 82.4% of its cycles against 85%, so
+  the case stays listed. That shortfall was not traced.
 * ``sched_fairness`` and its companions at the default ``STINT`` miss the relative target, as
   the arithmetic of DR-13 predicts, with a worst relative deviation of 82.5%, 66.7%, 58.1% and
   105.2% at ``QUANTUM`` 256, 512, 1,024 and 2,048 (``make perf`` cases, figures in the
@@ -191,19 +160,24 @@ register and the other has no stints.
 Spill and fill
 --------------
 
-* The new-job hint (``tree_pending_o`` of the front end) rises while a descriptor of a tenant
-  without a job is in fetch, before the front end knows that it is a TREE, so a doorbell for an
-  APPEND or ACCEPT also marks a victim to drain and holds the stream until the descriptor
-  arrives (about one read latency). A TREE that the front end has decoded and found waiting on
-  its sequence drops the hint. Design review S-3 asks for the hint only for a decoded TREE that
-  can dispatch. That rule was built and run on ``sched_start_latency``, which measured 3,644
-  cycles, and on ``review_start_latency``, whose tenant 7 then read ``ARRAY_CYCLES`` 0 at 2,500
-  cycles after its doorbell, because the victim is then marked about 550 cycles later while the
-  first page still waits for the setup. The rule can go in once the first page is issued at the
-  takeover.
-* A fill that is running when a new tenant's TREE arrives is not stopped. The new job's setup
+* The new-job hint (``tree_pending_o`` of the front end) now rises only for a TREE at the ring
+  head, as design review S-3 asks, and drops once a decode finds it waiting on its sequence. In
+  the few cycles between the TREE's arrival at the head and its first decode the hint is up
+  before the front end knows whether the TREE can dispatch, so a blocked TREE can mark a victim
+  for those cycles. No case was seen to spill for it.
+* A fill that is running when a new tenant's TREE arrives is not stopped, and the new job's setup
   waits for it, up to about 2,000 cycles at 500 cycles of latency, which alone can exceed the
-  2,500-cycle start-latency target.
+  2,500-cycle start target. Stopping the fill and giving its context to the new job (whose setup
+  overwrites every row it uses) was considered and not built: the fill's outstanding read words
+  would have to be dropped in order on the shared read client, and the fill's and the setup's
+  row writes, tree-mask run and parent-store hand-off cut off mid-way. None of the runs above
+  traced a newcomer that met a running fill.
+* The QK array's hold of a loading context's first ticket stops the engine if the ticket's read
+  words reach the read path's shared output before the rows are written, because those words
+  then block the setup's own words that the hold waits for. ``sched_start_latency``,
+  ``sched_two_newcomers`` and ``review_blocked_newcomers`` ran into the watchdog that way on a
+  build that loaded the first page at the claim without the read path's hold of the page's words
+  (see the Read path document). With that hold they complete.
 * With more backlogged tenants than contexts the loader fills one context after another, and a
   fill of a 64-row job buys a stint of about six pages. Six 64-row jobs over 512-token prefixes on
   four contexts at 200 to 300 cycles of latency (``review_spill_six``) now end 106,502 to 119,944

@@ -608,6 +608,24 @@ the testbench's check of a fill's mask rows against the tree read at setup.
      - constant
      - ``test-datapath``
      - killed
+   * - M71
+     - ``yr_rd_path_issue``
+     - data
+     - constant
+     - ``test-rd_path``
+     - killed
+   * - M72
+     - ``yr_rd_path_issue``
+     - data
+     - constant
+     - ``test-rd_path``
+     - killed
+   * - M73
+     - ``yr_sched_job``
+     - control
+     - constant
+     - ``test-sched``
+     - killed
 
 Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25 and M28 were drawn with the top-level suite
 as their test. The front end, walk engine and completion unit testbenches now kill all of them
@@ -696,3 +714,13 @@ gone with one entry per tenant. M52 was moved to the claim line that now holds i
 job or a due fill), and M13 to the line of the read path's issue unit that clears the stream's
 turn on a stream grant, whose text now occurs three times in the file. ``JOBS=2 bash
 dv/mutants/run.sh M13`` killed it again.
+
+Rows M71 to M73 were written by hand, with the ``constant`` fault of ``fault.pl``, on the logic
+that loads a new job's first page at its claim: the read path's hold of that page's words while
+its context loads (M71), the grant of a new job's setup reads ahead of the stream (M72), and the
+scheduler's wait for the first page's ticket before a failed setup retires (M73). They were
+committed before they ran. ``JOBS=1 bash dv/mutants/run.sh M71 M72 M73`` killed all three: M71
+by the read path testbench's check that no stream word of a loading context leaves the buffer,
+M72 by its check that no stream burst is granted while a new job's setup read waits, and M73 by
+the scheduler testbench's check that no job retires with tickets in flight. The rows of the
+edited files were moved to the lines where their text now stands.

@@ -659,13 +659,16 @@ figures come from one run each, and the relative deviation of a window moves by 
 between runs of one setting.
 
 For the start latency, a context is marked to drain as soon as a tenant without a job has a TREE
-on its way and no context is free, and it is spilled once its pages are back, about one page
-latency later. The new job takes the context over as the spill starts and sets up beside it, so
-the first array cycle comes at the later of the spill's last accumulator read and the new job's
-own descriptor fetch, setup reads and first page. For 64 rows the last read comes about 1,250
-cycles after the spill starts (192 cycles of statistics reads, then 1,008 beats written before
-the row register takes the last row). The new job's setup goes ahead of any fill. A fill that is already running is not stopped,
-so the new job can wait up to one fill for the loader.
+at its ring head and no context is free, and it is spilled once its pages are back. The new job
+takes the context over as the spill starts, loads its first page in the next cycles and sets up
+beside the spill. Its setup reads go ahead of the stream at the read path, and the first page's
+words wait in the read buffer until the rows are written. The first array cycle therefore comes
+at about the later of the setup's last query row and the first page's own reads, counted from the
+takeover. In ``sched_start_latency`` (``bash dv/scripts/run_top.sh``) the first newcomer spent
+about 536 cycles until its TREE was at the ring head, 565 in the drain, 1,470 in the setup and
+450 more until its first array cycle, 3,024 in all against 2,500 (see the Known issues document).
+A new job's setup goes ahead of any fill that has not started, but a fill that is already
+running is not stopped, so the new job can wait up to one fill for the loader.
 
 Reset
 -----
@@ -747,7 +750,8 @@ Verification
 
 The unit testbench ``dv/unit/sched`` drives the scheduler with stub models of the ring front end,
 the setup read client, the KV write unit, the KV fetch unit and arrays (a page latency, then a
-serial array that takes ``cost / 16`` cycles per page), the write port's spill client, the
+serial array that takes ``cost / 16`` cycles per page and, like the QK array, takes no page of a
+loading context and no row that a running spill has not yet read), the write port's spill client, the
 sequence table's lock flops, the allocator and the completion unit. It uses the real tree-mask
 generator and the real statistics and accumulator stores. The array stub reads and rewrites rows
 of the page's context in the stores for every page, with values that depend on the old row, the
@@ -806,14 +810,14 @@ for each phase.
        with the model. Each spill is checked to start with no ticket in flight and before the
        job's last page, to stay inside the tenant's save area and 4 KiB bursts, and to be written
        completely before its context is reused. A new job may take over a context while its
-       spill runs, and is checked to write only query rows until the spill has read its R
-       accumulator rows, and the spill is checked to read no row that a page in flight uses.
+       spill runs, and the array stand-in holds each row of the new job's pages until the spill
+       has read that row.
        Each fill may read only what a spill wrote, after every write response. Once a job is
        reserved its ``par`` is changed in memory, to a tree with a second root or to another
        valid tree. Any read that covers the ``par`` of a job already set up fails the run, every
        mask row of a fill is compared with the testbench's ancestor rows of the tree read at
-       setup, and no page may be loaded before every query and mask row of the job's latest
-       setup or fill. A fill's mask rows can come before its first read, so they are kept from
+       setup, and no page but a new job's first may be loaded before every query and mask row of
+       the job's latest setup or fill. A fill's mask rows can come before its first read, so they are kept from
        the fill event and checked once that read names the job.
    * - Six jobs on four contexts
      - Six tenants each send one 64-row job (16 nodes, 4 heads) over 512 tokens at once, then four
