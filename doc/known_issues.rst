@@ -110,7 +110,13 @@ The first newcomer of each still misses 2,500 (see Failing cases above). The sec
 newcomer's spill ends, 2,066 cycles after the first started, and the new job takes that context
 over in the next cycle. One spill at a time is the plan's rule, and a newcomer that cannot take a
 context over has no setup to overlap. A running fill is not stopped for a new job either (see
-Spill and fill below).
+Spill and fill below). The same build passed ``review_start_latency``,
+``review_takeover_empty_prefix``, ``review_takeover_malformed``, ``review_takeover_rows_down``,
+``review_takeover_rows_up``, ``review_takeover_spill_error``,
+``review_takeover_spill_error_rows``, ``spill_reset_takeover``, ``sched_victim_ends``,
+``spill_errors``, ``spill_mix_reset``, ``spill_mix_shapes``, ``several_tenants``,
+``review_spill_six`` and ``spill_ten_tenants``, each with its TREE outputs scored against the
+golden values.
 
 These cases cover design review rows S-1 to S-5 and the corner cases of spills ahead, stints and
 the newcomer takeover. They were written from the Interface specification and the plan and run

@@ -900,6 +900,15 @@ once the spill reads accumulator rows, and with no spill running every bit must 
 seven runs of ``make test-sched`` on the design with the release bitmap these checks covered
 2,338 to 3,064 spills per run, and a run with no spill fails.
 
+With the first page loaded at the claim, the array stand-in also holds a page of a loading
+context and each row that a running spill has not yet read, as the QK array does. The seven runs
+of ``make test-sched`` on that design pass. Each loaded 255 or 256 first pages at the claim, 244
+to 246 of them before the job's rows were written, and its rows waited 31,354 to 41,731 cycles in
+all for a spill read. The release bitmap was checked over 690 to 822 spills per run, and the
+newly backlogged tenant's first page came 98 to 117 cycles after its reservation (the stand-in's
+setup is short, so the first page waits for a ticket rather than for the setup). A run fails if
+no first page goes out before its job's rows are written.
+
 The planted faults below were run before spill and fill were added, and have not been run again
 since.
 
