@@ -54,7 +54,6 @@ module yr_sched_ctx
     // Spills
     output logic    spill_start_o,
     output logic    [NUM_CONTEXTS-1:0] drain_o,
-    output logic    [NUM_CONTEXTS-1:0] spill_hold_o,
     output ctx_t    victim_ctx_o,
     output tenant_t victim_tenant_o,
     output logic    victim_data_o,
@@ -279,9 +278,6 @@ module yr_sched_ctx
     end
   end
 
-  logic load_mask_valid;
-  logic mask_hold;
-
   yr_sched_load u_load (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -319,9 +315,9 @@ module yr_sched_ctx
       .q_wr_valid_o    (q_wr_valid_o),
       .q_wr_o          (q_wr_o),
       .q_wr_ready_i    (q_wr_ready_i),
-      .mask_wr_valid_o (load_mask_valid),
+      .mask_wr_valid_o (mask_wr_valid_o),
       .mask_wr_o       (mask_wr_o),
-      .mask_wr_ready_i (mask_wr_ready_i && !mask_hold),
+      .mask_wr_ready_i (mask_wr_ready_i),
       .stat_wr_valid_o (stat_wr_valid_o),
       .stat_wr_o       (stat_wr_o),
       .stat_wr_ready_i (stat_wr_ready_i),
@@ -329,11 +325,6 @@ module yr_sched_ctx
       .acc_wr_o        (acc_wr_o),
       .acc_wr_ready_i  (acc_wr_ready_i)
   );
-
-  // Keep a new job's mask rows out of a context until its spill has read every row, so that a
-  // spill that saves the mask rows never reads the new job's
-  assign mask_hold = spill_hold_o[mask_wr_o.ctx];
-  assign mask_wr_valid_o = load_mask_valid && !mask_hold;
 
   assign load_done_o  = loading_q && !load_busy;
   assign load_owner_o = load_owner_q;
@@ -451,9 +442,9 @@ module yr_sched_ctx
   assign spill_start_o = spill_ready &&
                          (newcomer ? victim_for_new : (fill_found_q && victim_for_fill));
 
-  // Hand the context being freed to a new job: at the spill start, or later while the spill runs.
-  // Setup writes only query and mask rows, so it may overlap the spill's reads, but its mask
-  // writes and the first page wait until the spill has read its last row (spill_hold_o).
+  // Hand the context being freed to a new job while its spill runs. Setup writes only query and
+  // mask rows, which the spill never reads. The QK array holds the new job's first ticket until
+  // those rows are written, and each row's first update until the spill has read that row.
   logic freeing_q;
   ctx_t freeing_ctx_q;
   tenant_t freeing_owner_q;
@@ -492,12 +483,10 @@ module yr_sched_ctx
     end
   end
 
-  // Count the spill's accumulator row reads, which go in ascending order after the statistics and
-  // any other rows saved with them. A new job that took the context over uses only its own R rows,
-  // so its hold ends once the spill has read that many accumulator rows. Other claims wait for all.
+  // Count the spill's accumulator row reads, which go in ascending order after the statistics.
+  // No claim but a takeover may meet the context before the last of them.
   logic [ROW_W:0] spill_rows_q;
   logic [ROW_W:0] spill_reads_q;
-  logic [ROW_W:0] owner_rows_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -511,25 +500,11 @@ module yr_sched_ctx
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owner_rows_q <= '0;
-    end else if (claim_o && handover) begin
-      owner_rows_q <= (ROW_W + 1)'(choice_rows_m1_q) + (ROW_W + 1)'(1);
-    end else if (spill_start_o) begin
-      owner_rows_q <= (ROW_W + 1)'(job_rows_m1_i[victim_tenant_o]) + (ROW_W + 1)'(1);
-    end
-  end
-
   assign spill_reading = spill_busy && (spill_reads_q != spill_rows_q);
 
   always_comb begin
     spill_rows_left = '0;
-    spill_hold_o = '0;
-    if (spill_reading) begin
-      spill_rows_left[spill_ctx_q] = 1'b1;
-      spill_hold_o[spill_ctx_q] = spill_reads_q < owner_rows_q;
-    end
+    if (spill_reading) spill_rows_left[spill_ctx_q] = 1'b1;
   end
 
   // Mark a context to drain for a new tenant at its doorbell, also one whose visit has not ended
