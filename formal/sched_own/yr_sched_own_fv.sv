@@ -177,12 +177,17 @@ module yr_sched_own_fv
   tenant_t serve_tenant;
   logic [NUM_TENANTS-1:0] retire_state;
   logic [NUM_TENANTS-1:0] fin_state;
+  logic [NUM_TENANTS-1:0] primed_state;
 
   assign serve_tenant = u_dut.u_issue.cur_q;
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
       retire_state[t] = state[t] == JRetire;
+      // A new job's first page may be out from its claim until its stream starts, and a failed
+      // setup keeps it until the page is back
+      primed_state[t] = state[t] == JSetup || state[t] == JReserve || state[t] == JReserving ||
+                        state[t] == JStart || state[t] == JRetire;
       fin_state[t] = state[t] == JFin && has_ctx[t] && ctx_of[t] == fin_o.ctx;
     end
   end
@@ -257,7 +262,7 @@ module yr_sched_own_fv
         // Keep tickets on a streaming or draining holder
         if (tickets[c] != '0 || active[c]) begin
           assert (busy[c] && (state[owner[c]] == JStream ||
-                              (!active[c] && state[owner[c]] == JDrain)));
+                              (!active[c] && (state[owner[c]] == JDrain || primed_state[owner[c]]))));
         end
         assert (!(issued_all[c] && active[c]));
         if (fin_open_q[c]) begin

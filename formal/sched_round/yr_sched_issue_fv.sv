@@ -17,6 +17,7 @@ module yr_sched_issue_fv
     input logic                                 fill_i,
     input tenant_t                              fill_tenant_i,
     input logic                                 hold_i,
+    input logic                                 reserve_i,
 
     input logic                             start_i,
     input ctx_t                             start_ctx_i,
@@ -52,6 +53,7 @@ module yr_sched_issue_fv
   logic page_valid;
   page_req_t page;
 
+  // Leave out a new job's first page loaded at its claim, which is charged outside the visits
   yr_sched_issue #(
       .MAX_PAGES (4),
       .HOLD_PAGES(3)
@@ -67,7 +69,10 @@ module yr_sched_issue_fv
       .fill_i             (fill_i),
       .fill_tenant_i      (fill_tenant_i),
       .hold_i             (hold_i),
+      .reserve_i          (reserve_i),
       .start_i            (start_i),
+      .start_prime_i      (1'b0),
+      .start_keep_i       (1'b0),
       .start_ctx_i        (start_ctx_i),
       .start_tenant_i     (start_tenant_i),
       .start_seq_i        ('0),
@@ -85,6 +90,7 @@ module yr_sched_issue_fv
       .stop_i             (stop_i),
       .park_i             (park_i),
       .drain_i            (drain_i),
+      .prime_ok_i         ('0),
       .issued_all_o       (issued_all),
       .tickets_o          (tickets),
       .age_o              (),
@@ -198,10 +204,6 @@ module yr_sched_issue_fv
     end
   end
 
-  // Resume the interrupted visit after a jump, so that the round goes on from its place
-  always_comb begin
-    if (rst_ni && picking && u_dut.jump_q && !u_dut.pick_jump) assume (u_dut.pick_resume);
-  end
 
   // Count the visits that other tenants start while the watched tenant stays ready, regular ones
   // and jumps apart, from the watched tenant's last pick
@@ -259,6 +261,7 @@ module yr_sched_issue_fv
         end
       end
       visit_legal : assert (3'(u_dut.visit_q) <= 3'd4);
+      no_prime : assert (u_dut.primed_q == '0);
     end
   end
 

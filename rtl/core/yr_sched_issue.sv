@@ -123,6 +123,7 @@ module yr_sched_issue
 
   visit_e visit_q;
   tenant_t cur_q;
+  tenant_t place_q;
   ctx_t cur_ctx_q;
   logic jump_q;
   logic resume_valid_q;
@@ -235,7 +236,7 @@ module yr_sched_issue
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      later[t] = in_round[t] && (tenant_t'(t) > cur_q);
+      later[t] = in_round[t] && (tenant_t'(t) > place_q);
     end
   end
 
@@ -260,7 +261,8 @@ module yr_sched_issue
   endfunction
 
   // Choose the next tenant: a newly backlogged one first, then an interrupted visit, then in turn.
-  // A spilled tenant keeps its turn, and the visit waits for its fill.
+  // A spilled tenant keeps its turn, and the visit waits for its fill. A jump leaves the round's
+  // place where it was, so that the tenants after that place are not passed over.
   tenant_t pick;
   logic pick_valid;
   logic pick_jump;
@@ -290,6 +292,7 @@ module yr_sched_issue
     if (!rst_ni) begin
       visit_q <= V_PICK;
       cur_q <= '0;
+      place_q <= '0;
       cur_ctx_q <= '0;
       jump_q <= 1'b0;
       resume_valid_q <= 1'b0;
@@ -304,7 +307,10 @@ module yr_sched_issue
             cur_q <= pick;
             cur_ctx_q <= ctx_of[pick];
             jump_q <= pick_jump;
-            if (!pick_jump) resume_valid_q <= 1'b0;
+            if (!pick_jump) begin
+              place_q <= pick;
+              resume_valid_q <= 1'b0;
+            end
             if (!pick_resume) begin
               visit_q <= V_CREDIT;
             end else begin
@@ -606,17 +612,18 @@ module yr_sched_issue
     end
   end
 
-  // Find the next visit in round order after the current one
+  // Find the next visit: an interrupted one, else the next in round order
   logic [NUM_TENANTS-1:0] earlier;
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      earlier[t] = in_round[t] && (tenant_t'(t) < cur_q);
+      earlier[t] = in_round[t] && (tenant_t'(t) < place_q);
     end
   end
 
-  assign next_valid_o  = (later | earlier) != '0;
-  assign next_tenant_o = (later != '0) ? lowest(later) : lowest(earlier);
+  assign next_valid_o  = (resume_valid_q && in_round[resume_q]) || ((later | earlier) != '0);
+  assign next_tenant_o = (resume_valid_q && in_round[resume_q]) ? resume_q :
+                         (later != '0) ? lowest(later) : lowest(earlier);
 
   // Refresh one tenant's credit a cycle, and flag the tenants whose next visit will stream
   tenant_t refresh_q;
@@ -688,39 +695,32 @@ module yr_sched_issue
 
 `ifndef SYNTHESIS
   // Bound the visits that other tenants start while a tenant stays ready: at most one regular
-  // visit and one jump of each other tenant before its own pick. A jump without an interrupted
-  // visit to resume moves the round past the tenants between, so a window with such a pick is
-  // not checked.
+  // visit and one jump of each other tenant before its own pick
   localparam int unsigned TurnBound = 2 * (NUM_TENANTS - 1);
 
   logic picking;
-  logic skip_pick;
 
   assign picking = (visit_q == V_PICK) && pick_valid;
-  assign skip_pick = picking && jump_q && !pick_jump && !pick_resume;
 
   for (genvar w = 0; w < NUM_TENANTS; w++) begin : g_turn_checks
     logic [7:0] others_q;
-    logic broken_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         others_q <= '0;
-        broken_q <= 1'b0;
       end else if (!tenant_ready[w] || (picking && pick == tenant_t'(w))) begin
         others_q <= '0;
-        broken_q <= 1'b0;
-      end else begin
-        if (picking && !pick_resume) others_q <= others_q + 8'd1;
-        if (skip_pick) broken_q <= 1'b1;
+      end else if (picking && !pick_resume) begin
+        others_q <= others_q + 8'd1;
       end
     end
 
-    `YR_ASSERT(a_turn_bound, !broken_q |-> (others_q <= 8'(TurnBound)))
+    `YR_ASSERT(a_turn_bound, others_q <= 8'(TurnBound))
   end
 
-  // Keep every deficit above one stint and one page below zero, and credit a ready tenant at most
-  // the regular visits it needs to repay that before its next page. A fill that meets an
+  // Keep every deficit above one stint and two pages below zero, and credit a ready tenant at most
+  // the regular visits it needs to repay that before its next page. The second page is a new
+  // job's first page, which is charged at its claim before the tenant's first visit. A fill that meets an
   // interrupted visit of its tenant lets the resumed visit start a second stint, so the checks of
   // that tenant wait until its deficit is positive again.
   localparam int unsigned PageCost = MAX_ROWS * PAGE_GROUPS;
@@ -736,7 +736,7 @@ module yr_sched_issue
     end
   end
 
-  assign deficit_floor = -(sum_t'({1'b0, stint_peak_q}) + sum_t'(PageCost));
+  assign deficit_floor = -(sum_t'({1'b0, stint_peak_q}) + sum_t'(2 * PageCost));
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_credit_checks
     logic [7:0] credits_q;
@@ -778,7 +778,7 @@ module yr_sched_issue
     `YR_ASSERT(a_credit_bound,
                (!restarted_q && credits_q != '0) |->
                ((DeficitW + 8)'(credits_q - 8'd1) * (DeficitW + 8)'(credit_low_q) <
-                (DeficitW + 8)'(stint_peak_q) + (DeficitW + 8)'(PageCost)))
+                (DeficitW + 8)'(stint_peak_q) + (DeficitW + 8)'(2 * PageCost)))
   end
 `endif
 
