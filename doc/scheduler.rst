@@ -326,6 +326,13 @@ visit then resumes without new credit. The mark is cleared when the jump is take
 jumps at most once per round, and a tenant that sends short jobs back to back keeps its deficit
 and its place in the round (DR-7).
 
+A jump does not move the round. The issue unit keeps the round's place (``place_q``), the tenant
+last picked in turn, and the pick after a jump goes on from it. A jump that comes between two
+visits therefore passes over no tenant, and a tenant that stays ready is picked within
+2 (N - 1) visits of other tenants, N being the number of tenants (``a_turn_bound``). While an
+interrupted visit waits to resume, its tenant counts as the next visit (``next_tenant_o``), so the
+spill-ahead rule keeps its context.
+
 Stints
 ~~~~~~
 

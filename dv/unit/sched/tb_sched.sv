@@ -940,9 +940,19 @@ module tb_sched;
     int due_tenant = -1;
     longint cost = longint'(page_cost(p));
 
+    // Charge a new job's first page, loaded at its claim outside the visits, and leave its first
+    // visit unchecked
+    if (job.primed && job.pages_issued == 0) begin
+      deficit_high[tenant] -= cost;
+      deficit_low[tenant] -= cost;
+      deficit_unknown[tenant] = 1;
+      return;
+    end
+
     // End the visit before a run that does not start a job. Only a new job can cut in, so that
-    // visit spent its deficit if it had pages left, and every stint begun before it is over.
-    if (prev != tenant && !p.first) begin
+    // visit spent its deficit if it had pages left, and every stint begun before it is over. A
+    // job whose first page went out at its claim starts its first visit with its second page.
+    if (prev != tenant && !p.first && !(job.primed && job.pages_issued == 1)) begin
       if (prev >= 0 && visit_job[prev] != null && !visit_job[prev].aborted &&
           visit_job[prev].pages_issued < visit_job[prev].pages.size() &&
           !newcomer_since(visit_loaded_at[prev])) begin
@@ -983,8 +993,10 @@ module tb_sched;
       visits_checked++;
       visits_checked_total++;
       if (deficit_high[tenant] <= 0) begin
-        fail($sformatf("tenant %0d loaded page %0d of job %0d with its deficit spent (at most %0d), while tenant %0d was due",
-                       tenant, job.pages_issued, job.id, deficit_high[tenant], due_tenant));
+        fail($sformatf({"tenant %0d loaded page %0d of job %0d with its deficit spent (at most %0d), ",
+                        "while tenant %0d was due (deficit at least %0d, credit %0d)"},
+                       tenant, job.pages_issued, job.id, deficit_high[tenant], due_tenant,
+                       deficit_low[due_tenant], credit_of(due_tenant)));
       end
     end
 
