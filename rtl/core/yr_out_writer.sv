@@ -105,6 +105,7 @@ module yr_out_writer
   logic row_valid_q;
   logic [ROW_BITS-1:0] row_q;
   logic [BeatW-1:0] beat_index_q;
+  logic [AXI_DATA_W-1:0] next_beat;
   logic beat_valid_q;
   logic [AXI_DATA_W-1:0] beat_q;
   logic advance;
@@ -241,7 +242,25 @@ module yr_out_writer
       .count_o     ()
   );
 
-  // Read rows ahead of the grant, so that a granted burst sends a beat every cycle
+  // Read rows ahead of the grant, so that a granted burst sends a beat every cycle. The beats pass
+  // a skid slice, whose ready is a flop, so that the read decision and the RAM address never wait
+  // for the write port's ready, which comes late through the port's client choice.
+  yr_skid #(
+      .T(logic [AXI_DATA_W-1:0])
+  ) u_beat_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (read_pend_q || row_valid_q),
+      .in_i       (next_beat),
+      .in_ready_o (advance),
+      .out_valid_o(beat_valid_q),
+      .out_o      (beat_q),
+      .out_ready_i(beat_pop_valid && beat_ready_i)
+  );
+
+  assign next_beat = read_pend_q ? rdata[AXI_DATA_W-1:0] :
+      row_q[beat_index_q*AXI_DATA_W+:AXI_DATA_W];
+
   assign beat_valid_o = beat_valid_q && beat_pop_valid;
   assign beat_fire = beat_valid_o && beat_ready_i;
   assign beat_last = burst_beat_q == beat_head;
@@ -249,7 +268,6 @@ module yr_out_writer
   assign beat_o.strb = '1;
   assign beat_o.last = beat_last;
 
-  assign advance = !beat_valid_q || beat_fire;
   assign read = filled_q && !read_pend_q &&
       (!row_valid_q || (advance && (beat_index_q == BeatW'(ROW_BEATS - 1))));
   assign credit_o = read_pend_q;
@@ -261,7 +279,6 @@ module yr_out_writer
       filled_q <= 1'b0;
       read_pend_q <= 1'b0;
       row_valid_q <= 1'b0;
-      beat_valid_q <= 1'b0;
       beat_index_q <= '0;
       burst_beat_q <= '0;
     end else begin
@@ -282,9 +299,6 @@ module yr_out_writer
           row_valid_q <= 1'b0;
         end
       end
-      if (advance) begin
-        beat_valid_q <= read_pend_q || row_valid_q;
-      end
       if (beat_fire) begin
         burst_beat_q <= beat_last ? '0 : burst_beat_q + 1'b1;
       end
@@ -294,11 +308,6 @@ module yr_out_writer
   always_ff @(posedge clk_i) begin
     if (read_pend_q) begin
       row_q <= rdata;
-    end
-    if (advance && read_pend_q) begin
-      beat_q <= rdata[AXI_DATA_W-1:0];
-    end else if (advance && row_valid_q) begin
-      beat_q <= row_q[beat_index_q*AXI_DATA_W+:AXI_DATA_W];
     end
   end
 

@@ -18,6 +18,7 @@ rtl/common/yr_ram_1r1w_macro.sv
 rtl/common/yr_ram_1p.sv
 rtl/common/yr_ram_1r1w.sv
 rtl/common/yr_fifo.sv
+rtl/common/yr_skid.sv
 rtl/fp/yr_fp_bf16_mul.sv
 rtl/fp/yr_fp32_bf16_mul.sv
 rtl/fp/yr_fp32_add.sv

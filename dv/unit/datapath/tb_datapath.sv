@@ -647,7 +647,7 @@ module tb_datapath;
     end
   end
 
-  // Write port and memory: random grant, gapless beats, responses out of order
+  // Write port and memory: random grant, gapless beats, random beat stalls, responses out of order
 
   always @(posedge clk) begin
     burst_t burst;
@@ -656,7 +656,7 @@ module tb_datapath;
       if (granted.size() != 0) begin
         if (!out_beat_valid) begin
           fail("beat missing in a granted output burst");
-        end else begin
+        end else if (out_beat_ready) begin
           burst = granted[0];
           memory[(burst.addr+beat_count*BEAT_BYTES)/BEAT_BYTES] = out_beat.data;
           if (out_beat.strb != '1) fail("partial output beat");
@@ -682,7 +682,8 @@ module tb_datapath;
         end
         granted.push_back(burst);
       end
-      out_beat_ready <= granted.size() != 0;
+      // Hold off one beat in five outside the timed stream, as the write port does while W stalls
+      out_beat_ready <= granted.size() != 0 && (measure || $urandom_range(99) >= 20);
       out_req_ready  <= $urandom_range(99) < 60;
       out_rsp_valid  <= 1'b0;
       foreach (responses[i]) begin
