@@ -52,7 +52,7 @@ and are taken in the cycle they are valid.
      - in
      - 16
      - Tenant without a job has a TREE at its ring head that has not been found waiting on its
-       sequence, or a descriptor in fetch
+       sequence
    * - ``hold_o``
      - out
      - 1
@@ -280,9 +280,24 @@ A page holds a ticket from the cycle it is loaded into the page register until a
 ``ticket_done`` or a ``page_fail`` names its context. The scheduler keeps a count per context and
 loads a page only while these rules hold:
 
-* at most 4 tickets are in flight over all contexts,
+* at most 4 tickets are in flight over all contexts, and at most 3 while a tenant without a job
+  has ``tree_pending_i`` set or a new job waits in ``J_CTX``, so that a ticket is free for the new
+  job's first page,
 * while ``hold_o`` is high, the context has fewer than 3 tickets in flight,
 * the page register is empty and the previous page has been charged.
+
+A new job's first page does not wait for a visit. In the cycle after the job claims its context,
+the job starts the context's stream cursor as primed (``start_prime_o`` of ``yr_sched_job``), and
+the issue unit loads that one page as soon as the page register is free and fewer than 4 tickets
+are in flight, ahead of any page of the visit in progress. Its cost is charged to the new job's
+tenant as for any page. The setup, the reservation and the stream start then follow as usual,
+and the stream start keeps the primed cursor (``start_keep_o``) instead of loading it again. A
+setup or reservation that fails retires the job only once the primed page's ticket is back.
+The primed page reaches the QK array before the job's query and mask rows are written, and the
+array holds its ticket until they are (see the Datapath document). Its read bursts are marked
+at their grant, and the read path keeps their words in its buffer while the context is loading
+(see the Read path document). Without that, a word of the held page would wait at the read
+path's shared output and block the setup's own words, and the engine would stop.
 
 The scheduler therefore loads at most one page every three cycles, which is well above the rate of
 the KV fetch unit.
@@ -463,35 +478,25 @@ A new job waiting in ``J_CTX`` takes over the context being spilled, from the cy
 spill starts to the end of the spill, provided the loader is idle and no context is free. Waiting
 one cycle keeps the spill start out of the claim logic.
 The victim then no longer holds the context, and the end of its spill does not free it. The new
-job's setup runs beside the spill, and is held at two points so that the spill reads only the
-victim's rows:
+job's setup runs beside the spill, its first page is loaded in the cycles after the claim (see
+Page issue), and its later pages follow its reservation without waiting for the spill. The QK
+array's holds keep the spill's reads apart from the new job's updates, row by row (below).
 
-* The setup's mask writes wait until the spill has read the new job's R accumulator rows
-  (``spill_hold_o`` of ``yr_sched_ctx``). The spill reads every row statistic first and then the
-  accumulator rows in ascending order, and the accumulator store returns a row as it was at the
-  request, so the hold counts the accumulator reads taken and ends at R of them. The new job uses
-  only rows below its own R. A 64-row job therefore waits for the whole spill read, and a
-  one-row job only for the statistics and row 0.
-* The new job's pages wait for the same point. The issue unit treats a held context as marked to
-  drain, so the tenant is not ready and its jump waits.
-
-The spill does not read the mask rows, because a fill rebuilds them from the parent store. Query
-rows go in at once, because a spill never reads them either. A context whose spill has not
+The spill reads neither the query nor the mask rows, because a fill reloads them, so the new
+job writes both at once. A context whose spill has not
 read every row is not free for any other claim, even if the new job fails its setup and retires
 in the meantime, and a fill never takes over a context, because it writes the statistics and
 accumulator rows that the spill reads.
 
 The front end raises ``tree_pending_i`` for a tenant without a job whose completion ring has room,
-while a descriptor of it is in fetch or a TREE is at its ring head. Once the front end has decoded
-that TREE and found it waiting on its sequence (BUSY, READING or DRAINING), the hint stays down
-until the ring head moves or a later decode of the same TREE gives another verdict. A TREE behind
-a long APPEND on its sequence therefore holds no context drained and no stream. The hint is not
-delayed to the decode of the descriptor, as design review S-3 asks, because the victim would then
-be marked about one descriptor read later. That was built and run, and the start of a new job
-then came about 550 cycles later (3,644 cycles in ``sched_start_latency`` and a miss in
-``review_start_latency``), since the new job's first page still waits for its setup. A doorbell
-of a jobless tenant for a command other than a TREE still raises the hint for the time its
-descriptor is in fetch, which the Known issues document lists.
+while a TREE is at its ring head. A descriptor still in fetch raises no hint, so a doorbell for
+an APPEND or ACCEPT marks no context to drain. Once the front end has decoded the TREE and found
+it waiting on its sequence (BUSY, READING or DRAINING), the hint stays down until the ring head
+moves or a later decode of the same TREE gives another verdict. A TREE behind a long APPEND on its
+sequence, or one whose completion ring is full, therefore holds no context drained and no stream.
+Between the TREE's arrival at the head and its first decode the hint is up for a few cycles
+before the front end knows whether the TREE can dispatch. A TREE that can dispatch is dispatched
+at that decode, and the new job in ``J_CTX`` then keeps the drain mark.
 
 The spill and the setup also report what the QK array needs for its takeover holds (see the
 Datapath document). The setup sets ``loading_o`` of the context it writes from the cycle after
@@ -502,15 +507,11 @@ others are clear. A row's statistics bit is set when the spill takes that row's 
 its accumulator bit when the spill takes the accumulator row into its row register. Every bit is
 set again when the spill returns to idle, and by reset, so a held row never waits for a read that
 does not come. The spill never stops early on a write error or on an abort of the victim, so apart
-from reset the end of the spill is the only release of rows it has not read. ``rows_read_o`` of ``yr_sched_spill`` is high while
+from reset the end of the spill is the only release of rows it has not read. These holds are
+what keeps a taken-over context safe, since the new job's query and mask rows and its pages no
+longer wait for the spill. ``rows_read_o`` of ``yr_sched_spill`` is high while
 a spill runs once it has taken every accumulator row, for the rule that frees a taken-over
 context.
-
-While the mask-write hold and the page hold above stand, the new job's first page reaches the QK
-array only after the spill has read the job's rows, so neither takeover hold of the QK array has
-an effect yet. The holds are what allows those two to be dropped. A copy of the design without
-them passed six top-level cases with every output checked, and its start latency was unchanged,
-because the new job's setup reads end after the spill (see the Known issues document).
 
 A taken-over context is therefore freed only when the spill has read its last row and the job
 using it has ended. The victim's abort or spill error never frees it, because the victim gave the
@@ -664,13 +665,16 @@ figures come from one run each, and the relative deviation of a window moves by 
 between runs of one setting.
 
 For the start latency, a context is marked to drain as soon as a tenant without a job has a TREE
-on its way and no context is free, and it is spilled once its pages are back, about one page
-latency later. The new job takes the context over as the spill starts and sets up beside it, so
-the first array cycle comes at the later of the spill's last accumulator read and the new job's
-own descriptor fetch, setup reads and first page. For 64 rows the last read comes about 1,250
-cycles after the spill starts (192 cycles of statistics reads, then 1,008 beats written before
-the row register takes the last row). The new job's setup goes ahead of any fill. A fill that is already running is not stopped,
-so the new job can wait up to one fill for the loader.
+at its ring head and no context is free, and it is spilled once its pages are back. The new job
+takes the context over as the spill starts, loads its first page in the next cycles and sets up
+beside the spill. Its setup reads go ahead of the stream at the read path, and the first page's
+words wait in the read buffer until the rows are written. The first array cycle therefore comes
+at about the later of the setup's last query row and the first page's own reads, counted from the
+takeover. In ``sched_start_latency`` (``bash dv/scripts/run_top.sh``) the first newcomer spent
+about 536 cycles until its TREE was at the ring head, 565 in the drain, 1,470 in the setup and
+450 more until its first array cycle, 3,024 in all against 2,500 (see the Known issues document).
+A new job's setup goes ahead of any fill that has not started, but a fill that is already
+running is not stopped, so the new job can wait up to one fill for the loader.
 
 Reset
 -----
@@ -756,7 +760,8 @@ Verification
 
 The unit testbench ``dv/unit/sched`` drives the scheduler with stub models of the ring front end,
 the setup read client, the KV write unit, the KV fetch unit and arrays (a page latency, then a
-serial array that takes ``cost / 16`` cycles per page), the write port's spill client, the
+serial array that takes ``cost / 16`` cycles per page and, like the QK array, takes no page of a
+loading context and no row that a running spill has not yet read), the write port's spill client, the
 sequence table's lock flops, the allocator and the completion unit. It uses the real tree-mask
 generator and the real statistics and accumulator stores. The array stub reads and rewrites rows
 of the page's context in the stores for every page, with values that depend on the old row, the
@@ -836,14 +841,14 @@ is printed with the rules of each phase, and a run that checks none fails.
        with the model. Each spill is checked to start with no ticket in flight and before the
        job's last page, to stay inside the tenant's save area and 4 KiB bursts, and to be written
        completely before its context is reused. A new job may take over a context while its
-       spill runs, and is checked to write only query rows until the spill has read its R
-       accumulator rows, and the spill is checked to read no row that a page in flight uses.
+       spill runs, and the array stand-in holds each row of the new job's pages until the spill
+       has read that row.
        Each fill may read only what a spill wrote, after every write response. Once a job is
        reserved its ``par`` is changed in memory, to a tree with a second root or to another
        valid tree. Any read that covers the ``par`` of a job already set up fails the run, every
        mask row of a fill is compared with the testbench's ancestor rows of the tree read at
-       setup, and no page may be loaded before every query and mask row of the job's latest
-       setup or fill. A fill's mask rows can come before its first read, so they are kept from
+       setup, and no page but a new job's first may be loaded before every query and mask row of
+       the job's latest setup or fill. A fill's mask rows can come before its first read, so they are kept from
        the fill event and checked once that read names the job.
    * - Six jobs on four contexts
      - Six tenants each send one 64-row job (16 nodes, 4 heads) over 512 tokens at once, then four
@@ -930,6 +935,15 @@ released before the spill has asked for it, the rows at or above the victim's R 
 once the spill reads accumulator rows, and with no spill running every bit must be set. In the
 seven runs of ``make test-sched`` on the design with the release bitmap these checks covered
 2,338 to 3,064 spills per run, and a run with no spill fails.
+
+With the first page loaded at the claim, the array stand-in also holds a page of a loading
+context and each row that a running spill has not yet read, as the QK array does. The seven runs
+of ``make test-sched`` on that design pass. Each loaded 255 or 256 first pages at the claim, 244
+to 246 of them before the job's rows were written, and its rows waited 31,354 to 41,731 cycles in
+all for a spill read. The release bitmap was checked over 690 to 822 spills per run, and the
+newly backlogged tenant's first page came 98 to 117 cycles after its reservation (the stand-in's
+setup is short, so the first page waits for a ticket rather than for the setup). A run fails if
+no first page goes out before its job's rows are written.
 
 The planted faults below were run before spill and fill were added, and have not been run again
 since.
