@@ -245,7 +245,10 @@ The output writer keeps 64 rows in a one-read one-write RAM. It forms bursts of 
 (64 beats) that never cross a 4 KiB boundary and never run past the job's last row, and it
 requests a burst (client ``WR_OUT``, cookie = context) only when all its rows are in the buffer.
 It reads rows ahead, so that from the cycle after the grant it presents a beat every cycle until
-the last beat of the burst. When every burst of the job has its response,
+the last beat of the burst. The beats leave through a two-entry skid slice whose ready is a
+register. The write port's ready comes late through its choice of client, and the slice keeps it
+off the read decision and the RAM's read address. While the port holds W back, the slice keeps up
+to two beats, and otherwise it passes one beat per cycle. When every burst of the job has its response,
 ``fin_done_valid_o`` is asserted for one cycle with the context and the OR of the responses'
 error flags.
 

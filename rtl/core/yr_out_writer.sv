@@ -242,9 +242,9 @@ module yr_out_writer
       .count_o     ()
   );
 
-  // Read rows ahead of the grant, so that a granted burst sends a beat every cycle. The beats pass
-  // a skid slice, whose ready is a flop, so that the read decision and the RAM address never wait
-  // for the write port's ready, which comes late through the port's client choice.
+  // Read rows ahead of the grant, so that a granted burst sends a beat every cycle. The beats
+  // leave through a skid slice with a registered ready, which keeps the write port's ready off the
+  // read decision and the RAM address. That ready arrives late through the port's client choice.
   yr_skid #(
       .T(logic [AXI_DATA_W-1:0])
   ) u_beat_slice (
