@@ -228,22 +228,28 @@ Synthesis
 ---------
 
 ``make synth`` meets 2.222 ns at the ASAP7 slow corner by the estimate of the layout, with 84 ps to
-spare in the worse of the last two runs and 171 ps on the design as it stands. Timed with ideal
-clocks, the target that no instance misses is not met:
+spare in the worse of the last two runs and 171 ps in the run after the scheduler's sixth timing
+pass. Timed with ideal clocks, those runs miss the target that no instance misses:
 
-* On the design as it stands, two bits of the PV array output writer's read address
+* In the run after the pass, two bits of the PV array output writer's read address
   (``u_pv_array.u_out.rd_addr_q``) miss by 29.9 ps and 0.9 ps, from the write port's client
   choice (``u_axi_wr.w_client_q``). The worst path into that register had 12.5 ps to spare before
   the scheduler's sixth timing pass (see the Results document, Synthesis), which changed neither
-  unit, so the miss comes from the rebuild of the whole design. It was not shortened.
+  unit, so the miss comes from the rebuild of the whole design.
 * In the run during that pass, 1,268 endpoints missed, by up to 83.1 ps, almost all of them on
   paths from the front end's command register (``u_ring_fe.cmd_q``) through its dispatch
   decision into the sequence table's entries and the scheduler's registers that a dispatch
   writes. The front end's
   decision is the deepest logic on these paths, and it meets by 253.4 ps into the sequence
-  table in the run as it stands. The front end was not changed.
+  table in the run after the pass. The front end was not changed.
 
-The scheduler meets with ideal clocks in the run as it stands, by 24.5 ps, and ``yr_sched`` alone
+The output writer's beats now pass a skid slice whose ready is a register, so the write port's
+ready no longer reaches the read address. In one run of ``make synth`` on that design, every
+endpoint meets with ideal clocks, the worst by 77.9 ps in the scheduler, and the estimate of the
+layout has 201 ps to spare. A single run can move by about 100 ps, so you should not take the
+ideal-clock target as settled until further runs agree.
+
+The scheduler meets with ideal clocks in the run after the pass, by 24.5 ps, and ``yr_sched`` alone
 meets by 14.8 ps (``make synth SYNTH_TOP=yr_sched``). Before the pass the unit alone missed by
 33.6 ps, and an earlier design by 307.8 ps. The worst path of the unit alone is the choice of the
 victim ahead (the furthest tenant in round order over four contexts), which was not changed.

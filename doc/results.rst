@@ -386,6 +386,38 @@ unbuffered nets:
      - +698.8
      - ``u_tree_mask.ancestors_q[268]``
 
+Run with the output writer's beat slice
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures above were taken before the output writer's beats were passed through a skid slice
+with a registered ready. ``make synth`` was then run once on the changed design. That design also
+holds the changes made since those runs to the scheduler and the read path (the first page loaded
+at the claim, the setup reads ahead of the stream and the new-job hint at the ring head). It is
+one run, so the spread of about 100 ps between runs applies to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - One run with the beat slice
+   * - Worst setup slack, estimate of the layout
+     - +201 ps, met
+   * - Worst setup slack, ideal clocks and unbuffered nets
+     - +77.9 ps in ``u_sched`` (``u_cpl.pub_tail_q`` to ``u_job.primed_q``), 35 cells. No
+       endpoint misses
+   * - Cells
+     - 3,169,697, of them 543,580 flops
+   * - RAM macros
+     - 302
+   * - Area
+     - 934,231 um\ :sup:`2`
+   * - Wall time and peak memory, three threads
+     - About 10 minutes, 11.4 GB
+
+The output writer's read address (``u_pv_array.u_out.rd_addr_q``) is not among the 5,000 worst
+endpoints with ideal clocks, so it has more than 291.7 ps to spare. The worst endpoint of
+``u_pv_array`` is now a slice multiplier, at +96.1 ps.
+
 RAM macros
 ~~~~~~~~~~
 
