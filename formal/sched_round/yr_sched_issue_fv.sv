@@ -190,20 +190,12 @@ module yr_sched_issue_fv
     end
   end
 
-  // Follow the round's place, which a jump leaves where it was
+  // Follow the picks and the round's place
   logic picking;
-  tenant_t place_q;
+  tenant_t place;
 
   assign picking = (3'(u_dut.visit_q) == 3'd0) && u_dut.pick_valid;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      place_q <= '0;
-    end else if (picking && !u_dut.pick_jump) begin
-      place_q <= u_dut.pick;
-    end
-  end
-
+  assign place = u_dut.place_q;
 
   // Count the visits that other tenants start while the watched tenant stays ready, regular ones
   // and jumps apart, from the watched tenant's last pick
@@ -236,7 +228,7 @@ module yr_sched_issue_fv
   tenant_t ahead;
   logic [CountW-1:0] jumped_count;
 
-  assign ahead = watch_q - place_q - 1'b1;
+  assign ahead = watch_q - place - 1'b1;
 
   always_comb begin
     jumped_count = '0;
@@ -252,16 +244,19 @@ module yr_sched_issue_fv
       // Relate the counts to the round's place and to the newly backlogged tenants
       regular_left : assert (8'(regular_q) + 8'(ahead) <= 8'(Others));
       jumps_counted : assert (jumps_q == jumped_count && !jumped_q[watch_q]);
-      if (!u_dut.jump_q) place_cur : assert (u_dut.cur_q == place_q);
-      if (u_dut.resume_valid_q) place_resume : assert (u_dut.resume_q == place_q);
-      if (wrapped_q) wrapped_before : assert (place_q < watch_q);
+      if (!u_dut.jump_q) place_cur : assert (u_dut.cur_q == place);
+      if (u_dut.resume_valid_q) place_resume : assert (u_dut.resume_q == place);
+      if (wrapped_q) wrapped_before : assert (place < watch_q);
       for (int t = 0; t < NUM_TENANTS; t++) begin
         if (jumped_q[t]) begin
           assert (!u_dut.fresh_q[t] && (wrapped_q || u_dut.had_job_q[t]));
         end
       end
       visit_legal : assert (3'(u_dut.visit_q) <= 3'd4);
-      no_prime : assert (u_dut.primed_q == '0);
+
+      // Charge visits only, as no context is primed
+      no_prime : assert (u_dut.primed_q == '0 && u_dut.charge_visit_q == u_dut.charge_cost_q &&
+                         u_dut.charge_visit_sub_q == u_dut.charge_sub_q);
     end
   end
 
@@ -343,7 +338,7 @@ module yr_sched_issue_fv
                                    !(u_dut.jump_q && u_dut.resume_q == u_dut.cur_q));
       end
       if (u_dut.charge_cost_q || u_dut.charge_sub_q) begin
-        charge_serving : assert (serving);
+        charge_serving : assert (serving && u_dut.charge_tenant_q == u_dut.cur_q);
         if (u_dut.cur_q == watch_q) begin
           charge_fresh : assert (credits_q == '0);
           charge_allowed : assert (deficit > wide_t'(0) || (u_dut.stint_on_q &&
