@@ -134,6 +134,11 @@ module yr_sched_own_fv
   localparam logic [4:0] JWritten = 5'd12;
   localparam logic [4:0] JDone = 5'd20;
   localparam logic [4:0] JDrain = 5'd13;
+  localparam logic [4:0] JLock = 5'd14;
+  localparam logic [4:0] JCheck = 5'd15;
+  localparam logic [4:0] JRelease = 5'd16;
+  localparam logic [4:0] JReleasing = 5'd17;
+  localparam logic [4:0] JUnlock = 5'd18;
   localparam logic [4:0] JRetire = 5'd19;
 
   logic [NUM_TENANTS-1:0][4:0] state;
@@ -144,6 +149,7 @@ module yr_sched_own_fv
   logic [NUM_CONTEXTS-1:0][2:0] tickets;
   logic [NUM_CONTEXTS-1:0] active;
   logic [NUM_CONTEXTS-1:0] issued_all;
+  logic [NUM_CONTEXTS-1:0] primed;
   logic claim;
   logic claim_fill;
   ctx_t claim_ctx;
@@ -163,6 +169,7 @@ module yr_sched_own_fv
   assign tickets = u_dut.u_issue.tickets_q;
   assign active = u_dut.u_issue.active_q;
   assign issued_all = u_dut.u_issue.issued_all_q;
+  assign primed = u_dut.u_issue.primed_q;
   assign claim = u_dut.claim;
   assign claim_fill = u_dut.claim_fill;
   assign claim_ctx = u_dut.claim_ctx;
@@ -185,9 +192,9 @@ module yr_sched_own_fv
     for (int t = 0; t < NUM_TENANTS; t++) begin
       retire_state[t] = state[t] == JRetire;
       // A new job's first page may be out from its claim until its stream starts, and a failed
-      // setup keeps it until the page is back
+      // setup keeps it through the unlock until the page is back
       primed_state[t] = state[t] == JSetup || state[t] == JReserve || state[t] == JReserving ||
-                        state[t] == JStart || state[t] == JRetire;
+                        state[t] == JStart || state[t] == JUnlock || state[t] == JRetire;
       fin_state[t] = state[t] == JFin && has_ctx[t] && ctx_of[t] == fin_o.ctx;
     end
   end
@@ -209,6 +216,26 @@ module yr_sched_own_fv
     end
   end
 
+  // Note the jobs whose draft rows are reserved
+  logic [NUM_TENANTS-1:0] reserved_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (state[t] == JFree && u_dut.u_job.take_i &&
+            u_dut.u_job.take_tenant_i == tenant_t'(t)) begin
+          reserved_q[t] <= 1'b0;
+        end else if (state[t] == JReserving && u_dut.u_job.rsp_hit[t] &&
+                     u_dut.u_job.rsp_q.event_kind == SCRATCH_RESERVED &&
+                     u_dut.u_job.rsp_q.status == ST_OK) begin
+          reserved_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Constrain the arrays and the finalize unit: a page outcome names a context with a ticket in
   // flight, and a finalize completion one with a finalize open
   always_comb begin
@@ -219,6 +246,13 @@ module yr_sched_own_fv
         assume (tickets[page_fail_i.ctx] >= 3'd2);
       end
       if (fin_done_valid_i) assume (fin_open_q[fin_done_i.ctx]);
+
+      // Report the draft rows of a job written once, and only after they are reserved
+      if (u_dut.u_job.rsp_valid_q && u_dut.u_job.rsp_q.event_kind == SCRATCH_WRITTEN) begin
+        for (int t = 0; t < NUM_TENANTS; t++) begin
+          if (u_dut.u_job.rsp_hit[t]) assume (reserved_q[t] && !u_dut.u_job.written_q[t]);
+        end
+      end
     end
   end
 
@@ -279,6 +313,9 @@ module yr_sched_own_fv
                                    u_dut.u_ctx.freeing_ctx_q == claim_ctx);
         end
       end
+      if (u_dut.u_ctx.freeing_q && busy[u_dut.u_ctx.freeing_ctx_q]) begin
+        freeing_owner : assert (owner[u_dut.u_ctx.freeing_ctx_q] == u_dut.u_ctx.freeing_owner_q);
+      end
       if (spill_start) begin
         spill_drained : assert (tickets[victim_ctx] == '0 && busy[victim_ctx] &&
                                 state[owner[victim_ctx]] == JStream);
@@ -297,14 +334,59 @@ module yr_sched_own_fv
                                               JSpill, JSpilled, JFill}));
       end
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        if (active[c]) assert (u_dut.u_issue.tenant_q[c] == owner[c]);
+        if (active[c] || tickets[c] != '0 || primed[c]) begin
+          assert (u_dut.u_issue.tenant_q[c] == owner[c]);
+        end
+        if (primed[c]) begin
+          assert (busy[c] && !active[c] &&
+                  state[owner[c]] inside {JSetup, JReserve, JReserving, JStart, JUnlock});
+        end
+
+        // A primed page may still load in the first cycle of a failed setup's unlock, which the
+        // update port cannot end in that cycle
+        if (primed[c] && state[owner[c]] == JUnlock && u_dut.ctx_prime_ok_q[c]) begin
+          assert (!(u_dut.u_job.u_upd_port.valid_o && u_dut.u_job.u_upd_port.owner_q[owner[c]]));
+        end
       end
 
-      // Tie the retire and finalize ports to the job that asked
+      // Follow the draft rows from their reservation to the end of their reads
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (state[t] inside {JCtx, JSetup, JReserve, JReserving}) begin
+          assert (!reserved_q[t] && !u_dut.u_job.written_q[t]);
+        end
+        if (state[t] inside {JFree, JUnlock, JRetire, JDone, JLock, JCheck, JRelease,
+                             JReleasing}) begin
+          assert (u_dut.u_job.written_q[t] || !reserved_q[t]);
+        end
+        if (u_dut.u_job.written_q[t]) assert (reserved_q[t]);
+        if (u_dut.u_job.reading_q[t]) begin
+          assert (u_dut.u_job.written_q[t] &&
+                  state[t] inside {JStart, JStream, JSpill, JSpilled, JFill, JFin, JFinishing,
+                                   JWritten, JDrain});
+        end
+      end
+
+      // Keep a primed job's cursor on its own context until its stream starts
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (u_dut.u_job.prime_due_q[t]) begin
+          assert (state[t] == JSetup && !u_dut.u_job.primed_q[t]);
+        end
+        if (u_dut.u_job.primed_q[t] && state[t] inside {JSetup, JReserve, JReserving, JStart}) begin
+          assert (has_ctx[t] && u_dut.u_issue.tenant_q[ctx_of[t]] == t &&
+                  !active[ctx_of[t]]);
+        end
+      end
+
+      // Tie the update, retire and finalize ports to the job that asked
+      if (u_dut.u_job.u_upd_port.valid_o) begin
+        upd_owner : assert (onehot(u_dut.u_job.u_upd_port.owner_q) &&
+                            (u_dut.u_job.u_upd_port.owner_q & u_dut.u_job.upd_req) ==
+                            u_dut.u_job.u_upd_port.owner_q);
+      end
       if (u_dut.u_job.u_retire_port.valid_o) begin
         retire_owner : assert (onehot(u_dut.u_job.u_retire_port.owner_q) &&
-                               (u_dut.u_job.u_retire_port.owner_q & retire_state) ==
-                               u_dut.u_job.u_retire_port.owner_q);
+                               (u_dut.u_job.u_retire_port.owner_q & retire_state &
+                                u_dut.u_job.retire_req) == u_dut.u_job.u_retire_port.owner_q);
       end
       if (fin_valid_o) begin
         fin_owner : assert (onehot(u_dut.u_job.u_fin_port.owner_q) &&
