@@ -799,7 +799,8 @@ A tenant without a job whose TREE can dispatch is handled as follows.
   instead.
 * The new job takes the context over as its spill starts. Its setup reads and its first page's
   reads are issued at once, so that their latency overlaps the spill, and a running fill does
-  not delay them.
+  not delay them. The first page goes out at once only while the tenant's deficit is not below
+  zero. Otherwise it waits for the tenant's visit.
 * The new job's first page waits at the QK array's input until all its query and mask rows are
   written, since until then the context holds the victim's.
 * A per-row release bitmap holds the new job's first softmax update of a row until the spill has

@@ -290,7 +290,10 @@ A new job's first page does not wait for a visit. In the cycle after the job cla
 the job starts the context's stream cursor as primed (``start_prime_o`` of ``yr_sched_job``), and
 the issue unit loads that one page as soon as the page register is free and fewer than 4 tickets
 are in flight, ahead of any page of the visit in progress. Its cost is charged to the new job's
-tenant as for any page. The setup, the reservation and the stream start then follow as usual,
+tenant as for any page. A tenant whose deficit is below zero gets no such page: its first page
+waits for its visit, as every later page does. Without this rule a tenant of one-page jobs would
+be served at each claim whatever its deficit, and its deficit would fall without bound. The
+setup, the reservation and the stream start then follow as usual,
 and the stream start keeps the primed cursor (``start_keep_o``) instead of loading it again. A
 setup or reservation that fails retires the job only once the primed page's ticket is back.
 The primed page reaches the QK array before the job's query and mask rows are written, and the
@@ -530,10 +533,11 @@ still reading (``a_claim_reading``).
 ``yr_sched_spill`` reads the R row statistics into flops (one row every three cycles), writes
 them as ``ceil(R / 2)`` beats at ``SAVE_BASE + 32768``, and then writes the accumulator rows as
 ``16 R`` beats at ``SAVE_BASE``. Bursts are up to 64 beats and cut at 4 KiB boundaries. A burst
-is requested only when all its beats can follow without a gap, as the write port requires: the
-statistics are in flops, and the accumulator rows are read one ahead into a row register. This
-holds because the victim's accumulator banks have no other user while it is drained, and a new
-job that has taken the context over issues no page yet. The spill ends when every write response
+is requested only when all its beats can follow without a gap, as the write port requires. The
+statistics are in flops, and a burst of the accumulator region ends with the row in the row
+register (16 beats or fewer). A new job that has taken the context over loads its first page at
+once and shares the context's accumulator banks, and the array's reads and writes go ahead of
+the spill's, so the next row can come late. The spill ends when every write response
 has arrived. The context is then free, unless a new job has taken it over, and the job is
 ``J_SPILLED``, or aborts with AXI_ERROR if a response carried an error.
 

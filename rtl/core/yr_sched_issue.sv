@@ -163,7 +163,10 @@ module yr_sched_issue
   end
 
   // Load a primed context's first page ahead of the visits. The choice comes from flops only.
+  // A tenant in debt waits for its visit instead, so that the pages charged outside the visits
+  // stay bounded and a tenant of one-page jobs cannot run ahead of its share.
   logic [NUM_CONTEXTS-1:0] primed_q;
+  logic [NUM_CONTEXTS-1:0] prime_ready;
   logic prime_pending;
   ctx_t prime_ctx;
   ctx_t page_ctx;
@@ -171,11 +174,12 @@ module yr_sched_issue
   always_comb begin
     prime_ctx = '0;
     for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
-      if (primed_q[c]) prime_ctx = ctx_t'(c);
+      prime_ready[c] = primed_q[c] && !deficit_q[tenant_q[c]][DeficitW-1];
+      if (prime_ready[c]) prime_ctx = ctx_t'(c);
     end
   end
 
-  assign prime_pending = (primed_q != '0);
+  assign prime_pending = (prime_ready != '0);
   assign page_ctx = prime_pending ? prime_ctx : cur_ctx_q;
 
   // Next page of the primed or visited context
@@ -767,7 +771,7 @@ module yr_sched_issue
         credits_q <= '0;
         credit_low_q <= credit_now;
       end else begin
-        if (visit_q == V_ADD && cur_q == tenant_t'(t) && !jump_q && credits_q != '1) begin
+        if (visit_q == V_ADD && !charging && cur_q == tenant_t'(t) && !jump_q && credits_q != '1) begin
           credits_q <= credits_q + 8'd1;
         end
         if (credit_now < credit_low_q) credit_low_q <= credit_now;

@@ -110,12 +110,6 @@ module yr_sched_spill
   assign to_boundary = (PageBeatW + 1)'(1 << PageBeatW) -
                        (PageBeatW + 1)'(addr_q[BeatShift+:PageBeatW]);
 
-  always_comb begin
-    burst = BurstW'(MAX_BURST_BEATS);
-    if (RegionBeatW'(burst) > left_q) burst = BurstW'(left_q);
-    if ((PageBeatW + 1)'(burst) > to_boundary) burst = BurstW'(to_boundary);
-  end
-
   // Read accumulator rows ahead of the beats that carry them
   logic [ACC_ROW_BITS-1:0] row_q;
   logic row_valid_q;
@@ -123,6 +117,18 @@ module yr_sched_spill
   logic [RowCntW-1:0] acc_req_q;
   logic row_load;
   logic row_last_beat;
+
+  // End a burst of the accumulator region with the row in hand. A new job that took the context
+  // over shares its accumulator banks, and the array's own reads and writes go first, so the
+  // next row can come late.
+  always_comb begin
+    burst = BurstW'(MAX_BURST_BEATS);
+    if (RegionBeatW'(burst) > left_q) burst = BurstW'(left_q);
+    if ((PageBeatW + 1)'(burst) > to_boundary) burst = BurstW'(to_boundary);
+    if (in_acc_q && burst > BurstW'(AccBeats) - BurstW'(row_beat_q)) begin
+      burst = BurstW'(AccBeats) - BurstW'(row_beat_q);
+    end
+  end
 
   assign acc_rd_valid_o = (state_q == S_WRITE) && (acc_req_q != rows_q);
   assign acc_rd_o.ctx = ctx_q;
@@ -173,9 +179,7 @@ module yr_sched_spill
   assign release_acc_o  = release_acc_q;
   assign rows_read_o    = busy_o && (acc_in_q == rows_q);
 
-  // A burst is asked for only when all of its beats can follow without a gap: the statistics are
-  // in flops, and the victim's accumulator banks have no other user, so each next row is read
-  // well within the 16 beats of the row before it.
+  // Ask for a burst only when all of its beats are in hand
   assign burst_ready = (left_q != '0) && (w_left_q == '0) && (!in_acc_q || row_valid_q);
   assign wr_req_valid_o = (state_q == S_WRITE) && burst_ready;
   assign wr_req_o.addr = addr_q;
