@@ -436,21 +436,18 @@ Weaknesses
   although every table write of that tenant is refused, because its buffer entry keeps the failed
   line until a FREE and no later write-back of the tenant is sent.
 
-* A newly backlogged tenant that becomes ready between two visits, rather than during one, jumps
-  with no interrupted visit to resume, and the round then goes on after the jumper's index. The
-  tenants between the last visit and the jumper lose their turn in that round. A tenant that
-  stays ready can be passed over in this way round after round, when other tenants each leave
-  the round for a whole round and come back just after it wraps, so its wait has no bound. The
-  ``sched_round`` proof found such a trace (tenant 1 of 4 ready while the others started 10
-  visits) and proves the bound of 2 (N - 1) visits only where the pick after a jump resumes the
-  interrupted visit. Keeping the round's place in a register of its own across a jump would
-  remove the case. It has not been changed, and no top-level case arranges it.
-* The victim rules keep the tenant of the visit in progress and the next one, but not a tenant
-  whose visit a jump has interrupted. If that tenant is spilled and filled before it resumes, the
-  resumed visit starts a new stint, and its deficit can fall by up to another ``STINT`` + 256 for
-  each such fill. The credit bound of ``sched_round`` assumes that no interrupted tenant is
-  filled, and the scheduler's assertions stop checking that tenant until its deficit is positive
-  again. No test counts how often this happens.
+* A newcomer's drain victim can be the tenant whose visit a jump has interrupted, because the
+  drain victim is the context whose last page is oldest and the next visit is not kept from it
+  (the spill-ahead rule does keep it, since an interrupted visit counts as the next one). If that
+  tenant is spilled and filled before it resumes, the resumed visit starts a new stint, and its
+  deficit can fall by up to another ``STINT`` + 256 for each such fill. The credit bound of
+  ``sched_round`` assumes that no interrupted tenant is filled, and the scheduler's assertions
+  stop checking that tenant until its deficit is positive again. No test counts how often this
+  happens.
+* A new job's first page is loaded at its claim without a check of ``prime_ok_i``. After a failed
+  setup, only the two cycles that the job table's update takes in its unlock keep that page from
+  being loaded after the job has asked to retire. ``sched_own`` proves the outcome (no retire
+  with a ticket in flight) at its sizes, but the margin is a matter of timing.
 
 Planted faults
 --------------

@@ -1728,15 +1728,16 @@ Proved properties
        takeover of a context whose owner is in its spill and whose spill has started. No spill
        starts, no context is claimed for a setup or a fill, and no finalize is requested or open
        while its context has a ticket in flight. Tickets are held only by a streaming or draining
-       job.
+       job, or by a new job whose first page was loaded at its claim, from its setup until its
+       stream starts or, after a failed setup, until it retires.
      - unbounded
      - 16 tenants, 4 contexts, 16 sequences, 2-bit weights, 4-bit ``QUANTUM`` and ``STINT``,
        loader and spill engine free
    * - ``sched_round``
      - ``yr_sched_issue``
      - While a tenant stays ready, the other tenants start at most 2 (N - 1) visits before it is
-       picked again (N tenants, at most one regular visit and one jump each), provided that the
-       pick after a jump resumes the visit the jump interrupted. The tenant's deficit stays above
+       picked again (N tenants, at most one regular visit and one jump each). The tenant's deficit
+       stays above
        -(``STINT`` + 256), and it is credited at most ceil((``STINT`` + 256) / (``WEIGHT`` x
        ``QUANTUM``)) regular visits before its next page is loaded.
      - unbounded
@@ -1792,10 +1793,20 @@ stream starts only on an idle context without tickets, for a tenant with no othe
 and outside that tenant's own visit, with 1 to 16 tokens on its last pages, a context is parked
 only when drained and not visited, page outcomes name contexts with tickets, and a fill names a
 tenant with no active context that is neither visited nor interrupted. The ``sched_own`` proof
-shows that a visited tenant's job is never starting a stream. The proof also assumes that the pick
-after a jump resumes the interrupted visit, which the design does not always do (see the Known
-issues document), and the stated bound holds only under it. The concurrent assertion skips a
-window in which that pick goes elsewhere.
+shows that a visited tenant's job is never starting a stream. The issue unit keeps the round's
+place across a jump, so the proof needs no assumption about the pick after a jump, and the
+concurrent assertion checks every window. The proof ties off a new job's first page loaded at its
+claim (``start_prime_i``), which is charged outside the visits. With it free, the wrapper's
+constraints on stream starts do not cover a claim, and a bounded run found only traces that the
+job table cannot produce, so that page is checked by the unit's assertions in simulation (the
+deficit floor of ``STINT`` + 512) and not proved.
+
+The ``sched_own`` proof assumes that the KV write path reports a job's draft rows written at most
+once, and only after its reservation was accepted. The loader and spill engine outputs are driven
+by free values before the design is flattened, because left undriven they were folded to
+constants, which let a job step from setup straight to retirement in an earlier version of the
+proof. The proofs' front end defines ``SYNTHESIS``, so the units' own concurrent assertions are
+not part of any proof, and each proof states its properties in its wrapper.
 
 The ACCEPT argument of the KV write document combines the ``kv_move`` property with the rule that
 rows move down in ascending order, which is a property of the command context and is not proved
@@ -1911,12 +1922,14 @@ Run alone earlier, with fewer other builds on the machine, ``page_charge`` took 
 
 The two scheduler proofs were written beside those three. One run of ``make formal`` with two
 jobs (``FORMAL_JOBS=2``) on a tree with the scheduler proofs and without those three passed all
-eleven proofs in 231 s, and the times of the two in the table
-are from that run. At the full widths of ``WEIGHT``, ``QUANTUM`` and ``STINT``, ``sched_round``
+eleven proofs in 231 s. At the full widths of ``WEIGHT``, ``QUANTUM`` and ``STINT``, ``sched_round``
 did not finish within 420 s. With 4 tenants and Yices in place of Bitwuzla it did not finish
 within 500 s, and ABC ``pdr`` on the visit count alone had not finished after 7 minutes. Without
 the assumption on the pick after a jump, ABC ``bmc3`` found a trace of 44 steps in which tenant 1
-of 4 stayed ready while the other tenants started 10 visits (Known issues document).
+of 4 stayed ready while the other tenants started 10 visits. The issue unit now keeps the round's
+place across a jump, and both scheduler proofs were repaired for it and for the first page loaded
+at a claim. The times of the two in the table are from one run of ``python3 formal/run.py`` with
+two jobs and those two proofs alone.
 
 .. list-table::
    :header-rows: 1
@@ -1990,12 +2003,12 @@ of 4 stayed ready while the other tenants started 10 visits (Known issues docume
      - PASS
      - unbounded, k-induction of depth 6
      - smtbmc, Bitwuzla
-     - 63 s
+     - 80 s
    * - ``sched_round``
      - PASS
      - unbounded, k-induction of depth 3
      - smtbmc, Bitwuzla
-     - 56 s
+     - 54 s
 
 Every proof was also run once against a planted fault in a copy of the tree, to see that it can
 fail. Each fault made its proof fail. Where the induction failed, the base case had found no
@@ -2067,8 +2080,8 @@ and top-level testbenches check them:
 * Scheduler: the ``sched_own`` proof leaves the loader and the spill engine free, so it says
   nothing of their own rules, such as the spill reading only the victim's rows or a fill writing
   only what a spill saved. The service bound is proved on ``yr_sched_issue`` alone with its
-  inputs constrained, not on the whole scheduler, and only while every jump is followed by the
-  resumed visit and no interrupted tenant is filled. The bound counts visits and credits, not
+  inputs constrained, not on the whole scheduler, only while no interrupted tenant is filled, and
+  without the first page that a new job loads at its claim. The bound counts visits and credits, not
   cycles, because the time a visit takes depends on the page latency and the loader.
 * Block-table cache: ``bt_cache`` holds only for 32 cycles from reset. No trace of that length
   writes the chosen line, evicts it and has its write-back answered (a check for such a state
