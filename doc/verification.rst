@@ -996,9 +996,13 @@ Test plan
        queued beside four streaming jobs, which must cause no spill or fill. Both rings then
        resume beside the four tenants' next jobs, and all six jobs complete
    * - ``spill_mix_errors``
-     - A failed accumulator write of one tenant's spill, a failed accumulator read (middle
-       beat) of another's fill and a failed MSI write, beside FORK, APPEND and FREE of two other
-       tenants. ``FAULT_COUNT`` must count only the MSI write
+     - Six tenants on four contexts with ``STINT`` 0. Tenants 2 and 3 stream eight pages a visit
+       and the others one, so tenant 1 is spilled during tenant 2's visit and tenant 2 during
+       tenant 3's. Tenant 1's spill gets SLVERR on an accumulator write and tenant 2's fill
+       DECERR on the middle beat of an accumulator read, beside FORK, APPEND and FREE of two
+       other tenants and a failed MSI write. Both jobs end with AXI_ERROR and the other four
+       with OK, both tenants must have written spill statistics, ``FILL_COUNT`` must have moved by
+       one less than ``SPILL_COUNT``, and ``FAULT_COUNT`` must count only the MSI write
    * - ``spill_mix_reset``
      - Reset while a fill reads the save area and a FORK walk runs, every per-tenant and spill
        counter read as 0 after it, then the same jobs and FORK again with the counters checked
@@ -1182,9 +1186,9 @@ due, and the same step with 90% stalls on R, AR, AW and W and on the register re
 
 The ``spill_mix_*`` cases were added later and run on the design as it stands, one or two at a
 time from one build, and all ten pass with every output within 2 BF16 ulps. The table gives their
-lengths and the spills and fills counted. ``spill_mix_draft_failure`` has been rewritten since, and
-its results are given below with those of the other rewritten cases. On the shared machine each took 70 to 280 seconds,
-more than the minute they were written for.
+lengths and the spills and fills counted. ``spill_mix_draft_failure`` and ``spill_mix_errors`` have
+been rewritten since, and their results are given below with those of the other rewritten cases.
+On the shared machine each took 70 to 280 seconds, more than the minute they were written for.
 
 .. list-table::
    :header-rows: 1
@@ -1430,6 +1434,43 @@ takes about 57,000 of the cycles of ``spill_mix_draft_failure``. With two cases 
 ``spill_mix_draft_failure`` 80 to 129. Four runs have one output element beyond 2 ulps, at 10.6,
 4.9 and 226.9 ulps in ``sched_victim_ends`` with seeds 98, 11 and 12 and at 27.1 ulps in
 ``spill_fill_abort_free`` with seed 99. These elements were not traced.
+
+``spill_mix_errors`` was rewritten in the same way after a new job's first page came to be loaded
+at its claim, because it had relied on the round's timing to spill tenant 1 and fill tenant 2. On
+the design as it stands the earlier version passes with seeds 84 and 13, but with seeds 11 and 12
+no accumulator row of tenant 2's save area is read and only two of the three errors are
+injected. The case now gets its spills from the long visits of tenants 2 and 3. It was run on the
+design as it stands with ``JOBS=3 COVERAGE=0 bash dv/scripts/run_top.sh``, with the seed in its
+file and with seeds 11, 12 and 13 from copies that differ only in the seed. Every run passes with the
+accumulator write of tenant 1's first spill and the accumulator read of tenant 2's first fill
+failed. A copy with ``unfilled`` lowered to 0 fails at that check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Cycles
+     - Spills and fills since the last mark
+     - TREE outputs within 2 ulps
+   * - 84
+     - 129,270
+     - 4 and 3
+     - 100%
+   * - 11
+     - 129,337
+     - 4 and 3
+     - 99.995%
+   * - 12
+     - 130,459
+     - 5 and 4
+     - 100%
+   * - 13
+     - 132,750
+     - 4 and 3
+     - 99.995%
+
+Three of the runs took 120 to 129 seconds side by side and the fourth 54 seconds alone. The two
+elements beyond 2 ulps, at 2.31 and 4.72 ulps with seeds 11 and 13, were not traced.
 
 The fairness cases of ``make perf`` at the default ``STINT`` were run the same way, with
 ``JOBS=2 HARNESS=build/dv/top/obj/Vharness bash dv/scripts/run_top.sh``. Each measures 400,000

@@ -164,11 +164,19 @@ def blocked_rings(args):
 
 
 def errors_beside(args):
-    """Failed spill writes and fill reads beside other tenants' table walks and copies."""
+    """Failed spill writes and fill reads beside other tenants' table walks and copies. Tenants 2 and
+    3 stream eight pages a visit and the others one, so tenant 1 is spilled during tenant 2's visit
+    and tenant 2 during tenant 3's, each while its job has pages left, and tenant 2 is filled again."""
     jobs = [Job(t, 420 + t, 100, nodes=16, grp=3) for t in range(6)]
+    jobs[2] = Job(2, 422, 16 * FOLLOWER_PAGES * 3, nodes=16, grp=1)
+    jobs[3] = Job(3, 423, 16 * FOLLOWER_PAGES * 5, nodes=16, grp=1)
+    failed = jobs[1:3]
     lines = ["# A failed accumulator write of a spill and a failed accumulator read of a fill, beside"
              " FORK, APPEND and FREE of tenants 6 and 7 and a failed MSI write",
-             "seed 84", "watchdog hang=1000000"]
+             "seed 84", "watchdog hang=1000000",
+             "# Tenants 2 and 3 stream eight pages a visit, so tenant 1 is spilled during tenant 2's visit"
+             " and tenant 2 during tenant 3's"]
+    lines += long_followers(jobs[2:4])
     lines += jobs_setup(jobs)
     for tenant in (6, 7):
         extra = operands(tenant, 0)
@@ -184,7 +192,7 @@ def errors_beside(args):
               f"error read range={hex40(save2)}..{hex40(save2 + 0x8000)} count=1 resp=decerr beat=middle",
               "# Tenant 3's MSI write fails once: a fault of no command",
               "error write range=0x40_0000_00c0..0x40_0000_00c4 count=1"]
-    lines += [job.tree() for job in jobs]
+    lines += [job.tree("expect=AXI_ERROR" if job in failed else "expect=OK") for job in jobs]
     for round_index in range(3):
         for tenant in (6, 7):
             seq = 440 + tenant
@@ -196,8 +204,8 @@ def errors_beside(args):
                       f"FREE seq={child} expect=OK"]
         lines.append("wait cycles=3000")
     lines += ["wait", "expect errors=3"]
-    lines += [job.accept() for job in jobs]
-    lines += ["wait", "tally expect", "counters expect spills=moved unfilled=1",
+    lines += [job.accept() if job in failed else job.accept("expect=OK") for job in jobs]
+    lines += ["wait", "tally expect spilled=1,2", "counters expect spills=moved fills=moved unfilled=1",
               "reg read FAULT_COUNT expect=1", "check"]
     return lines
 

@@ -2,6 +2,10 @@
 # A failed accumulator write of a spill and a failed accumulator read of a fill, beside FORK, APPEND and FREE of tenants 6 and 7 and a failed MSI write
 seed 84
 watchdog hang=1000000
+# Tenants 2 and 3 stream eight pages a visit, so tenant 1 is spilled during tenant 2's visit and tenant 2 during tenant 3's
+stint value=0
+tenant 2 weight=8
+tenant 3 weight=8
 data addr=0x41_c000_0000 rows=100
 data addr=0x41_c400_0000 rows=100
 parents addr=0x41_d000_0000 nodes=16 shape=random
@@ -18,22 +22,22 @@ data addr=0x41_f000_8000 rows=16
 data addr=0x41_f000_c000 rows=16
 SEQ_NEW ten=1 seq=421
 APPEND seq=421 tok=100 k=0x41_e000_0000 v=0x41_e400_0000
-data addr=0x42_0000_0000 rows=100
-data addr=0x42_0400_0000 rows=100
+data addr=0x42_0000_0000 rows=384
+data addr=0x42_0400_0000 rows=384
 parents addr=0x42_1000_0000 nodes=16 shape=random
-data addr=0x42_1000_1000 rows=48
+data addr=0x42_1000_1000 rows=16
 data addr=0x42_1000_8000 rows=16
 data addr=0x42_1000_c000 rows=16
 SEQ_NEW ten=2 seq=422
-APPEND seq=422 tok=100 k=0x42_0000_0000 v=0x42_0400_0000
-data addr=0x40_2000_0000 rows=100
-data addr=0x40_2400_0000 rows=100
+APPEND seq=422 tok=384 k=0x42_0000_0000 v=0x42_0400_0000
+data addr=0x40_2000_0000 rows=640
+data addr=0x40_2400_0000 rows=640
 parents addr=0x40_3000_0000 nodes=16 shape=random
-data addr=0x40_3000_1000 rows=48
+data addr=0x40_3000_1000 rows=16
 data addr=0x40_3000_8000 rows=16
 data addr=0x40_3000_c000 rows=16
 SEQ_NEW ten=3 seq=423
-APPEND seq=423 tok=100 k=0x40_2000_0000 v=0x40_2400_0000
+APPEND seq=423 tok=640 k=0x40_2000_0000 v=0x40_2400_0000
 data addr=0x40_4000_0000 rows=100
 data addr=0x40_4400_0000 rows=100
 parents addr=0x40_5000_0000 nodes=16 shape=random
@@ -67,12 +71,12 @@ error write range=0x40_0201_0000..0x40_0201_8000 count=1 resp=slverr
 error read range=0x40_0202_0000..0x40_0202_8000 count=1 resp=decerr beat=middle
 # Tenant 3's MSI write fails once: a fault of no command
 error write range=0x40_0000_00c0..0x40_0000_00c4 count=1
-TREE seq=420 nodes=16 grp=3 par=0x41_d000_0000 q=0x41_d000_1000 kn=0x41_d000_8000 vn=0x41_d000_c000 out=0x41_d002_0000
-TREE seq=421 nodes=16 grp=3 par=0x41_f000_0000 q=0x41_f000_1000 kn=0x41_f000_8000 vn=0x41_f000_c000 out=0x41_f002_0000
-TREE seq=422 nodes=16 grp=3 par=0x42_1000_0000 q=0x42_1000_1000 kn=0x42_1000_8000 vn=0x42_1000_c000 out=0x42_1002_0000
-TREE seq=423 nodes=16 grp=3 par=0x40_3000_0000 q=0x40_3000_1000 kn=0x40_3000_8000 vn=0x40_3000_c000 out=0x40_3002_0000
-TREE seq=424 nodes=16 grp=3 par=0x40_5000_0000 q=0x40_5000_1000 kn=0x40_5000_8000 vn=0x40_5000_c000 out=0x40_5002_0000
-TREE seq=425 nodes=16 grp=3 par=0x40_7000_0000 q=0x40_7000_1000 kn=0x40_7000_8000 vn=0x40_7000_c000 out=0x40_7002_0000
+TREE seq=420 nodes=16 grp=3 par=0x41_d000_0000 q=0x41_d000_1000 kn=0x41_d000_8000 vn=0x41_d000_c000 out=0x41_d002_0000 expect=OK
+TREE seq=421 nodes=16 grp=3 par=0x41_f000_0000 q=0x41_f000_1000 kn=0x41_f000_8000 vn=0x41_f000_c000 out=0x41_f002_0000 expect=AXI_ERROR
+TREE seq=422 nodes=16 grp=1 par=0x42_1000_0000 q=0x42_1000_1000 kn=0x42_1000_8000 vn=0x42_1000_c000 out=0x42_1002_0000 expect=AXI_ERROR
+TREE seq=423 nodes=16 grp=1 par=0x40_3000_0000 q=0x40_3000_1000 kn=0x40_3000_8000 vn=0x40_3000_c000 out=0x40_3002_0000 expect=OK
+TREE seq=424 nodes=16 grp=3 par=0x40_5000_0000 q=0x40_5000_1000 kn=0x40_5000_8000 vn=0x40_5000_c000 out=0x40_5002_0000 expect=OK
+TREE seq=425 nodes=16 grp=3 par=0x40_7000_0000 q=0x40_7000_1000 kn=0x40_7000_8000 vn=0x40_7000_c000 out=0x40_7002_0000 expect=OK
 data addr=0x40_8804_0000 rows=8
 data addr=0x40_8814_0000 rows=8
 FORK seq=446 new=456 expect=OK
@@ -108,14 +112,14 @@ FREE seq=461 expect=OK
 wait cycles=3000
 wait
 expect errors=3
-ACCEPT seq=420 path=
+ACCEPT seq=420 path= expect=OK
 ACCEPT seq=421 path=
 ACCEPT seq=422 path=
-ACCEPT seq=423 path=
-ACCEPT seq=424 path=
-ACCEPT seq=425 path=
+ACCEPT seq=423 path= expect=OK
+ACCEPT seq=424 path= expect=OK
+ACCEPT seq=425 path= expect=OK
 wait
-tally expect
-counters expect spills=moved unfilled=1
+tally expect spilled=1,2
+counters expect spills=moved fills=moved unfilled=1
 reg read FAULT_COUNT expect=1
 check
