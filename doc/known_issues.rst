@@ -474,14 +474,15 @@ Verification not done yet
   S-2 on the release bits after a spill's end, are not visible at the ports. The top-level cases
   see them only through scored outputs and the progress watchdog.
 * ``spill_fill_errors``, ``spill_mix_ended``, ``spill_mix_save_unaligned``,
-  ``spill_par_visits``, ``spill_fill_abort_free`` and ``spill_mix_draft_failure`` get the spills
-  they need from the victim rule, with ``STINT`` 0 and a visit of eight pages after that of each
-  tenant they test. That such a visit outlasts the fill and the spill in progress at its start is
-  not a rule of the specification but holds at the cases' memory latencies of 30 to 80 cycles. In runs with the cases' seeds and with seeds 11
+  ``spill_par_visits``, ``spill_par_rewritten``, ``spill_fill_abort_free`` and
+  ``spill_mix_draft_failure`` get the spills they need from the victim rule, with ``STINT`` 0 and
+  a visit of eight pages after that of each tenant they test. That such a visit outlasts the fill
+  and the spill in progress at its start is not a rule of the specification but holds at the
+  cases' memory latencies of 30 to 120 cycles. In runs with the cases' seeds and with seeds 11
   and 12, the spill started at most about 1,300 cycles after the first page read of the long
   visit once every job had started (up to 2,300 cycles before that), and the long visits took
   1,800 to 5,600 cycles from their first page read to their last. These times were not measured
-  in ``spill_fill_abort_free`` and ``spill_mix_draft_failure``.
+  in ``spill_fill_abort_free``, ``spill_mix_draft_failure`` and ``spill_par_rewritten``.
 * Which context a newcomer marks is not visible at the ports. ``sched_victim_ends`` shows only
   that no spill or fill was counted while the newcomer waited and that the newcomer read its
   query rows after the short job's output write was released, while the other three jobs were

@@ -843,9 +843,12 @@ Test plan
        with OK, exactly three error responses are given, and ``FILL_COUNT`` must have moved by one
        less than ``SPILL_COUNT``
    * - ``spill_par_rewritten``
-     - Six 64-row jobs on four contexts. While tenant 0's job is spilled its ``par`` becomes a
-       chain, and while tenant 1's is spilled a star. Every job ends with OK, every output is
-       scored against the trees read at setup, and each TREE reads ``par`` once
+     - Six 64-row jobs on four contexts with ``STINT`` 0. Tenants 0 and 2 stream one page a visit
+       and tenants 1 and 3 eight, so tenants 0 and 2 are spilled in every round as in
+       ``spill_fill_errors``. While tenant 0's job is spilled its ``par`` becomes a chain, and
+       while tenant 2's is spilled a star. Every job ends with OK, every output is scored against
+       the trees read at setup, each TREE reads ``par`` once, and both tenants must have written
+       spill statistics
    * - ``spill_par_resident``
      - Four 64-row jobs hold the four contexts. After their setup, and with no spill counted,
        each ``par`` is made malformed in a different way (a second root, node 0 not the root, a

@@ -16,26 +16,33 @@ def q_range(job):
     return f"{hex40(job.q)}..{hex40(job.q + 256 * job.nodes * job.grp)}"
 
 
-def closing(lines, unfilled):
-    lines += ["wait", "tally expect", f"counters expect spills=moved fills=moved unfilled={unfilled}", "check"]
+def closing(lines, unfilled, spilled=()):
+    tally = "tally expect" + (" spilled=" + ",".join(str(job.tenant) for job in spilled) if spilled else "")
+    lines += ["wait", tally, f"counters expect spills=moved fills=moved unfilled={unfilled}", "check"]
 
 
 def rewritten_spilled(args):
     """A parent array rewritten to another valid tree while its job is spilled."""
-    jobs = [Job(t, 200 + t, 128, nodes=16, grp=4) for t in range(6)]
+    targets = [Job(t, 200 + t, 128, nodes=16, grp=4) for t in (0, 2)]
+    followers = [Job(t, 200 + t, 16 * FOLLOWER_PAGES * visits, nodes=16, grp=4) for t, visits in ((1, 4), (3, 5))]
+    others = [Job(t, 200 + t, 128, nodes=16, grp=4) for t in (4, 5)]
+    jobs = sorted(targets + followers + others, key=lambda job: job.tenant)
     lines = ["# Parent arrays rewritten to other valid trees while their jobs are spilled: the jobs keep"
-             " the trees read at setup", "seed 91", "watchdog hang=1000000", "parent reads=once"]
+             " the trees read at setup", "seed 91", "watchdog hang=1000000", "parent reads=once",
+             "# Tenants 0 and 2 stream a page a visit and tenants 1 and 3 after them eight, so tenants 0"
+             " and 2 are spilled every round"]
+    lines += long_followers(followers)
     lines += jobs_setup(jobs)
     lines += ["wait", "", "tally mark", "counters mark", "mem read=60..120 write=60..120 rstall=5"]
     lines += [job.tree("expect=OK") for job in jobs]
     lines += ["", "# Tenant 0's job is spilled, and its tree becomes a chain",
-              f"wait write range={jobs[0].save_range()} timeout=400000",
-              f"parents addr={hex40(jobs[0].par)} nodes={jobs[0].nodes} shape=chain",
-              "# Tenant 1's job is spilled, and its tree becomes a star",
-              f"wait write range={jobs[1].save_range()} timeout=400000",
-              f"parents addr={hex40(jobs[1].par)} nodes={jobs[1].nodes} shape=star"]
+              f"wait write range={targets[0].save_range()} timeout=400000",
+              f"parents addr={hex40(targets[0].par)} nodes={targets[0].nodes} shape=chain",
+              "# Tenant 2's job is spilled, and its tree becomes a star",
+              f"wait write range={targets[1].save_range()} timeout=400000",
+              f"parents addr={hex40(targets[1].par)} nodes={targets[1].nodes} shape=star"]
     lines += [job.accept("expect=OK") for job in jobs]
-    closing(lines, 0)
+    closing(lines, 0, targets)
     return lines
 
 

@@ -3,6 +3,10 @@
 seed 91
 watchdog hang=1000000
 parent reads=once
+# Tenants 0 and 2 stream a page a visit and tenants 1 and 3 after them eight, so tenants 0 and 2 are spilled every round
+stint value=0
+tenant 1 weight=8
+tenant 3 weight=8
 data addr=0x41_c000_0000 rows=128
 data addr=0x41_c400_0000 rows=128
 parents addr=0x41_d000_0000 nodes=16 shape=random
@@ -11,14 +15,14 @@ data addr=0x41_d000_8000 rows=16
 data addr=0x41_d000_c000 rows=16
 SEQ_NEW ten=0 seq=200
 APPEND seq=200 tok=128 k=0x41_c000_0000 v=0x41_c400_0000
-data addr=0x41_e000_0000 rows=128
-data addr=0x41_e400_0000 rows=128
+data addr=0x41_e000_0000 rows=512
+data addr=0x41_e400_0000 rows=512
 parents addr=0x41_f000_0000 nodes=16 shape=random
 data addr=0x41_f000_1000 rows=64
 data addr=0x41_f000_8000 rows=16
 data addr=0x41_f000_c000 rows=16
 SEQ_NEW ten=1 seq=201
-APPEND seq=201 tok=128 k=0x41_e000_0000 v=0x41_e400_0000
+APPEND seq=201 tok=512 k=0x41_e000_0000 v=0x41_e400_0000
 data addr=0x42_0000_0000 rows=128
 data addr=0x42_0400_0000 rows=128
 parents addr=0x42_1000_0000 nodes=16 shape=random
@@ -27,14 +31,14 @@ data addr=0x42_1000_8000 rows=16
 data addr=0x42_1000_c000 rows=16
 SEQ_NEW ten=2 seq=202
 APPEND seq=202 tok=128 k=0x42_0000_0000 v=0x42_0400_0000
-data addr=0x40_2000_0000 rows=128
-data addr=0x40_2400_0000 rows=128
+data addr=0x40_2000_0000 rows=640
+data addr=0x40_2400_0000 rows=640
 parents addr=0x40_3000_0000 nodes=16 shape=random
 data addr=0x40_3000_1000 rows=64
 data addr=0x40_3000_8000 rows=16
 data addr=0x40_3000_c000 rows=16
 SEQ_NEW ten=3 seq=203
-APPEND seq=203 tok=128 k=0x40_2000_0000 v=0x40_2400_0000
+APPEND seq=203 tok=640 k=0x40_2000_0000 v=0x40_2400_0000
 data addr=0x40_4000_0000 rows=128
 data addr=0x40_4400_0000 rows=128
 parents addr=0x40_5000_0000 nodes=16 shape=random
@@ -66,9 +70,9 @@ TREE seq=205 nodes=16 grp=4 par=0x40_7000_0000 q=0x40_7000_1000 kn=0x40_7000_800
 # Tenant 0's job is spilled, and its tree becomes a chain
 wait write range=0x40_0200_0000..0x40_0200_8400 timeout=400000
 parents addr=0x41_d000_0000 nodes=16 shape=chain
-# Tenant 1's job is spilled, and its tree becomes a star
-wait write range=0x40_0201_0000..0x40_0201_8400 timeout=400000
-parents addr=0x41_f000_0000 nodes=16 shape=star
+# Tenant 2's job is spilled, and its tree becomes a star
+wait write range=0x40_0202_0000..0x40_0202_8400 timeout=400000
+parents addr=0x42_1000_0000 nodes=16 shape=star
 ACCEPT seq=200 path= expect=OK
 ACCEPT seq=201 path= expect=OK
 ACCEPT seq=202 path= expect=OK
@@ -76,6 +80,6 @@ ACCEPT seq=203 path= expect=OK
 ACCEPT seq=204 path= expect=OK
 ACCEPT seq=205 path= expect=OK
 wait
-tally expect
+tally expect spilled=0,2
 counters expect spills=moved fills=moved unfilled=0
 check
