@@ -227,7 +227,7 @@ pnr-x-start:
 	  || { tail -20 $(X_START_DIR)/sim.log; echo "x_start: $(X_START_TOP): FAIL"; exit 1; }
 	@grep "x_start:" $(X_START_DIR)/sim.log
 
-# Synthesized yr_engine at the reduced sizes from unknown values. Synthesis needs about 8 GB.
+# Synthesized yr_engine at the reduced sizes from unknown values. Synthesis needs about 11 GB.
 ENGINE_REDUCED_DIR = $(BUILD)/syn/yr_engine_reduced
 
 .PHONY: synth-x-start

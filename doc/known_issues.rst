@@ -1,13 +1,17 @@
 Known issues
 ============
 Every unit testbench in ``make test`` passes. Every planted fault of the table is killed, waived
-or proved equivalent (see the Mutation testing document). The top-level cases listed
-below fail. The list holds those cases,
-the missed targets and the weaknesses found by tests or by reading the design. Failing cases that
-do not fail CI are listed, with their reasons, in ``dv/tests/known_issues.txt``.
+or proved equivalent (see the Mutation testing document). Thirteen top-level cases fail. They are
+listed, with their reasons, in ``dv/tests/known_issues.txt`` and do not fail CI. This document
+gives those cases, the missed targets and the weaknesses found by tests or by reading the design.
 
 Failing cases
 -------------
+
+``read_share_spread_beats``, ``sched_start_latency`` and ``sched_fairness`` are described below,
+and the seven companions of ``sched_fairness`` at other settings of ``STINT`` and ``QUANTUM``
+with that case. ``sched_two_newcomers`` and ``review_blocked_newcomers`` are described under
+Cases of the scheduler change, and ``fork_latency_500`` under FORK beside other traffic.
 
 * ``read_share_spread_beats``: the 64-row tree over an 8,192-token prefix reaches a read beat in
   79.3% of its cycles, below the 85% target, when the memory takes 300 to 700 cycles and
@@ -64,20 +68,22 @@ Failing cases
   context free two cycles after its dispatch, the one that the spills ahead keep free for the
   next fill, so it waited for no drain, and its first array cycle came about 45 cycles after its
   rows were written. The third was not traced.
-* ``sched_fairness``: the worst relative deviation over 20 windows of 200,000 cycles is 82.5%
-  against 5% (tenant 8 at weight 1 got 4.56% of the array cycles against 2.5% in one window), and
-  the worst deviation 2.55 percentage points, with ``STINT`` at its default of 1,536, in a run of
-  the case with ``bash dv/scripts/run_top.sh`` on the design with spills ahead and stints. No
-  tenant went without service in any window. The design before stints gave 26.6%, and earlier
-  designs 28.3% and 27.3%. The increase is the trade that stints make: a weight-1 tenant that
-  needed a fill now streams six pages in one visit and then sits out about five rounds, so a
-  window edge can move six pages of its service instead of one. This is the miss that the design
-  review predicted for the relative target (DR-13). For one page to be 5% of a weight-1 tenant's
-  service it needs about 20 separate visits in every window, and 16 tenants at about 20 visits
-  each, with at least 12 in 16 of them needing a fill of about 1,570 read beats, need some
-  400,000 read beats of fills per window, twice what the port moves. The case was not run at
-  ``STINT`` 0 or at other quanta. The run stops at the missed target, so this case's drain, its
-  last bit-for-bit comparisons, its golden scores and its final check were not run.
+* ``sched_fairness``: at the default ``STINT`` of 1,536 and a one-page ``QUANTUM`` the worst
+  relative deviation over 20 windows of 200,000 cycles is 81.0% against 5% (tenant 8 at weight 1
+  got 4.52% of the array cycles against 2.5%), and the worst deviation is 2.71 percentage points,
+  in the run of ``bash .ci/run`` described under Cases of the scheduler change. At ``STINT`` 0
+  (``sched_fairness_stint0_quantum1``) the case gives 24.3%. The other settings, run as the seven
+  companions of the case, are in the Scheduler document (Choosing STINT and QUANTUM), and every one
+  of them misses the target as well. No tenant went without service in any window. The design
+  before stints gave 26.6%, and earlier designs 28.3% and 27.3%. The increase is the trade that
+  stints make: a weight-1 tenant that needed a fill now streams six pages in one visit and then
+  sits out about five rounds, so a window edge can move six pages of its service instead of one.
+  This is the miss that the design review predicted for the relative target (DR-13). For one page
+  to be 5% of a weight-1 tenant's service it needs about 20 separate visits in every window, and 16
+  tenants at about 20 visits each, with at least 12 in 16 of them needing a fill of about 1,570
+  read beats, need some 400,000 read beats of fills per window, twice what the port moves. The run
+  stops at the missed target, so this case's drain, its last bit-for-bit comparisons, its golden
+  scores and its final check were not run.
 
 Cases of the scheduler change
 -----------------------------
@@ -94,24 +100,23 @@ Scheduler document (Choosing STINT and QUANTUM), from 24.3% at ``STINT`` 0 with 
 quantum to 106.2% at eight pages. ``review_spill_errors`` lets the reference model decide the
 status of tenant 8, whose fill the case can no longer count on, as it already did for tenant 5.
 
-On the design that loads a new job's first page at its claim, with the hint only for a TREE at
-the ring head (S-3), ``sched_start_latency`` measured 3,024, 2,116 and 2,036 cycles and
-``sched_two_newcomers`` 2,796 and 4,611, in one run of each with ``bash dv/scripts/run_top.sh``.
-The first newcomer of each still misses 2,500 (see Failing cases above). The second newcomer of
+On the design that loads a new job's first page at its claim, with the hint only for a TREE at the
+ring head (S-3), ``sched_start_latency`` measured 3,024, 2,116 and 2,036 cycles and
+``sched_two_newcomers`` 2,796 and 4,611, in one run of each with ``bash dv/scripts/run_top.sh``. The
+first newcomer of each still misses 2,500 (see Failing cases above). The second newcomer of
 ``sched_two_newcomers`` waits for the spill unit: its victim's spill starts only when the first
-newcomer's spill ends, 2,066 cycles after the first started, and the new job takes that context
-over in the next cycle. One spill at a time is the plan's rule, and a newcomer that cannot take a
-context over has no setup to overlap. A running fill is not stopped for a new job either (see
-Spill and fill below). The same build passed ``review_start_latency``,
+newcomer's spill ends, 2,066 cycles after the first started, and the new job takes that context over
+in the next cycle. One spill runs at a time (Interface specification, Spill and fill), and a
+newcomer that cannot take a context over has no setup to overlap. A running fill is not stopped for
+a new job either (see Spill and fill below). The same build passed ``review_start_latency``,
 ``review_takeover_empty_prefix``, ``review_takeover_malformed``, ``review_takeover_rows_down``,
-``review_takeover_rows_up``, ``review_takeover_spill_error``,
-``review_takeover_spill_error_rows``, ``spill_reset_takeover``, ``sched_victim_ends``,
-``spill_errors``, ``spill_mix_reset``, ``spill_mix_shapes``, ``several_tenants``,
-``review_spill_six`` and ``spill_ten_tenants``, each with its TREE outputs scored against the
-golden values.
+``review_takeover_rows_up``, ``review_takeover_spill_error``, ``review_takeover_spill_error_rows``,
+``spill_reset_takeover``, ``sched_victim_ends``, ``spill_errors``, ``spill_mix_reset``,
+``spill_mix_shapes``, ``several_tenants``, ``review_spill_six`` and ``spill_ten_tenants``, each with
+its TREE outputs scored against the golden values.
 
 These cases cover design review rows S-1 to S-5 and the corner cases of spills ahead, stints and
-the newcomer takeover. They were written from the Interface specification and the plan and run
+the newcomer takeover. They were written from the Interface specification and run
 with ``JOBS=2 bash dv/scripts/run_top.sh ...`` and the seed in each file, on two designs: the
 design with spills ahead, stints, the first-ticket hold and the release bitmap, in which ``STINT``
 was still fixed at 1,536 and had no register, and the design before that change, which has the
@@ -136,18 +141,19 @@ register.
   TREE at the ring head, the case counted no spill and no fill while the TREEs waited and no
   starved window, but the measured tree still read a beat in 82.4% of its cycles against 85%, so
   the case stays listed. That shortfall was not traced.
-* ``sched_fairness`` and its companions at the default ``STINT`` miss the relative target, as
-  the arithmetic of DR-13 predicts, with a worst relative deviation of 82.5%, 66.7%, 58.1% and
-  105.2% at ``QUANTUM`` 256, 512, 1,024 and 2,048 (``make perf`` cases, figures in the
-  Verification document). A longer quantum keeps the array busier (33.5% to 54.9% of cycles) and
-  lets the worst deviation in points grow (2.55 to 7.50). The four companions at ``STINT`` 0 were
-  not run and are expected to miss it as well.
+* ``sched_fairness`` and its seven companions miss the relative target, as the arithmetic of
+  DR-13 predicts. In the run of ``bash .ci/run`` above, the worst relative deviation at the
+  default ``STINT`` of 1,536 was 81.0%, 72.3%, 59.4% and 106.2% at ``QUANTUM`` 256, 512, 1,024 and
+  2,048, and at ``STINT`` 0 it was 24.3%, 53.1%, 66.2% and 106.2% (``make perf`` cases, figures in
+  the Scheduler document, Choosing STINT and QUANTUM). At the default ``STINT`` a longer quantum
+  keeps the array busier (33.4% to 55.2% of cycles) and lets the worst deviation in points grow
+  (2.71 to 7.78).
 
 ``review_spill_six``, ``review_par_changed_spilled`` and ``spill_ten_tenants`` pass on the design
 with the change, well inside their watchdogs (234,602, 258,113 and 306,327 cycles in all), every
 output within 2 ulps in 99.996% or more of elements. They counted 27, 30 and 44 spills and as
-many fills, inside the ranges of the page-level model (24 to 42, 24 to 42 and 30 to 51), so they
-pass in the list above only as XPASS until their lines there are removed. The other new cases
+many fills, inside the ranges of the page-level model (24 to 42, 24 to 42 and 30 to 51). The
+other new cases
 pass on the design with the change: ``review_takeover_empty_prefix``,
 ``review_takeover_spill_error``, ``review_takeover_spill_error_rows``,
 ``review_takeover_malformed``, ``review_takeover_rows_up``, ``review_takeover_rows_down``,
@@ -193,12 +199,12 @@ FORK beside other traffic
 
 * ``fork_latency_500``: FORK of a 32,768-token sequence at 500 cycles of memory latency and 10% R
   stalls takes 1,359 cycles at the ports alone and 1,365 after the chain of FORK and FREE through
-  16 sequence numbers, but 1,914 beside TREE jobs and APPENDs of three other tenants, against
-  1,500 (``make perf``). The last run of ``make test``, on the design with the scheduler's and
-  the walk's latest changes, measured 2,116 beside the other tenants. The 128 beats of the parent table are read as two 64-beat bursts, and the
-  memory interleaves their beats at random with those of up to 12 stream bursts, so the table
-  arrives over several hundred cycles instead of about 140. The count updates need the lines in
-  table order at one line every four cycles, so a table that arrives late delays the whole walk.
+  16 sequence numbers, but 1,914 to 2,236 beside TREE jobs and APPENDs of three other tenants in
+  the recorded runs, against 1,500 (``make perf``). The 128 beats of the parent table are read as
+  two 64-beat bursts, and the memory interleaves their beats at random with those of up to 12
+  stream bursts, so the table arrives over several hundred cycles instead of about 140. The count
+  updates need the lines in table order at one line every four cycles, so a table that arrives late
+  delays the whole walk.
 
   The page allocator's count responses now come a cycle later (see the Synthesis section). The
   case was run with its own seed on the design just before that change and after it, with
@@ -315,8 +321,8 @@ Layout
   synth`` applies to the whole engine is not simulated. Only one case with one seed has been run,
   and how the simulator starts the flops of the cell models was not examined.
 * Synthesis of the reduced ``yr_engine`` for ``make synth-x-start`` peaked at 10,659 MB and took
-  1,029 s on three threads, above the 8.3 GB of the full-size runs, so run it where 11 GB are
-  free.
+  1,029 s on three threads, close to the 10.6 to 11.3 GB of the last full-size runs, so run it
+  where 11 GB are free.
 * The reduced sizes keep every path of the three reduced units, but the wide selects over the
   sequences have three levels fewer (64 ways instead of 512), and page counts and identifiers are
   two bits narrower. The full-size depth of those paths is timed by synthesis only.
@@ -369,11 +375,12 @@ Run time of the checks
 
 * ``bash .ci/run`` took 28 minutes 19 seconds from a clean clone with an empty ``HOME`` on this
   machine of eight cores, with coverage and formal proofs in it, in its last run (208 minutes of
-  processor time), and ``make coverage`` then took 4 seconds. That run stopped on one top-level
+  processor time), and ``make coverage`` then took 4 seconds. The run came before the
+  scheduler, page allocator and block-table cache proofs were added, and it stopped on one top-level
   case, ``spill_par_visits``, which has since been changed to force the spills it waits for, so
   the whole command has not run to its end in one piece. It is within the aim of 30 minutes, but
-  with little margin. Most of the run is the simulation of the 123 top-level cases, the eight
-  16-tenant fairness cases taking about eight minutes each.
+  with little margin. Most of the run is the simulation of the top-level cases (121 now), the
+  eight 16-tenant fairness cases taking about eight minutes each.
 * Coverage is counted in every Verilator run of ``make test``. Counted over the whole engine it
   made the top-level model about 3.5 times slower (``serving_step`` 57.5 s of processor time
   against 16.4 s without coverage). The engine build now leaves the floating-point primitives and
@@ -462,11 +469,10 @@ No planted fault survives unanswered. The checks that kill M64 and M69 leave the
 Verification not done yet
 -------------------------
 
-* No testbench checks the access class that the engine names for each read and write client, or
-  that the scheduler's loader marks a new job's setup reads urgent and its fill reads SAVE. The
-  read path, KV fetch and write port testbenches drive classes of their own and check only that
-  each burst carries the attributes of its request's class. The top-level checks of the
-  attributes have not been written yet.
+* The access class that the engine names for each client is checked only at the top level,
+  where the harness checks the attributes of every burst against the class of its address
+  (Top-level verification document, Access attributes). The read path, KV fetch and write port
+  testbenches check only that each burst carries the attributes of its request's class.
 * The assertion of S-1 that no QK of a job reads a query row it has not written, and the bound of
   S-2 on the release bits after a spill's end, are not visible at the ports. The top-level cases
   see them only through scored outputs and the progress watchdog.
