@@ -1,24 +1,24 @@
 Design review
 =============
 
-The architecture plan was reviewed before any RTL was written. The reviewers had only the
-requirements and the plan. They worked concrete cases through it, with operations meeting on the
-same state, full queues, errors and resets in mid-operation, and recomputed its budgets. Every
-finding below came with a failing case, and the plan was changed for each. DR-1 to DR-13 are from
-that review, and R2-1 to R2-6 are from a second review. The R3 rows come from the review of spill
-and fill, which had the requirements, the Interface specification, the Scheduler, Registers and
-Microarchitecture documents and the top-level testbench, and not the RTL. Each row says whether
-its fix is built and its case passes. A case that still fails is listed in the known issues.
+The architecture of the engine was reviewed before any RTL was written. The reviewers worked
+concrete cases through it, with operations meeting on the same state, full queues, errors and
+resets in mid-operation, and recomputed its budgets. Every finding below came with a failing
+case, and the architecture was changed for each. DR-1 to DR-13 are from that review, and R2-1 to
+R2-6 are from a second review. The R3 rows come from the review of spill and fill, which had the
+Interface specification, the Scheduler, Registers and Microarchitecture documents and the
+top-level testbench, and not the RTL. Each row says whether its fix is built and its case
+passes.
 
 The S rows come from the review of the scheduler change (spills ahead of need, stints and the
-takeover of a context by a newcomer), which had the requirements, the plan and the scheduler
-documents. Their cases were written from the Interface specification and the plan, without the
-RTL, and the known issues give their results on the design that carries the change.
+takeover of a context by a newcomer), which had the scheduler documents. Their cases were
+written from the Interface specification, without the RTL, and the known issues give their
+results on the design that carries the change.
 
 A case named below is a top-level command file in ``dv/tests/cases`` and runs under
-``make test-top``. A unit is a testbench in ``dv/unit`` and runs under ``make test-<unit>``. The
-top-level cases do not run until the top level is integrated, and the known-issues list reports
-them as XFAIL until then. The unit testbenches named here pass.
+``make test-top``. A unit is a testbench in ``dv/unit`` and runs under ``make test-<unit>``. A
+case that still fails is listed in ``dv/tests/known_issues.txt`` and reported as XFAIL. The unit
+testbenches named here pass.
 
 .. list-table::
    :header-rows: 1
@@ -143,16 +143,16 @@ them as XFAIL until then. The unit testbenches named here pass.
        preempted job keeps at most 3 pages in flight. Contexts are spilled as soon as their visit
        ends when tenants outnumber contexts, and a spill starts at a new tenant's doorbell when no
        context is free. A fill already running is not stopped (see the known issues).
-     - Cases ``sched_start_latency`` (three newly backlogged tenants, one after the other, with
-       all four contexts busy at 500-cycle latency and 10% R stalls, each timed from its doorbell
-       to its first array cycle against 2,500 cycles, run by ``make perf``), which still fails
-       at 3,092 cycles (see the known issues), and ``review_start_latency`` (see R3-1), which
-       passes
+     - Cases ``sched_start_latency`` (three newly backlogged tenants, one after the other, with all
+       four contexts busy at 500-cycle latency and 10% R stalls, each timed from its doorbell to
+       its first array cycle against 2,500 cycles, run by ``make perf``), which still fails at
+       3,024 cycles for the first newcomer (see the known issues), and ``review_start_latency``
+       (see R3-1), which passes
    * - DR-13
-     - The plan read "within 5% of its weight share" as 5 percentage points, which passes a
-       weight-1 tenant that gets nothing in a window. Read as written, the target cannot be met
-       with 16 tenants on four contexts, because each visit costs about 1,568 read beats of fill
-       and a window holds only about five rounds.
+     - The first architecture read "within 5% of its weight share" as 5 percentage points, which
+       passes a weight-1 tenant that gets nothing in a window. Read as written, the target cannot
+       be met with 16 tenants on four contexts, because each visit costs about 1,568 read beats of
+       fill and a window holds only about five rounds.
      - high
      - The target is kept and measured as written. The quantum defaults to one 64-row page per
        weight unit, and a no-starvation check runs per window. A miss goes into the known issues
@@ -169,8 +169,8 @@ them as XFAIL until then. The unit testbenches named here pass.
      - Write-back buffer entries of the walked sequence are held until the walk has merged its
        last beat.
      - ``make model`` (the block-table cache model passes with the rule and finds the stale merge
-       without it), unit ``bt_cache`` (a directed walk with the B arriving mid-walk). Planned: the
-       same case at the top level.
+       without it), unit ``bt_cache`` (a directed walk with the B arriving mid-walk), case
+       ``wb_walk_merge`` (the steps of the Protocol models document at the top level)
    * - R2-2
      - After FREE, a write-back of the old sequence that is still buffered or waiting for its B
        lands in the table of a new sequence that took the same slot.
@@ -188,7 +188,7 @@ them as XFAIL until then. The unit testbenches named here pass.
      - A completion entry is reserved at dispatch. A tenant dispatches only while its free
        entries exceed its commands in flight.
      - Partly: case ``cq_flow_control`` holds dispatch with 15 of 16 entries unread, but its
-       commands share one sequence, so only one is ever in flight. Planned: commands on several
+       commands share one sequence, so only one is ever in flight. No case has commands on several
        sequences in flight against the last free entries.
    * - R2-4
      - A tenant whose ring is halted, whose completion ring is full or whose TREE waits on a
@@ -208,11 +208,9 @@ them as XFAIL until then. The unit testbenches named here pass.
      - A page costs the larger of its array cycles and its read beats.
      - Unit ``sched`` (weighted shares), case ``sched_few_rows`` (two tenants with two query rows
        beside two with 64, the few-row tenants' share of charged service checked against their
-       weight share in every 100,000-cycle window). The case fails at 5.04% against 5%
-       (``make test-top``), and passed at 4.5% on the design just before the context takeover,
-       where the two 64-row tenants' jobs ended further apart. No page is undercharged and no
-       context is spilled. A 64-row tenant loses more rounds between its jobs than a two-row
-       tenant (see the known issues).
+       weight share in every 100,000-cycle window). The case passes at 3.0% against 5% on the
+       design with spills ahead and stints (5.04% before). No page is undercharged and no
+       context is spilled.
    * - R2-6
      - A chain of FORKs, each child numbered one below its parent and adding one page, keeps
        i + q constant, so every block of the last sequence comes from one list and sits in one
@@ -221,7 +219,7 @@ them as XFAIL until then. The unit testbenches named here pass.
      - A list offset per sequence, set at SEQ_NEW and inherited at FORK. The allocator
        arbitrates the sub-bank collisions that remain.
      - Partly: unit ``page_alloc`` (collisions on one sub-bank from four lanes, a 2,048-page walk
-       rotating from an offset). Planned: FORK timing on a sequence built by such a chain.
+       rotating from an offset). No case times a FORK of a sequence built by such a chain.
    * - R3-1
      - Tenants 3 to 6 each stream a 64-row TREE over a 1,024-token prefix at 500 cycles of
        latency, so all four contexts are busy, when tenant 7 rings its doorbell for a one-node
@@ -274,12 +272,13 @@ them as XFAIL until then. The unit testbenches named here pass.
        fails a run in which jobs are live and none changes state or loads a page for 12,000
        cycles, and that check found a second fault: no fill was claimed while a tenant without a
        job had a TREE on its way, even the fill that the round waited for, so the round stood
-       still as long as the hint lasted. That fill is now claimed. The case still fails with seeds
+       still as long as the hint lasted. That fill is now claimed. The case still failed with seeds
        74, 77 and 80. A victim whose tenant's next visit lies furthest ahead, waited for until it
        drains, brought the first TREE about 3.5% sooner with seeds 74 and 77, still past the
-       watchdog, and was not merged (figures in the known issues). Fewer fills per page need a
-       change of the visit logic.
-     - Case ``review_spill_six``, which still fails (see the known issues). Phase "six jobs on
+       watchdog, and was not merged. Fewer fills per page needed a change of the visit logic
+       (see S-5).
+     - Case ``review_spill_six``, which passes on the design with spills ahead and stints (see
+       S-5). Phase "six jobs on
        four contexts" and the progress check of the scheduler testbench
    * - R3-3
      - A TREE runs on a fork whose last page is partial and shared, so its draft rows first copy
@@ -303,8 +302,8 @@ them as XFAIL until then. The unit testbenches named here pass.
        spill) and ``spill_par_visits`` (``par`` rewritten at three spills of one job), each with
        every TREE allowed one read of its parent array. Case ``review_spill_errors``, whose error
        armed on a second read of one job's ``par`` must not fire. Case
-       ``review_par_changed_spilled``, in which the changed job no longer fails, but which still
-       fails on the progress watchdog of R3-2, since it runs six 64-row jobs on four contexts.
+       ``review_par_changed_spilled``, in which the changed job completes with OK and every
+       output is scored.
        Phase "spill and fill" of the scheduler testbench, which changes ``par`` of every job after
        its reservation and fails a read of a job's ``par`` after its setup and a mask row at a
        fill that differs from its own model
@@ -357,8 +356,10 @@ them as XFAIL until then. The unit testbenches named here pass.
        tenant 6 rings for APPENDs and an ACCEPT. No spill or fill may be counted while they wait,
        and every streaming tenant must have array cycles in every 10,000-cycle window. It fails
        on the design with the change (6 spills while they wait and two tenants starved, then 1
-       spill and no starved window once the front end's hint rule was added, see the known
-       issues).
+       spill and no starved window once the front end's hint rule was added). With the hint
+       only for a TREE at the ring head no spill or fill is counted while the TREEs wait and no
+       window is starved, but the measured tree reads a beat in only 82.4% of its cycles against
+       85%, so the case still fails (see the known issues).
    * - S-4
      - Four 64-row jobs are resident and tenants 5 and 6 ring 100 cycles apart. One spill runs at a
        time, so tenant 6's query rows arrive at about 3,800 cycles and it misses 2,500. If it takes
@@ -374,8 +375,8 @@ them as XFAIL until then. The unit testbenches named here pass.
        newcomers 100 cycles apart, each start measured from its own doorbell against 2,500
        cycles), both at 500 cycles of latency and 10% R stalls with four 64-row jobs over
        1,536 tokens resident, every output scored, run by ``make perf``. Both fail on the design
-       with the change: 3,140, 3,840 and 3,844 cycles for three single newcomers, and 3,474 and
-       4,813 for two (see the known issues)
+       that loads a new job's first page at its claim: 3,024, 2,116 and 2,036 cycles for three
+       single newcomers, and 2,796 and 4,611 for two (see the known issues)
    * - S-5
      - Six tenants, four contexts and one-page visits. With the contexts of the current and next
        visits kept and the fill one visit ahead, fills fall at visits 3, 4, 7, 8, 11 and 12,

@@ -388,7 +388,7 @@ entry and takes the old beat.
 4. ``FORK seq=5 new=6`` at once (a ``FREE seq=5`` meets the same case).
 5. ``TREE`` on sequence 6 and ``check``. The child table must hold the page of step 1.
 
-No case covers this yet.
+Case ``wb_walk_merge`` follows these steps.
 
 Old write-back found by the reused sequence (R2-2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

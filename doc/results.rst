@@ -19,8 +19,9 @@ Targets
    * - Read-beat share, 64-row tree over an 8,192-token prefix, 500-cycle latency, 10% random
        R stalls
      - at least 85%
-     - 87.5% of the cycles from doorbell to completion with the beats of due bursts
-       interleaved, 87.9% with whole bursts in order. A stream limit of 14 tags while the other
+     - 87.3% of the cycles from doorbell to completion with the beats of due bursts
+       interleaved in the last run of ``bash .ci/run`` (87.5% earlier), 87.9% with whole bursts
+       in order. A stream limit of 14 tags while the other
        read clients were quiet gave 87.2% and 87.9%, and was removed (see Read path, Throughput)
      - ``make perf`` (cases ``target_read_beats``, ``read_share_fixed_500``)
    * - The same tree at 300 to 700 cycles of latency, 10% random R stalls
@@ -33,7 +34,7 @@ Targets
        ports (descriptor's last R beat to the completion's W beat)
      - at most 1,500 cycles
      - 1,359 cycles alone, 1,914 to 2,236 cycles beside TREE jobs and APPENDs of three other
-       tenants (missed, see the known issues; 2,236 in the last run of ``make test``), 1,356
+       tenants in the recorded runs (missed, see the known issues), 1,356
        cycles after a FORK and FREE chain through 16
        sequence numbers, and not met by the other walk designs measured (see below)
      - ``make perf`` (case ``fork_latency_500``)
@@ -66,10 +67,12 @@ Targets
    * - Start of a newly backlogged tenant, all four contexts busy, 500-cycle latency, 10% R
        stalls
      - within 2,500 cycles of its doorbell
-     - 3,384, 5,684 and 5,576 cycles for three 64-row newcomers in turn (upper bound, polled
-       every 8 cycles or less), and 3,432 and 5,163 cycles for two newcomers rung 100 cycles
-       apart, in a run of ``bash .ci/run`` on the design with the scheduler change. 3,092 before
-       that change. Missed, see the known issues
+     - 3,024, 2,116 and 2,036 cycles for three 64-row newcomers in turn (upper bound, polled
+       every 8 cycles or less), and 2,796 and 4,611 cycles for two newcomers rung 100 cycles
+       apart, in runs of ``bash dv/scripts/run_top.sh`` on the design that loads a new job's
+       first page at its claim. 3,384, 5,684 and 5,576, and 3,432 and 5,163, in a run of
+       ``bash .ci/run`` on the design before it, and 3,092 before the scheduler change. Missed,
+       see the known issues
      - ``make perf`` (cases ``sched_start_latency``, ``sched_two_newcomers``)
    * - Start of a one-node TREE of a newly backlogged tenant, alone and with four 64-row jobs
        streaming, 500-cycle latency
@@ -95,16 +98,17 @@ service (array cycles times 64 / 2).
        25%, the others 26.8% to 28.6%
      - ``make test-top``
    * - ``sched_few_rows`` (R2-5), two tenants with two query rows beside two with 64
-     - the few-row tenants take up to 26.26% of the charged service against 25%, worst
-       relative excess 5.04% against 5% in the last run of ``make test`` (missed, see the known
-       issues). 6.7%, 5.5% and 4.5% on earlier designs
+     - worst relative excess of the few-row tenants' charged service 3.0% against 5% on the
+       design with spills ahead and stints (a pass). 5.04% (26.26% of the service against 25%)
+       in an earlier run of ``make test``, and 6.7%, 5.5% and 4.5% on earlier designs
      - ``make test-top``
    * - ``sched_blocked_rings`` (R2-4), 64-row tree over 8,192 tokens beside three blocked rings
      - read beats in 86.5% of the cycles against 85%
      - ``make test-top``
 
-The first two were run on the design before the change that starts a spill at a new tenant's
-doorbell, and the third before spill and fill and ``ARRAY_CYCLES`` were merged. None of the three
+``sched_short_jobs`` was run on the design before the change that starts a spill at a new
+tenant's doorbell, and ``sched_blocked_rings`` before spill and fill and ``ARRAY_CYCLES`` were
+merged. None of the three
 spills a context.
 
 FORK designs at 500 cycles of latency
@@ -1385,8 +1389,9 @@ time spent in user mode is the fairer figure.
    * - Step
      - Wall
      - User
-   * - Engine build of ``make test-top`` on two make jobs, as committed (Verilator ``-O2``, C++
-       ``-O1`` for the model and ``-Os`` for the harness)
+   * - Engine build of ``make test-top`` on two make jobs, as then committed (Verilator ``-O2``,
+       C++ ``-O1`` for the model and ``-Os`` for the harness). The model's slow code is now
+       compiled at ``-O0``
      - 581 s
      - 829 s
    * - The same build with the model's fast code and the harness at ``-O2`` and the model's slow
@@ -1412,15 +1417,16 @@ alone had then taken 1,478 s of processor time, more than the whole committed bu
 top-level cases wait for the build, so the change was not kept. Its simulation speed was not
 measured, and the three longest cases were not run on it. On the committed build
 ``fork_latency_500`` failed at its second FORK, 2,003 cycles at the ports against 1,500, as listed
-in the known issues (where the figure given is 1,914), and its TREE outputs scored within 2 ulps. A profile of ``fork_latency_500`` on
-the committed build (``perf record``, 25 s of samples) put 96% of the time in the generated model
-and 4% in the C++ harness, so a higher level for the harness alone would gain little.
+in the known issues (where the range of the recorded runs is given), and its TREE outputs scored
+within 2 ulps. A profile of ``fork_latency_500`` on the committed build (``perf record``, 25 s of
+samples) put 96% of the time in the generated model and 4% in the C++ harness, so a higher level for
+the harness alone would gain little.
 
 The stand-alone checks now run beside the engine build instead of ahead of it, which takes their
 103 s of one core off the path to the first case. Lint cannot be shortened by running its two
 front ends at once, because slang takes about a second.
 
-The last ``bash .ci/run`` from a clean clone with an empty home directory, on the design with the
+An earlier ``bash .ci/run`` from a clean clone with an empty home directory, on the design with the
 parent-array copy, the split scheduler file and the third and fourth timing passes, passed in
 33 minutes 17 seconds (1,997 s) on the same machine, with nothing else running. Its 95 top-level
 cases took 10,000 seconds of simulation in all, against 8,932 for the 87 cases of the run

@@ -971,7 +971,7 @@ within 2 BF16 ulps of the golden values. ``spill_errors`` fails the first spill 
 tenant and the first fill read of another, and checks that both jobs complete with AXI_ERROR,
 that their tenants' page counts match the model, and that the six other jobs complete. In
 ``target_read_beats`` 87.1% of the cycles carry a read beat (target 85%). ``spill_ten_tenants``
-fails (see the Known issues document).
+failed on that design and passes since spills ahead and stints (below).
 
 With the parent store built, one build of the top-level harness was run on
 ``review_par_changed_spilled``, ``review_spill_errors``, ``spill_axi_error``,
@@ -980,9 +980,9 @@ With the parent store built, one build of the top-level harness was run on
 ``spill_ten_short`` pass. ``review_spill_errors`` passes once the job whose error was armed on a
 second read of ``par`` is expected to complete with OK, because a fill no longer makes that read.
 ``sched_start_latency`` measures 3,344 cycles, the same figure as before the change, and still
-misses 2,500. ``review_par_changed_spilled`` fails on the progress watchdog of design review R3-2,
-and the job whose ``par`` it changes completes with OK once the watchdog is raised (see the Known
-issues document).
+misses 2,500. ``review_par_changed_spilled`` failed on that design on the progress watchdog of
+design review R3-2, and the job whose ``par`` it changes completed with OK once the watchdog was
+raised. It passes since spills ahead and stints (below).
 
 With spills ahead, stints and service between jobs, and with ``STINT`` taken from its register at
 its reset value, one build of the top-level harness was run on the cases below with ``JOBS=2 bash

@@ -726,7 +726,7 @@ Test plan
        writes with reserved bits refused with SLVERR, then FREE walks under the values that stood
    * - ``attr_cache_msb``
      - CACHE values with bit 7 set in the five class registers, read back, then a serving step
-       under them (fails, see Known issues)
+       under them
    * - ``random_mix``
      - 300 random commands of four tenants with moderate latency and backpressure
    * - ``random_stress``
@@ -1094,7 +1094,8 @@ The error-path, order, protection, saturation and reset cases were added later a
 rest of the list on 3 jobs (``JOBS=3 bash dv/scripts/run_top.sh``, reusing one build), against a
 top level that includes the protection check of the register block. ``axi_errors_rings``,
 ``axi_errors_tables``, ``axi_errors_append``, ``axi_errors_tree`` and ``lite_protection`` pass.
-``extreme_scores`` fails and is in the known-issues list with the cause seen. The figures above
+``extreme_scores`` failed in that run and was listed as a known issue with the cause seen. It is
+no longer listed. The figures above
 were not measured again in that run. ``axi_errors_walk``, ``status_order`` and
 ``reset_mid_units`` failed in that run and pass since the walk stops its increments at a failed
 read and the harness accepts rows already moved by a queued ACCEPT.
@@ -1226,12 +1227,13 @@ On the design in which a new job takes over a context being spilled, ``review_st
 and ``sched_fairness`` (28.3%) fail as listed in the known issues. ``random_mix``,
 ``sched_blocked_rings`` and ``sched_short_jobs`` were not run on that design.
 
-``sched_few_rows`` was run with the runner of ``make test-top`` on the current design (5.5%, a
-failure), on the design just before the context takeover (4.5%, a pass with no spill or fill)
+``sched_few_rows`` was run with the runner of ``make test-top`` on the design of that time (5.5%,
+a failure), on the design just before the context takeover (4.5%, a pass with no spill or fill)
 and on the design before the fill that the round waits for could pass a pending TREE
 (4.5% again, a pass), each from its own build. The current design was also run from a build with an
 added trace of the scheduler's events, which is not kept in the repository, and gave the same
-figure.
+figure. The case passes at 3.0% against 5% on the design with spills ahead and stints (5.04%
+before, see the Scheduler document).
 
 The cases of the parent array kept from setup, of failed fills, of the TREE abort beside a failed
 FREE walk, of unaligned save areas and of jobs that end while spilled were run on 2 jobs from one
@@ -1242,7 +1244,8 @@ failed FREE walk, statistics bursts cut at 4 KiB boundaries) ``spill_mix_halted`
 ``spill_mix_shapes``, ``spill_axi_error``, ``spill_free_abort``, ``dr2_free_tree_error``,
 ``axi_errors_free_walk`` and ``free_during_tree`` were run again in the same way and pass. The other
 cases were not run again. The three ``spill_par_*`` cases, ``review_par_changed_spilled`` and
-``review_spill_errors`` fail, because those fills read ``par`` (see the known issues).
+``review_spill_errors`` failed on that design, because its fills read ``par``. They pass since
+fills rebuild the masks from the parent store (see the Scheduler document).
 
 .. list-table::
    :header-rows: 1
@@ -1434,6 +1437,9 @@ takes about 57,000 of the cycles of ``spill_mix_draft_failure``. With two cases 
 The fairness cases of ``make perf`` at the default ``STINT`` were run the same way, with
 ``JOBS=2 HARNESS=build/dv/top/obj/Vharness bash dv/scripts/run_top.sh``. Each measures 400,000
 cycles after its warm-up. All four miss the relative target and pass the no-starvation check.
+These figures come from an earlier build. Those of the merged design, from a later run of
+``bash .ci/run`` with all eight fairness cases, are in the Scheduler document (Choosing STINT and
+QUANTUM).
 
 .. list-table::
    :header-rows: 1
@@ -1918,6 +1924,9 @@ within 500 s, and ABC ``pdr`` on the visit count alone had not finished after 7 
 the assumption on the pick after a jump, ABC ``bmc3`` found a trace of 44 steps in which tenant 1
 of 4 stayed ready while the other tenants started 10 visits (Known issues document).
 
+No single run of all fourteen proofs is recorded here. The times in the table come from the runs
+named above.
+
 .. list-table::
    :header-rows: 1
 
@@ -2123,11 +2132,12 @@ a module with several instances counts as hit when any instance hit it.
      - ``make coverage``
    * - Cover points
      - every point hit or listed
-     - 76 of 79 hit, the other three listed with their reasons
+     - every point hit or listed with its reason in ``dv/tests/coverage_exclusions.txt``
      - ``make coverage``
 
-The figures come from ``make coverage`` after one run of ``bash .ci/run`` on the design as it
-stands, over the three seeds of every unit testbench and all 123 top-level cases. The engine
+The figures come from ``make coverage`` after one run of ``bash .ci/run``, made before the
+scheduler, page allocator and block-table cache proofs were added, over the three seeds of every
+unit testbench and the top-level cases of that time. The engine
 build of the top-level cases leaves the floating-point primitives (``rtl/fp``), the adder trees
 and the lanes of the two arrays out of its coverage (``dv/top/coverage.vlt``), because they run
 in every cycle and made each case about three times slower. Their points are counted in the
