@@ -1432,7 +1432,13 @@ takes about 57,000 of the cycles of ``spill_mix_draft_failure``. With two cases 
 ``sched_victim_ends`` took 207 to 338 seconds, ``spill_fill_abort_free`` 87 to 143 and
 ``spill_mix_draft_failure`` 80 to 129. Four runs have one output element beyond 2 ulps, at 10.6,
 4.9 and 226.9 ulps in ``sched_victim_ends`` with seeds 98, 11 and 12 and at 27.1 ulps in
-``spill_fill_abort_free`` with seed 99. These elements were not traced.
+``spill_fill_abort_free`` with seed 99. The three of ``sched_victim_ends`` were traced. Each comes
+from a job that had a context of its own before any spill of the case, and every later repeat of
+the same job matched it bit for bit. Each is a sum that cancels. In the worst (seed 12, row 29,
+column 49) the positive and negative products add to +0.4239 and -0.4239 and leave 2.3e-8, so the
+engine's error of 2.6e-8 is under one FP32 ulp of the partial sums, against 2 BF16 ulps of
+2.3e-10. A float32 model of the specified arithmetic gives the same three values. The element of
+``spill_fill_abort_free`` was not traced.
 
 The fairness cases of ``make perf`` at the default ``STINT`` were run the same way, with
 ``JOBS=2 HARNESS=build/dv/top/obj/Vharness bash dv/scripts/run_top.sh``. Each measures 400,000
