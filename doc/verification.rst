@@ -726,7 +726,7 @@ Test plan
        writes with reserved bits refused with SLVERR, then FREE walks under the values that stood
    * - ``attr_cache_msb``
      - CACHE values with bit 7 set in the five class registers, read back, then a serving step
-       under them (fails, see Known issues)
+       under them
    * - ``random_mix``
      - 300 random commands of four tenants with moderate latency and backpressure
    * - ``random_stress``
@@ -1101,7 +1101,8 @@ The error-path, order, protection, saturation and reset cases were added later a
 rest of the list on 3 jobs (``JOBS=3 bash dv/scripts/run_top.sh``, reusing one build), against a
 top level that includes the protection check of the register block. ``axi_errors_rings``,
 ``axi_errors_tables``, ``axi_errors_append``, ``axi_errors_tree`` and ``lite_protection`` pass.
-``extreme_scores`` fails and is in the known-issues list with the cause seen. The figures above
+``extreme_scores`` failed in that run and was listed as a known issue with the cause seen. It is
+no longer listed. The figures above
 were not measured again in that run. ``axi_errors_walk``, ``status_order`` and
 ``reset_mid_units`` failed in that run and pass since the walk stops its increments at a failed
 read and the harness accepts rows already moved by a queued ACCEPT.
@@ -1233,12 +1234,13 @@ On the design in which a new job takes over a context being spilled, ``review_st
 and ``sched_fairness`` (28.3%) fail as listed in the known issues. ``random_mix``,
 ``sched_blocked_rings`` and ``sched_short_jobs`` were not run on that design.
 
-``sched_few_rows`` was run with the runner of ``make test-top`` on the current design (5.5%, a
-failure), on the design just before the context takeover (4.5%, a pass with no spill or fill)
+``sched_few_rows`` was run with the runner of ``make test-top`` on the design of that time (5.5%,
+a failure), on the design just before the context takeover (4.5%, a pass with no spill or fill)
 and on the design before the fill that the round waits for could pass a pending TREE
 (4.5% again, a pass), each from its own build. The current design was also run from a build with an
 added trace of the scheduler's events, which is not kept in the repository, and gave the same
-figure.
+figure. The case passes at 3.0% against 5% on the design with spills ahead and stints (5.04%
+before, see the Scheduler document).
 
 The cases of the parent array kept from setup, of failed fills, of the TREE abort beside a failed
 FREE walk, of unaligned save areas and of jobs that end while spilled were run on 2 jobs from one
@@ -1249,7 +1251,8 @@ failed FREE walk, statistics bursts cut at 4 KiB boundaries) ``spill_mix_halted`
 ``spill_mix_shapes``, ``spill_axi_error``, ``spill_free_abort``, ``dr2_free_tree_error``,
 ``axi_errors_free_walk`` and ``free_during_tree`` were run again in the same way and pass. The other
 cases were not run again. The three ``spill_par_*`` cases, ``review_par_changed_spilled`` and
-``review_spill_errors`` fail, because those fills read ``par`` (see the known issues).
+``review_spill_errors`` failed on that design, because its fills read ``par``. They pass since
+fills rebuild the masks from the parent store (see the Scheduler document).
 
 .. list-table::
    :header-rows: 1
@@ -1436,7 +1439,13 @@ takes about 57,000 of the cycles of ``spill_mix_draft_failure``. With two cases 
 ``sched_victim_ends`` took 207 to 338 seconds, ``spill_fill_abort_free`` 87 to 143 and
 ``spill_mix_draft_failure`` 80 to 129. Four runs have one output element beyond 2 ulps, at 10.6,
 4.9 and 226.9 ulps in ``sched_victim_ends`` with seeds 98, 11 and 12 and at 27.1 ulps in
-``spill_fill_abort_free`` with seed 99. These elements were not traced.
+``spill_fill_abort_free`` with seed 99. The three of ``sched_victim_ends`` were traced. Each comes
+from a job that had a context of its own before any spill of the case, and every later repeat of
+the same job matched it bit for bit. Each is a sum that cancels. In the worst (seed 12, row 29,
+column 49) the positive and negative products add to +0.4239 and -0.4239 and leave 2.3e-8, so the
+engine's error of 2.6e-8 is under one FP32 ulp of the partial sums, against 2 BF16 ulps of
+2.3e-10. A float32 model of the specified arithmetic gives the same three values. The element of
+``spill_fill_abort_free`` was not traced.
 
 ``spill_mix_errors`` was rewritten in the same way after a new job's first page came to be loaded
 at its claim, because it had relied on the round's timing to spill tenant 1 and fill tenant 2. On
@@ -1478,6 +1487,9 @@ elements beyond 2 ulps, at 2.31 and 4.72 ulps with seeds 11 and 13, were not tra
 The fairness cases of ``make perf`` at the default ``STINT`` were run the same way, with
 ``JOBS=2 HARNESS=build/dv/top/obj/Vharness bash dv/scripts/run_top.sh``. Each measures 400,000
 cycles after its warm-up. All four miss the relative target and pass the no-starvation check.
+These figures come from an earlier build. Those of the merged design, from a later run of
+``bash .ci/run`` with all eight fairness cases, are in the Scheduler document (Choosing STINT and
+QUANTUM).
 
 .. list-table::
    :header-rows: 1
@@ -1975,6 +1987,9 @@ place across a jump, and both scheduler proofs were repaired for it and for the 
 at a claim. The times of the two in the table are from one run of ``python3 formal/run.py`` with
 two jobs and those two proofs alone.
 
+No single run of all fourteen proofs is recorded here. The times in the table come from the runs
+named above.
+
 .. list-table::
    :header-rows: 1
 
@@ -2180,11 +2195,12 @@ a module with several instances counts as hit when any instance hit it.
      - ``make coverage``
    * - Cover points
      - every point hit or listed
-     - 76 of 79 hit, the other three listed with their reasons
+     - every point hit or listed with its reason in ``dv/tests/coverage_exclusions.txt``
      - ``make coverage``
 
-The figures come from ``make coverage`` after one run of ``bash .ci/run`` on the design as it
-stands, over the three seeds of every unit testbench and all 123 top-level cases. The engine
+The figures come from ``make coverage`` after one run of ``bash .ci/run``, made before the
+scheduler, page allocator and block-table cache proofs were added, over the three seeds of every
+unit testbench and the top-level cases of that time. The engine
 build of the top-level cases leaves the floating-point primitives (``rtl/fp``), the adder trees
 and the lanes of the two arrays out of its coverage (``dv/top/coverage.vlt``), because they run
 in every cycle and made each case about three times slower. Their points are counted in the
