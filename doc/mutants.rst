@@ -628,6 +628,12 @@ the testbench's check of a fill's mask rows against the tree read at setup.
      - constant
      - ``test-sched``
      - killed
+   * - M74
+     - ``yr_sched_issue``
+     - data
+     - signal
+     - ``test-sched``
+     - killed (two visits in turn of one tenant between two visits of a tenant that stays ready)
 
 Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25 and M28 were drawn with the top-level suite
 as their test. The front end, walk engine and completion unit testbenches now kill all of them
@@ -739,3 +745,15 @@ by the read path testbench's check that no stream word of a loading context leav
 M72 by its check that no stream burst is granted while a new job's setup read waits, and M73 by
 the scheduler testbench's check that no job retires with tickets in flight. The rows of the
 edited files were moved to the lines where their text now stands.
+
+Row M74 was written by hand on the visit logic's choice of the next tenant in turn, which
+compares every tenant with the round's place (``place_q``). The fault compares with the tenant of
+the current visit (``cur_q``) instead, so after a jump that comes between two visits the round goes
+on after the jumper and passes over the tenants before it, as the design did before it kept the
+round's place. No operator of ``fault.pl`` puts one signal in place of another, so the row's fault
+is named ``signal``. ``JOBS=2 bash dv/mutants/run.sh M74`` killed it in 1 minute 42 seconds. The
+four-state run of the scheduler testbench passed every phase before the one with jumps between
+visits, and failed that phase 7 times from cycle 640,175 on its check that no other tenant starts
+two visits in turn between two visits of tenant 13. At 4 of those pages the model of each visit's
+deficit also failed, on a page of tenant 12 loaded with its deficit spent while tenant 13 was due.
+``a_turn_bound`` did not fire, because its bound is 30 visits for 16 tenants.

@@ -1059,6 +1059,84 @@ module tb_sched;
     cur_prev = cur;
   endfunction
 
+  // Turn of a tenant that stays ready. Between two of its visits, every other tenant may start one
+  // visit in turn and one jump. In the phase every page costs one credit except a job's last, which
+  // costs less, so a visit that starts with its deficit at 0 or below loads one page. A jump loads
+  // no page past its job's second, so any later page of a job belongs to a visit in turn.
+  int turn_tenant = -1;
+  int turn_tenants;
+  bit turn_armed;
+  int turn_visits[NUM_TENANTS];
+  int turn_in_turn[NUM_TENANTS];
+  int turn_others;
+  int turn_checked;
+  int turn_most;
+  int turn_most_one;
+  bit turn_fresh_prev[NUM_TENANTS];
+  int turn_cur_prev;
+  bit turn_cur_jumped;
+  int jumps_between;
+  int jumps_into_visit;
+  int jumps_after_jump;
+
+  function automatic void clear_turn();
+    foreach (turn_visits[t]) begin
+      turn_visits[t] = 0;
+      turn_in_turn[t] = 0;
+    end
+    turn_others = 0;
+  endfunction
+
+  function automatic void watch_turn(job_c job);
+    int t = int'(job.tenant);
+    int bound = 2 * (turn_tenants - 1);
+
+    // Skip the page loaded at the claim
+    if (job.pages_issued == 0) return;
+    if (t == turn_tenant) begin
+      if (turn_armed) turn_checked++;
+      turn_armed = 1;
+      clear_turn();
+      return;
+    end
+    if (!turn_armed) return;
+
+    // Count the visit and check both bounds
+    turn_visits[t]++;
+    if (job.pages_issued >= 2) turn_in_turn[t]++;
+    turn_others++;
+    if (turn_others > turn_most) turn_most = turn_others;
+    if (turn_visits[t] > turn_most_one) turn_most_one = turn_visits[t];
+    if (turn_others > bound) begin
+      fail($sformatf("%0d visits of other tenants between two visits of tenant %0d, bound %0d",
+                     turn_others, turn_tenant, bound));
+    end
+    if (turn_visits[t] > 2 || turn_in_turn[t] > 1) begin
+      fail($sformatf("tenant %0d started %0d visits (%0d in turn) between two visits of tenant %0d",
+                     t, turn_visits[t], turn_in_turn[t], turn_tenant));
+    end
+  endfunction
+
+  // Sort the jumps by what they met. A jump clears its tenant's fresh mark. While an interrupted
+  // visit waits it is the next visit, and the next tenant in turn is never the tenant that set the
+  // round's place.
+  function automatic void watch_jumps();
+    int cur = int'(u_dut.u_issue.cur_q);
+    bit jumped = 0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (turn_fresh_prev[t] && !u_dut.fresh[t] && by_tenant[t] != null) begin
+        jumped = 1;
+        if (turn_cur_jumped) jumps_after_jump++;
+        else if (u_dut.next_valid && int'(u_dut.next_tenant) == turn_cur_prev) jumps_into_visit++;
+        else jumps_between++;
+      end
+      turn_fresh_prev[t] = u_dut.fresh[t];
+    end
+    if (jumped) turn_cur_jumped = 1;
+    else if (cur != turn_cur_prev) turn_cur_jumped = 0;
+    turn_cur_prev = cur;
+  endfunction
+
   // Build a job with its tree, operands, expected pages and error plan
   function automatic job_c new_job(int tenant, int length, int nodes, int grp, err_e err,
                                    bit drain);
@@ -1607,6 +1685,7 @@ module tb_sched;
         if (job.fills != 0) spill_read(job.ctx, "page", job);
         count_run(job, page, job.primed && job.pages_issued == 1);
         visit_page(job, page);
+        if (turn_tenant >= 0) watch_turn(job);
         if (job.first_page_at < 0) job.first_page_at = cycle;
         job.last_page_at = cycle;
         if (job.away && job.has_ctx) job.away = 0;
@@ -1926,6 +2005,7 @@ module tb_sched;
     if (u_dut.spill_start) check_victim();
     count_rounds();
     watch_visits();
+    if (turn_tenant >= 0) watch_jumps();
     if (spill_event) spill_events++;
     if (fill_event) begin
       if (fill_claimed) fail("a fill claimed before the last one read");
@@ -2415,6 +2495,58 @@ module tb_sched;
     weight[0] = 8'd1;
   endtask
 
+  // Jumps between visits. Tenant 13 streams one long job while tenants 12, 14 and 15 send short
+  // jobs, each after an idle gap that mostly spans a whole round, so that they jump again and again.
+  // Every page costs one credit except a job's last, which holds the job's one node.
+  task automatic phase_turns();
+    int others[3] = '{12, 14, 15};
+    job_c jobs[3];
+    longint back_at[3];
+    job_c long_job;
+    set_knobs(100, 100, 2, 6, 5, 20, 0);
+    array_div = 64;
+    long_job = new_job(13, 16 * 900, 1, 1, ERR_NONE, 0);
+    queue_job(long_job);
+
+    // Let every idle tenant sit out a round before the watch starts
+    while (long_job.pages_issued < 16) next_cycle();
+    clear_turn();
+    foreach (turn_fresh_prev[t]) turn_fresh_prev[t] = u_dut.fresh[t];
+    turn_cur_prev = int'(u_dut.u_issue.cur_q);
+    turn_cur_jumped = 0;
+    turn_armed = 0;
+    turn_tenants = 4;
+    turn_tenant = 13;
+    foreach (back_at[i]) back_at[i] = cycle + pick(0, 100);
+
+    // Send short jobs until the long one nears its end. Tenant 12 sends longer ones, so that it
+    // often still has pages when a jump comes between its visit and the next of tenant 13.
+    while (long_job.pages_issued < long_job.pages.size() - 16) begin
+      foreach (others[i]) begin
+        if (jobs[i] != null && jobs[i].dispatched != 0 && by_tenant[others[i]] != jobs[i]) begin
+          jobs[i] = null;
+          back_at[i] = cycle + pick(40, 160);
+        end
+        if (jobs[i] == null && cycle >= back_at[i]) begin
+          jobs[i] = new_job(others[i], 16 * pick(1, (others[i] < 13) ? 8 : 3), 1, 1, ERR_NONE, 0);
+          queue_job(jobs[i]);
+        end
+      end
+      next_cycle();
+    end
+    turn_tenant = -1;
+
+    $display("turns: %0d visits of tenant 13 checked, at most %0d visits of others between two (bound %0d)",
+             turn_checked, turn_most, 2 * (turn_tenants - 1));
+    $display("turns: largest count of one other tenant's visits between two, %0d (bound 2)",
+             turn_most_one);
+    $display("turns: %0d jumps between visits, %0d into a visit, %0d right after another jump",
+             jumps_between, jumps_into_visit, jumps_after_jump);
+    if (turn_checked == 0) fail("no visit of the long job was checked");
+    if (jumps_between == 0) fail("no jump came between two visits");
+    run_until_done("jumps between visits beside a long job");
+  endtask
+
   // More tenants than contexts: jobs arrive at random, contexts are spilled and filled, and every
   // finalized context must equal the same job run alone
   task automatic phase_spill(int jobs, int tenants, string name);
@@ -2707,6 +2839,7 @@ module tb_sched;
     phase_fair();
     phase_short_jobs();
     phase_jump();
+    phase_turns();
     phase_reset();
     phase_spills();
     phase_spill_six();
