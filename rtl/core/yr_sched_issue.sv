@@ -475,6 +475,16 @@ module yr_sched_issue
     end
   end
 
+  logic [NUM_CONTEXTS-1:0] keep_ctx;
+  logic [NUM_CONTEXTS-1:0] loaded_ctx;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      keep_ctx[c] = start_i && start_keep_i && start_ctx_i == ctx_t'(c);
+      loaded_ctx[c] = any_load && page_ctx == ctx_t'(c);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= '0;
@@ -487,10 +497,7 @@ module yr_sched_issue
       primed_q <= '0;
     end else begin
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        if (start_i && start_keep_i && start_ctx_i == ctx_t'(c)) begin
-          active_q[c] <= !issued_all_q[c];
-          primed_q[c] <= 1'b0;
-        end else if (start_i && start_ctx_i == ctx_t'(c)) begin
+        if (start_i && !start_keep_i && start_ctx_i == ctx_t'(c)) begin
           active_q[c] <= !start_prime_i;
           primed_q[c] <= start_prime_i;
           issued_all_q[c] <= 1'b0;
@@ -499,19 +506,27 @@ module yr_sched_issue
           prefix_left_q[c] <= start_prefix_left_i;
           tree_page_q[c] <= start_tree_page_i;
           tree_left_q[c] <= start_tree_left_i;
-        end else if (any_load && page_ctx == ctx_t'(c)) begin
-          primed_q[c] <= 1'b0;
-          first_q[c] <= 1'b0;
-          if (next_prefix) begin
-            block_q[c] <= block_q[c] + (BLOCK_W + 1)'(1);
-            prefix_left_q[c] <= prefix_left_q[c] - (BLOCK_W + 1)'(1);
-          end else begin
-            tree_page_q[c] <= tree_page_q[c] + TreePageW'(1);
-            tree_left_q[c] <= tree_left_q[c] - TreeCntW'(1);
+        end else if (keep_ctx[c] || loaded_ctx[c]) begin
+          // A primed page held back by its tenant's debt can go out in the cycle its stream
+          // starts, so the stream start keeps the cursor's step
+          if (keep_ctx[c]) begin
+            active_q[c] <= !issued_all_q[c];
+            primed_q[c] <= 1'b0;
           end
-          if (next_page.last) begin
-            active_q[c] <= 1'b0;
-            issued_all_q[c] <= 1'b1;
+          if (loaded_ctx[c]) begin
+            primed_q[c] <= 1'b0;
+            first_q[c] <= 1'b0;
+            if (next_prefix) begin
+              block_q[c] <= block_q[c] + (BLOCK_W + 1)'(1);
+              prefix_left_q[c] <= prefix_left_q[c] - (BLOCK_W + 1)'(1);
+            end else begin
+              tree_page_q[c] <= tree_page_q[c] + TreePageW'(1);
+              tree_left_q[c] <= tree_left_q[c] - TreeCntW'(1);
+            end
+            if (next_page.last) begin
+              active_q[c] <= 1'b0;
+              issued_all_q[c] <= 1'b1;
+            end
           end
         end else if (stop_i[c] || park_i[c]) begin
           active_q[c] <= 1'b0;

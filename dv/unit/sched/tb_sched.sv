@@ -1649,6 +1649,10 @@ module tb_sched;
   endfunction
 
   // KV fetch and arrays: refuse or retire pages in order
+  // Note whether the page in the page register was loaded at its job's claim. A first page held
+  // back by its tenant's debt is loaded in a visit instead, and counts as the job's progress.
+  bit load_was_prime;
+
   task automatic model_stream();
     if (page_valid && page_ready) begin
       job_c job = by_tenant[page.tenant];
@@ -1662,7 +1666,7 @@ module tb_sched;
         bit primed = (job.fills == 0 && job.pages_issued == 0);
         if (primed) begin
           take_ctx(job, int'(page.ctx));
-          job.pages_at_start = 1;
+          job.pages_at_start = load_was_prime ? 1 : 0;
           job.primed = 1;
           seen_primed++;
           if (job.q_rows != job.rows || job.mask_rows != job.rows) seen_primed_early++;
@@ -2210,6 +2214,7 @@ module tb_sched;
     model_loads();
     model_scratch();
     model_stream();
+    if (u_dut.u_issue.any_load) load_was_prime = u_dut.u_issue.prime_load;
     model_spill();
     model_tail();
     randomize_inputs();
