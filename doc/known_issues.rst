@@ -233,38 +233,33 @@ Targets not fully measured
 Synthesis
 ---------
 
-``make synth`` meets 2.222 ns at the ASAP7 slow corner by the estimate of the layout, with 84 ps to
-spare in the worse of the last two runs and 171 ps in the run after the scheduler's sixth timing
-pass. Timed with ideal clocks, those runs miss the target that no instance misses:
+``make synth`` meets 2.222 ns at the ASAP7 slow corner on the design as it stands, in two runs
+that gave the same figures: by 178 ps by the estimate of the layout, and by 118.1 ps with ideal
+clocks, where no endpoint misses (see the Results document, Runs on the design as it stands). The
+margin is thin against the way the figure moves with the RTL. Two runs of the design one change
+earlier (the cursor fix of a first page held back by debt) met with ideal clocks by only 7.5 ps,
+on a path from the completion unit's ring tail into the job table's prime flags, and earlier
+designs missed:
 
-* In the run after the pass, two bits of the PV array output writer's read address
-  (``u_pv_array.u_out.rd_addr_q``) miss by 29.9 ps and 0.9 ps, from the write port's client
-  choice (``u_axi_wr.w_client_q``). The worst path into that register had 12.5 ps to spare before
-  the scheduler's sixth timing pass (see the Results document, Synthesis), which changed neither
-  unit, so the miss comes from the rebuild of the whole design.
-* In the run during that pass, 1,268 endpoints missed, by up to 83.1 ps, almost all of them on
+* After the scheduler's sixth timing pass, two bits of the PV array output writer's read address
+  (``u_pv_array.u_out.rd_addr_q``) missed by 29.9 ps, from the write port's client choice
+  (``u_axi_wr.w_client_q``). The output writer's beats now pass a skid slice whose ready is a
+  register, and that register meets by 147.7 ps.
+* In a run during that pass, 1,268 endpoints missed, by up to 83.1 ps, almost all of them on
   paths from the front end's command register (``u_ring_fe.cmd_q``) through its dispatch
   decision into the sequence table's entries and the scheduler's registers that a dispatch
-  writes. The front end's
-  decision is the deepest logic on these paths, and it meets by 253.4 ps into the sequence
-  table in the run after the pass. The front end was not changed.
+  writes. The front end was not changed, and these paths meet in the runs on the design as it
+  stands.
 
-The output writer's beats now pass a skid slice whose ready is a register, so the write port's
-ready no longer reaches the read address. In one run of ``make synth`` on that design, every
-endpoint meets with ideal clocks, the worst by 77.9 ps in the scheduler, and the estimate of the
-layout has 201 ps to spare. A single run can move by about 100 ps, so you should not take the
-ideal-clock target as settled until further runs agree.
-
-The scheduler meets with ideal clocks in the run after the pass, by 24.5 ps, and ``yr_sched`` alone
-meets by 14.8 ps (``make synth SYNTH_TOP=yr_sched``). Before the pass the unit alone missed by
-33.6 ps, and an earlier design by 307.8 ps. The worst path of the unit alone is the choice of the
-victim ahead (the furthest tenant in round order over four contexts), which was not changed.
+``yr_sched`` alone met by 14.8 ps after the pass (``make synth SYNTH_TOP=yr_sched``), and was
+not run alone since. Its worst path was the choice of the victim ahead (the furthest tenant in
+round order over four contexts).
 
 The front end's ``tree_pending_i`` hint is still combinational. It depends on ``has_job_o``, which
 now comes from a flop of its own, and it only selects between two results at the end of the spill
-start and goes on into the choice of a context to drain. In the engine the scheduler's worst path,
-at +24.5 ps, runs from the completion unit's ring tail through the front end's room check and this
-hint into the drain choice. Registering the hint inside the scheduler would cut the path at one
+start and goes on into the choice of a context to drain. In the run after the timing pass the
+scheduler's worst path, at +24.5 ps, ran from the completion unit's ring tail through the front
+end's room check and this hint into the drain choice. Registering the hint inside the scheduler would cut the path at one
 cycle of start latency, which already misses its target, so it was not built.
 
 A claim takes ``SAVE_BASE`` as it was in the cycle before the claim. Only software that changes

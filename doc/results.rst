@@ -390,28 +390,43 @@ unbuffered nets:
      - +698.8
      - ``u_tree_mask.ancestors_q[268]``
 
-Run with the output writer's beat slice
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Runs on the design as it stands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The figures above were taken before the output writer's beats were passed through a skid slice
-with a registered ready. ``make synth`` was then run once on the changed design. That design also
-holds the changes made since those runs to the scheduler and the read path (the first page loaded
-at the claim, the setup reads ahead of the stream and the new-job hint at the ring head). It is
-one run, so the spread of about 100 ps between runs applies to it.
+with a registered ready, and before the scheduler's later changes (the first page loaded at the
+claim, the round's place kept across a jump, the first page held back while its tenant is in
+debt, and spill bursts that end with each accumulator row). ``make synth`` was run twice on the
+design as it stands, and the two runs gave the same figures.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - One run with the beat slice
+     - Both runs
    * - Worst setup slack, estimate of the layout
-     - +201 ps, met
+     - +178 ps, met
    * - Worst setup slack, ideal clocks and unbuffered nets
-     - +77.9 ps in ``u_sched`` (``u_cpl.pub_tail_q`` to ``u_job.primed_q``), 35 cells. No
-       endpoint misses
+     - +118.1 ps in ``u_pv_array`` (``valid_q`` to ``u_out.filled_q``), 12 cells. No endpoint
+       misses
+   * - Worst in ``u_sched``, ideal clocks
+     - +205.4 ps (``u_regs`` tenant registers to ``u_ctx.victim_owner_q``), 44 cells
    * - Cells
-     - 3,169,697, of them 543,580 flops
+     - 3,187,936, of them 543,584 flops
    * - RAM macros
+     - 302
+   * - Area
+     - 935,787 um\ :sup:`2`
+   * - Wall time and peak memory, three threads
+     - About 12 minutes, 11.4 GB
+
+The output writer's read address (``u_pv_array.u_out.rd_addr_q``) now meets by 147.7 ps. On the
+way to this design, one run with the output writer's slice alone gave +77.9 ps with ideal clocks,
+and two runs of the design before the cursor fix of the held first page gave +7.5 ps (from
+``u_cpl.pub_tail_q`` to ``u_sched.u_job.primed_q``, 41 cells). Small changes of the RTL therefore
+move the worst ideal-clock figure by more than 100 ps, although runs of one design agree.
+
+RAM macros
      - 302
    * - Area
      - 934,231 um\ :sup:`2`

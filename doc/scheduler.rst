@@ -843,6 +843,13 @@ is printed with the rules of each phase, and a run that checks none fails.
      - One tenant sends 4-page jobs back to back against a long job at the same weight
    * - Newly backlogged
      - A third tenant arrives while two long jobs stream with pages of 256 array cycles
+   * - Jumps between visits
+     - One tenant streams a 900-page job while three others send short jobs, each after an idle
+       gap of 40 to 160 cycles, so that they keep coming back newly backlogged and many of their
+       jumps fall between two visits. From the pages alone, at most 2 (N - 1) visits of other
+       tenants may come between two visits of the long job, with N the tenants that have jobs,
+       and at most two of one other tenant, one of them in turn. The phase fails if no jump came
+       between visits
    * - Reset
      - Reset with eight jobs in every stage, then four jobs dispatched from the first cycle after
    * - Spill and fill
