@@ -534,10 +534,13 @@ still reading (``a_claim_reading``).
 them as ``ceil(R / 2)`` beats at ``SAVE_BASE + 32768``, and then writes the accumulator rows as
 ``16 R`` beats at ``SAVE_BASE``. Bursts are up to 64 beats and cut at 4 KiB boundaries. A burst
 is requested only when all its beats can follow without a gap, as the write port requires. The
-statistics are in flops, and a burst of the accumulator region ends with the row in the row
-register (16 beats or fewer). A new job that has taken the context over loads its first page at
-once and shares the context's accumulator banks, and the array's reads and writes go ahead of
-the spill's, so the next row can come late. The spill ends when every write response
+statistics are in flops, and the accumulator rows are read one ahead into a row register, which
+keeps up because the victim's banks have no other user. Once a new job has taken the context
+over, it shares those banks and the array's reads and writes go ahead of the spill's, so the next
+row can come late. From the takeover on, a burst of the accumulator region therefore ends with
+the row in the register (16 beats or fewer). Long bursts are kept otherwise, because the write
+port has eight tags and 16-beat bursts would cap a spill at 128 beats per write latency. The
+spill ends when every write response
 has arrived. The context is then free, unless a new job has taken it over, and the job is
 ``J_SPILLED``, or aborts with AXI_ERROR if a response carried an error.
 

@@ -11,6 +11,7 @@ module yr_sched_spill
     input  ctx_t     ctx_i,
     input  row_idx_t rows_m1_i,
     input  addr_t    save_base_i,
+    input  logic     shared_i,
     output logic     busy_o,
     output logic     done_o,
     output logic     err_o,

@@ -567,6 +567,19 @@ module yr_sched_ctx
 
   assign spill_owner_o = spill_owner_q;
 
+  // Note a takeover of the context being spilled
+  logic spill_shared_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_shared_q <= 1'b0;
+    end else if (claim_o && handover) begin
+      spill_shared_q <= 1'b1;
+    end else if (spill_start_o) begin
+      spill_shared_q <= 1'b0;
+    end
+  end
+
   yr_sched_spill u_spill (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -574,6 +587,7 @@ module yr_sched_ctx
       .ctx_i           (victim_ctx_o),
       .rows_m1_i       (job_rows_m1_i[victim_tenant_o]),
       .save_base_i     (save_base_i[victim_tenant_o]),
+      .shared_i        (spill_shared_q),
       .busy_o          (spill_busy),
       .done_o          (spill_done_o),
       .err_o           (spill_err_o),

@@ -13,6 +13,7 @@ module yr_sched_spill
     input  ctx_t     ctx_i,
     input  row_idx_t rows_m1_i,
     input  addr_t    save_base_i,
+    input  logic     shared_i,
     output logic     busy_o,
     output logic     done_o,
     output logic     err_o,
@@ -118,14 +119,26 @@ module yr_sched_spill
   logic row_load;
   logic row_last_beat;
 
-  // End a burst of the accumulator region with the row in hand. A new job that took the context
-  // over shares its accumulator banks, and the array's own reads and writes go first, so the
-  // next row can come late.
+  // Take the takeover flag only between requests, so that a waiting request stays as it is
+  logic shared_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shared_q <= 1'b0;
+    end else if (!wr_req_valid_o || wr_req_ready_i) begin
+      shared_q <= shared_i;
+    end
+  end
+
+  // End a burst of the accumulator region with the row in hand once a new job has taken the
+  // context over. That job shares the accumulator banks, and the array's own reads and writes go
+  // first, so the next row can come late. Before the takeover the banks have no other user, and
+  // bursts stay long to keep the write port's eight tags busy at high latency.
   always_comb begin
     burst = BurstW'(MAX_BURST_BEATS);
     if (RegionBeatW'(burst) > left_q) burst = BurstW'(left_q);
     if ((PageBeatW + 1)'(burst) > to_boundary) burst = BurstW'(to_boundary);
-    if (in_acc_q && burst > BurstW'(AccBeats) - BurstW'(row_beat_q)) begin
+    if (in_acc_q && shared_q && burst > BurstW'(AccBeats) - BurstW'(row_beat_q)) begin
       burst = BurstW'(AccBeats) - BurstW'(row_beat_q);
     end
   end
