@@ -233,32 +233,33 @@ Targets not fully measured
 Synthesis
 ---------
 
-``make synth`` meets 2.222 ns at the ASAP7 slow corner by the estimate of the layout, with 84 ps to
-spare in the worse of the last two runs and 171 ps on the design as it stands. Timed with ideal
-clocks, the target that no instance misses is not met:
+``make synth`` meets 2.222 ns at the ASAP7 slow corner on the design as it stands, in two runs
+that gave the same figures: by 178 ps by the estimate of the layout, and by 118.1 ps with ideal
+clocks, where no endpoint misses (see the Results document, Runs on the design as it stands). The
+margin is thin against the way the figure moves with the RTL. Two runs of the design one change
+earlier (the cursor fix of a first page held back by debt) met with ideal clocks by only 7.5 ps,
+on a path from the completion unit's ring tail into the job table's prime flags, and earlier
+designs missed:
 
-* On the design as it stands, two bits of the PV array output writer's read address
-  (``u_pv_array.u_out.rd_addr_q``) miss by 29.9 ps and 0.9 ps, from the write port's client
-  choice (``u_axi_wr.w_client_q``). The worst path into that register had 12.5 ps to spare before
-  the scheduler's sixth timing pass (see the Results document, Synthesis), which changed neither
-  unit, so the miss comes from the rebuild of the whole design. It was not shortened.
-* In the run during that pass, 1,268 endpoints missed, by up to 83.1 ps, almost all of them on
+* After the scheduler's sixth timing pass, two bits of the PV array output writer's read address
+  (``u_pv_array.u_out.rd_addr_q``) missed by 29.9 ps, from the write port's client choice
+  (``u_axi_wr.w_client_q``). The output writer's beats now pass a skid slice whose ready is a
+  register, and that register meets by 147.7 ps.
+* In a run during that pass, 1,268 endpoints missed, by up to 83.1 ps, almost all of them on
   paths from the front end's command register (``u_ring_fe.cmd_q``) through its dispatch
   decision into the sequence table's entries and the scheduler's registers that a dispatch
-  writes. The front end's
-  decision is the deepest logic on these paths, and it meets by 253.4 ps into the sequence
-  table in the run as it stands. The front end was not changed.
+  writes. The front end was not changed, and these paths meet in the runs on the design as it
+  stands.
 
-The scheduler meets with ideal clocks in the run as it stands, by 24.5 ps, and ``yr_sched`` alone
-meets by 14.8 ps (``make synth SYNTH_TOP=yr_sched``). Before the pass the unit alone missed by
-33.6 ps, and an earlier design by 307.8 ps. The worst path of the unit alone is the choice of the
-victim ahead (the furthest tenant in round order over four contexts), which was not changed.
+``yr_sched`` alone met by 14.8 ps after the pass (``make synth SYNTH_TOP=yr_sched``), and was
+not run alone since. Its worst path was the choice of the victim ahead (the furthest tenant in
+round order over four contexts).
 
 The front end's ``tree_pending_i`` hint is still combinational. It depends on ``has_job_o``, which
 now comes from a flop of its own, and it only selects between two results at the end of the spill
-start and goes on into the choice of a context to drain. In the engine the scheduler's worst path,
-at +24.5 ps, runs from the completion unit's ring tail through the front end's room check and this
-hint into the drain choice. Registering the hint inside the scheduler would cut the path at one
+start and goes on into the choice of a context to drain. In the run after the timing pass the
+scheduler's worst path, at +24.5 ps, ran from the completion unit's ring tail through the front
+end's room check and this hint into the drain choice. Registering the hint inside the scheduler would cut the path at one
 cycle of start latency, which already misses its target, so it was not built.
 
 A claim takes ``SAVE_BASE`` as it was in the cycle before the claim. Only software that changes
@@ -437,21 +438,18 @@ Weaknesses
   although every table write of that tenant is refused, because its buffer entry keeps the failed
   line until a FREE and no later write-back of the tenant is sent.
 
-* A newly backlogged tenant that becomes ready between two visits, rather than during one, jumps
-  with no interrupted visit to resume, and the round then goes on after the jumper's index. The
-  tenants between the last visit and the jumper lose their turn in that round. A tenant that
-  stays ready can be passed over in this way round after round, when other tenants each leave
-  the round for a whole round and come back just after it wraps, so its wait has no bound. The
-  ``sched_round`` proof found such a trace (tenant 1 of 4 ready while the others started 10
-  visits) and proves the bound of 2 (N - 1) visits only where the pick after a jump resumes the
-  interrupted visit. Keeping the round's place in a register of its own across a jump would
-  remove the case. It has not been changed, and no top-level case arranges it.
-* The victim rules keep the tenant of the visit in progress and the next one, but not a tenant
-  whose visit a jump has interrupted. If that tenant is spilled and filled before it resumes, the
-  resumed visit starts a new stint, and its deficit can fall by up to another ``STINT`` + 256 for
-  each such fill. The credit bound of ``sched_round`` assumes that no interrupted tenant is
-  filled, and the scheduler's assertions stop checking that tenant until its deficit is positive
-  again. No test counts how often this happens.
+* A newcomer's drain victim can be the tenant whose visit a jump has interrupted, because the
+  drain victim is the context whose last page is oldest and the next visit is not kept from it
+  (the spill-ahead rule does keep it, since an interrupted visit counts as the next one). If that
+  tenant is spilled and filled before it resumes, the resumed visit starts a new stint, and its
+  deficit can fall by up to another ``STINT`` + 256 for each such fill. The credit bound of
+  ``sched_round`` assumes that no interrupted tenant is filled, and the scheduler's assertions
+  stop checking that tenant until its deficit is positive again. No test counts how often this
+  happens.
+* A new job's first page is loaded at its claim without a check of ``prime_ok_i``. After a failed
+  setup, only the two cycles that the job table's update takes in its unlock keep that page from
+  being loaded after the job has asked to retire. ``sched_own`` proves the outcome (no retire
+  with a ticket in flight) at its sizes, but the margin is a matter of timing.
 
 Planted faults
 --------------
@@ -477,14 +475,16 @@ Verification not done yet
   S-2 on the release bits after a spill's end, are not visible at the ports. The top-level cases
   see them only through scored outputs and the progress watchdog.
 * ``spill_fill_errors``, ``spill_mix_ended``, ``spill_mix_save_unaligned``,
-  ``spill_par_visits``, ``spill_fill_abort_free`` and ``spill_mix_draft_failure`` get the spills
-  they need from the victim rule, with ``STINT`` 0 and a visit of eight pages after that of each
-  tenant they test. That such a visit outlasts the fill and the spill in progress at its start is
-  not a rule of the specification but holds at the cases' memory latencies of 30 to 80 cycles. In runs with the cases' seeds and with seeds 11
-  and 12, the spill started at most about 1,300 cycles after the first page read of the long
-  visit once every job had started (up to 2,300 cycles before that), and the long visits took
-  1,800 to 5,600 cycles from their first page read to their last. These times were not measured
-  in ``spill_fill_abort_free`` and ``spill_mix_draft_failure``.
+  ``spill_par_visits``, ``spill_par_rewritten``, ``spill_fill_abort_free``,
+  ``spill_mix_draft_failure`` and ``spill_mix_errors`` get the spills they need from the victim
+  rule, with ``STINT`` 0 and a visit of eight pages after that of each tenant they test. That such
+  a visit outlasts the fill and the spill in progress at its start is not a rule of the
+  specification but holds at the cases' memory latencies of 30 to 120 cycles. In runs with the
+  cases' seeds and with seeds 11 and 12, the spill started at most about 1,300 cycles after the
+  first page read of the long visit once every job had started (up to 2,300 cycles before that),
+  and the long visits took 1,800 to 5,600 cycles from their first page read to their last. These
+  times were not measured in ``spill_fill_abort_free``, ``spill_mix_draft_failure``,
+  ``spill_mix_errors`` and ``spill_par_rewritten``.
 * Which context a newcomer marks is not visible at the ports. ``sched_victim_ends`` shows only
   that no spill or fill was counted while the newcomer waited and that the newcomer read its
   query rows after the short job's output write was released, while the other three jobs were

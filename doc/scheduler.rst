@@ -290,7 +290,10 @@ A new job's first page does not wait for a visit. In the cycle after the job cla
 the job starts the context's stream cursor as primed (``start_prime_o`` of ``yr_sched_job``), and
 the issue unit loads that one page as soon as the page register is free and fewer than 4 tickets
 are in flight, ahead of any page of the visit in progress. Its cost is charged to the new job's
-tenant as for any page. The setup, the reservation and the stream start then follow as usual,
+tenant as for any page. A tenant whose deficit is below zero gets no such page: its first page
+waits for its visit, as every later page does. Without this rule a tenant of one-page jobs would
+be served at each claim whatever its deficit, and its deficit would fall without bound. The
+setup, the reservation and the stream start then follow as usual,
 and the stream start keeps the primed cursor (``start_keep_o``) instead of loading it again. A
 setup or reservation that fails retires the job only once the primed page's ticket is back.
 The primed page reaches the QK array before the job's query and mask rows are written, and the
@@ -325,6 +328,13 @@ visit is interrupted, the new tenant gets a visit of its own with its credit, an
 visit then resumes without new credit. The mark is cleared when the jump is taken, so a tenant
 jumps at most once per round, and a tenant that sends short jobs back to back keeps its deficit
 and its place in the round (DR-7).
+
+A jump does not move the round. The issue unit keeps the round's place (``place_q``), the tenant
+last picked in turn, and the pick after a jump goes on from it. A jump that comes between two
+visits therefore passes over no tenant, and a tenant that stays ready is picked within
+2 (N - 1) visits of other tenants, N being the number of tenants (``a_turn_bound``). While an
+interrupted visit waits to resume, its tenant counts as the next visit (``next_tenant_o``), so the
+spill-ahead rule keeps its context.
 
 Stints
 ~~~~~~
@@ -523,10 +533,14 @@ still reading (``a_claim_reading``).
 ``yr_sched_spill`` reads the R row statistics into flops (one row every three cycles), writes
 them as ``ceil(R / 2)`` beats at ``SAVE_BASE + 32768``, and then writes the accumulator rows as
 ``16 R`` beats at ``SAVE_BASE``. Bursts are up to 64 beats and cut at 4 KiB boundaries. A burst
-is requested only when all its beats can follow without a gap, as the write port requires: the
-statistics are in flops, and the accumulator rows are read one ahead into a row register. This
-holds because the victim's accumulator banks have no other user while it is drained, and a new
-job that has taken the context over issues no page yet. The spill ends when every write response
+is requested only when all its beats can follow without a gap, as the write port requires. The
+statistics are in flops, and the accumulator rows are read one ahead into a row register, which
+keeps up because the victim's banks have no other user. Once a new job has taken the context
+over, it shares those banks and the array's reads and writes go ahead of the spill's, so the next
+row can come late. From the takeover on, a burst of the accumulator region therefore ends with
+the row in the register (16 beats or fewer). Long bursts are kept otherwise, because the write
+port has eight tags and 16-beat bursts would cap a spill at 128 beats per write latency. The
+spill ends when every write response
 has arrived. The context is then free, unless a new job has taken it over, and the job is
 ``J_SPILLED``, or aborts with AXI_ERROR if a response carried an error.
 
@@ -832,6 +846,13 @@ is printed with the rules of each phase, and a run that checks none fails.
      - One tenant sends 4-page jobs back to back against a long job at the same weight
    * - Newly backlogged
      - A third tenant arrives while two long jobs stream with pages of 256 array cycles
+   * - Jumps between visits
+     - One tenant streams a 900-page job while three others send short jobs, each after an idle
+       gap of 40 to 160 cycles, so that they keep coming back newly backlogged and many of their
+       jumps fall between two visits. From the pages alone, at most 2 (N - 1) visits of other
+       tenants may come between two visits of the long job, with N the tenants that have jobs,
+       and at most two of one other tenant, one of them in turn. The phase fails if no jump came
+       between visits
    * - Reset
      - Reset with eight jobs in every stage, then four jobs dispatched from the first cycle after
    * - Spill and fill

@@ -843,9 +843,12 @@ Test plan
        with OK, exactly three error responses are given, and ``FILL_COUNT`` must have moved by one
        less than ``SPILL_COUNT``
    * - ``spill_par_rewritten``
-     - Six 64-row jobs on four contexts. While tenant 0's job is spilled its ``par`` becomes a
-       chain, and while tenant 1's is spilled a star. Every job ends with OK, every output is
-       scored against the trees read at setup, and each TREE reads ``par`` once
+     - Six 64-row jobs on four contexts with ``STINT`` 0. Tenants 0 and 2 stream one page a visit
+       and tenants 1 and 3 eight, so tenants 0 and 2 are spilled in every round as in
+       ``spill_fill_errors``. While tenant 0's job is spilled its ``par`` becomes a chain, and
+       while tenant 2's is spilled a star. Every job ends with OK, every output is scored against
+       the trees read at setup, each TREE reads ``par`` once, and both tenants must have written
+       spill statistics
    * - ``spill_par_resident``
      - Four 64-row jobs hold the four contexts. After their setup, and with no spill counted,
        each ``par`` is made malformed in a different way (a second root, node 0 not the root, a
@@ -996,9 +999,13 @@ Test plan
        queued beside four streaming jobs, which must cause no spill or fill. Both rings then
        resume beside the four tenants' next jobs, and all six jobs complete
    * - ``spill_mix_errors``
-     - A failed accumulator write of one tenant's spill, a failed accumulator read (middle
-       beat) of another's fill and a failed MSI write, beside FORK, APPEND and FREE of two other
-       tenants. ``FAULT_COUNT`` must count only the MSI write
+     - Six tenants on four contexts with ``STINT`` 0. Tenants 2 and 3 stream eight pages a visit
+       and the others one, so tenant 1 is spilled during tenant 2's visit and tenant 2 during
+       tenant 3's. Tenant 1's spill gets SLVERR on an accumulator write and tenant 2's fill
+       DECERR on the middle beat of an accumulator read, beside FORK, APPEND and FREE of two
+       other tenants and a failed MSI write. Both jobs end with AXI_ERROR and the other four
+       with OK, both tenants must have written spill statistics, ``FILL_COUNT`` must have moved by
+       one less than ``SPILL_COUNT``, and ``FAULT_COUNT`` must count only the MSI write
    * - ``spill_mix_reset``
      - Reset while a fill reads the save area and a FORK walk runs, every per-tenant and spill
        counter read as 0 after it, then the same jobs and FORK again with the counters checked
@@ -1183,9 +1190,9 @@ due, and the same step with 90% stalls on R, AR, AW and W and on the register re
 
 The ``spill_mix_*`` cases were added later and run on the design as it stands, one or two at a
 time from one build, and all ten pass with every output within 2 BF16 ulps. The table gives their
-lengths and the spills and fills counted. ``spill_mix_draft_failure`` has been rewritten since, and
-its results are given below with those of the other rewritten cases. On the shared machine each took 70 to 280 seconds,
-more than the minute they were written for.
+lengths and the spills and fills counted. ``spill_mix_draft_failure`` and ``spill_mix_errors`` have
+been rewritten since, and their results are given below with those of the other rewritten cases.
+On the shared machine each took 70 to 280 seconds, more than the minute they were written for.
 
 .. list-table::
    :header-rows: 1
@@ -1439,6 +1446,43 @@ column 49) the positive and negative products add to +0.4239 and -0.4239 and lea
 engine's error of 2.6e-8 is under one FP32 ulp of the partial sums, against 2 BF16 ulps of
 2.3e-10. A float32 model of the specified arithmetic gives the same three values. The element of
 ``spill_fill_abort_free`` was not traced.
+
+``spill_mix_errors`` was rewritten in the same way after a new job's first page came to be loaded
+at its claim, because it had relied on the round's timing to spill tenant 1 and fill tenant 2. On
+the design as it stands the earlier version passes with seeds 84 and 13, but with seeds 11 and 12
+no accumulator row of tenant 2's save area is read and only two of the three errors are
+injected. The case now gets its spills from the long visits of tenants 2 and 3. It was run on the
+design as it stands with ``JOBS=3 COVERAGE=0 bash dv/scripts/run_top.sh``, with the seed in its
+file and with seeds 11, 12 and 13 from copies that differ only in the seed. Every run passes with the
+accumulator write of tenant 1's first spill and the accumulator read of tenant 2's first fill
+failed. A copy with ``unfilled`` lowered to 0 fails at that check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Cycles
+     - Spills and fills since the last mark
+     - TREE outputs within 2 ulps
+   * - 84
+     - 129,270
+     - 4 and 3
+     - 100%
+   * - 11
+     - 129,337
+     - 4 and 3
+     - 99.995%
+   * - 12
+     - 130,459
+     - 5 and 4
+     - 100%
+   * - 13
+     - 132,750
+     - 4 and 3
+     - 99.995%
+
+Three of the runs took 120 to 129 seconds side by side and the fourth 54 seconds alone. The two
+elements beyond 2 ulps, at 2.31 and 4.72 ulps with seeds 11 and 13, were not traced.
 
 The fairness cases of ``make perf`` at the default ``STINT`` were run the same way, with
 ``JOBS=2 HARNESS=build/dv/top/obj/Vharness bash dv/scripts/run_top.sh``. Each measures 400,000
@@ -1740,15 +1784,16 @@ Proved properties
        takeover of a context whose owner is in its spill and whose spill has started. No spill
        starts, no context is claimed for a setup or a fill, and no finalize is requested or open
        while its context has a ticket in flight. Tickets are held only by a streaming or draining
-       job.
+       job, or by a new job whose first page was loaded at its claim, from its setup until its
+       stream starts or, after a failed setup, until it retires.
      - unbounded
      - 16 tenants, 4 contexts, 16 sequences, 2-bit weights, 4-bit ``QUANTUM`` and ``STINT``,
        loader and spill engine free
    * - ``sched_round``
      - ``yr_sched_issue``
      - While a tenant stays ready, the other tenants start at most 2 (N - 1) visits before it is
-       picked again (N tenants, at most one regular visit and one jump each), provided that the
-       pick after a jump resumes the visit the jump interrupted. The tenant's deficit stays above
+       picked again (N tenants, at most one regular visit and one jump each). The tenant's deficit
+       stays above
        -(``STINT`` + 256), and it is credited at most ceil((``STINT`` + 256) / (``WEIGHT`` x
        ``QUANTUM``)) regular visits before its next page is loaded.
      - unbounded
@@ -1804,10 +1849,20 @@ stream starts only on an idle context without tickets, for a tenant with no othe
 and outside that tenant's own visit, with 1 to 16 tokens on its last pages, a context is parked
 only when drained and not visited, page outcomes name contexts with tickets, and a fill names a
 tenant with no active context that is neither visited nor interrupted. The ``sched_own`` proof
-shows that a visited tenant's job is never starting a stream. The proof also assumes that the pick
-after a jump resumes the interrupted visit, which the design does not always do (see the Known
-issues document), and the stated bound holds only under it. The concurrent assertion skips a
-window in which that pick goes elsewhere.
+shows that a visited tenant's job is never starting a stream. The issue unit keeps the round's
+place across a jump, so the proof needs no assumption about the pick after a jump, and the
+concurrent assertion checks every window. The proof ties off a new job's first page loaded at its
+claim (``start_prime_i``), which is charged outside the visits. With it free, the wrapper's
+constraints on stream starts do not cover a claim, and a bounded run found only traces that the
+job table cannot produce, so that page is checked by the unit's assertions in simulation (the
+deficit floor of ``STINT`` + 512) and not proved.
+
+The ``sched_own`` proof assumes that the KV write path reports a job's draft rows written at most
+once, and only after its reservation was accepted. The loader and spill engine outputs are driven
+by free values before the design is flattened, because left undriven they were folded to
+constants, which let a job step from setup straight to retirement in an earlier version of the
+proof. The proofs' front end defines ``SYNTHESIS``, so the units' own concurrent assertions are
+not part of any proof, and each proof states its properties in its wrapper.
 
 The ACCEPT argument of the KV write document combines the ``kv_move`` property with the rule that
 rows move down in ascending order, which is a property of the command context and is not proved
@@ -1923,12 +1978,14 @@ Run alone earlier, with fewer other builds on the machine, ``page_charge`` took 
 
 The two scheduler proofs were written beside those three. One run of ``make formal`` with two
 jobs (``FORMAL_JOBS=2``) on a tree with the scheduler proofs and without those three passed all
-eleven proofs in 231 s, and the times of the two in the table
-are from that run. At the full widths of ``WEIGHT``, ``QUANTUM`` and ``STINT``, ``sched_round``
+eleven proofs in 231 s. At the full widths of ``WEIGHT``, ``QUANTUM`` and ``STINT``, ``sched_round``
 did not finish within 420 s. With 4 tenants and Yices in place of Bitwuzla it did not finish
 within 500 s, and ABC ``pdr`` on the visit count alone had not finished after 7 minutes. Without
 the assumption on the pick after a jump, ABC ``bmc3`` found a trace of 44 steps in which tenant 1
-of 4 stayed ready while the other tenants started 10 visits (Known issues document).
+of 4 stayed ready while the other tenants started 10 visits. The issue unit now keeps the round's
+place across a jump, and both scheduler proofs were repaired for it and for the first page loaded
+at a claim. The times of the two in the table are from one run of ``python3 formal/run.py`` with
+two jobs and those two proofs alone.
 
 No single run of all fourteen proofs is recorded here. The times in the table come from the runs
 named above.
@@ -2005,12 +2062,12 @@ named above.
      - PASS
      - unbounded, k-induction of depth 6
      - smtbmc, Bitwuzla
-     - 63 s
+     - 80 s
    * - ``sched_round``
      - PASS
      - unbounded, k-induction of depth 3
      - smtbmc, Bitwuzla
-     - 56 s
+     - 54 s
 
 Every proof was also run once against a planted fault in a copy of the tree, to see that it can
 fail. Each fault made its proof fail. Where the induction failed, the base case had found no
@@ -2082,8 +2139,8 @@ and top-level testbenches check them:
 * Scheduler: the ``sched_own`` proof leaves the loader and the spill engine free, so it says
   nothing of their own rules, such as the spill reading only the victim's rows or a fill writing
   only what a spill saved. The service bound is proved on ``yr_sched_issue`` alone with its
-  inputs constrained, not on the whole scheduler, and only while every jump is followed by the
-  resumed visit and no interrupted tenant is filled. The bound counts visits and credits, not
+  inputs constrained, not on the whole scheduler, only while no interrupted tenant is filled, and
+  without the first page that a new job loads at its claim. The bound counts visits and credits, not
   cycles, because the time a visit takes depends on the page latency and the loader.
 * Block-table cache: ``bt_cache`` holds only for 32 cycles from reset. No trace of that length
   writes the chosen line, evicts it and has its write-back answered (a check for such a state

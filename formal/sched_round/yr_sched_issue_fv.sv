@@ -17,6 +17,7 @@ module yr_sched_issue_fv
     input logic                                 fill_i,
     input tenant_t                              fill_tenant_i,
     input logic                                 hold_i,
+    input logic                                 reserve_i,
 
     input logic                             start_i,
     input ctx_t                             start_ctx_i,
@@ -52,6 +53,7 @@ module yr_sched_issue_fv
   logic page_valid;
   page_req_t page;
 
+  // Leave out a new job's first page loaded at its claim, which is charged outside the visits
   yr_sched_issue #(
       .MAX_PAGES (4),
       .HOLD_PAGES(3)
@@ -67,7 +69,10 @@ module yr_sched_issue_fv
       .fill_i             (fill_i),
       .fill_tenant_i      (fill_tenant_i),
       .hold_i             (hold_i),
+      .reserve_i          (reserve_i),
       .start_i            (start_i),
+      .start_prime_i      (1'b0),
+      .start_keep_i       (1'b0),
       .start_ctx_i        (start_ctx_i),
       .start_tenant_i     (start_tenant_i),
       .start_seq_i        ('0),
@@ -85,6 +90,7 @@ module yr_sched_issue_fv
       .stop_i             (stop_i),
       .park_i             (park_i),
       .drain_i            (drain_i),
+      .prime_ok_i         ('0),
       .issued_all_o       (issued_all),
       .tickets_o          (tickets),
       .age_o              (),
@@ -184,24 +190,12 @@ module yr_sched_issue_fv
     end
   end
 
-  // Follow the round's place, which a jump leaves where it was
+  // Follow the picks and the round's place
   logic picking;
-  tenant_t place_q;
+  tenant_t place;
 
   assign picking = (3'(u_dut.visit_q) == 3'd0) && u_dut.pick_valid;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      place_q <= '0;
-    end else if (picking && !u_dut.pick_jump) begin
-      place_q <= u_dut.pick;
-    end
-  end
-
-  // Resume the interrupted visit after a jump, so that the round goes on from its place
-  always_comb begin
-    if (rst_ni && picking && u_dut.jump_q && !u_dut.pick_jump) assume (u_dut.pick_resume);
-  end
+  assign place = u_dut.place_q;
 
   // Count the visits that other tenants start while the watched tenant stays ready, regular ones
   // and jumps apart, from the watched tenant's last pick
@@ -234,7 +228,7 @@ module yr_sched_issue_fv
   tenant_t ahead;
   logic [CountW-1:0] jumped_count;
 
-  assign ahead = watch_q - place_q - 1'b1;
+  assign ahead = watch_q - place - 1'b1;
 
   always_comb begin
     jumped_count = '0;
@@ -250,15 +244,19 @@ module yr_sched_issue_fv
       // Relate the counts to the round's place and to the newly backlogged tenants
       regular_left : assert (8'(regular_q) + 8'(ahead) <= 8'(Others));
       jumps_counted : assert (jumps_q == jumped_count && !jumped_q[watch_q]);
-      if (!u_dut.jump_q) place_cur : assert (u_dut.cur_q == place_q);
-      if (u_dut.resume_valid_q) place_resume : assert (u_dut.resume_q == place_q);
-      if (wrapped_q) wrapped_before : assert (place_q < watch_q);
+      if (!u_dut.jump_q) place_cur : assert (u_dut.cur_q == place);
+      if (u_dut.resume_valid_q) place_resume : assert (u_dut.resume_q == place);
+      if (wrapped_q) wrapped_before : assert (place < watch_q);
       for (int t = 0; t < NUM_TENANTS; t++) begin
         if (jumped_q[t]) begin
           assert (!u_dut.fresh_q[t] && (wrapped_q || u_dut.had_job_q[t]));
         end
       end
       visit_legal : assert (3'(u_dut.visit_q) <= 3'd4);
+
+      // Charge visits only, as no context is primed
+      no_prime : assert (u_dut.primed_q == '0 && u_dut.charge_visit_q == u_dut.charge_cost_q &&
+                         u_dut.charge_visit_sub_q == u_dut.charge_sub_q);
     end
   end
 
@@ -340,7 +338,7 @@ module yr_sched_issue_fv
                                    !(u_dut.jump_q && u_dut.resume_q == u_dut.cur_q));
       end
       if (u_dut.charge_cost_q || u_dut.charge_sub_q) begin
-        charge_serving : assert (serving);
+        charge_serving : assert (serving && u_dut.charge_tenant_q == u_dut.cur_q);
         if (u_dut.cur_q == watch_q) begin
           charge_fresh : assert (credits_q == '0);
           charge_allowed : assert (deficit > wide_t'(0) || (u_dut.stint_on_q &&

@@ -123,6 +123,7 @@ module yr_sched_issue
 
   visit_e visit_q;
   tenant_t cur_q;
+  tenant_t place_q;
   ctx_t cur_ctx_q;
   logic jump_q;
   logic resume_valid_q;
@@ -162,7 +163,10 @@ module yr_sched_issue
   end
 
   // Load a primed context's first page ahead of the visits. The choice comes from flops only.
+  // A tenant in debt waits for its visit instead, so that the pages charged outside the visits
+  // stay bounded and a tenant of one-page jobs cannot run ahead of its share.
   logic [NUM_CONTEXTS-1:0] primed_q;
+  logic [NUM_CONTEXTS-1:0] prime_ready;
   logic prime_pending;
   ctx_t prime_ctx;
   ctx_t page_ctx;
@@ -170,11 +174,12 @@ module yr_sched_issue
   always_comb begin
     prime_ctx = '0;
     for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
-      if (primed_q[c]) prime_ctx = ctx_t'(c);
+      prime_ready[c] = primed_q[c] && !deficit_q[tenant_q[c]][DeficitW-1];
+      if (prime_ready[c]) prime_ctx = ctx_t'(c);
     end
   end
 
-  assign prime_pending = (primed_q != '0);
+  assign prime_pending = (prime_ready != '0);
   assign page_ctx = prime_pending ? prime_ctx : cur_ctx_q;
 
   // Next page of the primed or visited context
@@ -235,7 +240,7 @@ module yr_sched_issue
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      later[t] = in_round[t] && (tenant_t'(t) > cur_q);
+      later[t] = in_round[t] && (tenant_t'(t) > place_q);
     end
   end
 
@@ -260,7 +265,8 @@ module yr_sched_issue
   endfunction
 
   // Choose the next tenant: a newly backlogged one first, then an interrupted visit, then in turn.
-  // A spilled tenant keeps its turn, and the visit waits for its fill.
+  // A spilled tenant keeps its turn, and the visit waits for its fill. A jump leaves the round's
+  // place where it was, so that the tenants after that place are not passed over.
   tenant_t pick;
   logic pick_valid;
   logic pick_jump;
@@ -290,6 +296,7 @@ module yr_sched_issue
     if (!rst_ni) begin
       visit_q <= V_PICK;
       cur_q <= '0;
+      place_q <= '0;
       cur_ctx_q <= '0;
       jump_q <= 1'b0;
       resume_valid_q <= 1'b0;
@@ -304,7 +311,10 @@ module yr_sched_issue
             cur_q <= pick;
             cur_ctx_q <= ctx_of[pick];
             jump_q <= pick_jump;
-            if (!pick_jump) resume_valid_q <= 1'b0;
+            if (!pick_jump) begin
+              place_q <= pick;
+              resume_valid_q <= 1'b0;
+            end
             if (!pick_resume) begin
               visit_q <= V_CREDIT;
             end else begin
@@ -465,6 +475,16 @@ module yr_sched_issue
     end
   end
 
+  logic [NUM_CONTEXTS-1:0] keep_ctx;
+  logic [NUM_CONTEXTS-1:0] loaded_ctx;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      keep_ctx[c] = start_i && start_keep_i && start_ctx_i == ctx_t'(c);
+      loaded_ctx[c] = any_load && page_ctx == ctx_t'(c);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= '0;
@@ -477,10 +497,7 @@ module yr_sched_issue
       primed_q <= '0;
     end else begin
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        if (start_i && start_keep_i && start_ctx_i == ctx_t'(c)) begin
-          active_q[c] <= !issued_all_q[c];
-          primed_q[c] <= 1'b0;
-        end else if (start_i && start_ctx_i == ctx_t'(c)) begin
+        if (start_i && !start_keep_i && start_ctx_i == ctx_t'(c)) begin
           active_q[c] <= !start_prime_i;
           primed_q[c] <= start_prime_i;
           issued_all_q[c] <= 1'b0;
@@ -489,19 +506,27 @@ module yr_sched_issue
           prefix_left_q[c] <= start_prefix_left_i;
           tree_page_q[c] <= start_tree_page_i;
           tree_left_q[c] <= start_tree_left_i;
-        end else if (any_load && page_ctx == ctx_t'(c)) begin
-          primed_q[c] <= 1'b0;
-          first_q[c] <= 1'b0;
-          if (next_prefix) begin
-            block_q[c] <= block_q[c] + (BLOCK_W + 1)'(1);
-            prefix_left_q[c] <= prefix_left_q[c] - (BLOCK_W + 1)'(1);
-          end else begin
-            tree_page_q[c] <= tree_page_q[c] + TreePageW'(1);
-            tree_left_q[c] <= tree_left_q[c] - TreeCntW'(1);
+        end else if (keep_ctx[c] || loaded_ctx[c]) begin
+          // A primed page held back by its tenant's debt can go out in the cycle its stream
+          // starts, so the stream start keeps the cursor's step
+          if (keep_ctx[c]) begin
+            active_q[c] <= !issued_all_q[c];
+            primed_q[c] <= 1'b0;
           end
-          if (next_page.last) begin
-            active_q[c] <= 1'b0;
-            issued_all_q[c] <= 1'b1;
+          if (loaded_ctx[c]) begin
+            primed_q[c] <= 1'b0;
+            first_q[c] <= 1'b0;
+            if (next_prefix) begin
+              block_q[c] <= block_q[c] + (BLOCK_W + 1)'(1);
+              prefix_left_q[c] <= prefix_left_q[c] - (BLOCK_W + 1)'(1);
+            end else begin
+              tree_page_q[c] <= tree_page_q[c] + TreePageW'(1);
+              tree_left_q[c] <= tree_left_q[c] - TreeCntW'(1);
+            end
+            if (next_page.last) begin
+              active_q[c] <= 1'b0;
+              issued_all_q[c] <= 1'b1;
+            end
           end
         end else if (stop_i[c] || park_i[c]) begin
           active_q[c] <= 1'b0;
@@ -606,17 +631,18 @@ module yr_sched_issue
     end
   end
 
-  // Find the next visit in round order after the current one
+  // Find the next visit: an interrupted one, else the next in round order
   logic [NUM_TENANTS-1:0] earlier;
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      earlier[t] = in_round[t] && (tenant_t'(t) < cur_q);
+      earlier[t] = in_round[t] && (tenant_t'(t) < place_q);
     end
   end
 
-  assign next_valid_o  = (later | earlier) != '0;
-  assign next_tenant_o = (later != '0) ? lowest(later) : lowest(earlier);
+  assign next_valid_o  = (resume_valid_q && in_round[resume_q]) || ((later | earlier) != '0);
+  assign next_tenant_o = (resume_valid_q && in_round[resume_q]) ? resume_q :
+                         (later != '0) ? lowest(later) : lowest(earlier);
 
   // Refresh one tenant's credit a cycle, and flag the tenants whose next visit will stream
   tenant_t refresh_q;
@@ -688,39 +714,32 @@ module yr_sched_issue
 
 `ifndef SYNTHESIS
   // Bound the visits that other tenants start while a tenant stays ready: at most one regular
-  // visit and one jump of each other tenant before its own pick. A jump without an interrupted
-  // visit to resume moves the round past the tenants between, so a window with such a pick is
-  // not checked.
+  // visit and one jump of each other tenant before its own pick
   localparam int unsigned TurnBound = 2 * (NUM_TENANTS - 1);
 
   logic picking;
-  logic skip_pick;
 
   assign picking = (visit_q == V_PICK) && pick_valid;
-  assign skip_pick = picking && jump_q && !pick_jump && !pick_resume;
 
   for (genvar w = 0; w < NUM_TENANTS; w++) begin : g_turn_checks
     logic [7:0] others_q;
-    logic broken_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         others_q <= '0;
-        broken_q <= 1'b0;
       end else if (!tenant_ready[w] || (picking && pick == tenant_t'(w))) begin
         others_q <= '0;
-        broken_q <= 1'b0;
-      end else begin
-        if (picking && !pick_resume) others_q <= others_q + 8'd1;
-        if (skip_pick) broken_q <= 1'b1;
+      end else if (picking && !pick_resume) begin
+        others_q <= others_q + 8'd1;
       end
     end
 
-    `YR_ASSERT(a_turn_bound, !broken_q |-> (others_q <= 8'(TurnBound)))
+    `YR_ASSERT(a_turn_bound, others_q <= 8'(TurnBound))
   end
 
-  // Keep every deficit above one stint and one page below zero, and credit a ready tenant at most
-  // the regular visits it needs to repay that before its next page. A fill that meets an
+  // Keep every deficit above one stint and two pages below zero, and credit a ready tenant at most
+  // the regular visits it needs to repay that before its next page. The second page is a new
+  // job's first page, which is charged at its claim before the tenant's first visit. A fill that meets an
   // interrupted visit of its tenant lets the resumed visit start a second stint, so the checks of
   // that tenant wait until its deficit is positive again.
   localparam int unsigned PageCost = MAX_ROWS * PAGE_GROUPS;
@@ -736,7 +755,7 @@ module yr_sched_issue
     end
   end
 
-  assign deficit_floor = -(sum_t'({1'b0, stint_peak_q}) + sum_t'(PageCost));
+  assign deficit_floor = -(sum_t'({1'b0, stint_peak_q}) + sum_t'(2 * PageCost));
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_credit_checks
     logic [7:0] credits_q;
@@ -767,7 +786,7 @@ module yr_sched_issue
         credits_q <= '0;
         credit_low_q <= credit_now;
       end else begin
-        if (visit_q == V_ADD && cur_q == tenant_t'(t) && !jump_q && credits_q != '1) begin
+        if (visit_q == V_ADD && !charging && cur_q == tenant_t'(t) && !jump_q && credits_q != '1) begin
           credits_q <= credits_q + 8'd1;
         end
         if (credit_now < credit_low_q) credit_low_q <= credit_now;
@@ -778,7 +797,7 @@ module yr_sched_issue
     `YR_ASSERT(a_credit_bound,
                (!restarted_q && credits_q != '0) |->
                ((DeficitW + 8)'(credits_q - 8'd1) * (DeficitW + 8)'(credit_low_q) <
-                (DeficitW + 8)'(stint_peak_q) + (DeficitW + 8)'(PageCost)))
+                (DeficitW + 8)'(stint_peak_q) + (DeficitW + 8)'(2 * PageCost)))
   end
 `endif
 
