@@ -492,6 +492,14 @@ Verification not done yet
   visit, with the short job started first and 12 pages shorter.
 * The read-beat share of ``review_blocked_newcomers`` counts the APPEND's reads as well as the
   stream's, so it is a weak check of the hold.
+* No planted-fault row covers the rule that holds back a first page while its tenant is in debt,
+  nor the short spill bursts after a takeover. Both rules were added after the last draw of the
+  table. The scheduler testbench checks the first (a held page is told from one loaded at the
+  claim), and the spill's ``a_beats_follow`` and ``a_req_stable`` assertions check the second in
+  every unit and top-level run. M74, for the round's place, was written by hand.
+* No top-level case makes a spill's long burst wait for the write port for longer than a new
+  job's setup after a takeover. Such a burst was requested before the takeover and keeps its
+  length, so its beats could then meet the new job's use of the accumulator banks.
 * ``dv/scripts/sched_model.py`` follows the round at page granularity with one time per page and
   drawn times for setup, spill, fill and finalize. Its ranges come from those draws and both
   readings of the rule, not from a bound proved over every timing.

@@ -584,7 +584,7 @@ the testbench's check of a fill's mask rows against the tree read at setup.
      - data
      - not_equal
      - ``test-sched``
-     - killed
+     - survived, listed
    * - M67
      - ``yr_sched_spill``
      - control
@@ -670,6 +670,15 @@ the mutant ends one cycle later. The walk engine testbench walked no such sequen
 survived. The Page sharing section of the Microarchitecture document now gives the cycle of the
 first update or probe of such a walk, and the testbench walks an empty sequence in about one
 command of twelve and checks that cycle, which kills M64.
+
+M66 inverts the spill's test of rows still to read (``spill_reading`` in ``yr_sched_ctx``). It was
+killed when it was drawn, and it survives on the design that holds back a first page while its
+tenant is in debt. A context is freed only once its spill has read its last row, so the mutant
+can only keep a free context from being claimed while the spill waits for its last write
+responses. That delays a fill's claim and changes nothing that the scheduler testbench checks.
+This is reasoned from the RTL and was not proved. Why the earlier design let the testbench catch
+it was not traced. It is listed in ``dv/mutants/known_survivors.txt`` and needs a check of how
+soon a freed context is claimed.
 
 M69 lets every visit of the scheduler run until it has charged ``STINT``, not only a visit after
 a fill. Long-run shares stay exact, and the scheduler testbench then bounded a visit after a fill
