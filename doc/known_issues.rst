@@ -69,13 +69,15 @@ Cases of the scheduler change, and ``fork_latency_500`` under FORK beside other 
   next fill, so it waited for no drain, and its first array cycle came about 45 cycles after its
   rows were written. The third was not traced.
 * ``sched_fairness``: at the default ``STINT`` of 1,536 and a one-page ``QUANTUM`` the worst
-  relative deviation over 20 windows of 200,000 cycles is 81.0% against 5% (tenant 8 at weight 1
-  got 4.52% of the array cycles against 2.5%), and the worst deviation is 2.71 percentage points,
-  in the run of ``bash .ci/run`` described under Cases of the scheduler change. At ``STINT`` 0
-  (``sched_fairness_stint0_quantum1``) the case gives 24.3%. The other settings, run as the seven
-  companions of the case, are in the Scheduler document (Choosing STINT and QUANTUM), and every one
-  of them misses the target as well. No tenant went without service in any window. The design
-  before stints gave 26.6%, and earlier designs 28.3% and 27.3%. The increase is the trade that
+  relative deviation over 20 windows of 200,000 cycles is 87.5% against 5% (tenant 8 at weight 1
+  got 4.69% of the array cycles against 2.5%), and the worst deviation is 2.57 percentage points,
+  in the last run of ``bash .ci/run``. At ``STINT`` 0 (``sched_fairness_stint0_quantum1``) the
+  case gives 44.4%. The other settings, run as the seven companions of the case, are in the
+  Scheduler document (Choosing STINT and QUANTUM), and every one of them misses the target as
+  well. At ``QUANTUM`` 1,024 with the default ``STINT``, and at 2,048 with ``STINT`` 0, one
+  window each had a tenant without an array cycle. An earlier run of the design with spills ahead
+  and stints gave 81.0% and 24.3%, the design before stints 26.6%, and earlier designs 28.3% and
+  27.3%. The increase is the trade that
   stints make: a weight-1 tenant that needed a fill now streams six pages in one visit and then
   sits out about five rounds, so a window edge can move six pages of its service instead of one.
   This is the miss that the design review predicted for the relative target (DR-13). For one page
@@ -142,12 +144,12 @@ register.
   starved window, but the measured tree still read a beat in 82.4% of its cycles against 85%, so
   the case stays listed. That shortfall was not traced.
 * ``sched_fairness`` and its seven companions miss the relative target, as the arithmetic of
-  DR-13 predicts. In the run of ``bash .ci/run`` above, the worst relative deviation at the
-  default ``STINT`` of 1,536 was 81.0%, 72.3%, 59.4% and 106.2% at ``QUANTUM`` 256, 512, 1,024 and
-  2,048, and at ``STINT`` 0 it was 24.3%, 53.1%, 66.2% and 106.2% (``make perf`` cases, figures in
-  the Scheduler document, Choosing STINT and QUANTUM). At the default ``STINT`` a longer quantum
-  keeps the array busier (33.4% to 55.2% of cycles) and lets the worst deviation in points grow
-  (2.71 to 7.78).
+  DR-13 predicts. In the last run of ``bash .ci/run``, the worst relative deviation at the
+  default ``STINT`` of 1,536 was 87.5%, 81.0%, 100.0% and 261.3% at ``QUANTUM`` 256, 512, 1,024
+  and 2,048, and at ``STINT`` 0 it was 44.4%, 48.5%, 78.9% and 260.5% (figures in the Scheduler
+  document, Choosing STINT and QUANTUM). At the default ``STINT`` a longer quantum keeps the
+  array busier (34.4% to 47.0% of cycles) and lets the worst deviation in points grow (2.57 to
+  9.81).
 
 ``review_spill_six``, ``review_par_changed_spilled`` and ``spill_ten_tenants`` pass on the design
 with the change, well inside their watchdogs (234,602, 258,113 and 306,327 cycles in all), every

@@ -618,8 +618,8 @@ Choosing STINT and QUANTUM
 ``STINT`` and ``QUANTUM`` trade the fairness within a window for the share of cycles in which the
 arrays are busy. The table gives the figures of the 16-tenant fairness case (weights 1 to 4,
 64-row jobs, 500 cycles of latency, 20 windows of 200,000 cycles), run in ``make test`` as the
-``sched_fairness`` cases that ``make perf`` lists. No tenant went without array cycles in any
-window in any of the eight runs.
+``sched_fairness`` cases that ``make perf`` lists, from the last run of ``bash .ci/run`` on the
+design as it stands. The last column counts the windows in which a tenant had no array cycle.
 
 .. list-table::
    :header-rows: 1
@@ -629,46 +629,55 @@ window in any of the eight runs.
      - Worst relative deviation
      - Worst deviation (points)
      - Array busy
+     - Starved windows
    * - 0
      - 256
-     - 24.3%
-     - 2.43
-     - 18.4%
+     - 44.4%
+     - 3.45
+     - 18.0%
+     - none
    * - 0
      - 512
-     - 53.1%
-     - 4.07
-     - 29.9%
+     - 48.5%
+     - 4.04
+     - 29.6%
+     - none
    * - 0
      - 1,024
-     - 66.2%
-     - 4.96
-     - 44.5%
+     - 78.9%
+     - 5.92
+     - 40.9%
+     - none
    * - 0
      - 2,048
-     - 106.2%
-     - 7.78
-     - 55.2%
+     - 260.5%
+     - 8.06
+     - 47.2%
+     - 1
    * - 1,536
      - 256
+     - 87.5%
+     - 2.57
+     - 34.4%
+     - none
+   * - 1,536
+     - 512
      - 81.0%
-     - 2.71
-     - 33.4%
-   * - 1,536
-     - 512
-     - 72.3%
-     - 3.25
-     - 37.0%
+     - 4.67
+     - 36.1%
+     - none
    * - 1,536
      - 1,024
-     - 59.4%
-     - 5.94
-     - 47.0%
+     - 100.0%
+     - 8.41
+     - 40.4%
+     - 1
    * - 1,536
      - 2,048
-     - 106.2%
-     - 7.78
-     - 55.2%
+     - 261.3%
+     - 9.81
+     - 47.0%
+     - none
 
 Use ``STINT`` 0 with a ``QUANTUM`` of one page when the share of each tenant over short windows
 matters most, because it gives the most visits per window at the cost of an array that is busy
@@ -676,7 +685,9 @@ in fewer than one cycle in five. The default ``STINT`` of 1,536 nearly doubles t
 a one-page quantum. A ``QUANTUM`` of eight pages gives the highest busy share whatever ``STINT``
 is, because every visit then streams longer than a stint, and the worst spread per window. The
 figures come from one run each, and the relative deviation of a window moves by several points
-between runs of one setting.
+between runs of one setting. At a quantum of four or eight pages a weight-1 tenant can go a whole
+window without an array cycle, because each of its visits then streams that many pages and it
+sits out the rounds that repay them.
 
 For the start latency, a context is marked to drain as soon as a tenant without a job has a TREE
 at its ring head and no context is free, and it is spilled once its pages are back. The new job
