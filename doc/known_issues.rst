@@ -1,12 +1,33 @@
 Known issues
 ============
-Every unit testbench in ``make test`` passes. Every planted fault of the table is killed, waived
-or proved equivalent (see the Mutation testing document). Thirteen top-level cases fail. They are
-listed, with their reasons, in ``dv/tests/known_issues.txt`` and do not fail CI. This document
-gives those cases, the missed targets and the weaknesses found by tests or by reading the design.
+Every unit testbench in ``make test`` passes. Every planted fault of the table but M66 is
+killed, waived or proved equivalent (see the Mutation testing document). Fifteen top-level cases
+fail. They are listed, with their reasons, in ``dv/tests/known_issues.txt`` and do not fail CI.
+This document gives those cases, the missed targets and the weaknesses found by tests or by
+reading the design.
 
 Failing cases
 -------------
+
+Two of the fifteen are faults of the design, found by the last run of ``bash .ci/run``, and are
+not fixed. Neither was listed as failing before a new job's first page was loaded at its claim,
+and both fail the same way, at the same cycle, on the design with and without the rule that holds
+that page back while the tenant is in debt.
+
+* ``format_limits``: a TREE that fails its reservation with QUOTA_EXCEEDED completes after the
+  APPEND behind it on the same sequence, which breaks the completion order of one sequence. The
+  TREE's first page is already out from its claim, and a job whose reservation fails retires only
+  once that page's ticket is back. The trace suggests that the sequence is released to the APPEND
+  before then. This is read from the trace and was not confirmed in the RTL.
+* ``axi_errors_tables``: after a TREE of a forked sequence fails on a read of its block table,
+  the last page that the parent and the child share has a count of 1 where the case expects 2.
+  A page count is lost, so a later FREE of either sequence could free a page that the other still
+  holds. The cause was not traced.
+
+In the last run of ``bash .ci/run`` ``sched_start_latency`` measured 2,892, 2,040 and 2,044
+cycles and ``sched_two_newcomers`` 2,766 and 7,569 cycles against 2,500. The second newcomer's
+wait grew from 4,611 cycles with the round's place and the hold of a first page in debt, which
+was not traced. The figures given below for these two cases are from the earlier runs.
 
 ``read_share_spread_beats``, ``sched_start_latency`` and ``sched_fairness`` are described below,
 and the seven companions of ``sched_fairness`` at other settings of ``STINT`` and ``QUANTUM``
