@@ -1,7 +1,7 @@
 Known issues
 ============
 Every unit testbench in ``make test`` passes. Every planted fault of the table but M66 is
-killed, waived or proved equivalent (see the Mutation testing document). Fifteen top-level cases
+killed, waived or proved equivalent (see the Mutation testing document). Sixteen top-level cases
 fail. They are listed, with their reasons, in ``dv/tests/known_issues.txt`` and do not fail CI.
 This document gives those cases, the missed targets and the weaknesses found by tests or by
 reading the design.
@@ -9,7 +9,7 @@ reading the design.
 Failing cases
 -------------
 
-Two of the fifteen are faults of the design, found by the last run of ``bash .ci/run``, and are
+Three of the sixteen are faults of the design, found by the last run of ``bash .ci/run``, and are
 not fixed. Neither was listed as failing before a new job's first page was loaded at its claim,
 and both fail the same way, at the same cycle, on the design with and without the rule that holds
 that page back while the tenant is in debt.
@@ -17,8 +17,12 @@ that page back while the tenant is in debt.
 * ``format_limits``: a TREE that fails its reservation with QUOTA_EXCEEDED completes after the
   APPEND behind it on the same sequence, which breaks the completion order of one sequence. The
   TREE's first page is already out from its claim, and a job whose reservation fails retires only
-  once that page's ticket is back. The trace suggests that the sequence is released to the APPEND
-  before then. This is read from the trace and was not confirmed in the RTL.
+  once that page's ticket is back, but its job table unlocks the sequence before that, so the
+  APPEND runs and completes first. ``status_order`` fails the same way with a TREE that fails as
+  MALFORMED_TREE. Holding the unlock request of ``yr_sched_job`` until the context has no ticket
+  in flight made both cases pass, but ``sched_own`` then failed its induction on the update port
+  (``upd_owner``), because a primed page can still be loaded in the first cycles of the unlock
+  and the request then drops while the port holds it. That change was taken out again.
 * ``axi_errors_tables``: after a TREE of a forked sequence fails on a read of its block table,
   the last page that the parent and the child share has a count of 1 where the case expects 2.
   A page count is lost, so a later FREE of either sequence could free a page that the other still
