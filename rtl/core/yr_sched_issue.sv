@@ -786,7 +786,8 @@ module yr_sched_issue
         credits_q <= '0;
         credit_low_q <= credit_now;
       end else begin
-        if (visit_q == V_ADD && !charging && cur_q == tenant_t'(t) && !jump_q && credits_q != '1) begin
+        if (visit_q == V_ADD && !charging && cur_q == tenant_t'(t) && !jump_q &&
+            credits_q != '1) begin
           credits_q <= credits_q + 8'd1;
         end
         if (credit_now < credit_low_q) credit_low_q <= credit_now;

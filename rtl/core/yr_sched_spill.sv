@@ -192,7 +192,8 @@ module yr_sched_spill
   assign release_acc_o  = release_acc_q;
   assign rows_read_o    = busy_o && (acc_in_q == rows_q);
 
-  // Ask for a burst only when all of its beats are in hand
+  // Ask for a burst once its first beat is in hand. The rows after it are read ahead in time
+  // unless a new job shares the banks, and then the burst ends with the row in hand (above).
   assign burst_ready = (left_q != '0) && (w_left_q == '0) && (!in_acc_q || row_valid_q);
   assign wr_req_valid_o = (state_q == S_WRITE) && burst_ready;
   assign wr_req_o.addr = addr_q;
