@@ -2123,6 +2123,138 @@ module tb_sched;
     if (acc_rd_valid && acc_rd_ready) release_acc_reqs++;
   endtask
 
+  // Claims and spill bursts. A claim shows as a rise of its context's loading flag. A new job may
+  // take a context over while its spill runs, but no other claim, and never a fill, meets the
+  // context before the spill has asked for its last accumulator row.
+  localparam int unsigned AccRowBeats = ACC_ROW_BITS / AXI_DATA_W;
+  localparam longint ClaimBound = 8;
+  int spill_rows[NUM_CONTEXTS];
+  int spill_left[NUM_CONTEXTS];
+  int spill_claims[NUM_CONTEXTS];
+  longint spill_taken_at[NUM_CONTEXTS];
+  job_c spill_victim[NUM_CONTEXTS];
+  int spill_ctx_now;
+  logic [NUM_CONTEXTS-1:0] loading_prev;
+  int claims_in_spill;
+
+  // A new job that waits while a context is free and the loader idle claims within ClaimBound
+  // cycles. The free context reaches the claim through the busy flag or the read count (one
+  // cycle) and the registered choice (one cycle), and the loading flag rises a cycle after the
+  // claim. The rest is margin. Only the phase that sets claim_waiter arms this check.
+  job_c claim_waiter;
+  longint free_since;
+  int claims_timed;
+  longint claim_wait_most;
+
+  longint req_since;
+  bit req_waiting;
+  int bursts_long;
+  int bursts_short;
+
+  task automatic check_claims();
+    bit claimed = 0;
+
+    // Note the victim's rows at the spill start and count them down as the spill asks for them
+    if (u_dut.spill_start) begin
+      int c = int'(u_dut.victim_ctx);
+      spill_victim[c] = by_tenant[u_dut.victim_tenant];
+      if (spill_victim[c] == null) fail($sformatf("spill of tenant %0d, which has no job", u_dut.victim_tenant));
+      spill_rows[c] = (spill_victim[c] == null) ? 0 : spill_victim[c].rows;
+      spill_left[c] = 0;
+      spill_claims[c] = 0;
+      spill_taken_at[c] = -1;
+    end
+    if (stat_rd_valid && stat_rd_ready && stat_rd.row == '0) begin
+      spill_left[stat_rd.ctx] = spill_rows[stat_rd.ctx];
+      spill_ctx_now = int'(stat_rd.ctx);
+    end
+    if (acc_rd_valid && acc_rd_ready && spill_left[acc_rd.ctx] > 0) spill_left[acc_rd.ctx]--;
+
+    // Claims against the spill
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      if (ctx_loading[c] && !loading_prev[c]) begin
+        claimed = 1;
+        if (spill_left[c] > 0) begin
+          if (fill_event) begin
+            fail($sformatf("fill claimed context %0d while its spill had %0d rows to read", c,
+                           spill_left[c]));
+          end else if (spill_claims[c] > 0) begin
+            fail($sformatf("context %0d claimed again while its spill had %0d rows to read", c,
+                           spill_left[c]));
+          end
+          claims_in_spill++;
+        end
+        if (spill_claims[c] == 0) spill_taken_at[c] = cycle;
+        spill_claims[c]++;
+      end
+    end
+    loading_prev = ctx_loading;
+
+    // Claim of the waiting job, timed from the first cycle a context is free
+    if (claim_waiter != null && by_tenant[claim_waiter.tenant] == claim_waiter) begin
+      if (claimed) begin
+        if (free_since >= 0) begin
+          claims_timed++;
+          if (cycle - free_since > claim_wait_most) claim_wait_most = cycle - free_since;
+        end
+        claim_waiter = null;
+        free_since = -1;
+      end else begin
+        bit ctx_free = 0;
+        bit loader_idle = setup_job == null || setup_job.retired ||
+                          (setup_job.q_rows == setup_job.rows && setup_job.mask_rows == setup_job.rows);
+        for (int c = 0; c < NUM_CONTEXTS; c++) begin
+          if (ctx_owner[c] == null && spill_left[c] == 0) ctx_free = 1;
+        end
+        if (!ctx_free || !loader_idle || fill_claimed) begin
+          free_since = -1;
+        end else if (free_since < 0) begin
+          free_since = cycle;
+        end else if (cycle - free_since > ClaimBound) begin
+          fail($sformatf("job %0d waited %0d cycles with a context free and the loader idle",
+                         claim_waiter.id, cycle - free_since));
+          claim_waiter = null;
+          free_since = -1;
+        end
+      end
+    end
+
+    // Before a takeover a spill burst is as long as the rules allow: 64 beats, cut at the end of
+    // its region and at a 4 KiB boundary. A request first offered after the takeover also ends
+    // an accumulator burst with the row in hand.
+    if (spill_req_valid && !req_waiting) req_since = cycle;
+    req_waiting = spill_req_valid && !spill_req_ready;
+    if (spill_req_valid && spill_req_ready && spill_ctx_now >= 0) begin
+      int t = save_tenant(spill_req.addr);
+      job_c job = (t < 0) ? null : by_tenant[t];
+      if (job != null) begin
+        addr_t base = save_base_of(t);
+        bit in_acc = spill_req.addr < base + addr_t'(StatOffset);
+        addr_t region_end = in_acc ? base + addr_t'(job.rows * ACC_ROW_BITS / 8) :
+                                     base + addr_t'(StatOffset + BEAT_BYTES * ((job.rows + 1) / 2));
+        int beats = int'(spill_req.beats_m1) + 1;
+        int want = MAX_BURST_BEATS;
+        int left = int'((region_end - spill_req.addr) / BEAT_BYTES);
+        int to_boundary = (4096 - int'(spill_req.addr[11:0])) / BEAT_BYTES;
+        bit taken = spill_taken_at[spill_ctx_now] >= 0 && req_since > spill_taken_at[spill_ctx_now];
+        if (left < want) want = left;
+        if (to_boundary < want) want = to_boundary;
+        if (in_acc && taken) begin
+          int in_row = AccRowBeats - (int'((spill_req.addr - base) / BEAT_BYTES) % AccRowBeats);
+          if (in_row < want) want = in_row;
+          bursts_short++;
+        end else if (in_acc) begin
+          bursts_long++;
+        end
+        if (beats != want) begin
+          fail($sformatf("spill burst of %0d beats at %h, expected %0d (%s region, %s)", beats,
+                         spill_req.addr, want, in_acc ? "accumulator" : "statistics",
+                         taken ? "after a takeover" : "no takeover yet"));
+        end
+      end
+    end
+  endtask
+
   // While a job is live, some job must change state or issue a page within the bound. The
   // handshake watchdog alone misses a livelock in which setup, spill or fill traffic goes on.
   logic [NUM_TENANTS-1:0][4:0] states_prev;
@@ -2209,6 +2341,7 @@ module tb_sched;
     end
     check_cycle();
     check_release();
+    check_claims();
     drive_dispatch();
     model_reads();
     model_loads();
@@ -2260,6 +2393,19 @@ module tb_sched;
     foreach (ctx_owner[c]) ctx_owner[c] = null;
     foreach (spilling[c]) spilling[c] = null;
     foreach (spill_acc_reads[c]) spill_acc_reads[c] = 0;
+    foreach (spill_left[c]) begin
+      spill_rows[c] = 0;
+      spill_left[c] = 0;
+      spill_claims[c] = 0;
+      spill_taken_at[c] = -1;
+      spill_victim[c] = null;
+    end
+    spill_ctx_now = -1;
+    loading_prev = '0;
+    claim_waiter = null;
+    free_since = -1;
+    req_since = -1;
+    req_waiting = 0;
     foreach (inflight[c]) begin
       inflight[c] = 0;
       inflight_start[c] = 0;
@@ -2643,6 +2789,115 @@ module tb_sched;
              (errors == 0) ? "PASS" : "FAIL", finished, cycle);
   endtask
 
+  // A new job takes over a context being spilled and fails its reservation, so that it leaves the
+  // context while the spill still runs, and a second new job waits meanwhile. With one-row victims
+  // the first job leaves once the spill has read its rows, and with 64-row victims before that.
+  task automatic phase_freed_takeover();
+    int nodes[2] = '{1, 16};
+    int grps[2] = '{1, 4};
+    int bresp_low[2] = '{1500, 300};
+    int bresp_high[2] = '{2000, 500};
+    for (int i = 0; i < 2; i++) begin
+      job_c residents[$];
+      job_c taker;
+      job_c waiter;
+      job_c victim;
+      longint since;
+      int timed = claims_timed;
+      int rows_left;
+      bit left_running;
+      set_knobs(100, 100, 5, 20, 10, 40, 0);
+      bresp_lo = bresp_low[i];
+      bresp_hi = bresp_high[i];
+
+      // Long jobs on every context
+      for (int t = 0; t < NUM_CONTEXTS; t++) begin
+        residents.push_back(new_job(t, 3000, nodes[i], grps[i], ERR_NONE, 0));
+        queue_job(residents[t]);
+      end
+      since = cycle;
+      foreach (residents[r]) begin
+        while (residents[r].pages_issued < 4 && cycle - since < 100_000) next_cycle();
+      end
+
+      // Let a job that fails its reservation take a context over, then send a second job
+      taker = new_job(8, 100, 4, 1, ERR_QUOTA, 0);
+      queue_job(taker);
+      while (!taker.has_ctx && cycle - since < 200_000) next_cycle();
+      victim = null;
+      foreach (residents[r]) begin
+        if (taker.has_ctx && residents[r] == spill_victim[taker.ctx] && residents[r].handed) victim = residents[r];
+      end
+      if (victim == null) fail("the new job took no context over");
+      waiter = new_job(9, 100, 4, 1, ERR_NONE, 0);
+      claim_waiter = waiter;
+      queue_job(waiter);
+
+      // Note how far the spill had come when the first job left the context
+      while (!taker.retired && cycle - since < 300_000) next_cycle();
+      if (!taker.retired) fail("the job that took the context over did not retire");
+      rows_left = taker.has_ctx ? spill_left[taker.ctx] : 0;
+      left_running = victim != null && (victim.spill_bursts_open != 0 ||
+                                        victim.spill_beats != spill_beats_of(victim));
+      run_until_done($sformatf("a taken-over context left during its spill, %0d-row victims",
+                               nodes[i] * grps[i]));
+      $display("freed takeover: first job left with %0d rows to read and the spill %s", rows_left,
+               left_running ? "running" : "ended");
+      if (i == 0 && (rows_left != 0 || !left_running))
+        fail("the first job did not leave between the spill's last read and its end");
+      if (i == 1 && rows_left == 0) fail("the first job did not leave before the spill's last read");
+      if (claims_timed == timed) fail("the waiting job's claim was not timed");
+    end
+    $display("freed takeover: %0d claims timed, longest wait %0d cycles, bound %0d", claims_timed,
+             claim_wait_most, ClaimBound);
+  endtask
+
+  // Three tenants send one-page jobs back to back beside a long job. Each first page goes out at
+  // its claim only while its tenant's deficit is not below zero, so each short tenant's deficit
+  // stays bounded and its share stays at most that of the long job.
+  task automatic phase_one_page_jobs();
+    int tenants[3] = '{13, 14, 15};
+    job_c short_jobs[3];
+    longint short_cost[3];
+    longint long_base;
+    longint since;
+    job_c long_job;
+    set_knobs(100, 100, 20, 20, 5, 10, 0);
+    array_div = 64;
+    long_job = new_job(12, 16 * 600, 1, 1, ERR_NONE, 0);
+    queue_job(long_job);
+    while (long_job.pages_issued < 20) next_cycle();
+    long_base = long_job.cost_sum;
+    since = cycle;
+
+    // Send the next one-page job of a tenant once its last is done
+    while (long_job.pages_issued < long_job.pages.size() - 20) begin
+      foreach (tenants[i]) begin
+        if (short_jobs[i] == null || (short_jobs[i].dispatched != 0 && by_tenant[tenants[i]] == null)) begin
+          short_jobs[i] = new_job(tenants[i], 0, 16, 1, ERR_NONE, 0);
+          queue_job(short_jobs[i]);
+        end
+      end
+      next_cycle();
+    end
+
+    // Compare the shares over the window
+    foreach (tenants[i]) begin
+      short_cost[i] = 0;
+      foreach (all_jobs[k]) begin
+        if (all_jobs[k].tenant == tenants[i] && all_jobs[k].dispatched >= since)
+          short_cost[i] += all_jobs[k].cost_sum;
+      end
+    end
+    $display("one-page jobs: tenants 13 to 15 took %0d, %0d and %0d cost units, the long job %0d",
+             short_cost[0], short_cost[1], short_cost[2], long_job.cost_sum - long_base);
+    foreach (tenants[i]) begin
+      if (real'(short_cost[i]) > 1.1 * real'(long_job.cost_sum - long_base))
+        fail($sformatf("tenant %0d of one-page jobs took more than an equal share", tenants[i]));
+    end
+    run_until_done("one-page jobs beside a long job");
+  endtask
+
   // Print the victim and stint counts since the last report, and clear them
   function automatic void report_rules(string name);
     $display("rules: %s, %0d victims spilled ahead checked, %0d for a new tenant, %0d stints met, %0d cut short",
@@ -2851,7 +3106,12 @@ module tb_sched;
     phase_stints();
     phase_reset_spill(0);
     phase_reset_spill(1);
+    phase_freed_takeover();
+    phase_one_page_jobs();
 
+    $display("tb_sched: %0d claims met a spill with rows to read, %0d long and %0d short accumulator bursts checked",
+             claims_in_spill, bursts_long, bursts_short);
+    if (bursts_long == 0 || bursts_short == 0) fail("no spill burst was checked before or after a takeover");
     $display("tb_sched: release bitmap checked over %0d spills", release_spills);
     if (release_spills == 0) fail("no spill ran, so the release bitmap was not checked");
     $display("tb_sched: %0d pages checked against the deficit of their visit", visits_checked_total);
