@@ -1,7 +1,8 @@
 Known issues
 ============
-Every unit testbench in ``make test`` passes. Every planted fault of the table but M66 is
-killed, waived or proved equivalent (see the Mutation testing document). Sixteen top-level cases
+Every unit testbench in ``make test`` passes. Every planted fault of the table is killed, waived
+or proved equivalent (see the Mutation testing document). M66, M74 and the rows added since the
+last CI run (M75 to M79) were killed in a run of their own. Sixteen top-level cases
 fail. They are listed, with their reasons, in ``dv/tests/known_issues.txt`` and do not fail CI.
 This document gives those cases, the missed targets and the weaknesses found by tests or by
 reading the design.
@@ -481,7 +482,7 @@ Weaknesses
 Planted faults
 --------------
 
-No planted fault survives unanswered. The checks that kill M64 and M69 leave these gaps:
+No planted fault survives unanswered. The checks that kill M64, M66 and M69 leave these gaps:
 
 * The walk engine testbench times the first update or probe of an empty sequence's walk only for
   a FORK and for a FREE of a sequence that is not READING. A parked FREE of an empty READING
@@ -490,6 +491,10 @@ No planted fault survives unanswered. The checks that kill M64 and M69 leave the
   own tenant while another tenant with pages left is known to be due. It concludes nothing while
   a tenant without a job waits to dispatch or a job waits for its setup, and nothing in a visit
   that may be a stint. A tenant that streams alone is not bounded from above.
+* The scheduler testbench times the claim of a free context only in the phase in which a
+  taken-over context is left during its spill, and only for a new job. How soon a fill claims a
+  free context is not checked. A claim that meets a spill in the cycle of its last row request is
+  not told from one a cycle later, because the testbench sees a claim only by its loading flag.
 
 Verification not done yet
 -------------------------
@@ -519,11 +524,11 @@ Verification not done yet
   visit, with the short job started first and 12 pages shorter.
 * The read-beat share of ``review_blocked_newcomers`` counts the APPEND's reads as well as the
   stream's, so it is a weak check of the hold.
-* No planted-fault row covers the rule that holds back a first page while its tenant is in debt,
-  nor the short spill bursts after a takeover. Both rules were added after the last draw of the
-  table. The scheduler testbench checks the first (a held page is told from one loaded at the
-  claim), and the spill's ``a_beats_follow`` and ``a_req_stable`` assertions check the second in
-  every unit and top-level run. M74, for the round's place, was written by hand.
+* M75, which drops the debt test of a first page loaded at its claim, is caught only by the issue
+  unit's ``a_deficit_floor`` assertion in the scheduler testbench's phase of one-page jobs. The
+  testbench's own check in that phase, each short tenant's cost against the long job's, passes
+  with the fault, because the short tenants take well under an equal share either way. The
+  testbench has no model of the deficit that could tell when a first page must be held back.
 * No top-level case makes a spill's long burst wait for the write port for longer than a new
   job's setup after a takeover. Such a burst was requested before the takeover and keeps its
   length, so its beats could then meet the new job's use of the accumulator banks.

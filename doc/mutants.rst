@@ -584,7 +584,8 @@ the testbench's check of a fill's mask rows against the tree read at setup.
      - data
      - not_equal
      - ``test-sched``
-     - survived, listed
+     - killed (a second claim of a context whose spill had rows left to read), survived before
+       that check
    * - M67
      - ``yr_sched_spill``
      - control
@@ -634,6 +635,36 @@ the testbench's check of a fill's mask rows against the tree read at setup.
      - signal
      - ``test-sched``
      - killed (two visits in turn of one tenant between two visits of a tenant that stays ready)
+   * - M75
+     - ``yr_sched_issue``
+     - control
+     - constant
+     - ``test-sched``
+     - killed (``a_deficit_floor`` in the one-page job phase), survived before that phase
+   * - M76
+     - ``yr_sched_spill``
+     - control
+     - condition
+     - ``test-sched``
+     - killed (a long accumulator burst after a takeover)
+   * - M77
+     - ``yr_sched_ctx``
+     - control
+     - constant
+     - ``test-sched``
+     - killed (a long accumulator burst after a takeover)
+   * - M78
+     - ``yr_sched_spill``
+     - control
+     - constant
+     - ``test-sched``
+     - killed (a short accumulator burst before any takeover)
+   * - M79
+     - ``yr_sched_ctx``
+     - control
+     - constant
+     - ``test-sched``
+     - killed (a short accumulator burst before any takeover)
 
 Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25 and M28 were drawn with the top-level suite
 as their test. The front end, walk engine and completion unit testbenches now kill all of them
@@ -672,13 +703,28 @@ first update or probe of such a walk, and the testbench walks an empty sequence 
 command of twelve and checks that cycle, which kills M64.
 
 M66 inverts the spill's test of rows still to read (``spill_reading`` in ``yr_sched_ctx``). It was
-killed when it was drawn, and it survives on the design that holds back a first page while its
-tenant is in debt. A context is freed only once its spill has read its last row, so the mutant
-can only keep a free context from being claimed while the spill waits for its last write
-responses. That delays a fill's claim and changes nothing that the scheduler testbench checks.
-This is reasoned from the RTL and was not proved. Why the earlier design let the testbench catch
-it was not traced. It is listed in ``dv/mutants/known_survivors.txt`` and needs a check of how
-soon a freed context is claimed.
+killed when it was drawn, and it survived on the design that holds back a first page while its
+tenant is in debt, where it was listed as a survivor that only delays a claim. That reasoning was
+wrong. The mutant changes two things:
+
+* A taken-over context is freed by the retire of the new job that holds it, and that retire can
+  come while the spill still has accumulator rows to read, for example when the new job fails its
+  setup or reservation. The design keeps the context from every claim until the spill has asked
+  for its last row. The mutant lets a second new job or a fill claim it at once, and a fill then
+  writes statistics and accumulator rows that the spill has not yet read.
+* From the spill's last row request to its last write response, the mutant keeps a context that
+  is free from every claim, so a waiting job claims it only at the spill's end.
+
+No check saw either. In the four-state run of seed 1, the first broke no result that the
+testbench compares, and the second only delays a claim.
+The scheduler testbench now sees each claim as the rise of its context's loading flag, counts the
+spill's accumulator row requests from the spill start against the victim's R, and fails a fill,
+or a claim after the takeover, that meets a context whose spill has rows left to read. A phase in
+which a job that fails its reservation takes a context over while a second new job waits also
+times that job's claim from the first cycle in which a context is free and the loader is idle,
+against a bound of 8 cycles (the busy flag or the read count, the registered choice and the
+loading flag take one cycle each). M66 fails the first check at cycle 24,312 of the four-state run
+of seed 1, in the phase of 60 random jobs, and fails both in the new phase.
 
 M69 lets every visit of the scheduler run until it has charged ``STINT``, not only a visit after
 a fill. Long-run shares stay exact, and the scheduler testbench then bounded a visit after a fill
@@ -766,3 +812,24 @@ visits, and failed that phase 7 times from cycle 640,175 on its check that no ot
 two visits in turn between two visits of tenant 13. At 4 of those pages the model of each visit's
 deficit also failed, on a page of tenant 12 loaded with its deficit spent while tenant 13 was due.
 ``a_turn_bound`` did not fire, because its bound is 30 visits for 16 tenants.
+
+Rows M75 to M79 were written by hand in the table's format, because ``draw.sh 6
+rtl/core/yr_sched_issue.sv rtl/core/yr_sched_spill.sv`` reached none of the lines of the two
+scheduler rules added since the last draw. M75 drops the debt test of a first page loaded at its
+job's claim (``prime_ready`` in ``yr_sched_issue``). M76 never shortens an accumulator burst after
+a takeover, and M77 never notes the takeover (``spill_shared_q``), which does the same from
+``yr_sched_ctx``. M78 shortens every accumulator burst, and M79 keeps the takeover flag set at a
+spill's start, which shortens the bursts of every spill. Faults of ``fault.pl`` were used where one
+applies. M78 puts a constant in place of ``shared_i``, which no operator does. The scheduler
+testbench now compares the length of every spill burst with the rule: 64 beats cut at the end of
+its region and at a 4 KiB boundary, and for an accumulator burst first requested after a takeover
+also cut at the end of the row in hand. M76 to M79 fail that check in the first spill phase,
+from cycle 2,881. M75 survived its first run, because no phase had a tenant of one-page jobs. The
+testbench now has three tenants send one-page jobs back to back beside a long job, and there the
+issue unit's ``a_deficit_floor`` assertion fails for M75 at cycle 1,905,606. The phase's own
+check, that no short tenant takes more than 1.1 times the long job's cost, passes with and
+without the fault.
+
+With those checks in place, ``JOBS=3 bash dv/mutants/run.sh M66 M74 M75 M76 M77 M78 M79`` killed
+all seven rows in 6 minutes 30 seconds. M74 now fails at cycle 610,791, on the same check as
+before. ``dv/mutants/known_survivors.txt`` lists no row.

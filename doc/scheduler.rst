@@ -528,7 +528,8 @@ using it has ended. The victim's abort or spill error never frees it, because th
 context up at the takeover and only a holder's retire or spill end clears a context's busy flag.
 Assertions check both halves: a context's busy flag falls only after its holder's retire or spill
 end (``a_ctx_freed_by_holder``), and no claim other than a takeover meets a context the spill is
-still reading (``a_claim_reading``).
+still reading (``a_claim_reading``). The scheduler testbench checks the second at the ports as
+well.
 
 ``yr_sched_spill`` reads the R row statistics into flops (one row every three cycles), writes
 them as ``ceil(R / 2)`` beats at ``SAVE_BASE + 32768``, and then writes the accumulator rows as
@@ -896,6 +897,16 @@ is printed with the rules of each phase, and a run that checks none fails.
    * - Reset in a spill or fill
      - Reset while a spill burst is open, and again while a fill's reads are outstanding, then six
        jobs
+   * - Takeover left during its spill
+     - Four long jobs hold the contexts, a job that fails its reservation takes one over, and a
+       second new job waits. With one-row victims and write responses after 1,500 to 2,000
+       cycles, the first job retires after the spill has read its rows and before the spill ends.
+       With 64-row victims and responses after 300 to 500 cycles, it retires before the last row
+       is read. The waiting job must claim within 8 cycles of a context becoming free while the
+       loader is idle, and the phase fails if either order is not met
+   * - One-page jobs
+     - Three tenants send one-page jobs back to back beside a long job, and none may take more
+       than 1.1 times the long job's cost in the same window
 
 Run on the design before the parent store (which read ``par`` again at every fill), seed 1 of
 the four-state run fails at cycle 5,288, on a fill's read of the ``par`` of a job already set up,
@@ -976,6 +987,21 @@ all for a spill read. The release bitmap was checked over 690 to 822 spills per 
 newly backlogged tenant's first page came 98 to 117 cycles after its reservation (the stand-in's
 setup is short, so the first page waits for a ticket rather than for the setup). A run fails if
 no first page goes out before its job's rows are written.
+
+The testbench also sees every claim as the rise of its context's ``loading_o`` bit. From each
+spill start it counts the spill's accumulator row requests against the victim's R, and it fails a
+fill, or a second claim after the takeover, that meets a context whose spill has rows left to
+read. It compares every spill burst with its length by the rules above: 64 beats cut at the end
+of its region and at a 4 KiB boundary, and for an accumulator burst first requested after the
+cycle in which the takeover's ``loading_o`` bit rose, also cut at the end of the row in hand. A run
+that checks no burst on either side of a takeover fails. In the seven runs of ``make test-sched``
+(four on the simulator, three on Verilator) every check passed. Per run, 83 to 94 claims met a
+spill with rows left to read, all of them takeovers, and 8,151 to 10,534 long and 3,706 to 4,157
+short accumulator bursts were checked. In the phase in which a taken-over context is left during
+its spill, the first job left with 59 rows still to read in the 64-row case and after the last
+read in the one-row case, and the waiting job claimed 2 cycles after a context was free in both.
+In the phase of one-page jobs, each short tenant took 38,656 to 39,424 cost units against the long
+job's 143,616.
 
 The planted faults below were run before spill and fill were added, and have not been run again
 since.
