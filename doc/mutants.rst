@@ -824,7 +824,8 @@ applies. M78 puts a constant in place of ``shared_i``, which no operator does. T
 testbench now compares the length of every spill burst with the rule: 64 beats cut at the end of
 its region and at a 4 KiB boundary, and for an accumulator burst first requested after a takeover
 also cut at the end of the row in hand. M76 to M79 fail that check in the first spill phase,
-from cycle 2,881. M75 survived its first run, because no phase had a tenant of one-page jobs. The
+from cycle 2,881. With the testbench as it was before that check, the four-state run of seed 1
+passed with each of them, run by hand in a copy of the tree. M75 survived its first run, because no phase had a tenant of one-page jobs. The
 testbench now has three tenants send one-page jobs back to back beside a long job, and there the
 issue unit's ``a_deficit_floor`` assertion fails for M75 at cycle 1,905,606. The phase's own
 check, that no short tenant takes more than 1.1 times the long job's cost, passes with and
