@@ -710,8 +710,8 @@ wrong. The mutant changes two things:
 * A taken-over context is freed by the retire of the new job that holds it, and that retire can
   come while the spill still has accumulator rows to read, for example when the new job fails its
   setup or reservation. The design keeps the context from every claim until the spill has asked
-  for its last row. The mutant lets a second new job or a fill claim it at once, and a fill then
-  writes statistics and accumulator rows that the spill has not yet read.
+  for its last row. The mutant lets a second new job or a fill claim it at once, and a fill can
+  then write statistics and accumulator rows that the spill has not yet read.
 * From the spill's last row request to its last write response, the mutant keeps a context that
   is free from every claim, so a waiting job claims it only at the spill's end.
 
@@ -818,16 +818,16 @@ rtl/core/yr_sched_issue.sv rtl/core/yr_sched_spill.sv`` reached none of the line
 scheduler rules added since the last draw. M75 drops the debt test of a first page loaded at its
 job's claim (``prime_ready`` in ``yr_sched_issue``). M76 never shortens an accumulator burst after
 a takeover, and M77 never notes the takeover (``spill_shared_q``), which does the same from
-``yr_sched_ctx``. M78 shortens every accumulator burst, and M79 keeps the takeover flag set at a
+``yr_sched_ctx``. M78 shortens every accumulator burst, and M79 sets the takeover flag at every
 spill's start, which shortens the bursts of every spill. Faults of ``fault.pl`` were used where one
 applies. M78 puts a constant in place of ``shared_i``, which no operator does. The scheduler
 testbench now compares the length of every spill burst with the rule: 64 beats cut at the end of
 its region and at a 4 KiB boundary, and for an accumulator burst first requested after a takeover
 also cut at the end of the row in hand. M76 to M79 fail that check in the first spill phase,
 from cycle 2,881. With the testbench as it was before that check, the four-state run of seed 1
-passed with each of them, run by hand in a copy of the tree. M75 survived its first run, because no phase had a tenant of one-page jobs. The
-testbench now has three tenants send one-page jobs back to back beside a long job, and there the
-issue unit's ``a_deficit_floor`` assertion fails for M75 at cycle 1,905,606. The phase's own
+passed with each of them, run by hand in a copy of the tree. M75 survived its first run, because
+no phase had a tenant of one-page jobs. The testbench now has three tenants send one-page jobs
+back to back beside a long job, and there the issue unit's ``a_deficit_floor`` assertion fails for M75 at cycle 1,905,606. The phase's own
 check, that no short tenant takes more than 1.1 times the long job's cost, passes with and
 without the fault.
 
