@@ -634,6 +634,12 @@ the testbench's check of a fill's mask rows against the tree read at setup.
      - signal
      - ``test-sched``
      - killed (two visits in turn of one tenant between two visits of a tenant that stays ready)
+   * - M75
+     - ``yr_sched_job``
+     - control
+     - constant
+     - ``test-sched``
+     - killed (``a_unlock_drained``)
 
 Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25 and M28 were drawn with the top-level suite
 as their test. The front end, walk engine and completion unit testbenches now kill all of them
@@ -766,3 +772,12 @@ visits, and failed that phase 7 times from cycle 640,175 on its check that no ot
 two visits in turn between two visits of tenant 13. At 4 of those pages the model of each visit's
 deficit also failed, on a page of tenant 12 loaded with its deficit spent while tenant 13 was due.
 ``a_turn_bound`` did not fire, because its bound is 30 visits for 16 tenants.
+
+A job whose setup or reservation fails now waits in ``J_SETTLE`` for its primed page and that
+page's ticket before it unlocks its sequence, and the retire no longer waits for tickets of its
+own. Row M73 was therefore moved to the wait's condition, where its fault drops the ticket term,
+and row M75 was written by hand with the same fault on the primed term. ``JOBS=1 bash
+dv/mutants/run.sh M73 M75`` killed both. M73 failed the scheduler testbench's checks that no job
+unlocks its sequence or retires with tickets in flight, and ``a_unlock_drained`` of
+``yr_sched_job``. M75 failed only ``a_unlock_drained``, at four tenants, so a primed page loaded
+after the unlock is caught by the unit's assertion and not by the testbench's model.

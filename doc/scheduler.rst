@@ -164,10 +164,10 @@ port takes one job at a time by round robin, so the payload is held stable until
      - ``J_SETUP``
    * - ``J_SETUP``
      - The end of setup
-     - ``J_RESERVE``, or ``J_UNLOCK`` on a failure
+     - ``J_RESERVE``, or ``J_SETTLE`` on a failure
    * - ``J_RESERVE``, ``J_RESERVING``
      - The scratch request to be taken, then SCRATCH_RESERVED
-     - ``J_START``, or ``J_UNLOCK`` on a failed reservation
+     - ``J_START``, or ``J_SETTLE`` on a failed reservation
    * - ``J_START``
      - The stream start, one job a cycle
      - ``J_STREAM``, or ``J_DRAIN`` on an abort
@@ -197,6 +197,9 @@ port takes one job at a time by round robin, so the payload is held stable until
      - ``J_RETIRE`` if DRAINING, else ``J_RELEASE``
    * - ``J_RELEASE``, ``J_RELEASING``
      - The release request to be taken, then SCRATCH_RELEASED
+     - ``J_UNLOCK``
+   * - ``J_SETTLE``
+     - No primed page left to load on its context, and no ticket in flight
      - ``J_UNLOCK``
    * - ``J_UNLOCK``
      - The IDLE update
@@ -295,7 +298,11 @@ waits for its visit, as every later page does. Without this rule a tenant of one
 be served at each claim whatever its deficit, and its deficit would fall without bound. The
 setup, the reservation and the stream start then follow as usual,
 and the stream start keeps the primed cursor (``start_keep_o``) instead of loading it again. A
-setup or reservation that fails retires the job only once the primed page's ticket is back.
+job whose setup or reservation fails waits in ``J_SETTLE`` until the issue unit has dropped or
+loaded the primed page (``primed_o`` of ``yr_sched_issue``) and that page's ticket is back, and
+only then asks to unlock its sequence. The primed page can still be loaded in the first two cycles
+after the failure, because the issue unit sees the job's state through a register. An earlier
+unlock would let the next command of the sequence complete ahead of the failed TREE.
 The primed page reaches the QK array before the job's query and mask rows are written, and the
 array holds its ticket until they are (see the Datapath document). Its read bursts are marked
 at their grant, and the read path keeps their words in its buffer while the context is loading

@@ -1785,7 +1785,9 @@ Proved properties
        starts, no context is claimed for a setup or a fill, and no finalize is requested or open
        while its context has a ticket in flight. Tickets are held only by a streaming or draining
        job, or by a new job whose first page was loaded at its claim, from its setup until its
-       stream starts or, after a failed setup, until it retires.
+       stream starts or, after a failed setup or reservation, until it asks to unlock its
+       sequence. A job that unlocks or retires holds a context with no ticket in flight and no
+       primed page.
      - unbounded
      - 16 tenants, 4 contexts, 16 sequences, 2-bit weights, 4-bit ``QUANTUM`` and ``STINT``,
        loader and spill engine free

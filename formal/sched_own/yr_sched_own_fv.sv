@@ -140,6 +140,7 @@ module yr_sched_own_fv
   localparam logic [4:0] JReleasing = 5'd17;
   localparam logic [4:0] JUnlock = 5'd18;
   localparam logic [4:0] JRetire = 5'd19;
+  localparam logic [4:0] JSettle = 5'd21;
 
   logic [NUM_TENANTS-1:0][4:0] state;
   logic [NUM_CONTEXTS-1:0] busy;
@@ -192,9 +193,9 @@ module yr_sched_own_fv
     for (int t = 0; t < NUM_TENANTS; t++) begin
       retire_state[t] = state[t] == JRetire;
       // A new job's first page may be out from its claim until its stream starts, and a failed
-      // setup keeps it through the unlock until the page is back
+      // setup waits for it before the unlock
       primed_state[t] = state[t] == JSetup || state[t] == JReserve || state[t] == JReserving ||
-                        state[t] == JStart || state[t] == JUnlock || state[t] == JRetire;
+                        state[t] == JStart || state[t] == JSettle;
       fin_state[t] = state[t] == JFin && has_ctx[t] && ctx_of[t] == fin_o.ctx;
     end
   end
@@ -339,19 +340,26 @@ module yr_sched_own_fv
         end
         if (primed[c]) begin
           assert (busy[c] && !active[c] &&
-                  state[owner[c]] inside {JSetup, JReserve, JReserving, JStart, JUnlock});
+                  state[owner[c]] inside {JSetup, JReserve, JReserving, JStart, JSettle});
         end
 
-        // A primed page may still load in the first cycle of a failed setup's unlock, which the
-        // update port cannot end in that cycle
+        // Never let the update port hold the unlock of a failed setup whose primed page may still
+        // load
         if (primed[c] && state[owner[c]] == JUnlock && u_dut.ctx_prime_ok_q[c]) begin
           assert (!(u_dut.u_job.u_upd_port.valid_o && u_dut.u_job.u_upd_port.owner_q[owner[c]]));
         end
       end
 
+      // Unlock and retire a job only once its context has no page out or due
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (state[t] inside {JUnlock, JRetire} && has_ctx[t]) begin
+          assert (tickets[ctx_of[t]] == '0 && !primed[ctx_of[t]]);
+        end
+      end
+
       // Follow the draft rows from their reservation to the end of their reads
       for (int t = 0; t < NUM_TENANTS; t++) begin
-        if (state[t] inside {JCtx, JSetup, JReserve, JReserving}) begin
+        if (state[t] inside {JCtx, JSetup, JReserve, JReserving, JSettle}) begin
           assert (!reserved_q[t] && !u_dut.u_job.written_q[t]);
         end
         if (state[t] inside {JFree, JUnlock, JRetire, JDone, JLock, JCheck, JRelease,
@@ -398,7 +406,8 @@ module yr_sched_own_fv
       for (int t = 0; t < NUM_TENANTS; t++) begin
         if (state[t] == JSetup || state[t] == JReserve || state[t] == JReserving ||
             state[t] == JStart || state[t] == JStream || state[t] == JFill ||
-            state[t] == JFin || state[t] == JFinishing || state[t] == JWritten) begin
+            state[t] == JFin || state[t] == JFinishing || state[t] == JWritten ||
+            state[t] == JSettle) begin
           assert (has_ctx[t]);
         end
         if (state[t] == JFin || state[t] == JFinishing || state[t] == JWritten) begin

@@ -93,6 +93,7 @@ module yr_sched_issue_fv
       .prime_ok_i         ('0),
       .issued_all_o       (issued_all),
       .tickets_o          (tickets),
+      .primed_o           (),
       .age_o              (),
       .first_o            (),
       .block_o            (),

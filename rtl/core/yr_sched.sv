@@ -205,6 +205,7 @@ module yr_sched
   logic [NUM_CONTEXTS-1:0][TicketW-1:0] tickets;
   logic [NUM_CONTEXTS-1:0][TicketW:0] page_age;
   logic [NUM_CONTEXTS-1:0] issued_all;
+  logic [NUM_CONTEXTS-1:0] ctx_primed;
   logic [NUM_CONTEXTS-1:0] stop;
   logic [NUM_CONTEXTS-1:0] park;
   logic [NUM_CONTEXTS-1:0] drain;
@@ -485,6 +486,7 @@ module yr_sched
       .prime_ok_i         (ctx_prime_ok_q),
       .issued_all_o       (issued_all),
       .tickets_o          (tickets),
+      .primed_o           (ctx_primed),
       .age_o              (page_age),
       .first_o            (ctx_first),
       .block_o            (ctx_block),
@@ -586,6 +588,7 @@ module yr_sched
       .has_ctx_i              (has_ctx_q),
       .tickets_i              (tickets),
       .issued_all_i           (issued_all),
+      .primed_i               (ctx_primed),
       .claim_i                (claim),
       .claim_fill_i           (claim_fill),
       .claim_sel_i            (claim_sel),

@@ -53,6 +53,7 @@ module yr_sched_issue
     input  logic [NUM_CONTEXTS-1:0]                prime_ok_i,
     output logic [NUM_CONTEXTS-1:0]                issued_all_o,
     output logic [NUM_CONTEXTS-1:0][  TicketW-1:0] tickets_o,
+    output logic [NUM_CONTEXTS-1:0]                primed_o,
     output logic [NUM_CONTEXTS-1:0][   AgeW-1:0] age_o,
     output logic [NUM_CONTEXTS-1:0]                first_o,
     output logic [NUM_CONTEXTS-1:0][    BLOCK_W:0] block_o,
@@ -584,6 +585,7 @@ module yr_sched_issue
   end
 
   assign tickets_o = tickets_q;
+  assign primed_o  = primed_q;
 
   // Count the pages loaded since each context's last page. Pages retire in load order, so the
   // context with the largest count has its tickets back first. The count saturates past the

@@ -27,6 +27,7 @@ module yr_sched_job
     input logic [ NUM_TENANTS-1:0]               has_ctx_i,
     input logic [NUM_CONTEXTS-1:0][TICKET_W-1:0] tickets_i,
     input logic [NUM_CONTEXTS-1:0]               issued_all_i,
+    input logic [NUM_CONTEXTS-1:0]               primed_i,
 
     // Claims, loads and spills
     input logic                      claim_i,
@@ -120,7 +121,8 @@ module yr_sched_job
     J_RELEASING,
     J_UNLOCK,
     J_RETIRE,
-    J_DONE
+    J_DONE,
+    J_SETTLE
   } job_state_e;
 
   // Job states and flags
@@ -302,7 +304,7 @@ module yr_sched_job
               state_d[t] = J_RESERVE;
             end else begin
               status_d[t] = load_status_i;
-              state_d[t]  = J_UNLOCK;
+              state_d[t]  = J_SETTLE;
             end
           end
         end
@@ -313,7 +315,7 @@ module yr_sched_job
               state_d[t] = J_START;
             end else begin
               status_d[t] = rsp_q.status;
-              state_d[t]  = J_UNLOCK;
+              state_d[t]  = J_SETTLE;
             end
           end
         end
@@ -368,6 +370,9 @@ module yr_sched_job
         J_RELEASING: begin
           if (rsp_hit[t] && rsp_q.event_kind == SCRATCH_RELEASED) state_d[t] = J_UNLOCK;
         end
+        // Unlock a failed setup only once its primed page cannot load and its ticket is back, so
+        // that the next job of the sequence cannot complete ahead of it
+        J_SETTLE: if (!primed_i[ctx_i[t]] && drained) state_d[t] = J_UNLOCK;
         J_UNLOCK: if (upd_accept[t]) state_d[t] = J_RETIRE;
         J_RETIRE: if (retire_accept[t]) state_d[t] = J_DONE;
         J_DONE: if (done_accept[t]) state_d[t] = J_FREE;
@@ -499,9 +504,7 @@ module yr_sched_job
       fin_payload[t].rows_m1 = job_rows_m1_i[t];
       fin_payload[t].out = job_out_i[t];
 
-      // Keep the context of a failed setup until its primed page is back
-      retire_req[t] = (state_q[t] == J_RETIRE) &&
-                      (!has_ctx_i[t] || (tickets_i[ctx_i[t]] == '0));
+      retire_req[t] = (state_q[t] == J_RETIRE);
       retire_payload[t].tenant = tenant_t'(t);
       retire_payload[t].seq = job_seq_i[t];
 
@@ -621,8 +624,8 @@ module yr_sched_job
       // Flag jobs between their last page and the next job's stream
       finishing[t] = (state_q[t] == J_STREAM && has_ctx_i[t] && issued_all_i[ctx_i[t]]) ||
                      state_q[t] == J_FIN || state_q[t] == J_FINISHING ||
-                     state_q[t] == J_WRITTEN || state_q[t] == J_UNLOCK ||
-                     state_q[t] == J_RETIRE || state_q[t] == J_DONE;
+                     state_q[t] == J_WRITTEN || state_q[t] == J_SETTLE ||
+                     state_q[t] == J_UNLOCK || state_q[t] == J_RETIRE || state_q[t] == J_DONE;
       between_o[t] = !abort_q[t] && (finishing[t] || state_q[t] == J_CTX ||
                                      state_q[t] == J_SETUP || state_q[t] == J_RESERVE ||
                                      state_q[t] == J_RESERVING);
@@ -657,9 +660,12 @@ module yr_sched_job
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_ctx_state_checks
     `YR_ASSERT(a_state_holds_ctx,
                (state_q[t] inside {J_SETUP, J_RESERVE, J_RESERVING, J_START, J_STREAM, J_FILL,
-                                   J_FIN, J_FINISHING, J_WRITTEN}) |-> has_ctx_i[t])
+                                   J_FIN, J_FINISHING, J_WRITTEN, J_SETTLE}) |-> has_ctx_i[t])
     `YR_ASSERT(a_state_no_ctx,
                (state_q[t] inside {J_FREE, J_CTX, J_SPILLED, J_DONE}) |-> !has_ctx_i[t])
+    `YR_ASSERT(a_unlock_drained,
+               (state_q[t] inside {J_UNLOCK, J_RETIRE} && has_ctx_i[t]) |->
+               (tickets_i[ctx_i[t]] == '0 && !primed_i[ctx_i[t]]))
     `YR_ASSERT(a_fin_state_issued,
                (state_q[t] inside {J_FIN, J_FINISHING, J_WRITTEN}) |-> issued_all_i[ctx_i[t]])
   end

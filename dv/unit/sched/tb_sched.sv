@@ -1904,6 +1904,9 @@ module tb_sched;
         if (!upd.write_lock || upd.write_fields || upd.write_live || !upd.unless_draining)
           fail("lock update flags");
         job.upd_log.push_back(upd.entry.lock);
+        // Check the unlock, after which the next job of the sequence may run and complete
+        if (upd.entry.lock == LOCK_IDLE && job.has_ctx && inflight[job.ctx] != 0)
+          fail($sformatf("job %0d unlocked with tickets in flight", job.id));
         if (upd.entry.lock == LOCK_BUSY) begin
           job.busy_seen = 1;
           job.drained_at_busy = (lock_before == LOCK_DRAINING);
