@@ -1,7 +1,7 @@
 Known issues
 ============
 Every unit testbench in ``make test`` passes. Every planted fault of the table but M66 is
-killed, waived or proved equivalent (see the Mutation testing document). Sixteen top-level cases
+killed, waived or proved equivalent (see the Mutation testing document). Fourteen top-level cases
 fail. They are listed, with their reasons, in ``dv/tests/known_issues.txt`` and do not fail CI.
 This document gives those cases, the missed targets and the weaknesses found by tests or by
 reading the design.
@@ -9,20 +9,11 @@ reading the design.
 Failing cases
 -------------
 
-Three of the sixteen are faults of the design, found by the last run of ``bash .ci/run``, and are
-not fixed. Neither was listed as failing before a new job's first page was loaded at its claim,
-and both fail the same way, at the same cycle, on the design with and without the rule that holds
-that page back while the tenant is in debt.
+One of the fourteen is a fault of the design, found by the last run of ``bash .ci/run``, and is
+not fixed. It was not listed as failing before a new job's first page was loaded at its claim, and
+it fails the same way, at the same cycle, on the design with and without the rule that holds that
+page back while the tenant is in debt.
 
-* ``format_limits``: a TREE that fails its reservation with QUOTA_EXCEEDED completes after the
-  APPEND behind it on the same sequence, which breaks the completion order of one sequence. The
-  TREE's first page is already out from its claim, and a job whose reservation fails retires only
-  once that page's ticket is back, but its job table unlocks the sequence before that, so the
-  APPEND runs and completes first. ``status_order`` fails the same way with a TREE that fails as
-  MALFORMED_TREE. Holding the unlock request of ``yr_sched_job`` until the context has no ticket
-  in flight made both cases pass, but ``sched_own`` then failed its induction on the update port
-  (``upd_owner``), because a primed page can still be loaded in the first cycles of the unlock
-  and the request then drops while the port holds it. That change was taken out again.
 * ``axi_errors_tables``: after a TREE of a forked sequence fails on a read of its block table,
   the last page that the parent and the child share has a count of 1 where the case expects 2.
   A page count is lost, so a later FREE of either sequence could free a page that the other still
@@ -473,10 +464,6 @@ Weaknesses
   ``sched_round`` assumes that no interrupted tenant is filled, and the scheduler's assertions
   stop checking that tenant until its deficit is positive again. No test counts how often this
   happens.
-* A new job's first page is loaded at its claim without a check of ``prime_ok_i``. After a failed
-  setup, only the two cycles that the job table's update takes in its unlock keep that page from
-  being loaded after the job has asked to retire. ``sched_own`` proves the outcome (no retire
-  with a ticket in flight) at its sizes, but the margin is a matter of timing.
 
 Planted faults
 --------------
