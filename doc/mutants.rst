@@ -665,6 +665,12 @@ the testbench's check of a fill's mask rows against the tree read at setup.
      - constant
      - ``test-sched``
      - killed (a short accumulator burst before any takeover)
+   * - M80
+     - ``yr_sched_job``
+     - control
+     - constant
+     - ``test-sched``
+     - killed (``a_unlock_drained``)
 
 Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25 and M28 were drawn with the top-level suite
 as their test. The front end, walk engine and completion unit testbenches now kill all of them
@@ -834,3 +840,12 @@ without the fault.
 With those checks in place, ``JOBS=3 bash dv/mutants/run.sh M66 M74 M75 M76 M77 M78 M79`` killed
 all seven rows in 6 minutes 30 seconds. M74 now fails at cycle 610,791, on the same check as
 before. ``dv/mutants/known_survivors.txt`` lists no row.
+
+A job whose setup or reservation fails now waits in ``J_SETTLE`` for its primed page and that
+page's ticket before it unlocks its sequence, and the retire no longer waits for tickets of its
+own. Row M73 was therefore moved to the wait's condition, where its fault drops the ticket term,
+and row M80 was written by hand with the same fault on the primed term. ``JOBS=1 bash
+dv/mutants/run.sh M73 M80`` killed both. M73 failed the scheduler testbench's checks that no job
+unlocks its sequence or retires with tickets in flight, and ``a_unlock_drained`` of
+``yr_sched_job``. M80 failed only ``a_unlock_drained``, at four tenants, so a primed page loaded
+after the unlock is caught by the unit's assertion and not by the testbench's model.
