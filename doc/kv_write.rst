@@ -64,6 +64,10 @@ Ports
      - out
      - ``scratch_rsp_t``
      - RESERVED, WRITTEN and RELEASED events, one cycle each, never held back
+   * - ``scratch_abort_i``
+     - in
+     - one bit per tenant
+     - The tenant's TREE job has failed, so its draft reservation must not go on
    * - ``upd_*``
      - out, out, in
      - ``seq_upd_t``
@@ -166,6 +170,14 @@ A refused reservation is reported as SCRATCH_RESERVED with QUOTA_EXCEEDED or POO
 nothing has changed. A failed copy-on-write is reported as SCRATCH_RESERVED with AXI_ERROR, after
 its new page is decremented and the reservation released, so nothing has changed either. No
 WRITTEN event follows a RESERVED event that is not OK.
+
+A TREE job can fail before its reservation has finished, for example when the table lookup of
+its first page, made at the claim, fails. The scheduler then raises ``scratch_abort_i`` for the
+tenant, and the scratch context treats the job as if a copy had failed. A reservation still
+granted is released at once and reported as SCRATCH_RESERVED with AXI_ERROR, so that a refused
+one keeps its QUOTA_EXCEEDED or POOL_EMPTY. A copy-on-write not yet switched is undone, and
+pages already taken are returned. A copy switched before the abort is seen stays, as the
+Interface specification allows for a copy committed before the failure.
 
 A release (``scratch_release_i``, an aborted job with the entry of its dispatch) decrements the
 recorded pages of blocks ``ceil(L / 16)`` to ``ceil((L + nodes) / 16) - 1``, updates the sequence with

@@ -85,6 +85,10 @@ and are taken in the cycle they are valid.
      - in
      - ``scratch_rsp_t``
      - SCRATCH_RESERVED, SCRATCH_WRITTEN and SCRATCH_RELEASED events, matched to a job by sequence
+   * - ``scratch_abort_o``
+     - out
+     - one bit per tenant
+     - The tenant's job has aborted
    * - ``page_valid_o``, ``page_ready_i``, ``page_o``
      - out, in, out
      - ``page_req_t``
@@ -244,6 +248,12 @@ the live job of their sequence. SCRATCH_RESERVED with OK makes the job runnable.
 (QUOTA_EXCEEDED or POOL_EMPTY) fails the job as a failed setup does. SCRATCH_WRITTEN with OK sets
 the sequence READING, unless the job is already aborting, and SCRATCH_WRITTEN with an error aborts
 the job.
+
+The abort flag of every job goes to the KV write unit as well (``scratch_abort_o``). A job that
+fails during its setup or reservation, for example on its primed first page, therefore makes its
+draft reservation end with AXI_ERROR without a copy-on-write, and the job keeps the status of its
+first failure. A refused reservation still gives QUOTA_EXCEEDED or POOL_EMPTY, which the
+Interface specification orders before the failures of the job.
 
 Page issue
 ----------

@@ -652,6 +652,7 @@ module yr_engine
   logic scratch_release_ready;
   logic scratch_rsp_valid;
   scratch_rsp_t scratch_rsp;
+  logic [NUM_TENANTS-1:0] scratch_abort;
 
   yr_kv_write u_kv_write (
       .clk_i                  (clk_i),
@@ -668,6 +669,7 @@ module yr_engine
       .scratch_release_ready_o(scratch_release_ready),
       .scratch_rsp_valid_o    (scratch_rsp_valid),
       .scratch_rsp_o          (scratch_rsp),
+      .scratch_abort_i        (scratch_abort),
       .upd_valid_o            (upd_valid[UPD_KVW]),
       .upd_o                  (upd[UPD_KVW]),
       .upd_ready_i            (upd_ready[UPD_KVW]),
@@ -829,6 +831,7 @@ module yr_engine
       .scratch_release_ready_i(scratch_release_ready),
       .scratch_rsp_valid_i    (scratch_rsp_valid),
       .scratch_rsp_i          (scratch_rsp),
+      .scratch_abort_o        (scratch_abort),
       .page_valid_o           (page_valid),
       .page_o                 (page),
       .page_ready_i           (page_ready),

@@ -24,6 +24,7 @@ module yr_kv_write
     output logic         scratch_release_ready_o,
     output logic         scratch_rsp_valid_o,
     output scratch_rsp_t scratch_rsp_o,
+    input  logic [NUM_TENANTS-1:0] scratch_abort_i,
 
     // Sequence table
     output logic     upd_valid_o,
@@ -273,6 +274,7 @@ module yr_kv_write
       .job_key_i         (job_key[CtxCmd]),
       .job_value_i       (job_value[CtxCmd]),
       .job_path_i        (job_path[CtxCmd]),
+      .job_abort_i       ('0),
       .report_valid_o    (report_valid[CtxCmd]),
       .report_ready_i    (report_ready[CtxCmd]),
       .report_status_o   (report_status[CtxCmd]),
@@ -335,6 +337,7 @@ module yr_kv_write
       .job_key_i         (job_key[CtxScratch]),
       .job_value_i       (job_value[CtxScratch]),
       .job_path_i        (job_path[CtxScratch]),
+      .job_abort_i       (scratch_abort_i),
       .report_valid_o    (report_valid[CtxScratch]),
       .report_ready_i    (report_ready[CtxScratch]),
       .report_status_o   (report_status[CtxScratch]),

@@ -25,6 +25,7 @@ module yr_kv_write_ctx
     input  addr_t                      job_key_i,
     input  addr_t                      job_value_i,
     input  logic       [MAX_NODES-1:0] job_path_i,
+    input  logic       [NUM_TENANTS-1:0] job_abort_i,
 
     // Outcome
     output logic           report_valid_o,
@@ -120,12 +121,15 @@ module yr_kv_write_ctx
   logic is_draft;
   logic is_release;
 
+  logic draft_abort;
+
   assign job_ready_o = run_q && (state_q == KV_IDLE);
   assign job_take = job_valid_i && job_ready_o;
   assign is_append = !SCRATCH && !trim_q;
   assign is_accept = !SCRATCH && trim_q;
   assign is_draft = SCRATCH && !trim_q;
   assign is_release = SCRATCH && trim_q;
+  assign draft_abort = is_draft && (state_q != KV_IDLE) && job_abort_i[tenant_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -474,6 +478,10 @@ module yr_kv_write_ctx
         if (move_error_i || (bt_rsp_valid_i && bt_rsp_i.err && state_q != KV_LOOK)) begin
           err_q <= 1'b1;
         end
+
+        // Fail the draft rows of a TREE that has already failed, so that a copy-on-write not yet
+        // switched is undone. A failed TREE keeps only a copy committed before its failure.
+        if (draft_abort) err_q <= 1'b1;
       end
 
       // Set up the window lookups and decrements of each job step

@@ -204,6 +204,9 @@ module yr_kv_write_seq
           if (rsv_rsp_i.status != ST_OK) begin
             finish_o = 1'b1;
             finish_status_o = rsv_rsp_i.status;
+          end else if (err_i) begin
+            finish_o = 1'b1;
+            finish_status_o = ST_AXI_ERROR;
           end else begin
             next_state_o = shared_i ? KV_COW_TAKE : KV_BLOCK;
           end

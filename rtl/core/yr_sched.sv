@@ -67,6 +67,7 @@ module yr_sched
     input  logic         scratch_release_ready_i,
     input  logic         scratch_rsp_valid_i,
     input  scratch_rsp_t scratch_rsp_i,
+    output logic [NUM_TENANTS-1:0] scratch_abort_o,
 
     // Stream pages
     output logic         page_valid_o,
@@ -418,6 +419,8 @@ module yr_sched
     park = '0;
     if (spill_start) park[victim_ctx] = 1'b1;
   end
+
+  assign scratch_abort_o = job_abort;
 
   // Stop the stream of an aborted job
   always_comb begin

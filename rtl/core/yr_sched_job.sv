@@ -312,8 +312,9 @@ module yr_sched_job
             if (rsp_q.status == ST_OK) begin
               state_d[t] = J_START;
             end else begin
-              status_d[t] = rsp_q.status;
-              state_d[t]  = J_UNLOCK;
+              // Keep the first failure of an aborted job over the AXI_ERROR of its cancelled rows
+              if (!(abort_q[t] && rsp_q.status == ST_AXI_ERROR)) status_d[t] = rsp_q.status;
+              state_d[t] = J_UNLOCK;
             end
           end
         end

@@ -47,6 +47,7 @@ module tb_kv_write;
   logic release_ready;
   logic scratch_rsp_valid;
   scratch_rsp_t scratch_rsp;
+  logic [NUM_TENANTS-1:0] scratch_abort;
   logic upd_valid;
   seq_upd_t upd;
   logic upd_ready;
@@ -119,6 +120,7 @@ module tb_kv_write;
       .scratch_release_ready_o(release_ready),
       .scratch_rsp_valid_o    (scratch_rsp_valid),
       .scratch_rsp_o          (scratch_rsp),
+      .scratch_abort_i        (scratch_abort),
       .upd_valid_o            (upd_valid),
       .upd_o                  (upd),
       .upd_ready_i            (upd_ready),
@@ -621,6 +623,8 @@ module tb_kv_write;
     STEP_NEW_BLOCK_READ_ERROR,
     STEP_CLEAR_ERRORS,
     STEP_COPY_KEPT,
+    STEP_SHARED_KEPT,
+    STEP_JOB_ABORT,
     STEP_RESET,
     STEP_MEMORY
   } step_e;
@@ -764,6 +768,13 @@ module tb_kv_write;
     add(STEP_CLEAR_ERRORS);
     add(STEP_END_TREE, base);
     check("TREE whose second table entry fails");
+    add(STEP_FORK, base, base + 3);
+    add(STEP_JOB_ABORT, base + 3, 1);
+    add(STEP_TREE, base + 3, 10, '0, ST_AXI_ERROR);
+    add(STEP_JOB_ABORT, base + 3, 0);
+    add(STEP_END_TREE, base + 3);
+    add(STEP_SHARED_KEPT, base + 3, base);
+    check("TREE on a shared partial page whose job failed before its reservation");
   endfunction
 
   // Undo and release that would have to read their pages back through a failing cache refill
@@ -1283,6 +1294,17 @@ module tb_kv_write;
           fail("the committed copy-on-write page was rolled back");
         end
       end
+      STEP_SHARED_KEPT: begin
+        int block = seqs[step.seq].length / PAGE_TOKENS;
+        if (table_entry[entry_key(
+                step.seq, block
+            )] != table_entry[entry_key(
+                step.value, block
+            )]) begin
+          fail("a failed TREE switched to a copy of its shared page");
+        end
+      end
+      STEP_JOB_ABORT: scratch_abort[seqs[step.seq].tenant] <= (step.value != 0);
       STEP_RESET: do_reset(step.seq, step.value);
       STEP_MEMORY: set_memory(step.value);
       default: fail("unknown step");
@@ -1297,6 +1319,7 @@ module tb_kv_write;
     cmd = '0;
     scratch_valid = 1'b0;
     scratch = '0;
+    scratch_abort = '0;
     release_valid = 1'b0;
     release_req = '0;
     reset_model();
