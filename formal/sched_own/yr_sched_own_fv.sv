@@ -72,6 +72,7 @@ module yr_sched_own_fv
   scratch_req_t scratch_o;
   logic scratch_release_valid_o;
   scratch_req_t scratch_release_o;
+  logic [NUM_TENANTS-1:0] scratch_abort_o;
   logic page_valid_o;
   page_req_t page_o;
   logic fin_valid_o;
