@@ -173,11 +173,11 @@ WRITTEN event follows a RESERVED event that is not OK.
 
 A TREE job can fail before its reservation has finished, for example when the table lookup of
 its first page, made at the claim, fails. The scheduler then raises ``scratch_abort_i`` for the
-tenant, and the scratch context treats the job as if a copy had failed. A reservation still
-granted is released at once and reported as SCRATCH_RESERVED with AXI_ERROR, so that a refused
-one keeps its QUOTA_EXCEEDED or POOL_EMPTY. A copy-on-write not yet switched is undone, and
-pages already taken are returned. A copy switched before the abort is seen stays, as the
-Interface specification allows for a copy committed before the failure.
+tenant, and the scratch context treats the job as if a copy had failed. The reservation is
+still made, because a refused one must report QUOTA_EXCEEDED or POOL_EMPTY. A granted one is
+released at once and reported as SCRATCH_RESERVED with AXI_ERROR. A copy-on-write not yet
+switched is undone, and pages already taken are returned. A copy switched before the abort is
+seen stays, as the Interface specification allows for a copy committed before the failure.
 
 A release (``scratch_release_i``, an aborted job with the entry of its dispatch) decrements the
 recorded pages of blocks ``ceil(L / 16)`` to ``ceil((L + nodes) / 16) - 1``, updates the sequence with
