@@ -1,7 +1,7 @@
 Known issues
 ============
 Every unit testbench in ``make test`` passes. Every planted fault of the table but M66 is
-killed, waived or proved equivalent (see the Mutation testing document). Sixteen top-level cases
+killed, waived or proved equivalent (see the Mutation testing document). Fifteen top-level cases
 fail. They are listed, with their reasons, in ``dv/tests/known_issues.txt`` and do not fail CI.
 This document gives those cases, the missed targets and the weaknesses found by tests or by
 reading the design.
@@ -9,7 +9,7 @@ reading the design.
 Failing cases
 -------------
 
-Three of the sixteen are faults of the design, found by the last run of ``bash .ci/run``, and are
+Two of the fifteen are faults of the design, found by the last run of ``bash .ci/run``, and are
 not fixed. Neither was listed as failing before a new job's first page was loaded at its claim,
 and both fail the same way, at the same cycle, on the design with and without the rule that holds
 that page back while the tenant is in debt.
@@ -23,10 +23,6 @@ that page back while the tenant is in debt.
   in flight made both cases pass, but ``sched_own`` then failed its induction on the update port
   (``upd_owner``), because a primed page can still be loaded in the first cycles of the unlock
   and the request then drops while the port holds it. That change was taken out again.
-* ``axi_errors_tables``: after a TREE of a forked sequence fails on a read of its block table,
-  the last page that the parent and the child share has a count of 1 where the case expects 2.
-  A page count is lost, so a later FREE of either sequence could free a page that the other still
-  holds. The cause was not traced.
 
 In the last run of ``bash .ci/run`` ``sched_start_latency`` measured 2,892, 2,040 and 2,044
 cycles and ``sched_two_newcomers`` 2,766 and 7,569 cycles against 2,500. The second newcomer's
