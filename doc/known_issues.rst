@@ -2,23 +2,13 @@ Known issues
 ============
 Every unit testbench in ``make test`` passes. Every planted fault of the table is killed, waived
 or proved equivalent (see the Mutation testing document). M66, M73, M74 and the rows added since
-the last CI run (M75 to M80) were killed in runs of their own. Fourteen top-level cases
+the last CI run (M75 to M80) were killed in runs of their own. Thirteen top-level cases
 fail. They are listed, with their reasons, in ``dv/tests/known_issues.txt`` and do not fail CI.
 This document gives those cases, the missed targets and the weaknesses found by tests or by
 reading the design.
 
 Failing cases
 -------------
-
-One of the fourteen is a fault of the design, found by the last run of ``bash .ci/run``, and is
-not fixed. It was not listed as failing before a new job's first page was loaded at its claim, and
-it fails the same way, at the same cycle, on the design with and without the rule that holds that
-page back while the tenant is in debt.
-
-* ``axi_errors_tables``: after a TREE of a forked sequence fails on a read of its block table,
-  the last page that the parent and the child share has a count of 1 where the case expects 2.
-  A page count is lost, so a later FREE of either sequence could free a page that the other still
-  holds. The cause was not traced.
 
 In the last run of ``bash .ci/run`` ``sched_start_latency`` measured 2,892, 2,040 and 2,044
 cycles and ``sched_two_newcomers`` 2,766 and 7,569 cycles against 2,500. The second newcomer's
