@@ -28,10 +28,13 @@ module yr_sched_issue_fv
     input logic     [                  2:0] start_tree_left_i,
     input row_idx_t                         start_rows_m1_i,
     input logic                             start_first_i,
+    input logic                             start_prime_i,
+    input logic                             start_keep_i,
 
     input logic [NUM_CONTEXTS-1:0] stop_i,
     input logic [NUM_CONTEXTS-1:0] park_i,
     input logic [NUM_CONTEXTS-1:0] drain_i,
+    input logic [NUM_CONTEXTS-1:0] prime_ok_i,
 
     input logic page_ready_i,
     input logic page_fail_valid_i,
@@ -53,7 +56,6 @@ module yr_sched_issue_fv
   logic page_valid;
   page_req_t page;
 
-  // Leave out a new job's first page loaded at its claim, which is charged outside the visits
   yr_sched_issue #(
       .MAX_PAGES (4),
       .HOLD_PAGES(3)
@@ -71,8 +73,8 @@ module yr_sched_issue_fv
       .hold_i             (hold_i),
       .reserve_i          (reserve_i),
       .start_i            (start_i),
-      .start_prime_i      (1'b0),
-      .start_keep_i       (1'b0),
+      .start_prime_i      (start_prime_i),
+      .start_keep_i       (start_keep_i),
       .start_ctx_i        (start_ctx_i),
       .start_tenant_i     (start_tenant_i),
       .start_seq_i        ('0),
@@ -90,7 +92,7 @@ module yr_sched_issue_fv
       .stop_i             (stop_i),
       .park_i             (park_i),
       .drain_i            (drain_i),
-      .prime_ok_i         ('0),
+      .prime_ok_i         (prime_ok_i),
       .issued_all_o       (issued_all),
       .tickets_o          (tickets),
       .age_o              (),
@@ -141,16 +143,36 @@ module yr_sched_issue_fv
     weight_q <= weight_i;
   end
 
+  // Note the contexts primed for a new job that is still setting up
+  logic [NUM_CONTEXTS-1:0] claimed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      claimed_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (start_i && start_ctx_i == ctx_t'(c)) begin
+          claimed_q[c] <= start_prime_i;
+        end else if (!prime_ok_i[c]) begin
+          claimed_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Constrain the job table and the arrays to what they do
   logic [NUM_TENANTS-1:0] active_of;
+  logic [NUM_TENANTS-1:0] primed_of;
   logic serving;
 
   assign serving = 3'(u_dut.visit_q) == 3'd4;
 
   always_comb begin
     active_of = '0;
+    primed_of = '0;
     for (int c = 0; c < NUM_CONTEXTS; c++) begin
       if (u_dut.active_q[c]) active_of[u_dut.tenant_q[c]] = 1'b1;
+      if (u_dut.primed_q[c]) primed_of[u_dut.tenant_q[c]] = 1'b1;
     end
   end
 
@@ -165,11 +187,24 @@ module yr_sched_issue_fv
       if (active_of[t] || owed_i[t]) assume (backlogged_i[t]);
     end
     if (start_i) begin
-      assume (!u_dut.active_q[start_ctx_i] && tickets[start_ctx_i] == '0);
-      assume (!active_of[start_tenant_i] && start_tree_left_i != '0);
+      assume (!u_dut.active_q[start_ctx_i] && !active_of[start_tenant_i]);
+      assume (!(serving && u_dut.cur_q == start_tenant_i));
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (c != int'(start_ctx_i) && claimed_q[c]) assume (u_dut.tenant_q[c] != start_tenant_i);
+      end
+    end
+
+    // Start a stream on its own primed context with the cursor kept, and any other start on a
+    // drained context that is not primed
+    if (start_i && start_keep_i) begin
+      assume (!start_prime_i && claimed_q[start_ctx_i] && prime_ok_i[start_ctx_i] &&
+              u_dut.tenant_q[start_ctx_i] == start_tenant_i);
+    end
+    if (start_i && !start_keep_i) begin
+      assume (tickets[start_ctx_i] == '0 && !u_dut.primed_q[start_ctx_i]);
+      assume (start_tree_left_i != '0);
       assume (start_prefix_last_i != '0 && start_prefix_last_i <= PAGE_TOKEN_CNT_W'(PAGE_TOKENS));
       assume (start_tree_last_i != '0 && start_tree_last_i <= PAGE_TOKEN_CNT_W'(PAGE_TOKENS));
-      assume (!(serving && u_dut.cur_q == start_tenant_i));
     end
 
     // Fill only a job that has no context, and never the tenant of the visit in progress or of an
@@ -254,9 +289,9 @@ module yr_sched_issue_fv
       end
       visit_legal : assert (3'(u_dut.visit_q) <= 3'd4);
 
-      // Charge visits only, as no context is primed
-      no_prime : assert (u_dut.primed_q == '0 && u_dut.charge_visit_q == u_dut.charge_cost_q &&
-                         u_dut.charge_visit_sub_q == u_dut.charge_sub_q);
+      // Charge a page outside the visits only for a primed context
+      prime_charge : assert ((!u_dut.charge_visit_q || u_dut.charge_cost_q) &&
+                             (!u_dut.charge_visit_sub_q || u_dut.charge_sub_q));
     end
   end
 
@@ -279,14 +314,14 @@ module yr_sched_issue_fv
   assign credit = wide_t'({1'b0, weight_q[watch_q]}) * wide_t'({1'b0, quantum_q});
   assign used = wide_t'({1'b0, u_dut.stint_used_q});
   assign resume_used = wide_t'({1'b0, u_dut.resume_used_q});
-  assign floor_value = -(stint + wide_t'(PageCost));
+  assign floor_value = -(stint + wide_t'(2 * PageCost));
   assign deficit_max = wide_t'(u_dut.DeficitMax);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || !watch_ready || watch_load) begin
       credits_q <= '0;
-    end else if (3'(u_dut.visit_q) == 3'd3 && u_dut.cur_q == watch_q && !u_dut.jump_q &&
-                 credits_q != '1) begin
+    end else if (3'(u_dut.visit_q) == 3'd3 && !u_dut.charging && u_dut.cur_q == watch_q &&
+                 !u_dut.jump_q && credits_q != '1) begin
       credits_q <= credits_q + 1'b1;
     end
   end
@@ -299,11 +334,11 @@ module yr_sched_issue_fv
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && !init_q) begin
-      // Credit no tenant more regular visits than it needs to repay one stint and one page
+      // Credit no tenant more regular visits than it needs to repay one stint and two pages
       credit_bound : assert (credits_q == '0 || wide_t'(credits_q - 1'b1) * credit < stint +
-                             wide_t'(PageCost));
+                             wide_t'(2 * PageCost));
 
-      // Keep the deficit above one stint and one page below zero
+      // Keep the deficit above one stint and two pages below zero
       deficit_floor : assert (deficit > floor_value);
       if (credits_q != '0) begin
         credit_sum : assert (u_dut.had_job_q[watch_q] &&
@@ -316,15 +351,16 @@ module yr_sched_issue_fv
         end
       end
 
-      // Tie a stint's deficit to the cost it has charged, while it serves or waits to resume
+      // Tie a stint's deficit to the cost it has charged, while it serves or waits to resume. A
+      // primed page of a new job can be charged while the last job's visit waits to resume.
       if (watch_serving && u_dut.stint_on_q && !u_dut.stint_used_q[STINT_W]) begin
-        stint_sum : assert (deficit + used > wide_t'(0));
+        stint_sum : assert (deficit + used + wide_t'(PageCost) >= wide_t'(0));
       end
       if (watch_resumes && u_dut.resume_stint_on_q && !u_dut.resume_used_q[STINT_W]) begin
-        resume_sum : assert (deficit + resume_used > wide_t'(0));
+        resume_sum : assert (deficit + resume_used + wide_t'(PageCost) >= wide_t'(0));
       end
       if (watch_resumes && u_dut.stint_due_q[watch_q]) begin
-        resume_due : assert (deficit > wide_t'(0) && !u_dut.resume_stint_on_q);
+        resume_due : assert (deficit + wide_t'(PageCost) >= wide_t'(0) && !u_dut.resume_stint_on_q);
       end
       if (watch_serving) begin
         serve_not_due : assert (!u_dut.stint_due_q[watch_q]);
@@ -337,14 +373,22 @@ module yr_sched_issue_fv
         resume_not_fresh : assert (!u_dut.fresh_q[u_dut.resume_q] &&
                                    !(u_dut.jump_q && u_dut.resume_q == u_dut.cur_q));
       end
-      if (u_dut.charge_cost_q || u_dut.charge_sub_q) begin
+      if (u_dut.charge_visit_q || u_dut.charge_visit_sub_q) begin
         charge_serving : assert (serving && u_dut.charge_tenant_q == u_dut.cur_q);
         if (u_dut.cur_q == watch_q) begin
           charge_fresh : assert (credits_q == '0);
           charge_allowed : assert (deficit > wide_t'(0) || (u_dut.stint_on_q &&
                                    u_dut.stint_used_q < (STINT_W + 1)'(stint_q)));
         end
+      end else if (u_dut.charge_cost_q || u_dut.charge_sub_q) begin
+        prime_paid : assert (!u_dut.deficit_q[u_dut.charge_tenant_q][u_dut.DeficitW-1]);
+        if (u_dut.charge_tenant_q == watch_q) prime_fresh : assert (credits_q == '0);
       end
+      if (3'(u_dut.visit_q) == 3'd3) begin
+        credit_held : assert (wide_t'({1'b0, u_dut.credit_q}) ==
+                              wide_t'({1'b0, weight_q[u_dut.cur_q]}) * wide_t'({1'b0, quantum_q}));
+      end
+      charge_single : assert (!(u_dut.charge_cost_q && u_dut.charge_sub_q));
       cost_page : assert (u_dut.cost_q <= 9'(PageCost));
       if (u_dut.charge_cost_q) page_tokens : assert (page.tokens <= 5'(PAGE_TOKENS));
       if (u_dut.load) begin
@@ -359,11 +403,15 @@ module yr_sched_issue_fv
         end
       end
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        if (u_dut.active_q[c]) begin
+        if (u_dut.primed_q[c]) assert (claimed_q[c]);
+        if (claimed_q[c]) assert (!u_dut.active_q[c]);
+        if (u_dut.active_q[c] || claimed_q[c]) begin
           assert (u_dut.prefix_last_q[c] != '0 && u_dut.prefix_last_q[c] <= 5'(PAGE_TOKENS) &&
                   u_dut.tree_last_q[c] != '0 && u_dut.tree_last_q[c] <= 5'(PAGE_TOKENS));
           for (int d = 0; d < NUM_CONTEXTS; d++) begin
-            if (d != c && u_dut.active_q[d]) assert (u_dut.tenant_q[c] != u_dut.tenant_q[d]);
+            if (d != c && (u_dut.active_q[d] || claimed_q[d])) begin
+              assert (u_dut.tenant_q[c] != u_dut.tenant_q[d]);
+            end
           end
         end
       end
