@@ -377,6 +377,27 @@ module yr_sched_own_fv
         end
       end
 
+      // Keep a primed job's cursor only on its own context
+      if (u_dut.stream_start && u_dut.start_keep) begin
+        start_kept : assert (!u_dut.start_prime &&
+                             u_dut.ctx_prime_ok_q[ctx_of[u_dut.start_tenant]] &&
+                             u_dut.u_issue.tenant_q[ctx_of[u_dut.start_tenant]] ==
+                             u_dut.start_tenant);
+      end
+
+      // Keep a primed job's context allowed to load its first page until its stream starts
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (primed[c] && state[owner[c]] inside {JSetup, JReserve, JReserving, JStart}) begin
+          assert (u_dut.u_job.primed_q[owner[c]]);
+        end
+      end
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (u_dut.u_job.primed_q[t] && (state[t] inside {JSetup, JReserve, JReserving} ||
+                                        (state[t] == JStart && !u_dut.u_job.abort_q[t]))) begin
+          assert (u_dut.ctx_prime_ok_q[ctx_of[t]]);
+        end
+      end
+
       // Tie the update, retire and finalize ports to the job that asked
       if (u_dut.u_job.u_upd_port.valid_o) begin
         upd_owner : assert (onehot(u_dut.u_job.u_upd_port.owner_q) &&
