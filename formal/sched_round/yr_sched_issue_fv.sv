@@ -143,7 +143,9 @@ module yr_sched_issue_fv
     weight_q <= weight_i;
   end
 
-  // Note the contexts primed for a new job that is still setting up
+  // Follow the contexts claimed by a new job that still sets up. The job table lets such a
+  // context load its first page (prime_ok_i) from the claim until the stream starts without a
+  // break, so a drop of prime_ok_i ends the claim.
   logic [NUM_CONTEXTS-1:0] claimed_q;
 
   always_ff @(posedge clk_i) begin
@@ -162,17 +164,14 @@ module yr_sched_issue_fv
 
   // Constrain the job table and the arrays to what they do
   logic [NUM_TENANTS-1:0] active_of;
-  logic [NUM_TENANTS-1:0] primed_of;
   logic serving;
 
   assign serving = 3'(u_dut.visit_q) == 3'd4;
 
   always_comb begin
     active_of = '0;
-    primed_of = '0;
     for (int c = 0; c < NUM_CONTEXTS; c++) begin
       if (u_dut.active_q[c]) active_of[u_dut.tenant_q[c]] = 1'b1;
-      if (u_dut.primed_q[c]) primed_of[u_dut.tenant_q[c]] = 1'b1;
     end
   end
 
@@ -194,7 +193,7 @@ module yr_sched_issue_fv
       end
     end
 
-    // Start a stream on its own primed context with the cursor kept, and any other start on a
+    // Keep a claimed job's cursor only on its own context, and start any other stream on a
     // drained context that is not primed
     if (start_i && start_keep_i) begin
       assume (!start_prime_i && claimed_q[start_ctx_i] && prime_ok_i[start_ctx_i] &&
@@ -289,7 +288,7 @@ module yr_sched_issue_fv
       end
       visit_legal : assert (3'(u_dut.visit_q) <= 3'd4);
 
-      // Charge a page outside the visits only for a primed context
+      // Charge every visit's page, and a primed page outside the visits
       prime_charge : assert ((!u_dut.charge_visit_q || u_dut.charge_cost_q) &&
                              (!u_dut.charge_visit_sub_q || u_dut.charge_sub_q));
     end
@@ -360,7 +359,8 @@ module yr_sched_issue_fv
         resume_sum : assert (deficit + resume_used + wide_t'(PageCost) >= wide_t'(0));
       end
       if (watch_resumes && u_dut.stint_due_q[watch_q]) begin
-        resume_due : assert (deficit + wide_t'(PageCost) >= wide_t'(0) && !u_dut.resume_stint_on_q);
+        resume_due : assert (deficit + wide_t'(PageCost) >= wide_t'(0) &&
+                             !u_dut.resume_stint_on_q);
       end
       if (watch_serving) begin
         serve_not_due : assert (!u_dut.stint_due_q[watch_q]);
