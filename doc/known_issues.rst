@@ -582,8 +582,8 @@ Verification not done yet
   write-back buffer to memory rests on the ``bt_wb`` proof alone. ABC ``pdr`` ran for seven
   minutes on the cache without a result.
 * The scheduler's proofs leave its loader and spill engine free and prove the service bound on
-  the issue unit alone, under the two conditions of the Weaknesses section above (the Not proved
-  section of the Top-level verification document).
+  the issue unit alone, only while no interrupted tenant is filled (see Weaknesses above, and the
+  Not proved section of the Top-level verification document).
 * Line and branch coverage, formal proofs and layout have not been run on the whole design. The
   synthesized netlist has not been proved equal to the RTL, has not been simulated, and its hold
   times have not been checked, because synthesis does not time hold.

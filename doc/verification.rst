@@ -1798,7 +1798,7 @@ Proved properties
      - While a tenant stays ready, the other tenants start at most 2 (N - 1) visits before it is
        picked again (N tenants, at most one regular visit and one jump each). The tenant's deficit
        stays above
-       -(``STINT`` + 256), and it is credited at most ceil((``STINT`` + 256) / (``WEIGHT`` x
+       -(``STINT`` + 512), and it is credited at most ceil((``STINT`` + 512) / (``WEIGHT`` x
        ``QUANTUM``)) regular visits before its next page is loaded.
      - unbounded
      - 16 tenants, 2-bit weights, 6-bit ``QUANTUM``, 8-bit ``STINT``
@@ -1849,17 +1849,42 @@ A tenant is ready when its job has a context that is streaming and neither stopp
 drain. The ``sched_round`` proof keeps ``WEIGHT``, ``QUANTUM`` and ``STINT`` fixed after reset
 with every weight and ``QUANTUM`` above 0, and constrains the inputs of ``yr_sched_issue`` to what
 the job table and the arrays do: a tenant with an active context or owed service is backlogged, a
-stream starts only on an idle context without tickets, for a tenant with no other active context
-and outside that tenant's own visit, with 1 to 16 tokens on its last pages, a context is parked
-only when drained and not visited, page outcomes name contexts with tickets, and a fill names a
-tenant with no active context that is neither visited nor interrupted. The ``sched_own`` proof
-shows that a visited tenant's job is never starting a stream. The issue unit keeps the round's
-place across a jump, so the proof needs no assumption about the pick after a jump, and the
-concurrent assertion checks every window. The proof ties off a new job's first page loaded at its
-claim (``start_prime_i``), which is charged outside the visits. With it free, the wrapper's
-constraints on stream starts do not cover a claim, and a bounded run found only traces that the
-job table cannot produce, so that page is checked by the unit's assertions in simulation (the
-deficit floor of ``STINT`` + 512) and not proved.
+stream starts only on an idle context, for a tenant with no other active context and outside that
+tenant's own visit, with 1 to 16 tokens on its last pages, a context is parked only when drained
+and not visited, page outcomes name contexts with tickets, and a fill names a tenant with no
+active context that is neither visited nor interrupted. The ``sched_own`` proof shows that a
+visited tenant's job is never starting a stream. The issue unit keeps the round's place across a
+jump, so the proof needs no assumption about the pick after a jump, and the concurrent assertion
+checks every window.
+
+A new job's first page, loaded at its claim and charged outside the visits, is part of the
+proof. The wrapper leaves ``start_prime_i``, ``start_keep_i`` and ``prime_ok_i`` free and follows
+each context from its prime start for as long as ``prime_ok_i`` stays high, which is how long the
+job table keeps the job in setup. It constrains the starts as the job table and the claim logic
+make them:
+
+* A start that keeps the cursor is never a prime start. It names a context that was primed for
+  the same tenant and has kept ``prime_ok_i`` high since, including the cycle of the start.
+* Every other start, the prime start included, finds its context without tickets and not
+  primed, and every start of a tenant goes to the one context that its job holds.
+
+``sched_own`` proves the first rule in the whole scheduler (``start_kept``, together with the
+property that a primed job in setup keeps its context's ``prime_ok_i`` high). The second rests on
+other properties of ``sched_own``: a claim finds its context without tickets and inactive
+(``claim_drained``), a primed context belongs to a job in setup or in its unlock, and a start
+names the context that ``ctx_q`` holds for its tenant, which has one owner. The second rule was
+also written as assertions of ``sched_own``. They held in its base case, but its induction at
+depth 6 failed on them, and the one helper invariant tried did not close it, so they are not
+part of the proof. ``prime_ok_i`` is otherwise free, because a drop only cancels a page not yet
+loaded.
+
+The primed page goes out only while its tenant's deficit is not negative, so it lowers the
+deficit by at most one page (256). A stint that starts after it can still charge ``STINT`` and
+one page more, so the floor is -(``STINT`` + 512), as in the unit's ``a_deficit_floor``. A cover
+run of the wrapper reaches a deficit below -(``STINT`` + 256) in 12 steps: a new job's primed
+page is charged at a deficit of 0, and the tenant's jump then starts a stint and loads a full
+page. The helper invariants of the stint allow for that page, so the stint and resume sums and
+the deficit of a filled tenant that waits to resume are at least -256 instead of positive.
 
 The ``sched_own`` proof assumes that the KV write path reports a job's draft rows written at most
 once, and only after its reservation was accepted. The loader and spill engine outputs are driven
@@ -1988,8 +2013,9 @@ within 500 s, and ABC ``pdr`` on the visit count alone had not finished after 7 
 the assumption on the pick after a jump, ABC ``bmc3`` found a trace of 44 steps in which tenant 1
 of 4 stayed ready while the other tenants started 10 visits. The issue unit now keeps the round's
 place across a jump, and both scheduler proofs were repaired for it and for the first page loaded
-at a claim. The times of the two in the table are from one run of ``python3 formal/run.py`` with
-two jobs and those two proofs alone.
+at a claim. Once ``sched_round`` left that page free, the two proofs were run again with
+``python3 formal/run.py``, two jobs and those two proofs alone, and the table gives the times of
+that run.
 
 The times in the table come from the runs named above. In the last run of ``bash .ci/run`` from a
 clean clone, ``make formal`` with eight jobs passed all fourteen proofs in 99 s.
@@ -2066,12 +2092,12 @@ clean clone, ``make formal`` with eight jobs passed all fourteen proofs in 99 s.
      - PASS
      - unbounded, k-induction of depth 6
      - smtbmc, Bitwuzla
-     - 80 s
+     - 144 s
    * - ``sched_round``
      - PASS
      - unbounded, k-induction of depth 3
      - smtbmc, Bitwuzla
-     - 54 s
+     - 117 s
 
 Every proof was also run once against a planted fault in a copy of the tree, to see that it can
 fail. Each fault made its proof fail. Where the induction failed, the base case had found no
@@ -2128,6 +2154,9 @@ counterexample within its depth, and the proof ended as FAIL because it was unde
    * - ``sched_round``
      - a stint that does not count the cost it charges
      - induction fails (``stint_sum``)
+   * - ``sched_round``
+     - a new job's first page loaded at its claim without the debt test
+     - induction fails (``prime_paid``)
 
 Not proved
 ~~~~~~~~~~
@@ -2143,9 +2172,9 @@ and top-level testbenches check them:
 * Scheduler: the ``sched_own`` proof leaves the loader and the spill engine free, so it says
   nothing of their own rules, such as the spill reading only the victim's rows or a fill writing
   only what a spill saved. The service bound is proved on ``yr_sched_issue`` alone with its
-  inputs constrained, not on the whole scheduler, only while no interrupted tenant is filled, and
-  without the first page that a new job loads at its claim. The bound counts visits and credits, not
-  cycles, because the time a visit takes depends on the page latency and the loader.
+  inputs constrained, not on the whole scheduler, and only while no interrupted tenant is filled.
+  The bound counts visits and credits, not cycles, because the time a visit takes depends on the
+  page latency and the loader.
 * Block-table cache: ``bt_cache`` holds only for 32 cycles from reset. No trace of that length
   writes the chosen line, evicts it and has its write-back answered (a check for such a state
   found none within 31 cycles), so the step from the buffer to memory is covered by the
