@@ -41,6 +41,9 @@ std::vector<Line> random_commands(const Line& directive, uint64_t seed, const Mo
   uint32_t max_tokens = static_cast<uint32_t>(directive.get("maxtok", 64));
   unsigned bad_percent = static_cast<unsigned>(directive.get("bad", 5));
   unsigned wait_percent = static_cast<unsigned>(directive.get("waits", 5));
+  unsigned fork_percent = static_cast<unsigned>(directive.get("forks", 15));
+  unsigned error_percent = static_cast<unsigned>(directive.get("errors", 0));
+  if (fork_percent > 35) throw ParseError(directive.where() + ": forks= at most 35");
   if (last < first || last >= kSequences) throw ParseError(directive.where() + ": bad seqs range");
 
   std::vector<Plan> plans(last + 1);
@@ -73,6 +76,19 @@ std::vector<Line> random_commands(const Line& directive, uint64_t seed, const Mo
     std::string ten = " ten=" + std::to_string(tenant);
 
     if (chance(wait_percent)) text.push_back("wait");
+
+    // Arm one failed burst on the pool or the table window, spent once it fires
+    if (error_percent != 0 && chance(error_percent)) {
+      bool pool = chance(60);
+      uint64_t low = pool ? config.pool_base : config.table_base;
+      uint64_t high = pool ? low + uint64_t{kPageBytes} * config.pool_pages : low + uint64_t{kTableSlotBytes} * config.table_slots;
+      static const char* const beats[] = {"first", "middle", "all"};
+      bool read = chance(pool ? 70 : 50);
+      std::string line = std::string("error ") + (read ? "read" : "write") + " range=" + hex(low) + ".." + hex(high) +
+                         " count=" + std::to_string(1 + pick(6)) + " resp=" + (chance(50) ? "slverr" : "decerr");
+      if (read) line += std::string(" beat=") + beats[pick(3)];
+      text.push_back(line);
+    }
 
     if (!plan.live) {
       text.push_back("SEQ_NEW" + ten + " seq=" + std::to_string(seq));
@@ -126,7 +142,7 @@ std::vector<Line> random_commands(const Line& directive, uint64_t seed, const Mo
                      std::to_string(grp) + " par=" + hex(par) + " q=" + hex(query) + " kn=" + hex(key) + " vn=" +
                      hex(value) + " out=" + hex(out));
       if (plan.pending == 0) plan.pending = nodes;
-    } else if (roll < 80) {
+    } else if (roll < 65 + fork_percent) {
       // Fork into a free sequence number of the same tenant
       for (unsigned attempt = 0; attempt < 8; ++attempt) {
         unsigned child = first + static_cast<unsigned>(pick(last - first + 1));
