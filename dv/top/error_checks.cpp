@@ -127,4 +127,29 @@ void Testbench::learn_kept_draft(const Command& command, uint32_t length_before)
   learn_pages(*tree, length_before, length_before + sequence.pending, command.effect);
 }
 
+// Take the draft rows of a failed ACCEPT as memory holds them. The failed row moves leave them
+// undefined, and a later ACCEPT or TREE must see the same rows as the engine.
+void Testbench::adopt_failed_accept(const Command& command) {
+  const Descriptor& descriptor = command.descriptor;
+  uint16_t seq = descriptor.seq();
+  if (descriptor.opcode() != kAccept || command.status != kAxiError || seq >= kSequences) return;
+  const ModelSequence& sequence = model_.sequence(seq);
+  if (!sequence.live || sequence.pending == 0) return;
+  uint32_t end = sequence.length + sequence.pending;
+  for (uint32_t position = sequence.length; position < end; ++position) {
+    ModelPage& page = model_.page(sequence.blocks.at(position / kTokensPerPage));
+    if (page.physical < 0) {
+      fail("ACCEPT seq " + std::to_string(seq) + " (line " + std::to_string(command.line) + "): draft position " +
+           std::to_string(position) + " has no known page");
+      return;
+    }
+    uint64_t base = setup_.model.pool_base + uint64_t{kPageBytes} * static_cast<uint32_t>(page.physical);
+    uint32_t slot = position % kTokensPerPage;
+    memory_.read(base + kRowBytes * slot, page.key[slot].data(), kRowBytes);
+    memory_.read(base + kPageBytes / 2 + kRowBytes * slot, page.value[slot].data(), kRowBytes);
+  }
+  note("ACCEPT seq " + std::to_string(seq) + " failed, so its " + std::to_string(sequence.pending) +
+       " draft rows are taken as memory holds them");
+}
+
 }  // namespace yr

@@ -1137,6 +1137,7 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
     learn_pages(*command, length_before, length_before, command->effect);
   }
   learn_kept_draft(*command, length_before);
+  adopt_failed_accept(*command);
 
   std::string accounting = model_.check_accounting();
   if (!accounting.empty()) fail(name + ": model accounting: " + accounting);

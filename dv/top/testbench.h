@@ -203,6 +203,7 @@ class Testbench {
   void count_parent_reads(uint64_t address, uint64_t bytes, const std::string& where);
   void keep_aborted_draft(const Command& command, const Ring& ring);
   void learn_kept_draft(const Command& command, uint32_t length_before);
+  void adopt_failed_accept(const Command& command);
 
   // Scheduler measurements, triggers and repeated jobs (testbench_sched.cpp)
   bool sched_directive(const Line& line);
