@@ -1,7 +1,7 @@
 Known issues
 ============
 Every unit testbench in ``make test`` passes. Every planted fault of the table but M66 is
-killed, waived or proved equivalent (see the Mutation testing document). Sixteen top-level cases
+killed, waived or proved equivalent (see the Mutation testing document). Eighteen top-level cases
 fail. They are listed, with their reasons, in ``dv/tests/known_issues.txt`` and do not fail CI.
 This document gives those cases, the missed targets and the weaknesses found by tests or by
 reading the design.
@@ -9,7 +9,7 @@ reading the design.
 Failing cases
 -------------
 
-Three of the sixteen are faults of the design, found by the last run of ``bash .ci/run``, and are
+Three of the eighteen are faults of the design, found by the last run of ``bash .ci/run``, and are
 not fixed. Neither was listed as failing before a new job's first page was loaded at its claim,
 and both fail the same way, at the same cycle, on the design with and without the rule that holds
 that page back while the tenant is in debt.
@@ -27,6 +27,23 @@ that page back while the tenant is in debt.
   the last page that the parent and the child share has a count of 1 where the case expects 2.
   A page count is lost, so a later FREE of either sequence could free a page that the other still
   holds. The cause was not traced.
+
+Two more faults were found by the cases of failed TREEs written after that run, and are not
+fixed either.
+
+* ``tree_checks_first``: the parent array of a TREE is held back in memory while the first
+  prefix read of the job's first page fails. With a malformed tree, a quota too small or a pool
+  too small for the draft rows, the TREE completes with AXI_ERROR (seed 316). The order of checks
+  at decode puts MALFORMED_TREE, QUOTA_EXCEEDED and POOL_EMPTY ahead of every failure of the job,
+  so the failed read must not decide the status. The read is issued at the claim, before the
+  tree is checked and the pages are reserved. Random streams with failed bursts meet the same
+  fault (``random`` with ``errors=8``, seeds 3003, 3004 and 3011), where a malformed tree
+  completes with AXI_ERROR. The cause was not traced further.
+* ``tree_fail_next``: an ACCEPT of the empty path behind a TREE that fails as MALFORMED_TREE, at
+  300 to 500 cycles of read latency, completes 296 cycles before the TREE (seed 321). This is the
+  fault of ``format_limits`` and ``status_order`` with an ACCEPT behind the TREE. Random streams
+  also showed a FORK and an ACCEPT completing before a malformed TREE over an empty sequence
+  (seed 3007), which the case does not reproduce with the parent array held back.
 
 In the last run of ``bash .ci/run`` ``sched_start_latency`` measured 2,892, 2,040 and 2,044
 cycles and ``sched_two_newcomers`` 2,766 and 7,569 cycles against 2,500. The second newcomer's

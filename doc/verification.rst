@@ -234,10 +234,15 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
    * - ``parent reads=once``
      - From now on a TREE fails the case when a second read burst reaches its parent array
        while it runs
-   * - ``random count=N tenants=A,B,... seqs=LOW..HIGH [maxtok=M] [bad=P] [waits=P]``
+   * - ``random count=N tenants=A,B,... seqs=LOW..HIGH [maxtok=M] [bad=P] [waits=P] [forks=P]
+       [errors=P]``
      - N random commands on the given sequences, each sequence kept by one of the tenants, with
        fresh operands from the upper half of the tenant's window, APPENDs of up to M tokens, P
-       percent of bad operands or parent arrays and P percent of waits between commands
+       percent of bad operands or parent arrays and P percent of waits between commands. ``forks``
+       sets the percentage of draws on a live sequence that give a FORK (15 by default, at most
+       35), taken from those that give a FREE. With ``errors`` each command is preceded, with that
+       chance, by one error rule with a count of 1 to 6 on the page pool or the block-table
+       window, on reads or writes, which the harness charges as for any other error rule
    * - ``wait``, ``wait ten=T``, ``wait cycles=N``, ``wait fetched ten=T``
      - Wait until every command has completed and the engine is quiet, until tenant T's have,
        for N cycles, or until ``SQ_HEAD`` of tenant T reaches its tail
@@ -377,6 +382,10 @@ their page IDs from the rows that the job wrote. A FREE still waiting for a BUSY
 the job aborts would find S = 0, which this rule does not follow. ``free_walk_tree_abort``
 arranges READING with a wait of 6,000 cycles. The stand-alone model takes a TREE expected to
 fail whose next command on the sequence is a FREE expected to fail in the same way.
+
+An ACCEPT that fails with AXI_ERROR leaves L and S as they were and its draft rows undefined.
+The harness then takes those rows as memory holds them, so that a later ACCEPT, TREE or final
+check compares against the rows that the engine will use.
 
 Commands are applied in the order their completions arrive. Commands on one sequence complete in
 ring order, so their outcome is exact. A command that fails several checks gets the one status
@@ -732,6 +741,32 @@ Test plan
    * - ``random_stress``
      - 400 random commands of eight tenants in a pool of 160 pages with reserves and limits,
        latency up to 400 cycles, heavy backpressure and stalled register responses
+   * - ``tree_fail_order``
+     - TREEs that fail as MALFORMED_TREE, QUOTA_EXCEEDED and POOL_EMPTY, and with AXI_ERROR on
+       the parent, query, draft-row, prefix and table reads and on a draft-row write, each with an
+       APPEND or a FREE of the same sequence right behind it, completions in ring order
+   * - ``tree_checks_first``
+     - A TREE whose parent array is held back while the first prefix read of its first page
+       fails, with a malformed tree, a quota too small and a pool too small for its draft rows
+   * - ``tree_fail_next``
+     - TREEs that fail as MALFORMED_TREE, QUOTA_EXCEEDED and AXI_ERROR (parent read) at 300 to
+       500 cycles of read latency, each with an ACCEPT of the empty path right behind it, and a
+       malformed TREE over an empty sequence, held at its parent read, with a FORK and an ACCEPT
+       behind it
+   * - ``fork_cow_errors``
+     - A forked sequence whose partial last page is shared: TREEs that fail on a prefix read, a
+       draft-row write and an output write, an APPEND that fails on a source read, FORKs that fail
+       on the walk and the child-table write, a failed and a repeated FREE and a failed ACCEPT,
+       with every page count checked after each
+   * - ``cow_table_errors``
+     - Failed table reads of an APPEND and an ACCEPT of a forked sequence whose partial page is
+       shared, with the FREE of a grandchild behind the ACCEPT
+   * - ``tenants_fork_errors``
+     - Six tenants run TREEs on forked sequences at once, with FREEs of each parent and child
+       behind them, while the first spill write, a prefix read and a pool write fail
+   * - ``takeover_fork_errors``
+     - Two newcomers on forked sequences take contexts over from four long jobs. The first fails
+       on its ``vn`` read and the second on an output write, with FREEs behind them
    * - ``mem_latency_1``, ``mem_latency_500``
      - One workload with single-cycle memory, and with latency 1 to 500, 30% R stalls, AR, AW
        and W backpressure and a change of settings mid-run
