@@ -758,6 +758,10 @@ Test plan
        draft-row write and an output write, an APPEND that fails on a source read, FORKs that fail
        on the walk and the child-table write, a failed and a repeated FREE and a failed ACCEPT,
        with every page count checked after each
+   * - ``fork_tree_refused``
+     - TREEs on three children sharing a partial page that fail as MALFORMED_TREE,
+       QUOTA_EXCEEDED and POOL_EMPTY before their copy-on-write, each with a FREE of the child
+       behind it, and the count of the shared pages after each
    * - ``cow_table_errors``
      - Failed table reads of an APPEND and an ACCEPT of a forked sequence whose partial page is
        shared, with the FREE of a grandchild behind the ACCEPT
@@ -767,6 +771,9 @@ Test plan
    * - ``takeover_fork_errors``
      - Two newcomers on forked sequences take contexts over from four long jobs. The first fails
        on its ``vn`` read and the second on an output write, with FREEs behind them
+   * - ``spill_fork_free``
+     - Four long jobs on forked children are spilled for two newcomers, the next query read of
+       each (made only by a fill) fails, and both sequences of every long job are freed meanwhile
    * - ``mem_latency_1``, ``mem_latency_500``
      - One workload with single-cycle memory, and with latency 1 to 500, 30% R stalls, AR, AW
        and W backpressure and a change of settings mid-run

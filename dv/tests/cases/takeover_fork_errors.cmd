@@ -6,7 +6,7 @@ pool pages=1024
 # Four long jobs hold the contexts
 data addr=0x41_c000_0000 rows=64
 data addr=0x41_c400_0000 rows=64
-parents addr=0x41_d000_0000 nodes=64 shape=random
+parents addr=0x41_d000_0000 nodes=32 shape=random
 data addr=0x41_d000_1000 rows=64
 data addr=0x41_d000_8000 rows=64
 data addr=0x41_d000_c000 rows=64
@@ -14,7 +14,7 @@ SEQ_NEW ten=0 seq=420
 APPEND seq=420 tok=64 k=0x41_c000_0000 v=0x41_c400_0000
 data addr=0x41_e000_0000 rows=64
 data addr=0x41_e400_0000 rows=64
-parents addr=0x41_f000_0000 nodes=64 shape=random
+parents addr=0x41_f000_0000 nodes=32 shape=random
 data addr=0x41_f000_1000 rows=64
 data addr=0x41_f000_8000 rows=64
 data addr=0x41_f000_c000 rows=64
@@ -22,7 +22,7 @@ SEQ_NEW ten=1 seq=421
 APPEND seq=421 tok=64 k=0x41_e000_0000 v=0x41_e400_0000
 data addr=0x42_0000_0000 rows=64
 data addr=0x42_0400_0000 rows=64
-parents addr=0x42_1000_0000 nodes=64 shape=random
+parents addr=0x42_1000_0000 nodes=32 shape=random
 data addr=0x42_1000_1000 rows=64
 data addr=0x42_1000_8000 rows=64
 data addr=0x42_1000_c000 rows=64
@@ -30,7 +30,7 @@ SEQ_NEW ten=2 seq=422
 APPEND seq=422 tok=64 k=0x42_0000_0000 v=0x42_0400_0000
 data addr=0x40_2000_0000 rows=64
 data addr=0x40_2400_0000 rows=64
-parents addr=0x40_3000_0000 nodes=64 shape=random
+parents addr=0x40_3000_0000 nodes=32 shape=random
 data addr=0x40_3000_1000 rows=64
 data addr=0x40_3000_8000 rows=64
 data addr=0x40_3000_c000 rows=64
@@ -60,10 +60,10 @@ wait
 
 counters mark
 mem read=150..150 write=150..150 rstall=10
-TREE seq=420 nodes=64 grp=1 par=0x41_d000_0000 q=0x41_d000_1000 kn=0x41_d000_8000 vn=0x41_d000_c000 out=0x41_d002_0000 expect=OK
-TREE seq=421 nodes=64 grp=1 par=0x41_f000_0000 q=0x41_f000_1000 kn=0x41_f000_8000 vn=0x41_f000_c000 out=0x41_f002_0000 expect=OK
-TREE seq=422 nodes=64 grp=1 par=0x42_1000_0000 q=0x42_1000_1000 kn=0x42_1000_8000 vn=0x42_1000_c000 out=0x42_1002_0000 expect=OK
-TREE seq=423 nodes=64 grp=1 par=0x40_3000_0000 q=0x40_3000_1000 kn=0x40_3000_8000 vn=0x40_3000_c000 out=0x40_3002_0000 expect=OK
+TREE seq=420 nodes=32 grp=2 par=0x41_d000_0000 q=0x41_d000_1000 kn=0x41_d000_8000 vn=0x41_d000_c000 out=0x41_d002_0000 expect=OK
+TREE seq=421 nodes=32 grp=2 par=0x41_f000_0000 q=0x41_f000_1000 kn=0x41_f000_8000 vn=0x41_f000_c000 out=0x41_f002_0000 expect=OK
+TREE seq=422 nodes=32 grp=2 par=0x42_1000_0000 q=0x42_1000_1000 kn=0x42_1000_8000 vn=0x42_1000_c000 out=0x42_1002_0000 expect=OK
+TREE seq=423 nodes=32 grp=2 par=0x40_3000_0000 q=0x40_3000_1000 kn=0x40_3000_8000 vn=0x40_3000_c000 out=0x40_3002_0000 expect=OK
 wait cycles=4000
 
 # The first newcomer's vn read fails while it takes a context over, with FREEs of its
