@@ -758,6 +758,9 @@ Test plan
        draft-row write and an output write, an APPEND that fails on a source read, FORKs that fail
        on the walk and the child-table write, a failed and a repeated FREE and a failed ACCEPT,
        with every page count checked after each
+   * - ``fork_tree_reads``
+     - TREEs on forked sequences sharing a partial page that fail on the parent, query, ``kn``
+       and ``vn`` reads, with a FREE of the other child behind the last two
    * - ``fork_tree_refused``
      - TREEs on three children sharing a partial page that fail as MALFORMED_TREE,
        QUOTA_EXCEEDED and POOL_EMPTY before their copy-on-write, each with a FREE of the child
