@@ -43,7 +43,9 @@ fixed either.
   300 to 500 cycles of read latency, completes 296 cycles before the TREE (seed 321). This is the
   fault of ``format_limits`` and ``status_order`` with an ACCEPT behind the TREE. Random streams
   also showed a FORK and an ACCEPT completing before a malformed TREE over an empty sequence
-  (seed 3007), which the case does not reproduce with the parent array held back.
+  (seed 3007), which the case does not reproduce with the parent array held back, and an ACCEPT
+  completing one cycle before a TREE that failed with POOL_EMPTY (twelve tenants in a pool of
+  256 pages, seed 4005).
 
 In the last run of ``bash .ci/run`` ``sched_start_latency`` measured 2,892, 2,040 and 2,044
 cycles and ``sched_two_newcomers`` 2,766 and 7,569 cycles against 2,500. The second newcomer's

@@ -395,7 +395,9 @@ charge, a table slot or a count, and there the order is free. For these
 the model computes the status twice, once with every overlapping command taken as before this
 one and once as after, and accepts the statuses in between. The harness then follows the
 engine's status. A failed APPEND or TREE on a shared partial page may have committed its copy,
-so the harness reads the old page's count through ``DBG_PAGE_INFO`` to see which.
+so the harness reads the old page's count through ``DBG_PAGE_INFO`` to see which. A page
+that another running command cannot free is never taken for that copy, so the copy that a
+sibling sequence made of the same shared page is not mistaken for it.
 
 An error response is charged to a command when the failed transfer lies in the command's
 operands, its sequence's pages, its table slot or its tenant's save area, and the transfer came

@@ -1257,6 +1257,29 @@ bool Testbench::page_leaving(uint32_t serial, uint64_t except) const {
   return false;
 }
 
+// A page that a running command may free: any page under FREE, a page wholly beyond L under
+// ACCEPT, and the partial page that an APPEND or a TREE may copy away. A sibling's own copy of a
+// shared page stays held, so it is never taken for the copy of another command.
+bool Testbench::page_may_be_freed(uint32_t serial, uint64_t except) const {
+  for (const Ring& ring : rings_) {
+    for (const auto& entry : ring.in_flight) {
+      if (entry.second->serial == except) continue;
+      const Descriptor& descriptor = entry.second->descriptor;
+      uint8_t opcode = descriptor.opcode();
+      if (descriptor.seq() >= kSequences) continue;
+      const ModelSequence& sequence = model_.sequence(descriptor.seq());
+      for (uint32_t block = 0; block < sequence.blocks.size(); ++block) {
+        if (sequence.blocks[block] != serial) continue;
+        if (opcode == kFree) return true;
+        if (opcode == kAccept && block >= RefModel::blocks_for(sequence.length)) return true;
+        uint32_t end = sequence.length + sequence.pending;
+        if ((opcode == kAppend || opcode == kTree) && end % kTokensPerPage != 0 && block == end / kTokensPerPage) return true;
+      }
+    }
+  }
+  return false;
+}
+
 bool Testbench::claimable(uint32_t physical) const {
   int32_t serial = page_serial(physical);
   return serial < 0 || page_leaving(static_cast<uint32_t>(serial));
@@ -1346,7 +1369,7 @@ int32_t Testbench::find_copy(const Command& command, uint16_t seq, uint32_t bloc
     int32_t holder = page_serial(written.first);
     if (holder >= 0 && (std::find(sequence.blocks.begin(), sequence.blocks.end(), static_cast<uint32_t>(holder)) !=
                             sequence.blocks.end() ||
-                        !page_leaving(static_cast<uint32_t>(holder), command.serial))) {
+                        !page_may_be_freed(static_cast<uint32_t>(holder), command.serial))) {
       continue;
     }
     uint64_t base = setup_.model.pool_base + uint64_t{kPageBytes} * written.first;

@@ -192,6 +192,7 @@ class Testbench {
   int32_t page_serial(uint32_t physical) const;
   std::string page_holders(uint32_t serial) const;
   bool page_leaving(uint32_t serial, uint64_t except = 0) const;
+  bool page_may_be_freed(uint32_t serial, uint64_t except) const;
   std::string running_commands() const;
   bool claimable(uint32_t physical) const;
 
