@@ -45,7 +45,9 @@ fixed either.
   also showed a FORK and an ACCEPT completing before a malformed TREE over an empty sequence
   (seed 3007), which the case does not reproduce with the parent array held back, and an ACCEPT
   completing one cycle before a TREE that failed with POOL_EMPTY (twelve tenants in a pool of
-  256 pages, seed 4005).
+  256 pages, seed 4005). ``random_mix`` as it stands fails the same way at seeds 1004 and 1006,
+  and ``random_stress`` at seeds 2001 and 2004, where an ACCEPT behind a malformed TREE
+  completes first.
 
 In the last run of ``bash .ci/run`` ``sched_start_latency`` measured 2,892, 2,040 and 2,044
 cycles and ``sched_two_newcomers`` 2,766 and 7,569 cycles against 2,500. The second newcomer's
