@@ -1258,7 +1258,7 @@ bool Testbench::page_leaving(uint32_t serial, uint64_t except) const {
 }
 
 // A page that a running command may free: any page under FREE, a page wholly beyond L under
-// ACCEPT, and the partial page that an APPEND or a TREE may copy away. A sibling's own copy of a
+// ACCEPT, and a shared partial page that an APPEND or a TREE may copy away. A sibling's own copy of a
 // shared page stays held, so it is never taken for the copy of another command.
 bool Testbench::page_may_be_freed(uint32_t serial, uint64_t except) const {
   for (const Ring& ring : rings_) {
@@ -1273,7 +1273,10 @@ bool Testbench::page_may_be_freed(uint32_t serial, uint64_t except) const {
         if (opcode == kFree) return true;
         if (opcode == kAccept && block >= RefModel::blocks_for(sequence.length)) return true;
         uint32_t end = sequence.length + sequence.pending;
-        if ((opcode == kAppend || opcode == kTree) && end % kTokensPerPage != 0 && block == end / kTokensPerPage) return true;
+        bool shared = model_.pages().at(serial).count > 1;
+        if ((opcode == kAppend || opcode == kTree) && shared && end % kTokensPerPage != 0 && block == end / kTokensPerPage) {
+          return true;
+        }
       }
     }
   }
