@@ -2,13 +2,34 @@ Known issues
 ============
 Every unit testbench in ``make test`` passes. Every planted fault of the table is killed, waived
 or proved equivalent (see the Mutation testing document). M66, M73, M74 and the rows added since
-the last CI run (M75 to M80) were killed in runs of their own. Thirteen top-level cases
+the last CI run (M75 to M80) were killed in runs of their own. Fifteen top-level cases
 fail. They are listed, with their reasons, in ``dv/tests/known_issues.txt`` and do not fail CI.
 This document gives those cases, the missed targets and the weaknesses found by tests or by
 reading the design.
 
 Failing cases
 -------------
+
+Two of the fifteen are faults of the design, found by cases of failed TREEs, and are not
+fixed.
+
+* ``tree_checks_first``: the parent array of a TREE is held back in memory while the first
+  prefix read of the job's first page fails. With a malformed tree, a quota too small or a pool
+  too small for the draft rows, the TREE completes with AXI_ERROR (seed 316). The order of checks
+  at decode puts MALFORMED_TREE, QUOTA_EXCEEDED and POOL_EMPTY ahead of every failure of the job,
+  so the failed read must not decide the status. The read is issued at the claim, before the
+  tree is checked and the pages are reserved. Random streams with failed bursts meet the same
+  fault (``random`` with ``errors=8``, seeds 3003, 3004 and 3011), where a malformed tree
+  completes with AXI_ERROR. The cause was not traced further.
+* ``tree_fail_next``: an ACCEPT of the empty path behind a TREE that fails as MALFORMED_TREE, at
+  300 to 500 cycles of read latency, completes 296 cycles before the TREE (seed 321). This is the
+  fault of ``format_limits`` and ``status_order`` with an ACCEPT behind the TREE. Random streams
+  also showed a FORK and an ACCEPT completing before a malformed TREE over an empty sequence
+  (seed 3007), which the case does not reproduce with the parent array held back, and an ACCEPT
+  completing one cycle before a TREE that failed with POOL_EMPTY (twelve tenants in a pool of
+  256 pages, seed 4005). ``random_mix`` as it stands fails the same way at seeds 1004 and 1006,
+  and ``random_stress`` at seeds 2001 and 2004, where an ACCEPT behind a malformed TREE
+  completes first.
 
 In the last run of ``bash .ci/run`` ``sched_start_latency`` measured 2,892, 2,040 and 2,044
 cycles and ``sched_two_newcomers`` 2,766 and 7,569 cycles against 2,500. The second newcomer's

@@ -192,6 +192,7 @@ class Testbench {
   int32_t page_serial(uint32_t physical) const;
   std::string page_holders(uint32_t serial) const;
   bool page_leaving(uint32_t serial, uint64_t except = 0) const;
+  bool page_may_be_freed(uint32_t serial, uint64_t except) const;
   std::string running_commands() const;
   bool claimable(uint32_t physical) const;
 
@@ -203,6 +204,7 @@ class Testbench {
   void count_parent_reads(uint64_t address, uint64_t bytes, const std::string& where);
   void keep_aborted_draft(const Command& command, const Ring& ring);
   void learn_kept_draft(const Command& command, uint32_t length_before);
+  void adopt_failed_accept(const Command& command);
 
   // Scheduler measurements, triggers and repeated jobs (testbench_sched.cpp)
   bool sched_directive(const Line& line);
