@@ -160,9 +160,13 @@ export BUILD
 
 if [ "$built" = 1 ]; then
   echo "run_top: running ${#cases[@]} cases on $JOBS jobs"
+  run_start=$SECONDS
+  case_seconds=0
   while read -r name result took detail; do
     report "$name" "$result" "$detail" "$took"
+    [[ $took =~ ^[0-9]+$ ]] && case_seconds=$((case_seconds + took))
   done < <(printf '%s\n' "${cases[@]}" | xargs -P "$JOBS" -I{} bash -c 'run_case "$@"' _ {})
+  echo "run_top: cases took $case_seconds s in all and $((SECONDS - run_start)) s of wall time"
 else
   for file in "${cases[@]}"; do
     report "$(basename "$file" .cmd)" FAIL "the engine could not be built"
