@@ -93,9 +93,10 @@ engine build, and their results are printed after the cases.
    JOBS=4 bash dv/scripts/run_top.sh                            # four cases at a time
    HARNESS=build/dv/top/obj/Vharness bash dv/scripts/run_top.sh # reuse a build
 
-Each case prints one line with its wall time in seconds. The cases named in
-``dv/tests/long_cases.txt`` start first, longest first, so that a parallel run does not end on one
-of them. A case that is listed in ``dv/tests/known_issues.txt`` and fails is
+Each case prints one line with its wall time in seconds, and the runner then prints the sum of
+those times beside the wall time of all the cases, which tells you how well the jobs were kept
+busy. The cases named in ``dv/tests/long_cases.txt`` start first, longest first, so that a
+parallel run does not end on one of them. A case that is listed in ``dv/tests/known_issues.txt`` and fails is
 reported as XFAIL and does not fail the run, a listed case that passes is reported as XPASS, and
 any other failure makes the runner exit with 1. The list holds one case a line, its name followed
 by the reason. A top level that is missing or does not build fails every case.
@@ -2206,6 +2207,12 @@ and the lanes of the two arrays out of its coverage (``dv/top/coverage.vlt``), b
 in every cycle and made each case about three times slower. Their points are counted in the
 ``fp_*`` and ``datapath`` unit testbenches, which build them with coverage, so no point of the
 shipped RTL leaves the figures.
+
+The same build also leaves out the packages (``rtl/pkg`` and ``yr_ram_pkg``) and the macro
+models. A case's coverage file never held a point of a package, and the report skips the macro
+models, yet the package functions that are inlined into every lane kept their counters. Without
+them a case's coverage file loses only the points of the macro models, every other point keeping
+its count, and the model runs 1.4 to 1.7 times faster.
 
 Exclusions
 ~~~~~~~~~~
