@@ -401,29 +401,69 @@ Layout
 Run time of the checks
 ----------------------
 
-* ``bash .ci/run`` took 28 minutes 19 seconds from a clean clone with an empty ``HOME`` on this
-  machine of eight cores, with coverage and formal proofs in it, in its last run (208 minutes of
-  processor time), and ``make coverage`` then took 4 seconds. The run came before the
-  scheduler, page allocator and block-table cache proofs were added, and it stopped on one top-level
-  case, ``spill_par_visits``, which has since been changed to force the spills it waits for, so
-  the whole command has not run to its end in one piece. It is within the aim of 30 minutes, but
-  with little margin. Most of the run is the simulation of the top-level cases (121 now), the
-  eight 16-tenant fairness cases taking about eight minutes each.
+* The last two runs of ``bash .ci/run`` took 57 and 66 minutes on the machine of eight cores,
+  against the aim of 30 (earlier runs, with fewer long cases, took 28 to 35). The engine build
+  took about 580 s, and the 121 top-level cases then ran for about 20,700 s of wall time in all,
+  eight at a time beside the unit testbenches and the planted faults. The longest were
+  ``fork_latency_500`` (900 s), ``fork_latency_quiet`` (670 s), ``fork_timing`` (620 s), the eight
+  16-tenant fairness cases (about 600 s each, 690,000 cycles), ``sched_few_rows`` (410 s) and
+  ``tree_prefix_8192`` (400 s). The build and the cases' sum over eight jobs make up about 53 of
+  the 57 minutes, so the run is bound by the sum of the cases, not by the longest one, and only
+  a faster model shortens it.
 * Coverage is counted in every Verilator run of ``make test``. Counted over the whole engine it
   made the top-level model about 3.5 times slower (``serving_step`` 57.5 s of processor time
-  against 16.4 s without coverage). The engine build now leaves the floating-point primitives and
-  the array lanes out of its coverage (``dv/top/coverage.vlt``), because their unit testbenches
-  count them, and ``serving_step`` then took 26.7 s, about 1.6 times the model without coverage.
-* The coverage points also made the slow code of each model (its construction and the
-  registration of the points) very slow to compile at ``-O1``. The engine build with coverage
-  had not finished after 53 minutes on three make jobs, one slow-code file alone having taken
-  28 minutes of processor time, and the datapath testbench build was killed when the machine ran
-  out of memory after 2,294 s of processor time. The slow code is now compiled at ``-O0`` and
-  the fast code still at ``-O1``. With coverage, the engine then built in 796 s on one make job
-  (495 s of processor time) and the datapath testbench in 521 s (422 s). Without coverage the
-  same engine build took 360 s (335 s), against 829 s of processor time for the build at
-  ``-O1`` throughout measured earlier. Building only the fast code at ``-O2``, and leaving the
-  macro models out of the instrumented code, were not tried.
+  against 16.4 s without coverage). Leaving the floating-point primitives and the array lanes out
+  of the engine build's coverage brought that to about 1.6 times. Most of what remained were the
+  counters of the ``yr_fp_pkg`` functions, which are inlined into every lane and incremented in
+  each cycle, although a case's coverage file never held a point of a package. The packages and
+  the macro models are now left out as well (``dv/top/coverage.vlt``).
+* The table below gives the processor time of ``sched_fairness`` on three builds of the engine
+  (Verilator ``-O2``, C++ ``-O1`` for the fast code and ``-O0`` for the slow code), run side by
+  side on the shared machine, the first time at a load average of about 20 and the second at
+  about 8. Over the first 30,000 cycles the coverage file of the committed build held the same
+  points with the same counts as before, but for the 33 points of the macro models.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Run
+       - With coverage, as before
+       - With coverage, as now
+       - Without coverage
+     * - First 30,000 cycles, loaded
+       - 48.2 s
+       - 34.4 s
+       - 31.7 s
+     * - First 30,000 cycles, less loaded
+       - 37.0 s
+       - 21.3 s
+       - 20.0 s
+     * - Whole case, 690,183 cycles, one after the other at a load of about 20
+       - 1,021 s (2,762 s of wall time)
+       - not run
+       - 749 s (2,299 s of wall time)
+     * - Engine build on three make jobs
+       - 765 s (596 s of wall time)
+       - 854 s (932 s of wall time)
+       - 746 s (934 s of wall time)
+
+  A build with only the ``yr_fp_pkg`` counters left out took 37.0 s and 36.9 s over the first
+  30,000 cycles beside 51.4 s and 51.5 s for the build as before, and 163 s against 228 s over
+  the first 120,000 cycles, with the same coverage file in both.
+* If every case gains about 1.4 times, as ``sched_fairness`` did on the loaded machine, the
+  cases take about 14,800 s, or 1,850 s on eight jobs after the build of 580 s, and
+  ``bash .ci/run`` takes about 45 minutes. This is an estimate from the single case, because the
+  suite has not been run with the change. Nearly all of a case's time is the generated model
+  (``perf record`` of ``sched_fairness`` put about 46% in the engine's flattened sequential code
+  and 39% in the PV array lanes, and under 2% in the C++ harness), so what remains is the
+  arrays and the control logic evaluated in every cycle.
+* The slow code of each model (its construction and the registration of the coverage points) is
+  compiled at ``-O0``, because at ``-O1`` the engine build with coverage had not finished after
+  53 minutes on three make jobs. The fast code is still compiled at ``-O1``. A build of the fast
+  code at ``-O2`` (in eight groups, as CI's eight jobs give) was started and stopped unfinished
+  to make room for the builds above, so its speed and build time were not measured. Verilator
+  ``--threads`` was not tried either. It would not lower the sum of the cases, which sets the
+  run time.
 * ``fork_latency_quiet`` builds its 32,768-token table at a latency of 1 to 4 cycles instead of
   20 to 60, so that it adds less than ``fork_latency_500`` to the run. Its run time has not been
   measured.
