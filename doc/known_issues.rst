@@ -420,8 +420,9 @@ Run time of the checks
 * The table below gives the processor time of ``sched_fairness`` on three builds of the engine
   (Verilator ``-O2``, C++ ``-O1`` for the fast code and ``-O0`` for the slow code), run side by
   side on the shared machine, the first time at a load average of about 20 and the second at
-  about 8. Over the first 30,000 cycles the coverage file of the committed build held the same
-  points with the same counts as before, but for the 33 points of the macro models.
+  about 8. Over the first 30,000 cycles and over the whole case, the coverage file of the
+  committed build held the same points with the same counts as before, but for the 33 points of
+  the macro models, and the whole case ended with the same fairness figures.
 
   .. list-table::
      :header-rows: 1
@@ -438,10 +439,14 @@ Run time of the checks
        - 37.0 s
        - 21.3 s
        - 20.0 s
-     * - Whole case, 690,183 cycles, one after the other at a load of about 20
+     * - Whole case, 690,183 cycles, loaded, not side by side
        - 1,021 s (2,762 s of wall time)
        - not run
        - 749 s (2,299 s of wall time)
+     * - Whole case, 690,183 cycles, less loaded
+       - 810 s (1,339 s of wall time)
+       - 602 s (1,063 s of wall time)
+       - not run
      * - Engine build on three make jobs
        - 765 s (596 s of wall time)
        - 854 s (932 s of wall time)
@@ -450,9 +455,9 @@ Run time of the checks
   A build with only the ``yr_fp_pkg`` counters left out took 37.0 s and 36.9 s over the first
   30,000 cycles beside 51.4 s and 51.5 s for the build as before, and 163 s against 228 s over
   the first 120,000 cycles, with the same coverage file in both.
-* If every case gains about 1.4 times, as ``sched_fairness`` did on the loaded machine, the
-  cases take about 14,800 s, or 1,850 s on eight jobs after the build of 580 s, and
-  ``bash .ci/run`` takes about 45 minutes. This is an estimate from the single case, because the
+* If every case gains about 1.35 times, as the whole of ``sched_fairness`` did, the cases take
+  about 15,300 s, or 1,920 s on eight jobs after the build of 580 s, and ``bash .ci/run`` takes
+  about 46 minutes. This is an estimate from the single case, because the
   suite has not been run with the change. Nearly all of a case's time is the generated model
   (``perf record`` of ``sched_fairness`` put about 46% in the engine's flattened sequential code
   and 39% in the PV array lanes, and under 2% in the C++ harness), so what remains is the
@@ -460,8 +465,9 @@ Run time of the checks
 * The slow code of each model (its construction and the registration of the coverage points) is
   compiled at ``-O0``, because at ``-O1`` the engine build with coverage had not finished after
   53 minutes on three make jobs. The fast code is still compiled at ``-O1``. A build of the fast
-  code at ``-O2`` (in eight groups, as CI's eight jobs give) was started and stopped unfinished
-  to make room for the builds above, so its speed and build time were not measured. Verilator
+  code at ``-O2`` (in eight groups, as CI's eight jobs give) was started twice and stopped
+  unfinished, the second time after about 23 minutes on three make jobs, so its speed and build time
+  were not measured. Verilator
   ``--threads`` was not tried either. It would not lower the sum of the cases, which sets the
   run time.
 * ``fork_latency_quiet`` builds its 32,768-token table at a latency of 1 to 4 cycles instead of

@@ -2212,7 +2212,7 @@ The same build also leaves out the packages (``rtl/pkg`` and ``yr_ram_pkg``) and
 models. A case's coverage file never held a point of a package, and the report skips the macro
 models, yet the package functions that are inlined into every lane kept their counters. Without
 them a case's coverage file loses only the points of the macro models, every other point keeping
-its count, and the model runs 1.4 to 1.7 times faster.
+its count, and the model runs about 1.35 times faster over the whole of ``sched_fairness``.
 
 Exclusions
 ~~~~~~~~~~

@@ -10,7 +10,7 @@ coverage_off -file "*rtl/core/yr_pv_array_lane.sv"
 
 // Leave out the packages and the macro models. A case's coverage file holds no point of a
 // package and the report skips the macro models, yet the package functions inlined into every
-// lane kept their counters, which made each case about 1.4 times slower.
+// lane kept their counters, which made sched_fairness about 1.35 times slower.
 coverage_off -file "*rtl/pkg/*"
 coverage_off -file "*rtl/common/yr_ram_pkg.sv"
 coverage_off -file "*rtl/macros/*"
