@@ -33,8 +33,8 @@ fixed.
 
 In the last run of ``bash .ci/run`` ``sched_start_latency`` measured 2,892, 2,040 and 2,044
 cycles and ``sched_two_newcomers`` 2,766 and 7,569 cycles against 2,500. The second newcomer's
-wait grew from 4,611 cycles with the round's place and the hold of a first page in debt, which
-was not traced. The figures given below for these two cases are from the earlier runs.
+7,569 cycles are traced under Cases of the scheduler change. The other figures given below for
+these two cases are from the earlier runs.
 
 ``read_share_spread_beats``, ``sched_start_latency`` and ``sched_fairness`` are described below,
 and the seven companions of ``sched_fairness`` at other settings of ``STINT`` and ``QUANTUM``
@@ -144,6 +144,51 @@ a new job either (see Spill and fill below). The same build passed ``review_star
 ``spill_reset_takeover``, ``sched_victim_ends``, ``spill_errors``, ``spill_mix_reset``,
 ``spill_mix_shapes``, ``several_tenants``, ``review_spill_six`` and ``spill_ten_tenants``, each with
 its TREE outputs scored against the golden values.
+
+The rise of the second newcomer of ``sched_two_newcomers`` from 4,611 to 7,569 cycles comes from
+the spill unit, not from the round's place or the hold of a first page in debt. The table traces
+the scheduler in that case, counted from the second newcomer's doorbell, in one run of
+``bash dv/scripts/run_top.sh`` on the design as it is, and in one run on a variant whose spill kept
+its bursts long until the new job had loaded, holding every accumulator row of the context
+meanwhile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Design
+     - Variant
+   * - The TREE is at the ring head and raises the hint, and is dispatched 6 cycles later
+     - 510
+     - 510
+   * - The first newcomer takes tenant 0's context over as its spill starts, and tenant 1's
+       context is marked to drain for the second newcomer
+     - 935
+     - 935
+   * - The first spill ends, and the second newcomer's victim is spilled and taken over
+     - 5,979
+     - 3,147
+   * - The second newcomer's first page is loaded, its tenant's deficit being 0
+     - 5,982
+     - 3,150
+   * - Its query and mask rows are written
+     - 7,516
+     - 4,709
+   * - First array cycle (the measured figure, polled, in parentheses)
+     - 7,558 (7,569)
+     - 4,754 (4,767)
+
+Tenant 1's last page had been loaded 1,310 cycles before the mark, so the second newcomer waited
+for the spill unit and not for a drain. The first spill took 5,044 cycles, because from the
+takeover on every burst of its accumulator region ends with the row in hand, and bursts of 16
+beats on the write port's eight tags move about 128 beats per write latency. The second newcomer
+was never in debt and waited for no visit. The variant's spill took 2,212 cycles, and what is left
+there is one spill at a time and the setup, about 2,200 and 1,560 cycles, which together exceed
+2,500. The variant was not adopted. It holds rows at or above the victim's R until the new job
+has loaded, where the Interface specification releases them at the takeover, and its planted fault
+(the hold removed) survived the scheduler testbench, whose array stand-in touches the banks too
+lightly for a long burst to miss a row. Meeting 2,500 for a second newcomer needs two spills at
+once or a takeover before a spill starts, as well as long bursts after a takeover.
 
 These cases cover design review rows S-1 to S-5 and the corner cases of spills ahead, stints and
 the newcomer takeover. They were written from the Interface specification and run
