@@ -2,7 +2,7 @@ Known issues
 ============
 Every unit testbench in ``make test`` passes. Every planted fault of the table is killed, waived
 or proved equivalent (see the Mutation testing document). M66, M73, M74 and the rows added since
-the last CI run (M75 to M80) were killed in runs of their own. Fifteen top-level cases
+the last CI run (M75 to M80) were killed in runs of their own. Thirteen top-level cases
 fail. They are listed, with their reasons, in ``dv/tests/known_issues.txt`` and do not fail CI.
 This document gives those cases, the missed targets and the weaknesses found by tests or by
 reading the design.
@@ -10,17 +10,9 @@ reading the design.
 Failing cases
 -------------
 
-Two of the fifteen are faults of the design, found by cases of failed TREEs, and are not
-fixed.
+The case below is a fault of the design found by cases of failed TREEs. It is no longer
+listed in ``dv/tests/known_issues.txt``.
 
-* ``tree_checks_first``: the parent array of a TREE is held back in memory while the first
-  prefix read of the job's first page fails. With a malformed tree, a quota too small or a pool
-  too small for the draft rows, the TREE completes with AXI_ERROR (seed 316). The order of checks
-  at decode puts MALFORMED_TREE, QUOTA_EXCEEDED and POOL_EMPTY ahead of every failure of the job,
-  so the failed read must not decide the status. The read is issued at the claim, before the
-  tree is checked and the pages are reserved. Random streams with failed bursts meet the same
-  fault (``random`` with ``errors=8``, seeds 3003, 3004 and 3011), where a malformed tree
-  completes with AXI_ERROR. The cause was not traced further.
 * ``tree_fail_next``: an ACCEPT of the empty path behind a TREE that fails as MALFORMED_TREE, at
   300 to 500 cycles of read latency, completes 296 cycles before the TREE (seed 321). This is the
   fault of ``format_limits`` and ``status_order`` with an ACCEPT behind the TREE. Random streams

@@ -313,6 +313,10 @@ loaded the primed page (``primed_o`` of ``yr_sched_issue``) and that page's tick
 only then asks to unlock its sequence. The primed page can still be loaded in the first two cycles
 after the failure, because the issue unit sees the job's state through a register. An earlier
 unlock would let the next command of the sequence complete ahead of the failed TREE.
+The primed page can also fail while the job waits in ``J_SETTLE``. The failure still sets the
+job's abort flag, but the job keeps the status of its failed setup or reservation, because the
+Interface specification orders MALFORMED_TREE, QUOTA_EXCEEDED and POOL_EMPTY before the failures
+of the job's own transfers.
 The primed page reaches the QK array before the job's query and mask rows are written, and the
 array holds its ticket until they are (see the Datapath document). Its read bursts are marked
 at their grant, and the read path keeps their words in its buffer while the context is loading

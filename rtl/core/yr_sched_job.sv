@@ -278,9 +278,11 @@ module yr_sched_job
       end else begin
         abort_event = 1'b0;
       end
+      // Keep the status of a failed setup or reservation, which ranks ahead of every failure of
+      // the job's own transfers. The primed page can still fail while the job settles.
       if (abort_event && !abort_q[t]) begin
-        abort_d[t]  = 1'b1;
-        status_d[t] = abort_status;
+        abort_d[t] = 1'b1;
+        if (state_q[t] != J_SETTLE) status_d[t] = abort_status;
       end
 
       // Mark the sequence READING once the draft rows are written
