@@ -10,23 +10,25 @@ reading the design.
 Failing cases
 -------------
 
-One of the fourteen is a fault of the design, found by a case of failed TREEs, and is not
-fixed.
+One of the fourteen is a failure not yet traced, found by a random stream with failed bursts.
 
-* ``tree_checks_first``: the parent array of a TREE is held back in memory while the first
-  prefix read of the job's first page fails. With a malformed tree, a quota too small or a pool
-  too small for the draft rows, the TREE completes with AXI_ERROR (seed 316). The order of checks
-  at decode puts MALFORMED_TREE, QUOTA_EXCEEDED and POOL_EMPTY ahead of every failure of the job,
-  so the failed read must not decide the status. The read is issued at the claim, before the
-  tree is checked and the pages are reserved. Random streams with failed bursts meet the same
-  fault (``random`` with ``errors=8``, seeds 3003, 3004 and 3011), where a malformed tree
-  completes with AXI_ERROR. The cause was not traced further.
+* ``random_errors``: the random commands of ``random_mix`` with failed bursts (``errors=8``,
+  seed 3011). At cycle 7,962 a SEQ_NEW of sequence 317 completes OK while a FREE of that
+  sequence ahead of it on the same ring has not completed. The reference model expects
+  MALFORMED_COMMAND, because it holds the sequence live until that FREE completes, and the
+  SEQ_NEW should have waited behind the FREE's lock in any case. An earlier APPEND of the
+  sequence failed on an injected read error. No TREE is involved. The cause was not traced.
 
-``tree_fail_next``, an ACCEPT behind a TREE that fails as MALFORMED_TREE, failed the same way as
-``format_limits`` and ``status_order`` and passes since a failed setup waits for its first page
-before it unlocks its sequence (Scheduler document). The random seeds that showed that fault
-(``random_mix`` at 1004 and 1006, ``random_stress`` at 2001 and 2004) pass on the design as it
-is, in one run each with ``bash dv/scripts/run_top.sh``.
+Two faults of the design found by the cases of failed TREEs are fixed, and their cases pass.
+``tree_fail_next``, an ACCEPT behind a TREE that fails as MALFORMED_TREE, completed before the
+TREE, as ``format_limits`` and ``status_order`` did, until a failed setup waited for its first
+page before it unlocked its sequence. The random seeds that showed that fault (``random_mix`` at
+1004 and 1006, ``random_stress`` at 2001 and 2004) pass on the design as it is, in one run each
+with ``bash dv/scripts/run_top.sh``. ``tree_checks_first`` holds back a TREE's parent array while
+the first prefix read of its first page fails. The TREE completed with AXI_ERROR where the order
+of checks gives MALFORMED_TREE, QUOTA_EXCEEDED or POOL_EMPTY, because the page's failure came
+while the failed job waited for that page and was taken as its first failure. The job now keeps
+the status of its failed setup or reservation (Scheduler document).
 
 In the last run of ``bash .ci/run`` ``sched_start_latency`` measured 2,892, 2,040 and 2,044
 cycles and ``sched_two_newcomers`` 2,766 and 7,569 cycles against 2,500. The second newcomer's
