@@ -744,6 +744,9 @@ Test plan
    * - ``random_stress``
      - 400 random commands of eight tenants in a pool of 160 pages with reserves and limits,
        latency up to 400 cycles, heavy backpressure and stalled register responses
+   * - ``random_errors``
+     - The commands of ``random_mix`` with failed bursts on the page pool and the block-table
+       window (``errors=8``, seed 3011)
    * - ``tree_fail_order``
      - TREEs that fail as MALFORMED_TREE, QUOTA_EXCEEDED and POOL_EMPTY, and with AXI_ERROR on
        the parent, query, draft-row, prefix and table reads and on a draft-row write, each with an
