@@ -10,14 +10,21 @@ reading the design.
 Failing cases
 -------------
 
-One of the fourteen is a failure not yet traced, found by a random stream with failed bursts.
+One of the fourteen is a fault of the design, found by a random stream with failed bursts, and
+is not fixed.
 
 * ``random_errors``: the random commands of ``random_mix`` with failed bursts (``errors=8``,
-  seed 3011). At cycle 7,962 a SEQ_NEW of sequence 317 completes OK while a FREE of that
-  sequence ahead of it on the same ring has not completed. The reference model expects
-  MALFORMED_COMMAND, because it holds the sequence live until that FREE completes, and the
-  SEQ_NEW should have waited behind the FREE's lock in any case. An earlier APPEND of the
-  sequence failed on an injected read error. No TREE is involved. The cause was not traced.
+  seed 3011). At cycle 7,962 a SEQ_NEW of sequence 317 completes OK ahead of the FREE of that
+  sequence queued before it on the same ring. The fork and copy-on-write engine releases the
+  sequence in the sequence table (RELEASE) before its completion is taken by the completion unit
+  (DONE). The front end then decodes the waiting SEQ_NEW, sees the sequence free, and finishes it,
+  and the completion unit's round-robin choice between its sources took the front end's entry
+  first. This breaks the rule that completion unlocks a command's sequences. The same race
+  occurred earlier in the run with the arbiter favouring the FREE. The fix is to hand over the
+  completion first and update the table after it (DONE before RELEASE, and before CHILD and PARENT
+  for FORK and a failed FREE), so that the FREE's entry is always written first. The KV write
+  unit (update before report) and the job table (unlock before retire) have the same order and
+  were not seen to fail. The cause was traced with the simulator. The fix is not built.
 
 Two faults of the design found by the cases of failed TREEs are fixed, and their cases pass.
 ``tree_fail_next``, an ACCEPT behind a TREE that fails as MALFORMED_TREE, completed before the
