@@ -1,10 +1,9 @@
 Known issues
 ============
 Every unit testbench in ``make test`` passes. Every planted fault of the table is killed, waived
-or proved equivalent (see the Mutation testing document). M66, M73, M74 and the rows added since
-the last CI run (M75 to M80) were killed in runs of their own. Fourteen top-level cases
-fail. They are listed, with their reasons, in ``dv/tests/known_issues.txt`` and do not fail CI.
-This document gives those cases, the missed targets and the weaknesses found by tests or by
+or proved equivalent in the last run of ``bash .ci/run`` (see the Mutation testing document).
+Fourteen top-level cases fail. They are listed, with their reasons, in
+``dv/tests/known_issues.txt`` and do not fail CI. This document gives those cases, the missed targets and the weaknesses found by tests or by
 reading the design.
 
 Failing cases
@@ -455,15 +454,17 @@ Layout
 Run time of the checks
 ----------------------
 
-* The last two runs of ``bash .ci/run`` took 57 and 66 minutes on the machine of eight cores,
-  against the aim of 30 (earlier runs, with fewer long cases, took 28 to 35). The engine build
-  took about 580 s, and the 121 top-level cases then ran for about 20,700 s of wall time in all,
-  eight at a time beside the unit testbenches and the planted faults. The longest were
-  ``fork_latency_500`` (900 s), ``fork_latency_quiet`` (670 s), ``fork_timing`` (620 s), the eight
-  16-tenant fairness cases (about 600 s each, 690,000 cycles), ``sched_few_rows`` (410 s) and
-  ``tree_prefix_8192`` (400 s). The build and the cases' sum over eight jobs make up about 53 of
-  the 57 minutes, so the run is bound by the sum of the cases, not by the longest one, and only
-  a faster model shortens it.
+* The last run of ``bash .ci/run`` from a clean clone took 43 minutes 39 seconds (2,619 s) on
+  the machine of eight cores, against the aim of 30. The two before it took 57 and 66 minutes,
+  and earlier runs with fewer long cases 28 to 35. In the last run the engine build took 521 s,
+  and the 132 top-level cases then ran for 14,703 s of wall time in all, 1,863 s on eight jobs
+  beside the unit testbenches and the planted faults (20,700 s for 121 cases before the change to
+  the coverage counters below). The longest were ``fork_latency_500`` (794 s), the 16-tenant
+  fairness cases (340 to 660 s each, 690,000 cycles), ``fork_latency_quiet`` and ``fork_timing``.
+  The build and the cases' sum over eight jobs make up about 40 of the 44 minutes, so the run is
+  bound by the sum of the cases, not by the longest one, and only a faster model shortens it.
+  This is listed as a miss after two attempts (the order of the long cases, and the coverage
+  counters below).
 * Coverage is counted in every Verilator run of ``make test``. Counted over the whole engine it
   made the top-level model about 3.5 times slower (``serving_step`` 57.5 s of processor time
   against 16.4 s without coverage). Leaving the floating-point primitives and the array lanes out
@@ -509,10 +510,8 @@ Run time of the checks
   A build with only the ``yr_fp_pkg`` counters left out took 37.0 s and 36.9 s over the first
   30,000 cycles beside 51.4 s and 51.5 s for the build as before, and 163 s against 228 s over
   the first 120,000 cycles, with the same coverage file in both.
-* If every case gains about 1.35 times, as the whole of ``sched_fairness`` did, the cases take
-  about 15,300 s, or 1,920 s on eight jobs after the build of 580 s, and ``bash .ci/run`` takes
-  about 46 minutes. This is an estimate from the single case, because the
-  suite has not been run with the change. Nearly all of a case's time is the generated model
+* The estimate from that single case, 1.35 times faster cases and about 46 minutes for
+  ``bash .ci/run``, was borne out by the run above (43 minutes 39 seconds). Nearly all of a case's time is the generated model
   (``perf record`` of ``sched_fairness`` put about 46% in the engine's flattened sequential code
   and 39% in the PV array lanes, and under 2% in the C++ harness), so what remains is the
   arrays and the control logic evaluated in every cycle.
@@ -574,10 +573,30 @@ Weaknesses
   stop checking that tenant until its deficit is positive again. No test counts how often this
   happens.
 
+* While a newcomer waits for a spill, no fill is claimed, and the round can wait for a tenant
+  whose context the first newcomer took over. In ``sched_two_newcomers`` no page but the two
+  newcomers' first pages went out for 14,653 cycles. A newcomer's context can also be the next
+  spill's victim after one page, which throws its setup away and costs it a fill later. Its first
+  page is charged at the claim, so the jump that starts its first visit serves no page.
+* A TREE whose tenant aborts after its draft reservation was granted, and before the copy of a
+  shared page is switched in the table, is undone by the same path as an abort before the
+  reservation, but no test arranges that timing. An abort that meets the switch's table write in
+  flight keeps the copy, which then counts as committed before the failure. No planted fault
+  covers the abort input of the KV write unit, the exit of a granted reservation on an error, or
+  the rule that an aborted job keeps its first status over the AXI_ERROR of its cancelled
+  reservation, and no test makes a page owner mismatch meet that rule.
+* The top-level harness takes the copy of a shared page left by a failed APPEND or TREE as
+  committed before the failure whenever memory holds it, and does not check when it was
+  committed. Only the cases' own ``expect pages=`` lines catch a copy made after the failure,
+  which is how ``axi_errors_tables`` found one.
+* A failed setup does not set the job's abort flag. The job now keeps the status of its failed
+  setup or reservation when its first page fails afterwards, but other logic that reads the abort
+  flag as the first failure was not reviewed for the same case.
+
 Planted faults
 --------------
 
-No planted fault survives unanswered. The checks that kill M64, M66 and M69 leave these gaps:
+No planted fault survives unanswered. The checks that kill some of the rows leave these gaps:
 
 * The walk engine testbench times the first update or probe of an empty sequence's walk only for
   a FORK and for a FREE of a sequence that is not READING. A parked FREE of an empty READING
@@ -586,6 +605,9 @@ No planted fault survives unanswered. The checks that kill M64, M66 and M69 leav
   own tenant while another tenant with pages left is known to be due. It concludes nothing while
   a tenant without a job waits to dispatch or a job waits for its setup, and nothing in a visit
   that may be a stint. A tenant that streams alone is not bounded from above.
+* M75 (the first page at a claim sent whatever the tenant's deficit) and M80 (the settle wait
+  of a failed setup not waiting for its first page) are killed only by the units' assertions
+  (``a_deficit_floor`` and ``a_unlock_drained``), not by the scheduler testbench's models.
 * The scheduler testbench times the claim of a free context only in the phase in which a
   taken-over context is left during its spill, and only for a new job. How soon a fill claims a
   free context is not checked. A claim that meets a spill in the cycle of its last row request is

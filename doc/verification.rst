@@ -1671,10 +1671,9 @@ Planted faults
 Whether these testbenches and the others notice a wrong line of RTL is measured with planted
 faults, as the Mutation testing document describes. ``make test`` runs every planted fault
 against its test.
-The table has 80 rows. Two are waived (M25 and M45), one is proved equivalent (M34), and
-``dv/mutants/known_survivors.txt`` lists none. The last run of the scheduler's rows M66 and M73 to
-M80 killed all nine. The results of the other rows are those of the last CI run, which the
-Mutation testing document gives.
+The table has 79 rows (M01 to M80, without M50). Two are waived (M25 and M45), one is proved
+equivalent (M34), and ``dv/mutants/known_survivors.txt`` lists none. In the last run of
+``bash .ci/run`` the other 76 were killed.
 Whether a spill or fill starts on a context with tickets in flight (DR-6) is not visible at the
 ports. The scheduler's assertion covers it. ``spill_last_page`` shows only that outputs, counts
 and counters stay right when a tenant becomes owed service near the victim's last page, not
