@@ -2272,20 +2272,20 @@ a module with several instances counts as hit when any instance hit it.
      - Make target
    * - Lines
      - at least 90%
-     - 99.15% (1,511 of 1,524 points)
+     - 99.18% (1,565 of 1,578 points)
      - ``make coverage``
    * - Branches
      - at least 90%
-     - 99.38% (1,932 of 1,944 points)
+     - 99.40% (1,996 of 2,008 points)
      - ``make coverage``
    * - Cover points
      - every point hit or listed
      - every point hit or listed with its reason in ``dv/tests/coverage_exclusions.txt``
      - ``make coverage``
 
-The figures come from ``make coverage`` after one run of ``bash .ci/run``, made before the
-scheduler, page allocator and block-table cache proofs were added, over the three seeds of every
-unit testbench and the top-level cases of that time. The engine
+The figures come from ``make coverage`` in the last run of ``bash .ci/run``, over the three seeds
+of every unit testbench and the 132 top-level cases. Cover points: 76 of 79 hit, and the other
+three listed. The engine
 build of the top-level cases leaves the floating-point primitives (``rtl/fp``), the adder trees
 and the lanes of the two arrays out of its coverage (``dv/top/coverage.vlt``), because they run
 in every cycle and made each case about three times slower. Their points are counted in the
