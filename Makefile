@@ -104,15 +104,18 @@ coverage:
 	  --exclusions dv/tests/coverage_exclusions.txt $(COVERAGE_FILES)
 
 # Measured targets: read-beat share, FORK of 32,768 tokens, fairness of 16 tenants and start latency
+# The fairness cases at other STINT and QUANTUM settings run only here, from dv/tests/cases/perf
 PERF_CASES := target_read_beats read_share_fixed_500 read_share_spread_bursts \
   read_share_spread_beats fork_timing fork_latency_500 fork_latency_quiet sched_fairness \
   sched_start_latency sched_two_newcomers sched_fairness_stint0_quantum1 \
   sched_fairness_stint0_quantum2 sched_fairness_stint0_quantum4 sched_fairness_stint0_quantum8 \
   sched_fairness_stint1536_quantum2 sched_fairness_stint1536_quantum4 \
   sched_fairness_stint1536_quantum8
+PERF_FILES = $(foreach c,$(PERF_CASES),$(firstword $(wildcard dv/tests/cases/$(c).cmd dv/tests/cases/perf/$(c).cmd) \
+  dv/tests/cases/$(c).cmd))
 
 perf:
-	@bash dv/scripts/run_top.sh $(foreach c,$(PERF_CASES),dv/tests/cases/$(c).cmd); status=$$?; \
+	@bash dv/scripts/run_top.sh $(PERF_FILES); status=$$?; \
 	for c in $(PERF_CASES); do \
 	  grep -H "measure:" $(BUILD)/dv/top/run/$$c/sim.log || { echo "perf: $$c printed no figure"; status=1; }; \
 	done; exit $$status
