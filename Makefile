@@ -22,7 +22,7 @@ VERILATOR_COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --cover
 
 include $(wildcard dv/unit/*/unit.mk)
 
-.PHONY: all lint elab test test-units test-top mutants coverage perf model formal clean
+.PHONY: all lint elab test test-units test-top mutants coverage perf soak model formal clean
 
 all: lint elab test
 
@@ -119,6 +119,10 @@ perf:
 	for c in $(PERF_CASES); do \
 	  grep -H "measure:" $(BUILD)/dv/top/run/$$c/sim.log || { echo "perf: $$c printed no figure"; status=1; }; \
 	done; exit $$status
+
+# Random generators on seeds that CI does not run, SOAK_SEEDS of each (outside CI)
+soak:
+	@bash dv/scripts/soak.sh
 
 model:
 	@bash model/run.sh

@@ -76,12 +76,12 @@ def sequence_commands(args):
     return lines
 
 
-def random_arrivals(args):
+def random_arrivals(args, seed=82):
     """Tenants at weights 1 to 4 arriving at random with short and long jobs."""
-    rng = random.Random(82)
+    rng = random.Random(seed)
     tenants = list(range(10))
     lines = ["# Ten tenants at weights 1 to 4 with short and long jobs arriving at random",
-             "seed 82", "watchdog hang=1000000"]
+             f"seed {seed}", "watchdog hang=1000000"]
     lines += [f"tenant {t} weight={rng.randint(1, 4)}" for t in tenants]
     plans = []
     for tenant in tenants:
@@ -438,8 +438,15 @@ CASES = {
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", type=pathlib.Path, default=pathlib.Path("dv/tests/cases"))
+    parser.add_argument("--arrival-seeds", type=int, nargs="*", default=[],
+                        help="write only spill_mix_arrivals at these seeds, for make soak")
     args = parser.parse_args()
-    write_cases(CASES, args, "spill_mix_cases")
+    if args.arrival_seeds:
+        cases = {f"spill_mix_arrivals_s{seed}": (lambda a, s=seed: random_arrivals(a, s))
+                 for seed in args.arrival_seeds}
+        write_cases(cases, args, "spill_mix_cases")
+    else:
+        write_cases(CASES, args, "spill_mix_cases")
 
 
 if __name__ == "__main__":
