@@ -2,19 +2,21 @@
 
 module yr_ctx_acc_store
   import yr_pkg::*;
-(
+#(
+    parameter int unsigned WIDTH = ACC_ROW_BITS
+) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                        rd_valid_i,
-    input  ctx_t                        rd_ctx_i,
-    input  row_idx_t                    rd_row_i,
-    output logic     [ACC_ROW_BITS-1:0] rd_data_o,
+    input  logic                 rd_valid_i,
+    input  ctx_t                 rd_ctx_i,
+    input  row_idx_t             rd_row_i,
+    output logic     [WIDTH-1:0] rd_data_o,
 
-    input logic                        wr_valid_i,
-    input ctx_t                        wr_ctx_i,
-    input row_idx_t                    wr_row_i,
-    input logic     [ACC_ROW_BITS-1:0] wr_data_i,
+    input logic                 wr_valid_i,
+    input ctx_t                 wr_ctx_i,
+    input row_idx_t             wr_row_i,
+    input logic     [WIDTH-1:0] wr_data_i,
 
     input  logic     sched_rd_valid_i,
     input  ctx_row_t sched_rd_i,
@@ -37,7 +39,7 @@ module yr_ctx_acc_store
 
   typedef logic [BankW-1:0] bank_t;
 
-  logic [NUM_CONTEXTS*Banks-1:0][ACC_ROW_BITS-1:0] rdata;
+  logic [NUM_CONTEXTS*Banks-1:0][WIDTH-1:0] rdata;
   bank_t rd_bank;
   bank_t wr_bank;
   bank_t sched_rd_bank;
@@ -79,7 +81,7 @@ module yr_ctx_acc_store
     logic sched_read;
     logic sched_write;
     logic [BankAddrW-1:0] addr;
-    logic [ACC_ROW_BITS-1:0] wdata;
+    logic [WIDTH-1:0] wdata;
 
     assign stream_read  = rd_valid_i && (rd_bank == bank_t'(b));
     assign stream_write = wr_valid_i && (wr_bank == bank_t'(b));
@@ -98,10 +100,10 @@ module yr_ctx_acc_store
       end
     end
 
-    assign wdata = stream_write ? wr_data_i : sched_wr_i.data;
+    assign wdata = stream_write ? wr_data_i : sched_wr_i.data[WIDTH-1:0];
 
     yr_ram_1p #(
-        .WIDTH  (ACC_ROW_BITS),
+        .WIDTH  (WIDTH),
         .DEPTH  (BankRows),
         .LATENCY(CTX_RAM_LAT)
     ) u_ram (
@@ -145,7 +147,7 @@ module yr_ctx_acc_store
       sched_bank_q <= sched_rd_bank;
     end
     if (sched_pend_q) begin
-      sched_rsp_o <= rdata[sched_bank_q];
+      sched_rsp_o <= ACC_ROW_BITS'(rdata[sched_bank_q]);
     end
   end
 

@@ -3,7 +3,10 @@
 module yr_pv_array
   import yr_pkg::*;
   import yr_fp_pkg::*;
-(
+#(
+    // Dimensions computed, one lane each. Fewer than HEAD_DIM only for layout at a reduced size.
+    parameter int unsigned LANES = HEAD_DIM
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -58,7 +61,8 @@ module yr_pv_array
   localparam int unsigned DimsPerWord = ROB_WORD_W / BF16_W;
   localparam int unsigned DimShift = $clog2(DimsPerWord);
   localparam int unsigned ScaleGroups = 8;
-  localparam int unsigned GroupLanes = HEAD_DIM / ScaleGroups;
+  localparam int unsigned GroupLanes = LANES / ScaleGroups;
+  localparam int unsigned AccBits = LANES * FP32_W;
 
   typedef struct packed {
     row_tag_t                 tag;
@@ -78,15 +82,16 @@ module yr_pv_array
   logic [GROUP_WORDS-1:0][ROB_WORD_W-1:0] v_lane_q;
   logic v_copy;
 
-  logic [ACC_ROW_BITS-1:0] acc_rdata;
-  fp32_t [HEAD_DIM-1:0] acc_old_q;
-  fp32_t [HEAD_DIM-1:0] acc_new;
-  fp32_t [HEAD_DIM-1:0] acc_write;
+  logic [AccBits-1:0] acc_rdata;
+  fp32_t [LANES-1:0] acc_old_q;
+  fp32_t [LANES-1:0] acc_new;
+  fp32_t [LANES-1:0] acc_write;
+  bf16_t [LANES-1:0] lane_out;
   bf16_t [HEAD_DIM-1:0] out_row;
-  logic [HEAD_DIM-1:0] sum_valid;
-  logic [HEAD_DIM-1:0] scaled_valid;
-  logic [HEAD_DIM-1:0] new_valid;
-  logic [HEAD_DIM-1:0] out_valid;
+  logic [LANES-1:0] sum_valid;
+  logic [LANES-1:0] scaled_valid;
+  logic [LANES-1:0] new_valid;
+  logic [LANES-1:0] out_valid;
   logic write_valid;
   logic [GROUP_TOKENS-1:0] mul_valid;
   fp32_t [ScaleGroups-1:0] group_alpha;
@@ -162,7 +167,7 @@ module yr_pv_array
   end
 
   // Add the weighted V rows to the rescaled accumulator, one lane per dimension
-  for (genvar d = 0; d < HEAD_DIM; d++) begin : g_dim
+  for (genvar d = 0; d < LANES; d++) begin : g_dim
     bf16_t [GROUP_TOKENS-1:0] v;
 
     for (genvar j = 0; j < GROUP_TOKENS; j++) begin : g_token
@@ -187,11 +192,14 @@ module yr_pv_array
         .new_valid_o   (new_valid[d]),
         .acc_o         (acc_new[d]),
         .out_valid_o   (out_valid[d]),
-        .out_o         (out_row[d])
+        .out_o         (lane_out[d])
     );
   end
 
   assign mul_valid = {GROUP_TOKENS{valid_q[T.mul_start]}} & stage_q[T.mul_start].visible;
+
+  // Fill the dimensions above the lanes with zeros
+  assign out_row   = (HEAD_DIM * BF16_W)'(lane_out);
 
   // Read the accumulator row when the row has history
   if (T.acc_read == 0) begin : g_read_at_entry
@@ -204,7 +212,9 @@ module yr_pv_array
     assign read_valid = valid_q[T.acc_read] && stage_q[T.acc_read].acc_read;
   end
 
-  yr_ctx_acc_store u_store (
+  yr_ctx_acc_store #(
+      .WIDTH(AccBits)
+  ) u_store (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .rd_valid_i       (read_valid),
@@ -237,7 +247,7 @@ module yr_pv_array
   assign write_valid = valid_q[T.write] && !stage_q[T.write].tag.fin;
 
   if (T.write > AddDone) begin : g_write_reg
-    fp32_t [HEAD_DIM-1:0] acc_new_q;
+    fp32_t [LANES-1:0] acc_new_q;
     always_ff @(posedge clk_i) begin
       if (valid_q[AddDone]) begin
         acc_new_q <= acc_new;
@@ -287,13 +297,17 @@ module yr_pv_array
       .done_o      (fin_done_o)
   );
 
+  if ((LANES < ScaleGroups) || (LANES > HEAD_DIM) || (LANES % ScaleGroups != 0)) begin : g_bad_lanes
+    $error("yr_pv_array: LANES must be a multiple of ScaleGroups up to HEAD_DIM");
+  end
+
   `YR_ASSERT_KNOWN(prob_valid_known_a, prob_valid_i)
   `YR_ASSERT_KNOWN(v_word_valid_known_a, v_word_valid_i)
-  `YR_ASSERT(sum_timing_a, sum_valid == {HEAD_DIM{valid_q[T.sum_done]}})
+  `YR_ASSERT(sum_timing_a, sum_valid == {LANES{valid_q[T.sum_done]}})
   `YR_ASSERT(scale_copies_a, group_scale_valid == {ScaleGroups{valid_q[T.acc_ready]}})
-  `YR_ASSERT(scaled_timing_a, scaled_valid == {HEAD_DIM{valid_q[ScaledDone]}})
-  `YR_ASSERT(new_timing_a, new_valid == {HEAD_DIM{valid_q[AddDone]}})
-  `YR_ASSERT(out_timing_a, out_valid == {HEAD_DIM{valid_q[T.out] && stage_q[T.out].tag.fin}})
+  `YR_ASSERT(scaled_timing_a, scaled_valid == {LANES{valid_q[ScaledDone]}})
+  `YR_ASSERT(new_timing_a, new_valid == {LANES{valid_q[AddDone]}})
+  `YR_ASSERT(out_timing_a, out_valid == {LANES{valid_q[T.out] && stage_q[T.out].tag.fin}})
   `YR_ASSERT_NEVER(v_copy_fin_a, v_copy && prob_i.tag.fin)
 
 endmodule

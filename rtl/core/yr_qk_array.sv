@@ -3,7 +3,10 @@
 module yr_qk_array
   import yr_pkg::*;
   import yr_fp_pkg::*;
-(
+#(
+    // Dimensions computed, one lane each. Fewer than HEAD_DIM only for layout at a reduced size.
+    parameter int unsigned LANES = HEAD_DIM
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -52,7 +55,8 @@ module yr_qk_array
 );
   `include "yr_assert.svh"
 
-  localparam int unsigned TreeLat = $clog2(HEAD_DIM) * FP32_ADD_LAT;
+  localparam int unsigned LaneBits = LANES * BF16_W;
+  localparam int unsigned TreeLat = $clog2(LANES) * FP32_ADD_LAT;
   localparam int unsigned ReadStage = 1;
   localparam int unsigned MulStage = 2;
   localparam int unsigned TreeStage = MulStage + BF16_MUL_LAT;
@@ -84,15 +88,15 @@ module yr_qk_array
   logic k_copy;
   logic [GROUP_WORDS-1:0][ROB_WORD_W-1:0] k_load_q;
   logic [GROUP_WORDS-1:0][ROB_WORD_W-1:0] k_lane_q;
-  logic [ROW_BITS-1:0] q_rdata;
-  logic [ROW_BITS-1:0] q_row_q;
+  logic [LaneBits-1:0] q_rdata;
+  logic [LaneBits-1:0] q_row_q;
   logic [MAX_NODES-1:0] mask_rdata;
   logic [NODE_W-1:0] read_node_q;
   logic read_tree_q;
 
   logic [GROUP_TOKENS-1:0] mul_valid;
-  logic [HEAD_DIM-1:0][GROUP_TOKENS-1:0] product_valid;
-  fp32_t [HEAD_DIM-1:0][GROUP_TOKENS-1:0] product;
+  logic [LANES-1:0][GROUP_TOKENS-1:0] product_valid;
+  fp32_t [LANES-1:0][GROUP_TOKENS-1:0] product;
   fp32_t scale;
   logic scale_valid;
   fp32_t [GROUP_TOKENS-1:0] dot;
@@ -157,7 +161,7 @@ module yr_qk_array
 
   // Read the Q row and the mask row of stream rows
   yr_ctx_ram #(
-      .WIDTH(ROW_BITS)
+      .WIDTH(LaneBits)
   ) u_q_ram (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -168,7 +172,7 @@ module yr_qk_array
       .wr_valid_i(q_wr_valid_i),
       .wr_ctx_i  (q_wr_i.ctx),
       .wr_row_i  (q_wr_i.row),
-      .wr_data_i (q_wr_i.data),
+      .wr_data_i (q_wr_i.data[LaneBits-1:0]),
       .wr_ready_o(q_wr_ready_o)
   );
 
@@ -232,7 +236,7 @@ module yr_qk_array
   // Multiply each dimension with the four K rows
   assign mul_valid = {GROUP_TOKENS{valid_q[MulStage]}} & tokens_q[MulStage];
 
-  for (genvar d = 0; d < HEAD_DIM; d++) begin : g_dim
+  for (genvar d = 0; d < LANES; d++) begin : g_dim
     bf16_t [GROUP_TOKENS-1:0] k;
 
     for (genvar j = 0; j < GROUP_TOKENS; j++) begin : g_token
@@ -252,16 +256,16 @@ module yr_qk_array
 
   // Sum and scale each token's products
   for (genvar j = 0; j < GROUP_TOKENS; j++) begin : g_token
-    fp32_t [HEAD_DIM-1:0] operands;
-    logic  [HEAD_DIM-1:0] operands_valid;
+    fp32_t [LANES-1:0] operands;
+    logic  [LANES-1:0] operands_valid;
 
-    for (genvar d = 0; d < HEAD_DIM; d++) begin : g_dim
+    for (genvar d = 0; d < LANES; d++) begin : g_dim
       assign operands[d] = product[d][j];
       assign operands_valid[d] = product_valid[d][j];
     end
 
     yr_adder_tree #(
-        .INPUTS  (HEAD_DIM),
+        .INPUTS  (LANES),
         .SATURATE(1'b1)
     ) u_tree (
         .clk_i     (clk_i),
@@ -303,6 +307,10 @@ module yr_qk_array
     for (int j = 0; j < GROUP_TOKENS; j++) begin
       score_o.score[j] <= visible_q[MaskStage][j] ? scaled[j] : FP32_NEG_INF;
     end
+  end
+
+  if ((LANES < 2) || (LANES > HEAD_DIM)) begin : g_bad_lanes
+    $error("yr_qk_array: LANES must lie between 2 and HEAD_DIM");
   end
 
 `ifndef SYNTHESIS
