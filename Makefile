@@ -163,7 +163,7 @@ synth-units:
 # its parameters.
 PNR_UNITS ?= yr_cpl yr_axi_wr yr_count_share yr_tree_mask yr_kv_write yr_ring_fe yr_regs yr_fork_cow \
   yr_softmax yr_kv_fetch yr_seq_table yr_page_alloc yr_sched yr_qk_array_lane yr_pv_array_lane \
-  yr_adder_tree_4 yr_adder_tree_128
+  yr_adder_tree_4 yr_adder_tree_128 yr_qk_array_16 yr_pv_array_8
 PNR_REDUCED_UNITS := yr_seq_table yr_page_alloc yr_sched
 PNR_TOP ?= yr_cpl
 PNR_CORES ?= 2
@@ -177,6 +177,13 @@ PNR_MODULE_yr_adder_tree_4 := yr_adder_tree
 PNR_PARAMS_yr_adder_tree_4 := INPUTS=4 SATURATE=1
 PNR_MODULE_yr_adder_tree_128 := yr_adder_tree
 PNR_PARAMS_yr_adder_tree_128 := INPUTS=128 SATURATE=1
+# Whole arrays at fewer lanes. Each keeps the product's RAM macro for its context rows: a 16-lane Q
+# row and an 8-lane accumulator row each fill one fakeram7_64x256 tile, as the full rows fill eight
+# and sixteen.
+PNR_MODULE_yr_qk_array_16 := yr_qk_array
+PNR_PARAMS_yr_qk_array_16 := LANES=16
+PNR_MODULE_yr_pv_array_8 := yr_pv_array
+PNR_PARAMS_yr_pv_array_8 := LANES=8
 PNR_MODULE = $(or $(PNR_MODULE_$(PNR_TOP)),$(PNR_TOP))
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_TOP))
 

@@ -31,6 +31,7 @@ UTILIZATION_yr_count_share = 25
 UTILIZATION_yr_ring_fe = 6
 UTILIZATION_yr_regs = 10
 UTILIZATION_yr_sched = 14
+UTILIZATION_yr_pv_array_8 = 30
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(YR_LAYOUT)),40)
 export PLACE_DENSITY ?= 0.60
 
