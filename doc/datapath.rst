@@ -278,6 +278,18 @@ The scheduler ports of a unit share a RAM with the stream. The stream always win
 scheduler request is held off (ready low) in any cycle in which the stream uses the same RAM
 instance, so a misbehaving scheduler delays itself but never corrupts a running context.
 
+Lane count
+----------
+
+Both arrays have a parameter ``LANES``, the number of dimensions they compute, one lane each. It
+defaults to ``HEAD_DIM`` (128), and the product is built with that value. A smaller value is used
+only to lay out an array whole at a reduced size. The QK array then has adder trees of ``LANES``
+inputs, so its scores leave ``FP32_ADD_LAT`` cycles earlier for every level fewer, and Q rows of
+``LANES`` BF16 values. The PV array then has accumulator rows of ``LANES`` FP32 values, and
+``LANES`` must be a multiple of the eight copies of ``alpha``. The ports keep their widths. Input
+dimensions above the lanes are ignored, and the accumulator port and the written rows give zeros
+there.
+
 Ports
 -----
 

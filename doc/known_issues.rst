@@ -372,16 +372,20 @@ Layout
 ------
 
 * ``yr_qk_array`` (947,898 cells at full size by ``make synth-units``) and ``yr_pv_array``
-  (1,661,646) are laid out only by their parts, and the whole ``yr_engine`` (3,117,895 cells even
-  at the reduced sizes, by ``make synth-x-start``) is not laid out. The arrays are sized by the
-  128 dimensions and the four tokens of a group, which are tied to the row format (256-byte rows,
-  1,024-bit reorder words), so the reduced set leaves them at full size. The layouts of
-  ``yr_qk_array_lane``, ``yr_pv_array_lane`` and ``yr_adder_tree`` (4 and 128 inputs) pass, but
-  they time each part against the port budgets of the SDC. The broadcast of the Q and K rows to
-  the 128 QK lanes, of the probabilities, V rows and the eight copies of ``alpha`` to the 128 PV
-  lanes, the gather of the products into the four adder trees, and the control of each array
-  (issue, stage registers, mask, scale multipliers, context RAMs and accumulator store) are timed
-  by synthesis alone. The Results document lists these paths.
+  (1,661,646) are laid out whole only at fewer lanes, and the whole ``yr_engine`` (3,117,895 cells
+  even at the reduced sizes, by ``make synth-x-start``) is not laid out. ``yr_qk_array_16`` (16
+  lanes) and ``yr_pv_array_8`` (8 lanes) pass every check and time the control, the context RAMs,
+  the accumulator store and the broadcast and gather wires of each array at those sizes. The
+  fan-out of the Q, K, V and probability rows to 128 lanes, the wires across an array of full
+  width, the seven levels of a 128-input adder tree, and context rows eight and sixteen tiles
+  wide are timed by synthesis alone. The part layouts of
+  ``yr_qk_array_lane``, ``yr_pv_array_lane`` and ``yr_adder_tree`` (4 and 128 inputs) time each
+  part at full size, but against the port budgets of the SDC.
+* The two array layouts keep the product's ports. At fewer lanes most input bits of the dimensions
+  above the lanes (Q rows, accumulator rows and the V words in the PV array) have no load, and the
+  accumulator bits above the lanes leave the PV array as constant zeros, so those pins carry no
+  path. The output writer of ``yr_pv_array_8`` keeps its full-size macros, of which 30 of the
+  32 are written with constant zeros.
 * ``yr_softmax`` and ``yr_kv_fetch`` are laid out at full size. The reduced set does not change
   the softmax and narrows only the page identifiers of the KV fetch, so neither has a reduced
   layout.

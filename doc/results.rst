@@ -1150,6 +1150,30 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +33.1
      - 0
      - ``make pnr-unit PNR_TOP=yr_adder_tree_128``
+   * - ``yr_qk_array`` (``yr_qk_array_16``)
+     - 16 lanes
+     - 179,613
+     - 199,882
+     - 32,911.1
+     - 4
+     - +384.4
+     - +24.8
+     - +890.9
+     - +15.4
+     - 0
+     - ``make pnr-unit PNR_TOP=yr_qk_array_16``
+   * - ``yr_pv_array`` (``yr_pv_array_8``)
+     - 8 lanes
+     - 121,008
+     - 128,142
+     - 37,150.5
+     - 40
+     - +443.2
+     - +42.7
+     - +934.4
+     - +17.7
+     - 0
+     - ``make pnr-unit PNR_TOP=yr_pv_array_8``
    * - ``yr_sched``
      - reduced
      - 120,298
@@ -1166,29 +1190,45 @@ cells and the macros. DRC gives the router's violations after detailed routing.
 The testbenches of the three reduced units pass at the reduced sizes with ``make
 test-reduced``, seeds 1 to 3, each in four states and from a random two-state start.
 
-The QK and PV arrays are laid out by their parts. ``yr_qk_array_lane`` and ``yr_pv_array_lane``
-are single lanes at full size. ``yr_adder_tree_128`` is the adder tree of the QK array at its own
-size (``INPUTS`` 128, ``SATURATE`` set), and ``yr_adder_tree_4`` is the same RTL with ``INPUTS``
-at 4. Four inputs is the smallest tree with both kinds of level: adders that sum two inputs, and
-an adder that sums the results of two smaller trees. A larger tree only adds levels of the second
-kind. The 128-input layout took 47 minutes on one core, and ``yr_sched`` 32 minutes on two, each
-at a peak of 3.4 GB or less.
+The QK and PV arrays are laid out by their parts at full size and whole at fewer lanes.
+``yr_qk_array_lane`` and ``yr_pv_array_lane`` are single lanes at full size. ``yr_adder_tree_128``
+is the adder tree of the QK array at its own size (``INPUTS`` 128, ``SATURATE`` set), and
+``yr_adder_tree_4`` is the same RTL with ``INPUTS`` at 4. Four inputs is the smallest tree with
+both kinds of level: adders that sum two inputs, and an adder that sums the results of two smaller
+trees. A larger tree only adds levels of the second kind. The 128-input layout took 47 minutes on
+one core, and ``yr_sched`` 32 minutes on two, each at a peak of 3.4 GB or less.
 
-Each part is timed against the port budgets of the SDC, so these layouts do not cover the paths
-that cross an array:
+The parameter ``LANES`` of ``yr_qk_array`` and ``yr_pv_array`` sets how many dimensions the array
+computes, one lane each. It defaults to ``HEAD_DIM`` (128), which the product build uses.
+``yr_qk_array_16`` is the whole QK array with 16 lanes and four adder trees of 16 inputs, and
+``yr_pv_array_8`` the whole PV array with 8 lanes. These sizes keep the context rows in the
+product's macro. A 16-lane Q row (256 bits) fills one ``fakeram7_64x256`` tile in each context,
+where the full row takes eight, and an 8-lane accumulator row fills one tile in each of the eight
+banks, where the full row takes sixteen. At fewer lanes the Q rows would move to
+``fakeram_256x128`` and the accumulator rows to flops. The mask RAM stays in flops, as in the
+product. The output writer of the PV array has no lane parameter and keeps its 32
+``fakeregfile_64x64`` macros for 2,048-bit rows, whose dimensions above the lanes are written as
+zeros. The ports keep the product's widths (4,643 bits on the QK array and 9,843 on the PV array),
+so ``yr_pv_array_8`` is placed at 30% utilization to leave perimeter for its pins. 40% was not
+tried. Synthesis keeps only the bits of the K and V load buffers that reach a lane.
 
-* the broadcast of the Q row (``q_row_q``, 2,048 bits) and the four K rows (``k_lane_q``) to the
-  128 QK lanes, and of the probabilities, the V rows (``v_lane_q``) and the multiply valids to the
-  128 PV lanes
+Unlike the parts, these two layouts time the paths that cross an array, at their sizes:
+
+* the broadcast of the Q row (``q_row_q``) and the four K rows (``k_lane_q``) to the QK lanes, and
+  of the probabilities, the V rows (``v_lane_q``) and the multiply valids to the PV lanes
 * the eight copies of ``alpha`` and its valid (``group_alpha``, ``group_scale_valid``), each of
-  which drives the rescale multipliers of 16 PV lanes
-* the gather of the products of the 128 lanes into the four adder trees, whose 4,096 input bits
-  are ports in the tree's layout and wires across the array in the design
+  which drives the rescale multipliers of one PV lane here and of 16 at full size
+* the gather of the products of the lanes into the four adder trees
 * the control of each array: issue, the stage registers (``valid_q``, ``tag_q``, ``stage_q``), the
   mask, the scale multipliers, the context RAMs of the Q and mask rows, the accumulator store with
-  its reads and writes, and the output registers
+  its reads and writes, the output writer and the output registers
 
-These paths are timed by synthesis alone (``make synth``), on its estimate of their wires.
+Both passed at the first attempt. Place and route took 35 minutes on one core for
+``yr_qk_array_16`` at a peak of 2.9 GB, and 29 minutes for ``yr_pv_array_8`` at 2.4 GB. What they
+leave out is the full-size extent of these paths: a fan-out to 128 lanes instead of 16 or 8, wires
+across an array with eight or sixteen times as many lanes, seven levels of adders in each tree
+instead of four, and Q and accumulator rows eight and sixteen tiles wide instead of one.
+At full size these are timed by synthesis alone (``make synth``), on its estimate of their wires.
 
 Four settings came from failed first attempts. The ports are timed against a virtual clock that
 follows the arrival of the clock tree, because against the clock port itself ``yr_kv_write``
