@@ -2,6 +2,7 @@
 """Golden TREE attention and output scoring."""
 
 import argparse
+import hashlib
 import pathlib
 import struct
 import sys
@@ -18,6 +19,7 @@ PARENT_BYTES = 64
 MAGIC = b"YRTREE01"
 TARGET_SHARE = 0.999
 ULP_LIMIT = 2.0
+FAR_ULPS = 8.0
 FP32_MAX = float(np.finfo(np.float32).max)
 BF16_OVERFLOW = float(2.0 ** 128 - 2.0 ** 119)
 
@@ -140,7 +142,71 @@ def load_dump(path):
                 key_nodes=key_nodes, value_nodes=value_nodes, output=output)
 
 
-def score_directory(folder, expected_count):
+def far_elements(path, dump, error, open_rows):
+    """Print every scored element beyond FAR_ULPS beside the FP32 model's value; count model matches."""
+    far = (error > FAR_ULPS) & ~open_rows[:, np.newaxis]
+    count = int(np.count_nonzero(far))
+    if count == 0:
+        return 0, 0
+    model = fp32_model(dump)
+    exact = np.fromfile(path.with_suffix(".exact.f64"), dtype="<f8").reshape(error.shape)
+    _, model_error = score(model, exact)
+    got_bits = dump["output"].view(np.uint16)
+    same = far & (model.view(np.uint16) == got_bits)
+    for row, dim in zip(*np.nonzero(far)):
+        verdict = "same bits as the FP32 model" if same[row, dim] else "differs from the FP32 model"
+        print(f"golden:   {path.stem} row {row} dim {dim}: got {float(dump['output'][row, dim]):.6g}, "
+              f"exact {exact[row, dim]:.6g}, {error[row, dim]:.2f} ulp; FP32 model "
+              f"{float(model[row, dim]):.6g}, {model_error[row, dim]:.2f} ulp; {verdict}")
+    return count, int(np.count_nonzero(same))
+
+
+def input_key(dump):
+    """Digest of every input of one TREE, to find the same job in another run."""
+    digest = hashlib.sha256()
+    digest.update(struct.pack("<IIId", dump["prefix"], dump["nodes"], dump["grp"], dump["scale"]))
+    digest.update(dump["parents"].astype(np.int8).tobytes())
+    for name in ("query", "key_prefix", "value_prefix", "key_nodes", "value_nodes"):
+        digest.update(dump[name].tobytes())
+    return digest.hexdigest()
+
+
+def compare_twin(dumps, twin_folder):
+    """Compare each output bit for bit with the twin run's output of the same inputs."""
+    twin_paths = sorted(twin_folder.glob("tree_*.bin"))
+    print(f"golden: {len(twin_paths)} TREE dumps in the twin run {twin_folder}")
+    twins = {}
+    for path in twin_paths:
+        dump = load_dump(path)
+        twins.setdefault(input_key(dump), (path, dump["output"]))
+
+    compared = 0
+    differing = 0
+    for path, dump in dumps:
+        found = twins.get(input_key(dump))
+        if found is None:
+            continue
+        compared += 1
+        twin_path, twin_output = found
+        diff = dump["output"].view(np.uint16) != twin_output.view(np.uint16)
+        if np.any(diff):
+            differing += 1
+            row, dim = (int(index[0]) for index in np.nonzero(diff))
+            print(f"golden: FAIL {path.stem} differs from {twin_path.stem} of the twin run in "
+                  f"{int(np.count_nonzero(diff))} elements, first row {row} dim {dim}: "
+                  f"{float(dump['output'][row, dim]):.6g} against {float(twin_output[row, dim]):.6g}")
+        else:
+            print(f"golden: {path.stem} equals {twin_path.stem} of the twin run bit for bit")
+    if compared == 0:
+        print("golden: FAIL no TREE of this run has the inputs of a TREE of the twin run")
+        return False
+    verdict = "FAIL" if differing else "PASS"
+    print(f"golden: {verdict} {compared - differing}/{compared} TREEs equal their twin run's "
+          f"outputs bit for bit")
+    return differing == 0
+
+
+def score_directory(folder, expected_count, twin_folder=None):
     dumps = sorted(folder.glob("tree_*.bin"))
     print(f"golden: {len(dumps)} TREE dumps in {folder}")
     if expected_count is not None and len(dumps) != expected_count:
@@ -151,9 +217,13 @@ def score_directory(folder, expected_count):
     passed = 0
     worst = 0.0
     open_total = 0
+    far_total = 0
+    far_model = 0
+    loaded = []
     for path in dumps:
         dump = load_dump(path)
         check_tree(dump["parents"])
+        loaded.append((path, dump))
         exact = attention(dump["query"], dump["key_prefix"], dump["value_prefix"],
                           dump["key_nodes"], dump["value_nodes"], dump["parents"],
                           dump["grp"], dump["scale"])
@@ -165,31 +235,171 @@ def score_directory(folder, expected_count):
         open_rows = unspecified_rows(dump["query"], dump["key_prefix"], dump["value_prefix"],
                                      dump["key_nodes"], dump["value_nodes"], dump["parents"],
                                      dump["grp"])
-        within, error = score(dump["output"], exact)
-        within, error = within[~open_rows], error[~open_rows]
+        within_all, error_all = score(dump["output"], exact)
+        within, error = within_all[~open_rows], error_all[~open_rows]
         count = int(np.count_nonzero(within))
         total += within.size
         passed += count
         worst_here = float(np.max(error)) if error.size else 0.0
         worst = max(worst, worst_here)
         open_total += int(np.count_nonzero(open_rows))
+        far_here = int(np.count_nonzero(error > FAR_ULPS))
         skipped = f", {int(np.count_nonzero(open_rows))} rows unspecified" if open_rows.any() else ""
         print(f"golden: {path.stem} ten={dump['tenant']} seq={dump['seq']} L={dump['prefix']} "
               f"nodes={dump['nodes']} grp={dump['grp']}: {count}/{within.size} within "
-              f"{ULP_LIMIT:g} ulp, worst {worst_here:.2f} ulp{skipped}")
+              f"{ULP_LIMIT:g} ulp, {far_here} beyond {FAR_ULPS:g} ulp, worst {worst_here:.2f} ulp"
+              f"{skipped}")
+
+        # Set each far element beside the FP32 model of the specified arithmetic
+        far_count, same_count = far_elements(path, dump, error_all, open_rows)
+        far_total += far_count
+        far_model += same_count
+
+    twin_ok = True
+    if twin_folder is not None:
+        twin_ok = compare_twin(loaded, twin_folder)
+    print(f"golden: {far_total} elements beyond {FAR_ULPS:g} ulp, {far_model} of them with the "
+          f"FP32 model's bits")
 
     if total == 0 and dumps and open_total > 0:
         print(f"golden: PASS no element to score, all {open_total} rows see infinities or NaNs")
-        return True
+        return twin_ok
     if total == 0:
         print("golden: no output elements scored")
-        return expected_count == 0
+        return expected_count == 0 and twin_ok
     share = passed / total
-    verdict = "PASS" if share >= TARGET_SHARE else "FAIL"
+    verdict = "PASS" if share >= TARGET_SHARE and twin_ok else "FAIL"
     print(f"golden: {verdict} {passed}/{total} elements within {ULP_LIMIT:g} ulp "
-          f"({100.0 * share:.4f}%, target {100.0 * TARGET_SHARE:.1f}%), worst {worst:.2f} ulp")
-    return share >= TARGET_SHARE
+          f"({100.0 * share:.4f}%, target {100.0 * TARGET_SHARE:.1f}%), worst {worst:.2f} ulp"
+          f"{'' if twin_ok else ', outputs differ from the twin run'}")
+    return share >= TARGET_SHARE and twin_ok
 
+
+# Float32 model of the specified arithmetic
+
+FP32 = np.float32
+FP32_MIN_NORMAL = FP32(2.0 ** -126)
+LOG2E = np.frombuffer(struct.pack("<I", 0x3FB8AA3B), dtype=np.float32)[0]
+GROUP_TOKENS = 4
+SCORE_CHUNK = 256
+
+
+def flush(values):
+    """Flush results below the smallest normal to a zero of their sign, as every primitive does."""
+    values = np.asarray(values, dtype=FP32)
+    return np.where(np.abs(values) < FP32_MIN_NORMAL, np.copysign(FP32(0.0), values), values)
+
+
+def exp2_fp32(values):
+    """2^x rounded to FP32, with the primitive's limits at -126 and 128."""
+    values = np.asarray(values, dtype=FP32)
+    with np.errstate(over="ignore", under="ignore", invalid="ignore"):
+        result = np.exp2(values.astype(np.float64)).astype(FP32)
+    result = np.where(values < -126, FP32(0.0), result)
+    return np.where(np.abs(values) < FP32_MIN_NORMAL, FP32(1.0), result).astype(FP32)
+
+
+def tree_scores(query, keys, factor):
+    """Scaled scores of every row and token, each the sum of exact products in adder-tree order."""
+    query = query.astype(FP32)
+    scores = np.empty((query.shape[0], keys.shape[0]), dtype=FP32)
+    with np.errstate(over="ignore", invalid="ignore", under="ignore"):
+        for start in range(0, keys.shape[0], SCORE_CHUNK):
+            chunk = keys[start:start + SCORE_CHUNK].astype(FP32)
+            level = saturate(flush(query[:, np.newaxis, :] * chunk[np.newaxis, :, :])).astype(FP32)
+
+            # Add neighbouring dimensions, then neighbouring pairs, up to the root
+            while level.shape[-1] > 1:
+                level = saturate(flush(level[..., 0::2] + level[..., 1::2])).astype(FP32)
+            scores[:, start:start + chunk.shape[0]] = level[..., 0]
+        return saturate(flush(scores * factor)).astype(FP32)
+
+
+def fp32_model(dump):
+    """Outputs of the online softmax in FP32, group by group, as the Stream datapath document gives."""
+    parents, grp = dump["parents"], dump["grp"]
+    rows = dump["nodes"] * grp
+    prefix = dump["prefix"]
+    visible_nodes = np.repeat(ancestor_mask(parents), grp, axis=0)
+    keys = np.concatenate([dump["key_prefix"], dump["key_nodes"]])
+    values = np.concatenate([dump["value_prefix"], dump["value_nodes"]]).astype(FP32)
+    visible = np.concatenate([np.ones((rows, prefix), dtype=bool), visible_nodes], axis=1)
+
+    # Form the scale factor once, then every score
+    with np.errstate(over="ignore"):
+        factor = saturate(FP32(dump["scale"]) * LOG2E).astype(FP32)
+    scores = tree_scores(dump["query"], keys, factor)
+    scores = np.where(visible, scores, FP32(-np.inf))
+
+    # Cut prefix and nodes into groups of four from their own first token
+    groups = [range(start, min(start + GROUP_TOKENS, prefix))
+              for start in range(0, prefix, GROUP_TOKENS)]
+    groups += [range(prefix + start, prefix + min(start + GROUP_TOKENS, dump["nodes"]))
+               for start in range(0, dump["nodes"], GROUP_TOKENS)]
+
+    peak = np.full(rows, -np.inf, dtype=FP32)
+    total = np.zeros(rows, dtype=FP32)
+    seen = np.zeros(rows, dtype=bool)
+    acc = np.zeros((rows, HEAD_DIM), dtype=FP32)
+    zero_p = np.zeros(rows, dtype=FP32)
+    zero_v = np.zeros((rows, HEAD_DIM), dtype=FP32)
+    with np.errstate(over="ignore", invalid="ignore", under="ignore"):
+        for tokens in groups:
+            group_scores = scores[:, tokens]
+            group_visible = visible[:, tokens]
+            new_peak = np.maximum(peak, np.max(group_scores, axis=1))
+
+            # Rescale factor, zero for a row without history
+            alpha = np.where(seen, exp2_fp32(flush(peak - np.where(seen, new_peak, FP32(0.0)))),
+                             FP32(0.0))
+            probs = [np.where(group_visible[:, j], exp2_fp32(flush(group_scores[:, j] - new_peak)),
+                              FP32(0.0)) for j in range(len(tokens))]
+            probs += [zero_p] * (GROUP_TOKENS - len(tokens))
+
+            # Update the sum of weights in pairs
+            pair_sum = flush(flush(probs[0] + probs[1]) + flush(probs[2] + probs[3]))
+            total = flush(flush(total * alpha) + pair_sum)
+
+            # Weigh the value rows, dropping masked tokens after the multiply
+            products = [np.where(group_visible[:, j, np.newaxis],
+                                 flush(probs[j][:, np.newaxis] * values[tokens[j]][np.newaxis, :]),
+                                 FP32(0.0)) for j in range(len(tokens))]
+            products += [zero_v] * (GROUP_TOKENS - len(tokens))
+            weighted = flush(flush(products[0] + products[1]) + flush(products[2] + products[3]))
+            rescaled = np.where(seen[:, np.newaxis], flush(acc * alpha[:, np.newaxis]), FP32(0.0))
+            acc = flush(rescaled + weighted)
+
+            peak = new_peak
+            seen = seen | np.any(group_visible, axis=1)
+
+        # Normalize by the rounded reciprocal of the sum, zero for a row that saw nothing
+        reciprocal = np.where(total > 0, (1.0 / total.astype(np.float64)).astype(FP32), FP32(0.0))
+        output = flush(acc * reciprocal[:, np.newaxis])
+    return output.astype(BF16)
+
+
+
+def compare_model(paths):
+    """Print how closely the engine's outputs follow the FP32 model and how far each is from float64."""
+    for path in paths:
+        dump = load_dump(path)
+        exact = attention(dump["query"], dump["key_prefix"], dump["value_prefix"],
+                          dump["key_nodes"], dump["value_nodes"], dump["parents"],
+                          dump["grp"], dump["scale"])
+        model = fp32_model(dump)
+        same = model.view(np.uint16) == dump["output"].view(np.uint16)
+        apart = np.abs(model.astype(np.float64) - dump["output"].astype(np.float64))
+        apart = apart / bf16_ulp(model.astype(np.float64))
+        _, got_error = score(dump["output"], exact)
+        _, model_error = score(model, exact)
+        print(f"golden: {path.stem} L={dump['prefix']} nodes={dump['nodes']} grp={dump['grp']}: "
+              f"{int(np.count_nonzero(same))}/{same.size} elements equal the FP32 model, "
+              f"at most {float(np.max(apart)):.2f} ulp apart; worst against float64 "
+              f"{float(np.max(got_error)):.2f} ulp for the engine, "
+              f"{float(np.max(model_error)):.2f} ulp for the model, beyond {FAR_ULPS:g} ulp "
+              f"{int(np.count_nonzero(got_error > FAR_ULPS))} and "
+              f"{int(np.count_nonzero(model_error > FAR_ULPS))}")
+    return True
 
 def random_bf16(generator, rows):
     return generator.standard_normal((rows, HEAD_DIM)).astype(np.float32).astype(BF16)
@@ -268,16 +478,22 @@ def main():
     scorer = commands.add_parser("score", help="score the TREE dumps of one test run")
     scorer.add_argument("folder", type=pathlib.Path)
     scorer.add_argument("--expect", type=int, help="number of dumps the run must have left")
+    scorer.add_argument("--twin", type=pathlib.Path,
+                        help="folder of a run of the same jobs whose outputs must be equal bit for bit")
+    modeller = commands.add_parser("model", help="compare dumps with the FP32 model of the arithmetic")
+    modeller.add_argument("dumps", type=pathlib.Path, nargs="+")
     checker = commands.add_parser("selftest", help="check the ulp rule and the scorer")
     checker.add_argument("--seed", type=int, default=1)
     arguments = parser.parse_args()
 
     if arguments.command == "score":
         try:
-            ok = score_directory(arguments.folder, arguments.expect)
+            ok = score_directory(arguments.folder, arguments.expect, arguments.twin)
         except (OSError, ValueError) as error:
             print(f"golden: FAIL {error}")
             ok = False
+    elif arguments.command == "model":
+        ok = compare_model(arguments.dumps)
     else:
         ok = self_test(arguments.seed)
     return 0 if ok else 1

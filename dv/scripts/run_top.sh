@@ -31,6 +31,38 @@ if [ -f "$CASES_DIR/../long_cases.txt" ]; then
     "$CASES_DIR/../long_cases.txt" - | sort -n -k1,1 -k2,2 | cut -f3-)
 fi
 
+# Run the unspilled twin of every spilled case as well, started ahead of the case, which waits
+# for it at scoring
+TWINS=$CASES_DIR/../twins.txt
+declare -A twin_of
+if [ -f "$TWINS" ]; then
+  while read -r name twin _; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    twin_of[$name]=$twin
+  done < "$TWINS"
+fi
+declare -A listed
+for file in "${cases[@]}"; do
+  listed[$(basename "$file" .cmd)]=1
+done
+ordered=()
+declare -A placed
+for file in "${cases[@]}"; do
+  name=$(basename "$file" .cmd)
+  [ -n "${placed[$name]:-}" ] && continue
+  twin=${twin_of[$name]:-}
+  if [ -n "$twin" ] && [ -z "${placed[$twin]:-}" ]; then
+    [ -z "${listed[$twin]:-}" ] && echo "run_top: adding $twin, the unspilled twin of $name"
+    ordered+=("$CASES_DIR/$twin.cmd")
+    placed[$twin]=1
+  fi
+  ordered+=("$file")
+  placed[$name]=1
+done
+cases=("${ordered[@]}")
+RUN_STAMP="$$.$(date +%s%N)"
+export RUN_STAMP TWINS
+
 status=0
 declare -A known
 if [ -f "$KNOWN" ]; then
@@ -47,7 +79,7 @@ report() {
     if [ -n "${known[$name]:-}" ]; then
       echo "XPASS $name$took (listed as a known issue: ${known[$name]})"
     else
-      echo "PASS  $name$took"
+      echo "PASS  $name$took${detail:+: $detail}"
     fi
   elif [ -n "${known[$name]:-}" ]; then
     echo "XFAIL $name$took: $detail (known issue: ${known[$name]})"
@@ -133,13 +165,9 @@ else
   echo "run_top: $ENGINE_F or rtl/core/yr_engine.sv is missing"
 fi
 
-# Run one case and score its TREE outputs
-run_case() {
-  local file=$1 name out seed start=$SECONDS
-  name=$(basename "$file" .cmd)
-  out="$BUILD/run/$name"
-  rm -rf "$out"
-  mkdir -p "$out"
+# Run one case and score its TREE outputs, against its twin's where it has one
+run_one() {
+  local file=$1 name=$2 out=$3 seed start=$SECONDS twin twin_args=()
   seed=$(awk '$1 == "seed" { print $2; exit }' "$file")
   seed=${seed:-1}
   if ! timed "$out/time.txt" "$HARNESS" +case="$file" +out="$out" +seed="$seed" +verilator+seed+"$seed" \
@@ -147,13 +175,32 @@ run_case() {
     echo "$name FAIL $((SECONDS - start)) $(grep -m1 'FAIL' "$out/sim.log" || tail -1 "$out/sim.log")"
     return
   fi
+  twin=$(awk -v name="$name" '$1 == name { print $2; exit }' "$TWINS" 2>/dev/null)
+  if [ -n "$twin" ]; then
+    # Wait for the twin started ahead of this case in the same run
+    until grep -qx "$RUN_STAMP" "$BUILD/run/$twin/finished" 2>/dev/null; do
+      sleep 5
+    done
+    twin_args=(--twin "$BUILD/run/$twin")
+  fi
   local dumps
   dumps=$(awk '$1 == "tree_dumps" { print $2 }' "$out/summary.txt")
-  if ! python3 dv/scripts/golden.py score "$out" --expect "$dumps" > "$out/golden.log" 2>&1; then
-    echo "$name FAIL $((SECONDS - start)) $(tail -1 "$out/golden.log")"
+  if ! python3 dv/scripts/golden.py score "$out" --expect "$dumps" "${twin_args[@]}" > "$out/golden.log" 2>&1; then
+    echo "$name FAIL $((SECONDS - start)) $(grep -m1 'FAIL' "$out/golden.log" || tail -1 "$out/golden.log")"
     return
   fi
-  echo "$name PASS $((SECONDS - start))"
+  echo "$name PASS $((SECONDS - start)) $(grep -m1 'elements beyond' "$out/golden.log" | sed 's/^golden: //')"
+}
+export -f run_one
+
+run_case() {
+  local file=$1 name out
+  name=$(basename "$file" .cmd)
+  out="$BUILD/run/$name"
+  rm -rf "$out"
+  mkdir -p "$out"
+  run_one "$file" "$name" "$out"
+  echo "$RUN_STAMP" > "$out/finished"
 }
 export -f run_case
 export BUILD
