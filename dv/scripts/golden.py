@@ -20,6 +20,7 @@ MAGIC = b"YRTREE01"
 TARGET_SHARE = 0.999
 ULP_LIMIT = 2.0
 FAR_ULPS = 8.0
+MODEL_ULPS = 1.0
 FP32_MAX = float(np.finfo(np.float32).max)
 BF16_OVERFLOW = float(2.0 ** 128 - 2.0 ** 119)
 
@@ -142,23 +143,34 @@ def load_dump(path):
                 key_nodes=key_nodes, value_nodes=value_nodes, output=output)
 
 
-def far_elements(path, dump, error, open_rows):
-    """Print every scored element beyond FAR_ULPS beside the FP32 model's value; count model matches."""
+def far_elements(name, dump, exact, error, open_rows):
+    """Print every scored element beyond FAR_ULPS beside the FP32 model's value.
+
+    Return the number of such elements, how many have the model's bits, and how many lie more
+    than MODEL_ULPS from it, which only a data fault explains.
+    """
     far = (error > FAR_ULPS) & ~open_rows[:, np.newaxis]
     count = int(np.count_nonzero(far))
     if count == 0:
-        return 0, 0
+        return 0, 0, 0
     model = fp32_model(dump)
-    exact = np.fromfile(path.with_suffix(".exact.f64"), dtype="<f8").reshape(error.shape)
     _, model_error = score(model, exact)
-    got_bits = dump["output"].view(np.uint16)
-    same = far & (model.view(np.uint16) == got_bits)
+    got = dump["output"].astype(np.float64)
+    with np.errstate(invalid="ignore"):
+        apart = np.abs(got - model.astype(np.float64)) / bf16_ulp(model.astype(np.float64))
+    same = far & (model.view(np.uint16) == dump["output"].view(np.uint16))
+    astray = far & ~same & ~(apart <= MODEL_ULPS)
     for row, dim in zip(*np.nonzero(far)):
-        verdict = "same bits as the FP32 model" if same[row, dim] else "differs from the FP32 model"
-        print(f"golden:   {path.stem} row {row} dim {dim}: got {float(dump['output'][row, dim]):.6g}, "
+        if same[row, dim]:
+            verdict = "same bits as the FP32 model"
+        elif astray[row, dim]:
+            verdict = f"FAIL {apart[row, dim]:.2f} ulp from the FP32 model"
+        else:
+            verdict = f"{apart[row, dim]:.2f} ulp from the FP32 model"
+        print(f"golden:   {name} row {row} dim {dim}: got {got[row, dim]:.6g}, "
               f"exact {exact[row, dim]:.6g}, {error[row, dim]:.2f} ulp; FP32 model "
               f"{float(model[row, dim]):.6g}, {model_error[row, dim]:.2f} ulp; {verdict}")
-    return count, int(np.count_nonzero(same))
+    return count, int(np.count_nonzero(same)), int(np.count_nonzero(astray))
 
 
 def input_key(dump):
@@ -171,32 +183,33 @@ def input_key(dump):
     return digest.hexdigest()
 
 
-def compare_twin(dumps, twin_folder):
+def load_folder(folder):
+    return [(path.stem, load_dump(path)) for path in sorted(folder.glob("tree_*.bin"))]
+
+
+def compare_twin(dumps, twin_dumps):
     """Compare each output bit for bit with the twin run's output of the same inputs."""
-    twin_paths = sorted(twin_folder.glob("tree_*.bin"))
-    print(f"golden: {len(twin_paths)} TREE dumps in the twin run {twin_folder}")
     twins = {}
-    for path in twin_paths:
-        dump = load_dump(path)
-        twins.setdefault(input_key(dump), (path, dump["output"]))
+    for name, dump in twin_dumps:
+        twins.setdefault(input_key(dump), (name, dump["output"]))
 
     compared = 0
     differing = 0
-    for path, dump in dumps:
+    for name, dump in dumps:
         found = twins.get(input_key(dump))
         if found is None:
             continue
         compared += 1
-        twin_path, twin_output = found
+        twin_name, twin_output = found
         diff = dump["output"].view(np.uint16) != twin_output.view(np.uint16)
         if np.any(diff):
             differing += 1
             row, dim = (int(index[0]) for index in np.nonzero(diff))
-            print(f"golden: FAIL {path.stem} differs from {twin_path.stem} of the twin run in "
+            print(f"golden: FAIL {name} differs from {twin_name} of the twin run in "
                   f"{int(np.count_nonzero(diff))} elements, first row {row} dim {dim}: "
                   f"{float(dump['output'][row, dim]):.6g} against {float(twin_output[row, dim]):.6g}")
         else:
-            print(f"golden: {path.stem} equals {twin_path.stem} of the twin run bit for bit")
+            print(f"golden: {name} equals {twin_name} of the twin run bit for bit")
     if compared == 0:
         print("golden: FAIL no TREE of this run has the inputs of a TREE of the twin run")
         return False
@@ -219,11 +232,12 @@ def score_directory(folder, expected_count, twin_folder=None):
     open_total = 0
     far_total = 0
     far_model = 0
+    far_astray = 0
     loaded = []
     for path in dumps:
         dump = load_dump(path)
         check_tree(dump["parents"])
-        loaded.append((path, dump))
+        loaded.append((path.stem, dump))
         exact = attention(dump["query"], dump["key_prefix"], dump["value_prefix"],
                           dump["key_nodes"], dump["value_nodes"], dump["parents"],
                           dump["grp"], dump["scale"])
@@ -251,28 +265,38 @@ def score_directory(folder, expected_count, twin_folder=None):
               f"{skipped}")
 
         # Set each far element beside the FP32 model of the specified arithmetic
-        far_count, same_count = far_elements(path, dump, error_all, open_rows)
+        far_count, same_count, astray_count = far_elements(path.stem, dump, exact, error_all,
+                                                              open_rows)
         far_total += far_count
         far_model += same_count
+        far_astray += astray_count
 
     twin_ok = True
     if twin_folder is not None:
-        twin_ok = compare_twin(loaded, twin_folder)
+        twin_dumps = load_folder(twin_folder)
+        print(f"golden: {len(twin_dumps)} TREE dumps in the twin run {twin_folder}")
+        twin_ok = compare_twin(loaded, twin_dumps)
     print(f"golden: {far_total} elements beyond {FAR_ULPS:g} ulp, {far_model} of them with the "
-          f"FP32 model's bits")
+          f"FP32 model's bits, {far_astray} more than {MODEL_ULPS:g} ulp from it")
+    model_ok = far_astray == 0
+    if not model_ok:
+        print(f"golden: FAIL {far_astray} elements beyond {FAR_ULPS:g} ulp lie more than "
+              f"{MODEL_ULPS:g} ulp from the FP32 model of the arithmetic")
+    checks_ok = twin_ok and model_ok
 
     if total == 0 and dumps and open_total > 0:
         print(f"golden: PASS no element to score, all {open_total} rows see infinities or NaNs")
-        return twin_ok
+        return checks_ok
     if total == 0:
         print("golden: no output elements scored")
-        return expected_count == 0 and twin_ok
+        return expected_count == 0 and checks_ok
     share = passed / total
-    verdict = "PASS" if share >= TARGET_SHARE and twin_ok else "FAIL"
+    verdict = "PASS" if share >= TARGET_SHARE and checks_ok else "FAIL"
     print(f"golden: {verdict} {passed}/{total} elements within {ULP_LIMIT:g} ulp "
           f"({100.0 * share:.4f}%, target {100.0 * TARGET_SHARE:.1f}%), worst {worst:.2f} ulp"
-          f"{'' if twin_ok else ', outputs differ from the twin run'}")
-    return share >= TARGET_SHARE and twin_ok
+          f"{'' if twin_ok else ', outputs differ from the twin run'}"
+          f"{'' if model_ok else ', far elements off the FP32 model'}")
+    return share >= TARGET_SHARE and checks_ok
 
 
 # Float32 model of the specified arithmetic
@@ -469,6 +493,34 @@ def self_test(seed):
         print(f"golden: {verdict} self-test L={prefix} nodes={nodes} grp={grp}: "
               f"{100.0 * share:.3f}% within, worst {float(np.max(error)):.2f} ulp")
         ok = ok and share >= TARGET_SHARE
+
+    # Check that a far element is kept only on the model's value, and a changed bit against a twin
+    prefix, nodes, grp = 64, 8, 2
+    parents = np.array([-1] + [int(generator.integers(0, node)) for node in range(1, nodes)])
+    dump = dict(prefix=prefix, nodes=nodes, grp=grp, scale=float(np.float32(0.125)),
+                parents=parents, query=random_bf16(generator, nodes * grp),
+                key_prefix=random_bf16(generator, prefix),
+                value_prefix=random_bf16(generator, prefix),
+                key_nodes=random_bf16(generator, nodes), value_nodes=random_bf16(generator, nodes))
+    exact = attention(dump["query"], dump["key_prefix"], dump["value_prefix"], dump["key_nodes"],
+                      dump["value_nodes"], parents, grp, dump["scale"])
+    dump["output"] = fp32_model(dump)
+    open_rows = np.zeros(nodes * grp, dtype=bool)
+    _, error = score(dump["output"], exact)
+    clean = far_elements("model", dump, exact, error, open_rows)
+    moved = dict(dump, output=dump["output"].copy())
+    moved["output"][3, 5] = BF16(float(exact[3, 5]) + 64 * float(bf16_ulp(exact[3:4, 5])[0]))
+    _, error = score(moved["output"], exact)
+    astray = far_elements("moved", moved, exact, error, open_rows)
+    if clean != (0, 0, 0) or astray != (1, 0, 1):
+        print(f"golden: FAIL far elements of the model {clean} and of a moved element {astray}")
+        ok = False
+    if not compare_twin([("model", dump)], [("twin", dump)]) or \
+            compare_twin([("moved", moved)], [("twin", dump)]) or \
+            compare_twin([("model", dump)], [("other", dict(dump, scale=0.25))]):
+        print("golden: FAIL the twin comparison passed a changed output or an unmatched twin")
+        ok = False
+    print(f"golden: {'PASS' if ok else 'FAIL'} self-test of far elements and twins")
     return ok
 
 

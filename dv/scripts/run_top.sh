@@ -225,7 +225,11 @@ wait "$checks_pid"
 for name in memory_selftest ref_model_cases golden_selftest; do
   line=$(grep -m1 "^$name " "$BUILD/checks.txt")
   read -r _ result detail <<< "$line"
-  report "$name" "${result:-FAIL}" "${detail:-no result, see $BUILD/checks.txt}"
+  if [ -n "$result" ]; then
+    report "$name" "$result" "$detail"
+  else
+    report "$name" FAIL "no result, see $BUILD/checks.txt"
+  fi
 done
 
 if [ "$status" = 0 ]; then

@@ -78,6 +78,13 @@ class Job:
         return f"{hex40(self.kn)}..{hex40(self.kn + 256 * self.nodes)}"
 
 
+def far_note(seq, row, dim, ulps):
+    """Comment on an output element that the FP32 arithmetic leaves far from float64."""
+    return [f"# Element {dim} of row {row} of seq {seq}'s output lies {ulps} ulps from float64. Its weighted",
+            "# values cancel to about 1e-7 of their magnitude, and the FP32 model of the arithmetic gives",
+            "# the same bits, spilled or not"]
+
+
 def jobs_setup(jobs):
     lines = []
     for job in jobs:
@@ -291,6 +298,7 @@ def spill_last_page(args):
     lines += setup(busy + [victim, late])
     lines += reference_runs([victim, late])
     lines += ["", "counters mark", "mem read=300..500 write=300..500 rstall=10"]
+    lines += far_note(301, 47, 124, 31.92)
     lines += [job.tree("expect=OK") for job in busy]
     for delay in (0, 150, 400):
         lines += ["", f"# Tenant 4's doorbell {delay} cycles after the read of the victim's last prefix page",
@@ -469,6 +477,7 @@ def victim_ends(args):
              "seed 98", "watchdog hang=1000000"]
     lines += setup(longs + shorts + [late])
     lines += reference_runs(longs + shorts + [late])
+    lines += far_note(495, 49, 88, 10.55)
     lines.append("mem read=300..500 write=300..500 rstall=10")
     for victim in shorts:
         others = [job for job in longs if job.tenant != victim.tenant]
@@ -510,6 +519,7 @@ def fill_abort_free(args):
               f"error read range={failed.save_range()} count=2 resp=slverr beat=middle",
               "# The first read of tenant 0's save area starts a fill, and its data waits for the release",
               f"hold read range={freed.save_range()}"]
+    lines += far_note(504, 23, 25, 27.08)
     lines += [job.tree("expect=AXI_ERROR" if job is failed else "expect=OK") for job in jobs]
     lines += ["", "# Free tenant 0's sequence while its fill waits for the save area",
               f"wait read range={freed.save_range()} timeout=400000", f"FREE seq={freed.seq} expect=OK",

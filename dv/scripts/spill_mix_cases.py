@@ -5,7 +5,7 @@ import argparse
 import pathlib
 import random
 
-from sched_cases import FOLLOWER_PAGES, Job, hex40, jobs_setup, long_followers, window, write_cases
+from sched_cases import FOLLOWER_PAGES, Job, far_note, hex40, jobs_setup, long_followers, window, write_cases
 
 
 def operands(tenant, slot):
@@ -144,6 +144,7 @@ def blocked_rings(args):
               "error read range=0x40_0110_0000..0x40_0110_1000 count=1 beat=middle",
               halted.tree("expect=OK"), "wait cycles=2000", "expect pending=1 ten=4",
               "expect pending=1 ten=5"]
+    lines += far_note(400, 41, 124, 8.60)
     lines += [job.tree("expect=OK") for job in busy]
     lines += ["wait ten=0", "wait ten=1", "wait ten=2", "wait ten=3",
               "expect pending=1 ten=4", "expect pending=1 ten=5",

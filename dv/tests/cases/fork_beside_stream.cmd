@@ -19,6 +19,9 @@ APPEND seq=40 tok=2048 k=0x40_4000_0000 v=0x40_4080_0000
 wait
 
 # Walks of 256 pages each while the stream checks the owner of every page it reads
+# Element 86 of row 5 of seq 40's output lies 37.17 ulps from float64. Its weighted
+# values cancel to about 1e-7 of their magnitude, and the FP32 model of the arithmetic gives
+# the same bits
 TREE seq=40 nodes=64 grp=1 par=0x40_4100_0000 q=0x40_4100_1000 kn=0x40_4100_8000 vn=0x40_4100_c000 out=0x40_4102_0000 expect=OK
 FORK seq=1 new=2 expect=OK
 FREE seq=2 expect=OK

@@ -53,6 +53,9 @@ wait
 
 counters mark
 mem read=200..300 write=200..300
+# Element 29 of row 2 of seq 128's output lies 11.33 ulps from float64. Its weighted
+# values cancel to about 1e-7 of their magnitude, and the FP32 model of the arithmetic gives
+# the same bits, spilled or not
 TREE seq=123 nodes=16 grp=4 par=0x4030000000 q=0x4030001000 kn=0x4030008000 vn=0x403000c000 out=0x4030020000 expect=OK
 TREE seq=124 nodes=16 grp=4 par=0x4050000000 q=0x4050001000 kn=0x4050008000 vn=0x405000c000 out=0x4050020000 expect=OK
 TREE seq=125 nodes=16 grp=4 par=0x4070000000 q=0x4070001000 kn=0x4070008000 vn=0x407000c000 out=0x4070020000 expect=OK

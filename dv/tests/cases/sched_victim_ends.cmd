@@ -99,6 +99,9 @@ wait
 TREE seq=494 nodes=16 grp=4 par=0x40_5000_0000 q=0x40_5000_1000 kn=0x40_5000_8000 vn=0x40_5000_c000 out=0x40_5002_0000 expect=OK
 ACCEPT seq=494 path= expect=OK
 wait
+# Element 88 of row 49 of seq 495's output lies 10.55 ulps from float64. Its weighted
+# values cancel to about 1e-7 of their magnitude, and the FP32 model of the arithmetic gives
+# the same bits, spilled or not
 mem read=300..500 write=300..500 rstall=10
 
 # Tenant 0's job of five pages starts first and the other three have 17, so at

@@ -62,6 +62,9 @@ mem read=40..80 write=40..80 rstall=5
 error read range=0x40_0202_0000..0x40_0202_8400 count=2 resp=slverr beat=middle
 # The first read of tenant 0's save area starts a fill, and its data waits for the release
 hold read range=0x40_0200_0000..0x40_0200_8400
+# Element 25 of row 23 of seq 504's output lies 27.08 ulps from float64. Its weighted
+# values cancel to about 1e-7 of their magnitude, and the FP32 model of the arithmetic gives
+# the same bits, spilled or not
 TREE seq=500 nodes=16 grp=2 par=0x41_d000_0000 q=0x41_d000_1000 kn=0x41_d000_8000 vn=0x41_d000_c000 out=0x41_d002_0000 expect=OK
 TREE seq=501 nodes=16 grp=1 par=0x41_f000_0000 q=0x41_f000_1000 kn=0x41_f000_8000 vn=0x41_f000_c000 out=0x41_f002_0000 expect=OK
 TREE seq=502 nodes=16 grp=2 par=0x42_1000_0000 q=0x42_1000_1000 kn=0x42_1000_8000 vn=0x42_1000_c000 out=0x42_1002_0000 expect=AXI_ERROR

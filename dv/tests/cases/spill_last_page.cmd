@@ -54,6 +54,9 @@ wait
 
 counters mark
 mem read=300..500 write=300..500 rstall=10
+# Element 124 of row 47 of seq 301's output lies 31.92 ulps from float64. Its weighted
+# values cancel to about 1e-7 of their magnitude, and the FP32 model of the arithmetic gives
+# the same bits, spilled or not
 TREE seq=301 nodes=64 grp=1 par=0x41_f000_0000 q=0x41_f000_1000 kn=0x41_f000_8000 vn=0x41_f000_c000 out=0x41_f002_0000 expect=OK
 TREE seq=302 nodes=64 grp=1 par=0x42_1000_0000 q=0x42_1000_1000 kn=0x42_1000_8000 vn=0x42_1000_c000 out=0x42_1002_0000 expect=OK
 TREE seq=303 nodes=64 grp=1 par=0x40_3000_0000 q=0x40_3000_1000 kn=0x40_3000_8000 vn=0x40_3000_c000 out=0x40_3002_0000 expect=OK

@@ -71,6 +71,9 @@ TREE seq=404 nodes=8 grp=2 par=0x40_5000_0000 q=0x40_5000_1000 kn=0x40_5000_8000
 wait cycles=2000
 expect pending=1 ten=4
 expect pending=1 ten=5
+# Element 124 of row 41 of seq 400's output lies 8.6 ulps from float64. Its weighted
+# values cancel to about 1e-7 of their magnitude, and the FP32 model of the arithmetic gives
+# the same bits, spilled or not
 TREE seq=400 nodes=32 grp=2 par=0x41_d000_0000 q=0x41_d000_1000 kn=0x41_d000_8000 vn=0x41_d000_c000 out=0x41_d002_0000 expect=OK
 TREE seq=401 nodes=32 grp=2 par=0x41_f000_0000 q=0x41_f000_1000 kn=0x41_f000_8000 vn=0x41_f000_c000 out=0x41_f002_0000 expect=OK
 TREE seq=402 nodes=32 grp=2 par=0x42_1000_0000 q=0x42_1000_1000 kn=0x42_1000_8000 vn=0x42_1000_c000 out=0x42_1002_0000 expect=OK
