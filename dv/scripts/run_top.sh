@@ -178,7 +178,7 @@ run_one() {
   twin=$(awk -v name="$name" '$1 == name { print $2; exit }' "$TWINS" 2>/dev/null)
   if [ -n "$twin" ]; then
     # Wait for the twin started ahead of this case in the same run
-    until grep -qx "$RUN_STAMP" "$BUILD/run/$twin/finished" 2>/dev/null; do
+    until grep -qxF "$RUN_STAMP" "$BUILD/run/$twin/finished" 2>/dev/null; do
       sleep 5
     done
     twin_args=(--twin "$BUILD/run/$twin")

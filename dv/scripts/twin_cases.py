@@ -60,7 +60,9 @@ def twin_lines(name, source):
     body = [f"# Unspilled twin of {name}: each of its successful TREEs alone, for the bit-for-bit",
             "# comparison of their outputs at scoring"]
     body += setup
-    body += ["wait", "counters mark"]
+    if body[-1] != "wait":
+        body.append("wait")
+    body.append("counters mark")
     for tree in trees:
         seq = re.search(r"\bseq=(\S+)", tree).group(1)
         body += ["", f"{tree} expect=OK", "wait", f"ACCEPT seq={seq} path= expect=OK", "wait"]

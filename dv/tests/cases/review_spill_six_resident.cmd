@@ -51,7 +51,6 @@ data addr=0x40d000c000 rows=16 seed=74000271
 SEQ_NEW ten=8 seq=128
 APPEND seq=128 tok=512 k=0x40c0000000 v=0x40c1000000
 wait
-wait
 counters mark
 
 TREE seq=123 nodes=16 grp=4 par=0x4030000000 q=0x4030001000 kn=0x4030008000 vn=0x403000c000 out=0x4030020000 expect=OK

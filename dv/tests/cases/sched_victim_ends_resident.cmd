@@ -76,7 +76,6 @@ data addr=0x40_5000_c000 rows=16 seed=98000368
 SEQ_NEW ten=4 seq=494
 APPEND seq=494 tok=64 k=0x40_4000_0000 v=0x40_4400_0000
 wait
-wait
 counters mark
 
 TREE seq=490 nodes=64 grp=1 par=0x41_d000_0000 q=0x41_d000_1000 kn=0x41_d000_8000 vn=0x41_d000_c000 out=0x41_d002_0000 expect=OK

@@ -55,7 +55,6 @@ data addr=0x40_7000_c000 rows=16 seed=99000350
 SEQ_NEW ten=5 seq=505
 APPEND seq=505 tok=112 k=0x40_6000_0000 v=0x40_6400_0000
 wait
-wait
 counters mark
 
 TREE seq=500 nodes=16 grp=2 par=0x41_d000_0000 q=0x41_d000_1000 kn=0x41_d000_8000 vn=0x41_d000_c000 out=0x41_d002_0000 expect=OK

@@ -44,7 +44,6 @@ data addr=0x40_5000_c000 rows=16 seed=78000276
 SEQ_NEW ten=4 seq=304
 APPEND seq=304 tok=64 k=0x40_4000_0000 v=0x40_4400_0000
 wait
-wait
 counters mark
 
 TREE seq=300 nodes=16 grp=4 par=0x41_d000_0000 q=0x41_d000_1000 kn=0x41_d000_8000 vn=0x41_d000_c000 out=0x41_d002_0000 expect=OK
