@@ -268,11 +268,10 @@ Spill and fill
   cycles after their submission, about 600 cycles a page, against 256 for the stream alone. Spill
   traffic (1,056 write beats per spill) has priority over output writes at the write port.
 * In the same run of ``review_spill_six`` two of the 49,152 output elements lie beyond 2 BF16 ulps
-  of the golden values (worst 11.33 ulps, in the job of tenant 8), within the 99.9% target. Spill
-  and fill move the FP32 state exactly, which the scheduler testbench checks row by row, so the
-  two elements are taken to be the rounding of outputs near zero, but they were not traced. A
-  second build with a different spill timing gave the same two elements and the same worst
-  figure.
+  of the golden values (worst 11.33 ulps, in the job of tenant 8), within the 99.9% target. The
+  worst one has the bits of the FP32 model of the arithmetic, and every output of the case equals
+  its unspilled twin bit for bit, so it is the rounding of an output that cancels to near zero
+  (see Far elements and the FP32 model in the Top-level verification document).
 
 FORK beside other traffic
 -------------------------
@@ -592,6 +591,16 @@ Weaknesses
 * A failed setup does not set the job's abort flag. The job now keeps the status of its failed
   setup or reservation when its first page fails afterwards, but other logic that reads the abort
   flag as the first failure was not reviewed for the same case.
+* The FP32 model of ``golden.py`` rounds exp2 and the reciprocal correctly, where the primitives
+  are within 0.6 ulp, so it is not a bit-exact reference for every element. Only the elements
+  more than 8 ulps from float64 are held to it, within 1 ulp. A data fault that moves fewer than
+  0.1% of a case's elements by less than 8 ulps is caught only where the case has an unspilled
+  twin or repeats its jobs with ``repeats compare``.
+* Eleven spill cases have an unspilled twin (``dv/tests/twins.txt``). The others have none, and
+  the twins cost run time. In one runner call with ``JOBS=3`` on a shared machine the eleven twins
+  took 1,420 s of case time, beside 1,970 s for their cases and ``fork_beside_stream``. A twin keeps
+  the setup before its case's first TREE, so a TREE that follows an APPEND, a FORK or an ACCEPT
+  of a path on its sequence finds no twin and is not compared.
 
 Planted faults
 --------------

@@ -101,6 +101,10 @@ reported as XFAIL and does not fail the run, a listed case that passes is report
 any other failure makes the runner exit with 1. The list holds one case a line, its name followed
 by the reason. A top level that is missing or does not build fails every case.
 
+A case with an unspilled twin (see Unspilled twins below) is compared with its twin at scoring,
+and a passing case's line ends with its count of elements more than 8 ulps from float64 (see Far
+elements and the FP32 model).
+
 The results of a case are placed in ``build/dv/top/run/<case>/``: ``sim.log`` with the harness
 trace, ``golden.log`` with the scores, ``summary.txt`` and one dump per successful TREE
 (``tree_NNNN.bin``, with the exact values beside it in ``.exact.f64`` and ``.exact.bf16``).
@@ -462,6 +466,12 @@ Checks
      - End of the case (every page when the pool has at most 8,192 pages)
    * - TREE outputs within 2 BF16 ulps of float64 for at least 99.9% of elements
      - End of the case, by ``golden.py``
+   * - Every output element more than 8 ulps from float64 within 1 ulp of the FP32 model of the
+       arithmetic
+     - End of the case, by ``golden.py``
+   * - Every TREE of a case with an unspilled twin writes the twin's output bits for the same
+       inputs
+     - End of the case and its twin, by ``golden.py``
    * - A TREE repeated on the same inputs writes the same output bits as its first run
      - Every completion after ``repeats compare``
    * - A read of a save area covers only beats that the tenant's current job wrote there and
@@ -492,6 +502,95 @@ An output element is within 2 ulps when ``|got - exact| <= 2 ulp(exact)``, where
 ``|x| < 2^-126``. An exact NaN requires a NaN and an exact infinity the same infinity. The share
 of elements within 2 ulps over all TREEs of a case must be at least 99.9%. The data directives
 draw values from a normal distribution, so no operand is subnormal.
+
+Far elements and the FP32 model
+"""""""""""""""""""""""""""""""
+
+The score also counts, for every case, the elements more than 8 ulps from float64, and the runner
+prints that count on the case's line. Each such element is set beside a float32 model of the
+arithmetic that the Stream datapath and Arithmetic documents specify (``golden.py``,
+``fp32_model``). The model forms the exact BF16 products, sums each score in adder-tree order,
+scales it by the FP32 product of the scale and log2(e), runs the online softmax group by group
+with FP32 maxima, sums and probabilities, rescales and adds the accumulator in the specified
+order, and normalizes with the rounded reciprocal and round to nearest even. It flushes
+subnormal results and saturates the scores as the primitives do. It shares no code with the RTL
+or the harness. Its exp2 and reciprocal are correctly rounded, where the primitives are within
+0.6 ulp, so the model can differ from the engine by one BF16 ulp in rare elements. A far element
+more than 1 ulp from the model's value fails the case, because the arithmetic cannot explain it.
+You can compare whole dumps with the model:
+
+.. code-block:: sh
+
+   python3 dv/scripts/golden.py model build/dv/top/run/spill_last_page/tree_*.bin
+
+The figures below come from one run of ``COVERAGE=0 bash dv/scripts/run_top.sh`` with the cases
+of ``dv/tests/twins.txt``, their twins and ``fork_beside_stream``. Of the 1,151,488 output
+elements of its 171 dumps, 1,151,478 had the model's bits and the other 10 lay 1 ulp from it.
+
+A far element comes from cancellation. When the weighted values of a row and dimension sum to
+about 10^-7 of their summed magnitude, one FP32 rounding of the accumulator is already tens of
+BF16 ulps of the result. ``golden.log`` gives that ratio for each far element. Each far element
+of the run had the FP32 model's bits, and each spilled
+job's output equalled its unspilled twin bit for bit, so no spill, fill or row statistic is
+involved.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Sequence, row, dimension
+     - Error
+     - Cancellation (sum of magnitudes over the sum)
+     - Bit-for-bit comparison
+   * - ``fork_beside_stream``
+     - 40, 5, 86
+     - 37.17 ulps
+     - 1.6 x 10^7
+     - none, the case has no spill
+   * - ``spill_last_page``
+     - 301, 47, 124
+     - 31.92 ulps
+     - 9.4 x 10^6
+     - equal to the twin
+   * - ``spill_fill_abort_free``
+     - 504, 23, 25
+     - 27.08 ulps
+     - 4.4 x 10^6
+     - equal to the twin
+   * - ``review_spill_six``
+     - 128, 2, 29
+     - 11.33 ulps
+     - 1.9 x 10^6
+     - equal to the twin
+   * - ``sched_victim_ends``
+     - 495, 49, 88
+     - 10.55 ulps
+     - 3.8 x 10^6
+     - the element is in the unspilled reference run, and the twin and the repeats are equal
+   * - ``spill_mix_blocked``
+     - 400, 41, 124
+     - 8.60 ulps
+     - 2.4 x 10^7
+     - both runs of the job equal to the twin
+
+Unspilled twins
+"""""""""""""""
+
+A saved and restored context must give the same bits as a context that stays resident. A spill
+case named in ``dv/tests/twins.txt`` therefore has a twin case that runs each of its successful
+TREEs alone, so that no context is spilled (the twin checks that ``SPILL_COUNT`` and
+``FILL_COUNT`` do not move). ``dv/scripts/twin_cases.py`` writes the twins from their cases. A
+twin keeps the case's setup up to its first TREE and its data directives, each with the seed that
+the harness draws for the directive's line in the case, so the operands are the same. At scoring,
+every TREE of the case whose inputs (prefix rows, operands, parent array, ``grp`` and scale)
+equal those of a TREE of the twin must have the twin's output bits, and a case of which no TREE
+finds its twin fails. A TREE whose prefix was changed after the case's first TREE has no twin and
+is left out of the comparison, which ``golden.log`` shows.
+
+The runner adds the twin when you run a case without it, and places the twin ahead of its case in
+the order in which cases start. The case waits after its own run until the twin of the same
+runner call has finished, so the twin must not be listed behind it and a twin never has a twin
+of its own.
 
 Fairness and start latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

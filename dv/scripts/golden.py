@@ -143,6 +143,20 @@ def load_dump(path):
                 key_nodes=key_nodes, value_nodes=value_nodes, output=output)
 
 
+def cancellation(dump, row, dim):
+    """Sum of the magnitudes of a row's weighted values in one dimension over the magnitude of their sum."""
+    visible_nodes = np.repeat(ancestor_mask(dump["parents"]), dump["grp"], axis=0)[row]
+    visible = np.concatenate([np.ones(dump["prefix"], dtype=bool), visible_nodes])
+    keys = np.concatenate([dump["key_prefix"], dump["key_nodes"]]).astype(np.float64)
+    values = np.concatenate([dump["value_prefix"], dump["value_nodes"]]).astype(np.float64)
+    scores = saturate(saturate(keys @ dump["query"][row].astype(np.float64)) * dump["scale"])
+    scores = np.where(visible, scores, -np.inf)
+    weights = np.exp(scores - np.max(scores))
+    terms = weights / np.sum(weights) * values[:, dim]
+    with np.errstate(divide="ignore"):
+        return float(np.sum(np.abs(terms)) / abs(np.sum(terms)))
+
+
 def far_elements(name, dump, exact, error, open_rows):
     """Print every scored element beyond FAR_ULPS beside the FP32 model's value.
 
@@ -168,8 +182,9 @@ def far_elements(name, dump, exact, error, open_rows):
         else:
             verdict = f"{apart[row, dim]:.2f} ulp from the FP32 model"
         print(f"golden:   {name} row {row} dim {dim}: got {got[row, dim]:.6g}, "
-              f"exact {exact[row, dim]:.6g}, {error[row, dim]:.2f} ulp; FP32 model "
-              f"{float(model[row, dim]):.6g}, {model_error[row, dim]:.2f} ulp; {verdict}")
+              f"exact {exact[row, dim]:.6g}, {error[row, dim]:.2f} ulp, cancellation "
+              f"{cancellation(dump, row, dim):.2g}; FP32 model {float(model[row, dim]):.6g}, "
+              f"{model_error[row, dim]:.2f} ulp; {verdict}")
     return count, int(np.count_nonzero(same)), int(np.count_nonzero(astray))
 
 
