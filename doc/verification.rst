@@ -532,7 +532,8 @@ about 10^-7 of their summed magnitude, one FP32 rounding of the accumulator is a
 BF16 ulps of the result. ``golden.log`` gives that ratio for each far element. Each far element
 of the run had the FP32 model's bits, and each spilled
 job's output equalled its unspilled twin bit for bit, so no spill, fill or row statistic is
-involved.
+involved. The spills of each job were counted in a copy of its case that ends with
+``tally expect spilled=`` and its tenant.
 
 .. list-table::
    :header-rows: 1
@@ -551,17 +552,17 @@ involved.
      - 301, 47, 124
      - 31.92 ulps
      - 9.4 x 10^6
-     - equal to the twin
+     - spilled twice, equal to the twin
    * - ``spill_fill_abort_free``
      - 504, 23, 25
      - 27.08 ulps
      - 4.4 x 10^6
-     - equal to the twin
+     - not spilled, equal to the twin
    * - ``review_spill_six``
      - 128, 2, 29
      - 11.33 ulps
      - 1.9 x 10^6
-     - equal to the twin
+     - spilled six times, equal to the twin
    * - ``sched_victim_ends``
      - 495, 49, 88
      - 10.55 ulps
@@ -571,7 +572,7 @@ involved.
      - 400, 41, 124
      - 8.60 ulps
      - 2.4 x 10^7
-     - both runs of the job equal to the twin
+     - spilled twice in its second run, both runs equal to the twin
 
 Unspilled twins
 """""""""""""""
