@@ -884,8 +884,8 @@ separated by any amount of blank space.
 FORK's ``bt`` is optional, and the harness chooses a free table slot when it is missing. The
 command goes to the ring of the tenant that owns ``seq`` (for SEQ_NEW, ``ten``), unless the line
 gives ``ten=`` explicitly. ``path=`` with no nodes is the empty path. Harness settings (memory
-latency, error injection, register values, operand data and resets) are described in the
-Verification document.
+latency, error injection, register values, operand data and resets) are described in the Command
+files section of the Top-level verification document.
 
 Performance targets
 -------------------
