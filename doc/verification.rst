@@ -355,7 +355,8 @@ The following rules cover the cases in which the engine's order is free or its r
 * An error response is charged to a command when the failed transfer lies in its operands, its
   sequence's pages, its table slot or its tenant's save area, and came while it ran. When no other
   running command could have made the transfer, the command must complete with AXI_ERROR unless it
-  failed its reservation first. A failed write of a table slot that a running FORK names and no
+  failed its reservation first. A failed read of a TREE's parent array or query rows gives
+  AXI_ERROR ahead of the tree check and the reservation. A failed write of a table slot that a running FORK names and no
   live sequence holds is charged to that FORK. Failed transfers on rings, MSI writes and table
   write-backs follow the table of failed transfers.
 * A command of a tenant with a table-faulted live sequence may also complete with AXI_ERROR,
@@ -960,9 +961,9 @@ Not covered at the ports
 
 These rules are inside the engine and are left to the unit testbenches and the assertions:
 
-* The fairness target over every window, and whether a spill or fill starts on a context with
-  tickets in flight (DR-6). ``spill_last_page`` shows only that outputs, counts and counters stay
-  right near the victim's last page, not whether the engine finalized or spilled it.
+* Whether a spill or fill starts on a context with tickets in flight (DR-6).
+* Whether a job at its last page is finalized or spilled. ``spill_last_page`` shows only that
+  outputs, counts and counters stay right when a tenant becomes owed service near that page.
 * A job that fails while spilled after a draft-row write fails, because the engine chooses the
   scratch pages.
 * The free-list choice (block ``i`` from list ``(i + offset) mod 16``).
