@@ -283,14 +283,11 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
        default). AxPROT is 1 below the doorbell pages and 0 on them unless ``prot`` is given
    * - ``port counters``
      - Reads ``CMD_COUNT``, ``ERROR_COUNT`` and ``AXI_ERROR_COUNT`` while the engine runs. Each
-       value must lie between a lower bound, taken when the directive runs, and an upper bound,
-       taken at the response, and must not fall below the previous reading. The bounds count
-       the completion entries (all, and those with a status other than OK) whose write
-       response was issued, and the failed bursts. The lower bound counts only entries issued at
-       least three cycles before the directive, two more than the read rule of the Registers
-       document needs, because the harness does not see the edge of the AR handshake. The upper
-       bound of ``AXI_ERROR_COUNT`` counts every burst given an error, also one whose failing
-       beat has been delivered before its last. Not allowed after a ``reset`` directive
+       value must lie between the completion entries (all, and those not OK) and failed bursts
+       counted three cycles before the directive and those counted at the response, and must not
+       fall below the previous reading. The margin of three cycles is two more than the Registers
+       document needs, because the harness does not see the AR handshake. A burst given an error
+       counts in the upper bound from its failing beat on. Not allowed after a ``reset`` directive
    * - ``port busy``
      - Reads ``STATUS`` and requires ``IDLE`` to be 0. The case fails when no command whose
        descriptor was read before the directive is still without its completion entry at the
