@@ -202,6 +202,7 @@ Verdict RefModel::evaluate(uint8_t tenant, const Descriptor& descriptor, const O
   }
 
   // Check state after the wait
+  verdict.reached_lock = true;
   if (opcode == kSeqNew && sequence.live) return finish(kMalformedCommand, "seq live");
   if (opcode == kFork && sequences_[descriptor.arg()].live) return finish(kMalformedCommand, "new live");
   if (opcode == kSeqNew || opcode == kFork) {

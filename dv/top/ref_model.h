@@ -78,6 +78,8 @@ struct Verdict {
   std::vector<Status> allowed;
   uint32_t pages_needed = 0;
   bool copy_on_write = false;
+  // Passed the format and ownership checks, so the command waits for its sequence locks
+  bool reached_lock = false;
   bool executes = false;
   std::string detail;
 

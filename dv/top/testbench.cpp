@@ -248,6 +248,9 @@ int Testbench::run() {
   std::ofstream summary(options_.out_dir + "/summary.txt");
   summary << "tree_dumps " << tree_dumps_ << "\n";
   summary << "completions " << completions_ << "\n";
+  summary << "order_checked " << order_checks_ << "\n";
+  summary << "failed_copies_committed " << copies_committed_ << "\n";
+  summary << "failed_copies_undone " << copies_undone_ << "\n";
   summary << "cycles " << cycle_ << "\n";
   summary << "result " << (failures_ ? "FAIL" : "PASS") << "\n";
   std::printf("top: %s %s after %llu cycles, %llu completions, %u TREE dumps\n", failures_ ? "FAIL" : "PASS",
@@ -854,22 +857,106 @@ void Testbench::service_arrivals() {
     int32_t copy = verdict.executes && shared ? find_copy(*command, seq, end / kTokensPerPage) : -1;
     if (copy >= 0) {
       scoring_busy_ = true;
-      read_page_info(static_cast<uint32_t>(copy), [this, arrival, command, copy](uint32_t info) {
-        uint32_t count = info & YR_DBG_PAGE_INFO_COUNT_MASK;
-        uint32_t owner = (info & YR_DBG_PAGE_INFO_OWNER_MASK) >> YR_DBG_PAGE_INFO_OWNER_SHIFT;
-        bool committed = count == 1 && owner == command->tenant;
-        if (count > 1) fail("copy page " + std::to_string(copy) + " of a failed command has count " + std::to_string(count));
-        if (committed && arrival.entry.status == kMalformedTree) {
-          fail("a TREE that failed with MALFORMED_TREE switched to a copy of its partial page");
-        }
-        note(std::string("copy-on-write of the failed command ") + (committed ? "was" : "was not") + " committed");
-        scoring_busy_ = false;
-        score(arrival, command, committed);
-      });
+      check_failed_copy(arrival, command, end / kTokensPerPage, static_cast<uint32_t>(copy));
       return;
     }
   }
   score(arrival, command, false);
+}
+
+// A copy-on-write is committed at its switch. A failed command must leave its copy either
+// committed (copy at count 1 and charged to the tenant, the shared page one count lower) or wholly
+// undone (copy back in the pool, the shared page's count as before), and never in between. Other
+// running commands can move the shared page's count or take the returned copy, and then only the
+// reading that they cannot disturb decides.
+void Testbench::check_failed_copy(const Arrival& arrival, std::shared_ptr<Command> command, uint32_t block,
+                                  uint32_t copy) {
+  uint16_t seq = command->descriptor.seq();
+  uint32_t old_serial = model_.sequence(seq).blocks.at(block);
+  const ModelPage& old_page = model_.pages().at(old_serial);
+  int32_t old_physical = old_page.physical;
+  uint32_t old_count = old_page.count;
+
+  // Find what other running commands may disturb
+  bool old_steady = old_physical >= 0;
+  bool copy_steady = true;
+  for (const Ring& ring : rings_) {
+    for (const auto& entry : ring.in_flight) {
+      const Command& other = *entry.second;
+      if (other.serial == command->serial) continue;
+      uint8_t opcode = other.descriptor.opcode();
+      if (opcode == kAppend || opcode == kTree) copy_steady = false;
+      for (uint16_t number : {other.descriptor.seq(), other.descriptor.arg()}) {
+        if (number >= kSequences || (number == other.descriptor.arg() && opcode != kFork)) continue;
+        const auto& blocks = model_.sequence(number).blocks;
+        if (std::find(blocks.begin(), blocks.end(), old_serial) != blocks.end()) old_steady = false;
+      }
+    }
+  }
+
+  auto decide = [this, arrival, command, seq, block, copy, old_serial, old_physical, old_count, old_steady,
+                 copy_steady](uint32_t copy_info, int64_t old_seen) {
+    Status status = static_cast<Status>(arrival.entry.status);
+    uint32_t copy_count = copy_info & YR_DBG_PAGE_INFO_COUNT_MASK;
+    uint32_t copy_owner = (copy_info & YR_DBG_PAGE_INFO_OWNER_MASK) >> YR_DBG_PAGE_INFO_OWNER_SHIFT;
+    bool copy_held = copy_count == 1 && copy_owner == command->tenant;
+    bool copy_free = copy_count == 0;
+    std::string where = std::string(opcode_name(command->descriptor.opcode())) + " seq " + std::to_string(seq) +
+                        " (line " + std::to_string(command->line) + ") failed with " + status_name(status) +
+                        ": copy page " + std::to_string(copy) + " count " + std::to_string(copy_count) + " owner " +
+                        std::to_string(copy_owner) + ", shared page " + std::to_string(old_physical) + " count " +
+                        (old_seen < 0 ? std::string("not read") : std::to_string(old_seen)) + ", model " +
+                        std::to_string(old_count) + " before the command";
+
+    // Decide from the shared page where nothing else moves it, else from the copy
+    bool committed = copy_held;
+    bool consistent = true;
+    if (old_steady && old_seen >= 0) {
+      committed = old_seen + 1 == static_cast<int64_t>(old_count);
+      if (!committed && old_seen != static_cast<int64_t>(old_count)) consistent = false;
+      if (copy_steady && committed != copy_held) consistent = false;
+      if (copy_steady && !committed && !copy_free) consistent = false;
+    } else if (copy_steady && !copy_held && !copy_free) {
+      consistent = false;
+    }
+    if (copy_count > 1) consistent = false;
+    if (!consistent) fail("copy-on-write neither committed nor undone: " + where);
+
+    // A command that failed before its reservation made no transfer, so it cannot hold a copy
+    bool before_grant = status == kQuotaExceeded || status == kPoolEmpty || status == kMalformedTree ||
+                        (command->descriptor.opcode() == kTree && status == kAxiError && setup_error(*command));
+    if (committed && before_grant) fail("copy-on-write committed by a command that failed before its reservation: " + where);
+    committed ? ++copies_committed_ : ++copies_undone_;
+    note(std::string("copy-on-write of the failed command ") + (committed ? "was" : "was not") + " committed: " + where);
+    scoring_busy_ = false;
+    score(arrival, command, committed);
+
+    // Check that the model took the same side
+    const ModelSequence& sequence = model_.sequence(seq);
+    if (!sequence.live || block >= sequence.blocks.size()) return;
+    uint32_t holder = sequence.blocks[block];
+    bool model_switched = holder != old_serial;
+    if (model_switched != committed) {
+      fail(std::string("the model ") + (model_switched ? "switched" : "kept") + " block " + std::to_string(block) +
+           " after the engine " + (committed ? "committed" : "undid") + " its copy: " + where);
+    } else if (committed) {
+      const ModelPage& page = model_.pages().at(holder);
+      if (page.count != 1 || page.owner != command->tenant) {
+        fail("the model holds the committed copy at count " + std::to_string(page.count) + " owner " +
+             std::to_string(page.owner) + ": " + where);
+      }
+    }
+  };
+
+  // Read the copy, then the shared page
+  read_page_info(copy, [this, decide, old_physical](uint32_t copy_info) {
+    if (old_physical < 0) {
+      decide(copy_info, -1);
+      return;
+    }
+    read_page_info(static_cast<uint32_t>(old_physical),
+                   [decide, copy_info](uint32_t old_info) { decide(copy_info, old_info & YR_DBG_PAGE_INFO_COUNT_MASK); });
+  });
 }
 
 Uncertainty Testbench::uncertainty_for(const Command& command) const {
@@ -1055,24 +1142,7 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
   check_output_untouched(*command, status, name);
 
   // Check per-sequence order
-  bool ordered = verdict.executes || (status == kMalformedCommand && verdict.detail != "decode step 1") ||
-                 status == kAxiError;
-  if (ordered) {
-    for (const auto& other_entry : ring.in_flight) {
-      const Command& other = *other_entry.second;
-      if (other.serial >= command->serial) continue;
-      std::set<uint16_t> mine = {seq};
-      if (opcode == kFork) mine.insert(descriptor.arg());
-      std::set<uint16_t> theirs = {other.descriptor.seq()};
-      if (other.descriptor.opcode() == kFork) theirs.insert(other.descriptor.arg());
-      for (uint16_t number : mine) {
-        if (theirs.count(number)) {
-          fail(name + " completed before line " + std::to_string(other.line) + ", an earlier command on seq " +
-               std::to_string(number));
-        }
-      }
-    }
-  }
+  if (verdict.reached_lock) check_sequence_order(*command, ring, name);
   for (auto found = ring.in_flight.begin(); found != ring.in_flight.end(); ++found) {
     if (found->second == command) {
       ring.in_flight.erase(found);
@@ -1151,6 +1221,41 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
 }
 
 // Take the handshakes of this edge: R beats that end a descriptor, W beats of completion entries
+// A command that reached its sequence locks must complete after every earlier command of its ring
+// that was dispatched on one of its sequences. An earlier command that failed at decode locked
+// nothing, so the specification leaves that pair unordered.
+void Testbench::check_sequence_order(const Command& command, const Ring& ring, const std::string& name) {
+  auto numbers = [](const Descriptor& descriptor) {
+    std::set<uint16_t> result;
+    if (descriptor.seq() < kSequences) result.insert(descriptor.seq());
+    if (descriptor.opcode() == kFork && descriptor.arg() < kSequences) result.insert(descriptor.arg());
+    return result;
+  };
+  std::set<uint16_t> mine = numbers(command.descriptor);
+  ++order_checks_;
+  for (const auto& entry : ring.in_flight) {
+    const Command& earlier = *entry.second;
+    if (earlier.serial >= command.serial) continue;
+    std::set<uint16_t> theirs = numbers(earlier.descriptor);
+    int shared = -1;
+    for (uint16_t number : mine) {
+      if (theirs.count(number)) shared = number;
+    }
+    if (shared < 0) continue;
+
+    // Judge the earlier command on the model as it stands, before this one is applied
+    Verdict verdict = model_.evaluate(earlier.tenant, earlier.descriptor, earlier.operands, uncertainty_for(earlier));
+    std::string other = "line " + std::to_string(earlier.line) + " (" + opcode_name(earlier.descriptor.opcode()) +
+                        " seq " + std::to_string(earlier.descriptor.seq()) + ")";
+    if (verdict.executes) {
+      fail("order: " + name + " completed ahead of " + other + ", an earlier command of its ring on seq " +
+           std::to_string(shared) + " that was dispatched");
+    } else {
+      note("order: " + name + " completed ahead of " + other + ", which failed at decode (" + verdict.text() + ")");
+    }
+  }
+}
+
 void Testbench::watch_ports(const ManagerOut& out, const ManagerIn& in) {
   if (out.arvalid && in.arready) read_track_[out.arid % kReadIds] = ReadTrack{out.araddr & kAddressMask, 0};
   if (in.rvalid && out.rready) {

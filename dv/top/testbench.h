@@ -160,6 +160,8 @@ class Testbench {
   void service_arrivals();
   void score(const Arrival& arrival, std::shared_ptr<Command> command, bool copy_committed);
   Uncertainty uncertainty_for(const Command& command) const;
+  void check_sequence_order(const Command& command, const Ring& ring, const std::string& name);
+  void check_failed_copy(const Arrival& arrival, std::shared_ptr<Command> command, uint32_t block, uint32_t copy);
   void learn_pages(const Command& command, uint32_t first_position, uint32_t end_position, const Effect& effect);
   void check_rows(uint16_t seq, uint32_t block, const std::string& context);
   void dump_tree(const Command& command);
@@ -312,6 +314,9 @@ class Testbench {
   uint64_t table_reads_ = 0;
   uint64_t table_writes_ = 0;
   uint64_t completions_ = 0;
+  uint64_t order_checks_ = 0;
+  uint64_t copies_committed_ = 0;
+  uint64_t copies_undone_ = 0;
   unsigned failures_ = 0;
   bool finished_ = false;
   bool final_started_ = false;
