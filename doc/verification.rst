@@ -396,9 +396,12 @@ charge, a table slot or a count, and there the order is free. For these
 the model computes the status twice, once with every overlapping command taken as before this
 one and once as after, and accepts the statuses in between. The harness then follows the
 engine's status. A failed APPEND or TREE on a shared partial page may have committed its copy,
-so the harness reads the old page's count through ``DBG_PAGE_INFO`` to see which. A page
-that another running command cannot free is never taken for that copy, so the copy that a
-sibling sequence made of the same shared page is not mistaken for it.
+so the harness reads the counts of the copy and of the shared page through ``DBG_PAGE_INFO`` to
+see which. The shared page decides where no other running command names a sequence that holds
+it, and the copy decides otherwise. A page that another running command cannot free is never
+taken for that copy, so the copy that a sibling sequence made of the same shared page is not
+mistaken for it. ``summary.txt`` gives the number of completions checked for order and of failed
+copies found committed and undone.
 
 An error response is charged to a command when the failed transfer lies in the command's
 operands, its sequence's pages, its table slot or its tenant's save area, and the transfer came
@@ -434,8 +437,18 @@ Checks
    * - Completion entry: ring slot of a command in flight, opcode, seq, length, phase, reserved
        bytes, status allowed by the model and by ``expect``
      - Every completion
-   * - Completions of one sequence in ring order
+   * - A command that passed the format and ownership checks completes after every earlier
+       command of its ring that was dispatched on one of its sequences (both of FORK's). The
+       model judges the earlier command as it stands before the later one is applied. An
+       earlier command that failed at decode locked nothing and may complete later.
      - Every completion of a command that reached the sequence lock
+   * - A copy that a failed APPEND or TREE made of its shared partial page is either committed
+       (copy at count 1 and owned by the tenant, shared page one count lower) or wholly undone
+       (copy at count 0, shared page's count as before), never committed by a command that failed
+       before its reservation, and the model switches the block exactly when the engine did
+     - Every failed APPEND or TREE whose partial last page was shared, by ``DBG_PAGE_INFO``
+       of the copy and the shared page. A reading that another running command can move is
+       left out. ``USED`` follows when the tenant has nothing in flight
    * - Completion writes in tail order, never more than ``CQ_SIZE - 1`` entries unread, one MSI
        with ``MSI_DATA`` on four lanes after each entry, none for a lost entry
      - Every completion write and MSI write
@@ -751,6 +764,29 @@ Test plan
      - TREEs that fail as MALFORMED_TREE, QUOTA_EXCEEDED and POOL_EMPTY, and with AXI_ERROR on
        the parent, query, draft-row, prefix and table reads and on a draft-row write, each with an
        APPEND or a FREE of the same sequence right behind it, completions in ring order
+   * - ``order_free_seq_new``
+     - FREE then SEQ_NEW of the same number and table slot, behind held completion and MSI
+       responses, and again with FREE's table write-back held and every AW blocked when it is
+       released
+   * - ``order_failed_free_seq_new``
+     - A FREE whose walk read fails, then SEQ_NEW of the same number (MALFORMED_COMMAND), behind
+       held completion and MSI responses
+   * - ``order_accept_tree``
+     - ACCEPT then TREE then ACCEPT on one sequence behind held completion and MSI responses
+   * - ``order_failed_tree_append``
+     - A TREE that fails on a draft-row read after reserving a copy of a shared partial page, and
+       a malformed TREE, each followed by APPEND on the sequence, behind held responses
+   * - ``order_append_fork``
+     - APPEND with a copy-on-write, then FORK of the same parent and APPEND on the child, behind
+       held completion and MSI responses
+   * - ``order_fork_free_child``
+     - FORK then FREE of the child, twice, behind held responses and with tenant 5's completion
+       ring kept full
+   * - ``tree_abort_before_switch``
+     - TREEs on sequences whose partial page is shared with a fork, failed by a held and then
+       failed ``q`` or ``par`` read, a table read of a line pushed out of the cache (first or
+       second read), and the first page read or write, with page counts, ``USED`` and the pool
+       checked after each
    * - ``tree_checks_first``
      - A TREE whose parent array is held back while the first prefix read of its first page
        fails, with a malformed tree, a quota too small and a pool too small for its draft rows
