@@ -47,9 +47,10 @@ expect seq=67 pages=2
 reg read USED ten=3 expect=model
 
 # Table read of the sequence's line after it is pushed out of the cache. Sequences 124, 188,
-# 252 and 316 put their line 0 in the set of line 0 of sequence 60, and the first or the second
-# read of its table slot fails. Whether the TREE fails depends on where the engine looks the line
-# up, so its status is left to the model, and the empty ACCEPT drops any draft rows.
+# 252 and 316 put their line 0 in the set of line 0 of sequence 60, and the first read of its
+# table slot fails, at once or after being held back. Whether the TREE fails depends on where the
+# engine looks the line up, so its status is left to the model, and the empty ACCEPT drops any
+# draft rows.
 SEQ_NEW ten=3 seq=60 bt=0x40_0040_0000
 APPEND seq=60 tok=20 k=0x40_2000_0000 v=0x40_2100_0000 expect=OK
 FORK seq=60 new=61 expect=OK
@@ -84,9 +85,12 @@ APPEND seq=190 tok=1 k=0x40_2000_0000 v=0x40_2100_0000
 APPEND seq=254 tok=1 k=0x40_2000_0000 v=0x40_2100_0000
 APPEND seq=318 tok=1 k=0x40_2000_0000 v=0x40_2100_0000
 wait
-error read range=0x40_0041_0000..0x40_0041_1000 count=2 beat=first
+hold read range=0x40_0041_0000..0x40_0041_1000
+error read range=0x40_0041_0000..0x40_0041_1000 count=1 beat=first
 TREE seq=62 nodes=8 grp=2 par=0x40_3000_0000 q=0x40_3001_0000 kn=0x40_3002_0000 vn=0x40_3003_0000 out=0x40_3004_0000
 ACCEPT seq=62 path=
+wait cycles=3000
+hold release
 wait
 error clear
 reg read USED ten=3 expect=model
