@@ -784,8 +784,8 @@ Test plan
        ring kept full
    * - ``tree_abort_before_switch``
      - TREEs on sequences whose partial page is shared with a fork, failed by a held and then
-       failed ``q`` or ``par`` read, a table read of a line pushed out of the cache (first or
-       second read), and the first page read or write, with page counts, ``USED`` and the pool
+       failed ``q`` or ``par`` read, a table read of a line pushed out of the cache (at once and
+       held back), and the first page read or write, with page counts, ``USED`` and the pool
        checked after each
    * - ``tree_checks_first``
      - A TREE whose parent array is held back while the first prefix read of its first page
