@@ -768,6 +768,9 @@ Test plan
      - FREE then SEQ_NEW of the same number and table slot, behind held completion and MSI
        responses, and again with FREE's table write-back held and every AW blocked when it is
        released
+   * - ``order_free_seq_new_busy``
+     - FREE then SEQ_NEW of the same number and slot, with FREE's table write-back held and every
+       AW blocked as another tenant's TREE finishes, so that the three completions meet
    * - ``order_failed_free_seq_new``
      - A FREE whose walk read fails, then SEQ_NEW of the same number (MALFORMED_COMMAND), behind
        held completion and MSI responses
