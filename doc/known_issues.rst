@@ -2,15 +2,15 @@ Known issues
 ============
 Every unit testbench in ``make test`` passes. Every planted fault of the table is killed, waived
 or proved equivalent in the last run of ``bash .ci/run`` (see the Mutation testing document).
-Fourteen top-level cases fail. They are listed, with their reasons, in
+Fifteen top-level cases fail. They are listed, with their reasons, in
 ``dv/tests/known_issues.txt`` and do not fail CI. This document gives those cases, the missed targets and the weaknesses found by tests or by
 reading the design.
 
 Failing cases
 -------------
 
-One of the fourteen is a fault of the design, found by a random stream with failed bursts, and
-is not fixed.
+Two of them are faults of the design in the order of a command's release and its completion,
+and are not fixed.
 
 * ``random_errors``: the random commands of ``random_mix`` with failed bursts (``errors=8``,
   seed 3011). At cycle 7,962 a SEQ_NEW of sequence 317 completes OK ahead of the FREE of that
@@ -24,6 +24,13 @@ is not fixed.
   for FORK and a failed FREE), so that the FREE's entry is always written first. The KV write
   unit (update before report) and the job table (unlock before retire) have the same order and
   were not seen to fail. The cause was traced with the simulator. The fix is not built.
+* ``order_free_seq_new_busy``: a FREE waits for the write response of its sequence's evicted
+  table line, which the case holds, and a SEQ_NEW of the same number and table slot waits behind
+  it. The AW channel is blocked as another tenant's TREE finishes, and the held response is
+  then released. The FREE completes OK at cycle 9,592 and the SEQ_NEW completes
+  MALFORMED_COMMAND at cycle 9,593, where the model expects OK. The SEQ_NEW left its wait on the
+  unlocked sequence and was checked again while the slot was still held, so the FREE released
+  its sequence before its completion and its slot. The cause was not traced in the design.
 
 Two faults of the design found by the cases of failed TREEs are fixed, and their cases pass.
 ``tree_fail_next``, an ACCEPT behind a TREE that fails as MALFORMED_TREE, completed before the
@@ -580,15 +587,31 @@ Weaknesses
   page is charged at the claim, so the jump that starts its first visit serves no page.
 * A TREE whose tenant aborts after its draft reservation was granted, and before the copy of a
   shared page is switched in the table, is undone by the same path as an abort before the
-  reservation, but no test arranges that timing. An abort that meets the switch's table write in
+  reservation. ``tree_abort_before_switch`` fails such TREEs on their setup, table, page read
+  and page write transfers, but only the failed first page read is seen at the ports to land
+  after the copy was written and before its switch, and the order of the reservation and the
+  table lookup is not visible there. An abort that meets the switch's table write in
   flight keeps the copy, which then counts as committed before the failure. No planted fault
   covers the abort input of the KV write unit, the exit of a granted reservation on an error, or
   the rule that an aborted job keeps its first status over the AXI_ERROR of its cancelled
   reservation, and no test makes a page owner mismatch meet that rule.
-* The top-level harness takes the copy of a shared page left by a failed APPEND or TREE as
-  committed before the failure whenever memory holds it, and does not check when it was
-  committed. Only the cases' own ``expect pages=`` lines catch a copy made after the failure,
-  which is how ``axi_errors_tables`` found one.
+* The top-level harness checks that a copy of a shared page left by a failed APPEND or TREE is
+  either committed or wholly undone, but not when it was committed. Only the cases' own
+  ``expect pages=`` lines catch a copy made after the failure, which is how
+  ``axi_errors_tables`` found one. Where another running command names a sequence that holds
+  the shared page, and an APPEND or TREE runs that could take the returned copy, neither
+  reading is trusted and the check is skipped. A copy whose own write failed is never found,
+  so only the final count of every page covers it.
+* The order check judges an earlier command that is still in flight on the model as it stands,
+  so a status that the model allows only through uncertainty (a table slot freed by a command
+  running at the same time) can make it take a command that failed at decode for a dispatched
+  one, or the reverse. An earlier command that failed at decode is not ordered against later
+  commands, because the Interface specification does not order them.
+* No directed case reproduces the reordering of ``random_errors``. The ``order_*`` cases hold
+  completion, MSI and table write-back responses and block the AW channel, and the FREE and the
+  SEQ_NEW behind it met at the completion unit within a cycle in several of them, but the
+  completion unit took the FREE's entry first every time. ``order_free_seq_new_busy`` found a
+  related fault instead.
 * A failed setup does not set the job's abort flag. The job now keeps the status of its failed
   setup or reservation when its first page fails afterwards, but other logic that reads the abort
   flag as the first failure was not reviewed for the same case.
