@@ -2,15 +2,15 @@ Known issues
 ============
 Every unit testbench in ``make test`` passes. Every planted fault of the table is killed, waived
 or proved equivalent in the last run of ``bash .ci/run`` (see the Mutation testing document).
-Fifteen top-level cases fail. They are listed, with their reasons, in
+Sixteen top-level cases fail. They are listed, with their reasons, in
 ``dv/tests/known_issues.txt`` and do not fail CI. This document gives those cases, the missed targets and the weaknesses found by tests or by
 reading the design.
 
 Failing cases
 -------------
 
-Two of them are faults of the design in the order of a command's release and its completion,
-and are not fixed.
+Three of them show faults of the design in the order of a command's release and its completion,
+which are not fixed.
 
 * ``random_errors``: the random commands of ``random_mix`` with failed bursts (``errors=8``,
   seed 3011). At cycle 7,962 a SEQ_NEW of sequence 317 completes OK ahead of the FREE of that
@@ -31,6 +31,8 @@ and are not fixed.
   MALFORMED_COMMAND at cycle 9,593, where the model expects OK. The SEQ_NEW left its wait on the
   unlocked sequence and was checked again while the slot was still held, so the FREE released
   its sequence before its completion and its slot. The cause was not traced in the design.
+  ``order_free_seq_new`` shows the same outcome with no response held, in its last FREE and
+  SEQ_NEW (cycles 13,848 and 13,850).
 
 Two faults of the design found by the cases of failed TREEs are fixed, and their cases pass.
 ``tree_fail_next``, an ACCEPT behind a TREE that fails as MALFORMED_TREE, completed before the
