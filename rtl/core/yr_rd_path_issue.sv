@@ -51,6 +51,7 @@ module yr_rd_path_issue
   localparam int unsigned BeatShift = $clog2(BEAT_BYTES);
   localparam int unsigned CreditMax = 2 * MAX_BURST_BEATS;
   localparam int unsigned CreditW = $clog2(CreditMax + 1);
+  localparam int unsigned DescTag = RD_DESC_TAG;
 
   typedef struct packed {
     logic [TagW-1:0]    tag;
@@ -73,8 +74,12 @@ module yr_rd_path_issue
   ar_t skid_q;
 
   logic [TagW-1:0] new_tag;
+  logic [TagW-1:0] shared_tag;
+  logic [NUM_RD_TAGS-1:0] shared_free;
   logic any_free;
   logic can_accept;
+  logic shared_accept;
+  logic desc_first;
   logic [TagCountW-1:0] stream_limit;
   logic stream_eligible;
   logic stream_paced;
@@ -91,15 +96,22 @@ module yr_rd_path_issue
   ar_t new_ar;
   logic out_free;
 
-  // Find the lowest free tag
+  // Find the lowest free tag outside the descriptor's own
   always_comb begin
-    new_tag = '0;
+    shared_free = free_q;
+    shared_free[DescTag] = 1'b0;
+    shared_tag = '0;
     for (int t = NUM_RD_TAGS - 1; t >= 0; t--) begin
-      if (free_q[t]) new_tag = TagW'(t);
+      if (shared_free[t]) shared_tag = TagW'(t);
     end
   end
   assign any_free = |free_q;
   assign can_accept = active_q && any_free && !skid_valid_q;
+  assign shared_accept = active_q && (shared_free != '0) && !skid_valid_q;
+
+  // Take the kept tag for a descriptor fetch while it is free, so that the fetch leaves the shared
+  // tags to the other clients
+  assign new_tag = (grant[RD_DESC] && free_q[DescTag]) ? TagW'(DescTag) : shared_tag;
 
   // Choose between the stream and the fixed-priority clients
   // Keep the stream to fewer tags while a first page waits for its rows, because the stream's
@@ -112,6 +124,7 @@ module yr_rd_path_issue
   always_comb begin
     other_valid = req_valid_i;
     other_valid[RD_STREAM] = 1'b0;
+    other_valid[RD_DESC] = 1'b0;
     other_grant = '0;
     for (int c = NUM_RD_CLIENTS - 1; c >= 0; c--) begin
       if (other_valid[c]) other_grant = NUM_RD_CLIENTS'(1) << c;
@@ -126,9 +139,14 @@ module yr_rd_path_issue
   assign setup_first = req_valid_i[RD_SETUP] && req_sel_i[RD_SETUP].urgent;
   assign pick_stream = stream_paced && (other_valid == '0 || (stream_turn_q && !setup_first));
 
+  // Rank descriptor fetches above every client, the stream's turn included, which it keeps
+  assign desc_first = req_valid_i[RD_DESC] && can_accept;
+
   always_comb begin
     grant = '0;
-    if (can_accept) begin
+    if (desc_first) begin
+      grant = NUM_RD_CLIENTS'(1) << RD_DESC;
+    end else if (shared_accept) begin
       grant = pick_stream ? NUM_RD_CLIENTS'(1) << RD_STREAM : other_grant;
     end
   end
@@ -160,18 +178,18 @@ module yr_rd_path_issue
       if (free_valid_i) free_q[free_tag_i] <= 1'b1;
       if (granted) begin
         free_q[new_tag] <= 1'b0;
-        stream_owned_q[new_tag] <= pick_stream;
+        stream_owned_q[new_tag] <= grant[RD_STREAM];
       end
 
       case ({
-        granted && pick_stream, free_valid_i && stream_owned_q[free_tag_i]
+        grant[RD_STREAM], free_valid_i && stream_owned_q[free_tag_i]
       })
         2'b10:   stream_tags_q <= stream_tags_q + 1'b1;
         2'b01:   stream_tags_q <= stream_tags_q - 1'b1;
         default: ;
       endcase
 
-      if (granted && pick_stream) begin
+      if (grant[RD_STREAM]) begin
         stream_turn_q <= 1'b0;
       end else if (granted && stream_paced) begin
         stream_turn_q <= 1'b1;
@@ -195,7 +213,7 @@ module yr_rd_path_issue
     if (!rst_ni) begin
       held_q <= '0;
     end else if (granted) begin
-      held_q[new_tag] <= pick_stream && stream_held_i;
+      held_q[new_tag] <= grant[RD_STREAM] && stream_held_i;
     end
   end
 
@@ -213,7 +231,7 @@ module yr_rd_path_issue
   // due together, a memory that interleaves all due bursts then finishes them together, and their
   // tags free together, which leaves a gap on the R channel before the next clump falls due.
   assign credit_gain = CreditW'(credit_q != CreditW'(CreditMax));
-  assign credit_cost = (granted && pick_stream) ? CreditW'(req_i[RD_STREAM].beats_m1) + 1'b1 : '0;
+  assign credit_cost = grant[RD_STREAM] ? CreditW'(req_i[RD_STREAM].beats_m1) + 1'b1 : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -320,6 +338,13 @@ module yr_rd_path_issue
              grant[RD_STREAM] && stream_v_next_q |-> grant_req.beats_m1 == stream_k_beats_m1_q)
 `endif
   `YR_ASSERT(one_grant_a, $onehot0(grant))
+
+  // Kept descriptor tag
+  `YR_ASSERT_NEVER(kept_tag_taken_a, granted && !grant[RD_DESC] && new_tag == TagW'(DescTag))
+  `YR_ASSERT(desc_gets_kept_tag_a,
+             req_valid_i[RD_DESC] && free_q[DescTag] && active_q && !skid_valid_q
+             |-> req_ready_o[RD_DESC] && new_tag == TagW'(DescTag))
+  `YR_ASSERT_NEVER(desc_passed_over_a, req_valid_i[RD_DESC] && granted && !grant[RD_DESC])
 
   // AR channel
   `YR_ASSERT_STABLE(ar_stable_a, m_axi_arvalid_o, m_axi_arready_i, {

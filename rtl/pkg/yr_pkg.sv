@@ -77,6 +77,8 @@ package yr_pkg;
   localparam int unsigned STREAM_TAGS_MAX = 12;
   localparam int unsigned STREAM_TAGS_HELD = 9;
   localparam int unsigned STREAM_TAGS_LOADING = 6;
+  // Read tag that only a descriptor fetch may take
+  localparam int unsigned RD_DESC_TAG = NUM_RD_TAGS - 1;
   localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
   localparam int unsigned AXI_PROT_W = 3;
   localparam int unsigned AXI_CACHE_W = 4;

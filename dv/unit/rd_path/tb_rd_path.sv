@@ -7,6 +7,8 @@ module tb_rd_path;
   localparam int unsigned CLIENTS = NUM_RD_CLIENTS;
   localparam int STREAM = int'(RD_STREAM);
   localparam int SETUP = int'(RD_SETUP);
+  localparam int DESC = int'(RD_DESC);
+  localparam int unsigned KEPT_TAG = NUM_RD_TAGS - 1;
   localparam int unsigned PAGE = 4096;
   localparam int unsigned BEATS_PER_PAGE = PAGE / BEAT_BYTES;
   localparam int unsigned STALL_LIMIT = 20000;
@@ -187,6 +189,8 @@ module tb_rd_path;
   int unsigned seen_attr_change;
   int unsigned seen_urgent;
   int unsigned seen_setup_first;
+  int unsigned seen_desc_first;
+  int unsigned seen_kept_tag;
 
   function automatic int unsigned pick(int unsigned lo, int unsigned hi);
     return lo + ($urandom % (hi - lo + 1));
@@ -354,26 +358,46 @@ module tb_rd_path;
     if (int'(stream_tags) != int'(stream_held)) begin
       fail($sformatf("stream holds %0d tags, the path reports %0d", stream_held, stream_tags));
     end
+    // A descriptor fetch ranks first and may always take the kept tag
+    if (granted != '0 && !granted[DESC] && u_dut.grant_tag == AXI_RID_W'(KEPT_TAG)) begin
+      fail($sformatf("client %0d granted the descriptor's kept tag", $clog2(granted)));
+    end
+    if (req_valid[DESC] && !granted[DESC] && !u_dut.tag_busy[KEPT_TAG] &&
+        !u_dut.u_issue.skid_valid_q) begin
+      fail("descriptor fetch not granted with its kept tag free");
+    end
+    if (granted[DESC]) begin
+      if (!u_dut.tag_busy[KEPT_TAG] && u_dut.grant_tag != AXI_RID_W'(KEPT_TAG)) begin
+        fail($sformatf("descriptor fetch took tag %0d with its kept tag free", u_dut.grant_tag));
+      end
+      if (others != (CLIENTS'(1) << DESC) || stream_eligible) seen_desc_first++;
+      if (u_dut.tag_busy[KEPT_TAG-1:0] == '1) seen_kept_tag++;
+    end
     if (granted[STREAM]) begin
       if (!below_limit)
         fail($sformatf("stream granted at %0d tags, limit %0d", stream_held, limit));
       if (credit < MAX_BURST_BEATS)
         fail($sformatf("stream granted with %0d beats of credit", credit));
       if (others != '0 && !stream_owed) fail("stream granted ahead of a waiting client");
+      if (req_valid[DESC]) fail("stream granted ahead of a descriptor fetch");
       if (req_valid[SETUP] && req_sel[SETUP].urgent) fail("stream granted ahead of a new job's setup read");
       stream_owed = 1'b0;
       stream_held++;
     end else if (granted != '0) begin
       for (int c = 0; c < CLIENTS; c++) begin
-        if (granted[c] && (others & ((CLIENTS'(1) << c) - 1)) != '0) begin
+        if (c != DESC && granted[c] && others[DESC]) begin
+          fail($sformatf("client %0d granted over a descriptor fetch", c));
+        end
+        if (c != DESC && granted[c] && (others & ((CLIENTS'(1) << c) - 1)) != '0) begin
           fail($sformatf("client %0d granted over a higher-priority client", c));
         end
       end
-      // A new job's setup read goes ahead of the stream even when the stream is owed a grant
+      // A descriptor fetch or a new job's setup read goes ahead of the stream even when the
+      // stream is owed a grant, and the stream keeps its turn
       if (stream_eligible && stream_owed) begin
         if (granted[SETUP] && req_sel[SETUP].urgent) begin
           seen_setup_first++;
-        end else begin
+        end else if (!granted[DESC]) begin
           fail("stream passed over twice");
         end
       end
@@ -674,6 +698,56 @@ module tb_rd_path;
     wait_idle("phase reset");
   endtask
 
+  // Fill every tag the other clients may hold, then ask for a descriptor
+  task automatic phase_kept_tag();
+    int unsigned waited = 0;
+    $display("phase kept tag: the other clients hold all the tags they may, then a descriptor fetch");
+    u_rom.u_mem.set_read_latency(300, 500);
+    u_rom.u_mem.set_r_stall(10);
+    u_rom.u_mem.set_backpressure(0, 0, 0);
+    u_rom.u_mem.set_ordering(1'b1, 1'b1);
+    error_pct = 0;
+    hold_toggle = 1'b0;
+    hold_next = 1'b0;
+    loading_next = '0;
+    stream_full_bursts = 1'b1;
+    for (int c = 0; c < CLIENTS; c++) begin
+      requests_left[c] = (c == DESC || c == int'(RD_KVW)) ? 0 : 1;
+      valid_pct[c] = 100;
+      ready_pct[c] = 0;
+    end
+    requests_left[STREAM] = STREAM_TAGS_MAX / 2;
+    ready_pct[DESC] = 100;
+
+    // Wait for the stream at its limit and every shared tag busy
+    while (!(u_dut.tag_busy[KEPT_TAG-1:0] == '1 && stream_tags == 5'(STREAM_TAGS_MAX))) begin
+      next_cycle();
+      if (++waited > 4000) begin
+        fail("phase kept tag: the shared tags never all became busy");
+        break;
+      end
+    end
+    $display("phase kept tag: %0d shared tags busy, %0d of them the stream's, after %0d cycles",
+             $countones(u_dut.tag_busy[KEPT_TAG-1:0]), stream_tags, waited);
+
+    // Ask for a descriptor and expect the kept tag on the AR channel within three cycles
+    requests_left[DESC] = 1;
+    next_request(DESC);
+    waited = 0;
+    while (!(arvalid && arid == AXI_RID_W'(KEPT_TAG))) begin
+      next_cycle();
+      if (++waited > 3) begin
+        fail("phase kept tag: the descriptor fetch got no tag");
+        break;
+      end
+    end
+    $display("phase kept tag: descriptor AR on tag %0d %0d cycles after its request", arid, waited);
+
+    // Let every client drain
+    for (int c = 0; c < CLIENTS; c++) ready_pct[c] = 100;
+    wait_idle("phase kept tag");
+  endtask
+
   // Run the stream alone and measure the share of cycles with an R beat
   task automatic phase_throughput(string order, int unsigned latency_min, int unsigned latency_max,
                                   bit in_order, bit interleave, bit enforce);
@@ -728,6 +802,10 @@ module tb_rd_path;
       fail("the random phases missed an attribute case");
     $display("scenarios: %0d grants to a new job's setup read over an owed stream, %0d cycles with the stream's next word held for a loading context",
              seen_setup_first, seen_held_words);
+    $display("scenarios: %0d descriptor grants over waiting clients, %0d on the kept tag with every shared tag busy",
+             seen_desc_first, seen_kept_tag);
+    if (seen_desc_first == 0) fail("no descriptor fetch went ahead of a waiting client");
+    if (seen_kept_tag == 0) fail("no descriptor fetch took the kept tag with every shared tag busy");
     if (seen_held_words == 0) fail("no stream word was held for a loading context");
     if (seen_setup_first == 0) fail("no setup read went ahead of an owed stream");
     $display(
@@ -768,6 +846,8 @@ module tb_rd_path;
     attrs_checked = 0;
     seen_attr_change = 0;
     seen_urgent = 0;
+    seen_desc_first = 0;
+    seen_kept_tag = 0;
     req_sel_next = '0;
     req_sel = '0;
     attr_cfg_next = '0;
@@ -801,6 +881,7 @@ module tb_rd_path;
     phase_stream();
     phase_short();
     phase_reset();
+    phase_kept_tag();
     check_scenarios();
     phase_throughput("bursts in order", 500, 500, 1'b1, 1'b0, 1'b1);
     phase_throughput("beats interleaved", 500, 500, 1'b0, 1'b1, 1'b1);
