@@ -9,9 +9,9 @@ in 64 sets of 4 ways, tagged by sequence and line index. It is write-back and wr
 evicted dirty line waits for its B in a write-back buffer of 16 entries, one per tenant, so that
 a line whose write-back failed can hold up only its own tenant.
 
-Its users are the KV fetch unit and the KV write unit (client ports, one each), the fork and
-copy-on-write engine (probes, walk and release signals), the read path (fills) and the AXI write
-port (write-backs). The design is split over three files.
+Its users are the KV fetch unit and the KV write unit (client ports, one each), the ring front
+end (touches), the fork and copy-on-write engine (probes, walk and release signals), the read path
+(fills) and the AXI write port (write-backs). The design is split over three files.
 
 .. list-table::
    :header-rows: 1
@@ -55,6 +55,10 @@ Ports
      - out, in, out
      - N, N, ``bt_rsp_t``
      - Response per client on a shared payload
+   * - ``touch_valid_i``, ``touch_i``
+     - in
+     - 1, ``bt_touch_t``
+     - Fill a line ahead of its first read, with no ready and no answer (sequence, slot, line)
    * - ``probe_valid_i``, ``probe_ready_o``, ``probe_i``
      - in, out, in
      - 1, 1, ``bt_probe_req_t``
@@ -124,7 +128,8 @@ One operation enters the pipeline at most every other cycle. The lookup reads th
 searches the write-back buffer, the next stage updates tags and reads the RAM, and the stage after
 that writes the RAM, answers probes and loads responses. The gap between operations lets every
 tag update and RAM write land before the next lookup, so nothing needs forwarding. A fill ready to
-be installed goes first. Otherwise the client ports and the probe port take turns round robin.
+be installed goes first. Otherwise the client ports, the probe port and a held touch take turns
+round robin.
 
 Each client has at most one request in the cache. ``req_ready_o`` stays low from acceptance
 until the response is taken, so responses follow request order per client. With no contention:
@@ -191,6 +196,30 @@ buffer, and a later request of the line is filled from the buffer or memory.
 
 A read that returns an error answers with ``err`` set and installs nothing, and a write behind it
 is not performed. A later request of the line reads memory again.
+
+Touches
+-------
+
+The ring front end touches line 0 of a sequence's table when it decodes a TREE of that sequence
+that can dispatch and whose prefix is not empty. A miss of the line is then filled while the new
+job's setup is read, and the job's first page finds the line in the cache.
+
+A touch is taken into a one-entry register in the cycle in which ``touch_valid_i`` is high. A
+touch that arrives while the register is full is dropped. The held touch asks for a lookup only
+while the miss register is free. At its lookup a present line ends the touch, and a missing line
+starts a miss, which is filled from the write-back buffer or memory and installed as a clean
+line as a read miss would be. No client is answered. A touch whose lookup meets a miss that
+started in the cycle before stays held and asks again once the miss register is free, so a touch
+never parks like a client. A failed fill installs nothing and reports nothing, and the line is
+read again by the next request.
+
+An invalidation probe of the touched sequence drops a held touch, whatever its line, so a touch
+held across the FREE of its sequence can never install a line of a freed table. A touch whose
+fill is out when its line is invalidated installs nothing, as for a client (see Probes and
+invalidation).
+
+While a touch's fill is out, a client miss of another line waits for it, as behind any other
+miss. This costs the client at most one fill.
 
 Write-back buffer
 -----------------
@@ -272,6 +301,8 @@ The modules check these rules.
   for an entry that was sent.
 * No line is allocated while another entry holds it, and at most one entry per line is the newest.
 * Only a write goes around the cache.
+* A touch is never answered, never parks and never allocates a line with ``no_fill``, and it is
+  issued only while the miss register is free.
 * An entry that is present while ``walk_active_i`` names its sequence is still present in the next
   cycle.
 
@@ -329,12 +360,21 @@ queried sequence is open, and that each error B is followed by exactly one fault
        tenant's faulted table its write goes ahead.
    * - Invalidation during a fill
      - The read is answered, and the line is not in the cache afterwards.
+   * - Touches
+     - A touch of a missing line fills it (one fill, at the line's address) and a probe then finds
+       it with the model's entries. A touch of a present line reads nothing. A touch during a
+       client fill of the same line adds no fill. A touch of another line during a client fill
+       waits and then fills. Of two touches in a row while a miss is out, only the first fills.
+       An invalidation during a touch's fill keeps the line out, and an invalidation of the
+       sequence drops a held touch. Touches during a walk of the same table leave every walked
+       line equal to the model.
    * - Second copy
      - A line written again while its first write awaits the B is not written before that B, is
        evicted after it, and memory ends with the newest copy.
    * - Random traffic
      - About 60,000 cycles of random reads and writes (``no_fill`` on fresh lines) over 12
-       sequences, random walks and frees of sequences with slot reuse, changing memory settings
+       sequences, random walks and frees of sequences with slot reuse, touches of written lines
+       of live tables, changing memory settings
        with stretches of full AW back-pressure, and a reset in the middle of traffic. A table with
        a failed write-back is read, walked and checked before it is freed. Every line of every
        table is checked at the end.
@@ -342,8 +382,9 @@ queried sequence is open, and that each error B is followed by exactly one fault
 Each reset, alone after the directed cases and in mid-traffic, has a client request and a probe
 waiting at the ports, which must not be accepted in reset and must be answered correctly after
 it. The run fails if a coverage floor is missed (for example no blocked install, no entry held by
-a walk, fewer than two faults, fewer than two writes around the cache, no refused write, or fewer
-than two walks of a faulted table).
+a walk, fewer than two faults, fewer than two writes around the cache, no refused write, fewer
+than two walks of a faulted table, or fewer than ten touches that filled a line and ten that found
+it present).
 
 Results
 ~~~~~~~

@@ -143,6 +143,9 @@ tenant. The front end finishes SEQ_NEW and every command that fails its checks i
 and table checks use ``WIN_BASE``, ``WIN_SIZE``, ``TABLE_BASE`` and ``TABLE_SLOTS`` as they stood
 when the descriptor was read from the buffer, two cycles before the checks. The buffer's read data
 is registered before the checks, so that they start from flops and not from the macro's output.
+At its first verdict on a TREE that can dispatch and has a prefix, the front end touches line 0
+of the sequence's block table in the cache, so that a miss of the line is filled while the new
+job's setup is read.
 
 Sequence state
 --------------

@@ -22,6 +22,10 @@ module yr_bt_cache
     output bt_rsp_t                   rsp_o,
     input  logic    [NUM_CLIENTS-1:0] rsp_ready_i,
 
+    // Line touches, dropped while one is held
+    input logic      touch_valid_i,
+    input bt_touch_t touch_i,
+
     // Table walks
     input  logic          probe_valid_i,
     input  bt_probe_req_t probe_i,
@@ -55,9 +59,10 @@ module yr_bt_cache
 );
 
   localparam int unsigned ClientW = (NUM_CLIENTS > 1) ? $clog2(NUM_CLIENTS) : 1;
-  localparam int unsigned Requesters = NUM_CLIENTS + 1;
+  localparam int unsigned Requesters = NUM_CLIENTS + 2;
   localparam int unsigned RequesterW = $clog2(Requesters);
   localparam int unsigned ProbePort = NUM_CLIENTS;
+  localparam int unsigned TouchPort = NUM_CLIENTS + 1;
   localparam int unsigned WayW = $clog2(BT_WAYS);
   localparam int unsigned EntryW = $clog2(BT_LINE_ENTRIES);
   localparam int unsigned LineAddrW = $clog2(BT_LINES);
@@ -76,11 +81,13 @@ module yr_bt_cache
   typedef enum logic [1:0] {
     KIND_CLIENT,
     KIND_INSTALL,
-    KIND_PROBE
+    KIND_PROBE,
+    KIND_TOUCH
   } op_kind_e;
 
   typedef struct packed {
     op_kind_e kind;
+    logic     touch;
     client_t  client;
     logic     write;
     logic     no_fill;
@@ -125,6 +132,7 @@ module yr_bt_cache
     logic      park;
     logic      install_done;
     logic      install_blocked;
+    logic      touch_done;
   } action_t;
 
   // What is left to do once the RAM has been read
@@ -199,8 +207,14 @@ module yr_bt_cache
   logic [NUM_CLIENTS-1:0] parked_q;
   bt_req_t [NUM_CLIENTS-1:0] held_req_q;
 
+  // Hold one touch until its lookup
+  logic touch_pending_q;
+  logic touch_issued_q;
+  bt_touch_t touch_q;
+  logic touch_drop;
+
   // Issue one operation every other cycle, so that its tag update and RAM write land before the
-  // next lookup. Installs go first, then clients and probes take turns.
+  // next lookup. Installs go first, then clients, probes and the touch take turns.
   logic issue_slot;
   logic install_request;
   logic install_grant;
@@ -218,6 +232,7 @@ module yr_bt_cache
       rr_request[c] = busy_q[c] ? (parked_q[c] && (miss_state_q == MISS_IDLE)) : req_valid_i[c];
     end
     rr_request[ProbePort] = probe_valid_i;
+    rr_request[TouchPort] = touch_pending_q && !touch_issued_q && (miss_state_q == MISS_IDLE);
   end
 
   yr_arb_rr #(
@@ -260,6 +275,12 @@ module yr_bt_cache
       issue_op.invalidate = probe_i.invalidate;
       issue_op.seq = probe_i.seq;
       issue_op.line = probe_i.line;
+    end else if (rr_index == RequesterW'(TouchPort)) begin
+      issue_op.kind = KIND_TOUCH;
+      issue_op.touch = 1'b1;
+      issue_op.seq = touch_q.seq;
+      issue_op.slot = touch_q.slot;
+      issue_op.line = touch_q.line;
     end else begin
       issue_op.kind = KIND_CLIENT;
       issue_op.client = client_index;
@@ -424,6 +445,16 @@ module yr_bt_cache
         action.from_buffer = 1'b1;
         action.probe_hit   = 1'b1;
       end
+    end else if (b_op_q.kind == KIND_TOUCH) begin
+      // Start a fill only when the line is missing and the miss register is free; a touch that
+      // meets a running miss waits for it instead of parking like a client
+      if (hit) begin
+        action.touch_done = 1'b1;
+      end else if (miss_state_q == MISS_IDLE) begin
+        action.start_miss  = 1'b1;
+        action.from_buffer = buffer_hit;
+        action.touch_done  = 1'b1;
+      end
     end else if (hit) begin
       action.ram_read = 1'b1;
       action.ram_write = b_op_q.write;
@@ -472,6 +503,9 @@ module yr_bt_cache
     end else begin
       action.park = 1'b1;
     end
+
+    // Install a touched line without an answer
+    if (b_op_q.touch) action.respond = 1'b0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -619,6 +653,32 @@ module yr_bt_cache
   assign unused_fill_bits = ^{fill_word_i.data[ROB_WORD_W-1:BT_LINE_BITS], fill_word_i.last,
                               fill_word_i.beats_m1};
 
+  // Take a touch while none is held, and drop it when its sequence is invalidated
+  assign touch_drop = probe_valid_i && probe_ready_o && probe_i.invalidate;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      touch_pending_q <= 1'b0;
+      touch_issued_q  <= 1'b0;
+    end else if (touch_pending_q) begin
+      if (touch_drop && (probe_i.seq == touch_q.seq)) begin
+        touch_pending_q <= 1'b0;
+        touch_issued_q  <= 1'b0;
+      end else if (touch_issued_q && c_valid_q && (c_q.op.kind == KIND_TOUCH)) begin
+        touch_pending_q <= !c_q.touch_done;
+        touch_issued_q  <= 1'b0;
+      end else if (rr_accept && rr_grant[TouchPort]) begin
+        touch_issued_q <= 1'b1;
+      end
+    end else if (run_q && touch_valid_i && !(touch_drop && (probe_i.seq == touch_i.seq))) begin
+      touch_pending_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!touch_pending_q && touch_valid_i) touch_q <= touch_i;
+  end
+
   // Mark clients accepted, parked behind the miss, or answered
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -728,6 +788,11 @@ module yr_bt_cache
   `YR_ASSERT_NEVER(a_fill_word_expected, fill_word_valid_i && (miss_state_q != MISS_WAIT))
   `YR_ASSERT_NEVER(a_fill_one_beat, fill_word_valid_i && (fill_word_i.beats_m1 != '0))
   `YR_ASSERT_KNOWN(a_req_known, req_valid_i)
+  `YR_ASSERT_KNOWN(a_touch_known, touch_valid_i)
+  `YR_ASSERT_NEVER(a_touch_answered, c_valid_q && c_q.respond && c_q.op.touch)
+  `YR_ASSERT_NEVER(a_touch_parked, c_valid_q && c_q.park && c_q.op.touch)
+  `YR_ASSERT_NEVER(a_touch_no_fill, c_valid_q && c_q.start_miss && c_q.op.touch && c_q.op.no_fill)
+  `YR_ASSERT_NEVER(a_touch_busy_miss, rr_accept && rr_grant[TouchPort] && (miss_state_q != MISS_IDLE))
   `YR_ASSERT_KNOWN(a_probe_known, probe_valid_i)
 
   // Follow an install that leaves its stuck victim in place until the tags have been updated

@@ -298,6 +298,8 @@ module yr_engine
   logic cpl_written;
   logic cpl_written_error;
   fault_count_t fe_faults;
+  logic bt_touch_valid;
+  bt_touch_t bt_touch;
 
   yr_ring_fe u_ring_fe (
       .clk_i               (clk_i),
@@ -340,6 +342,8 @@ module yr_engine
       .upd_valid_o         (upd_valid[UPD_FE]),
       .upd_o               (upd[UPD_FE]),
       .upd_ready_i         (upd_ready[UPD_FE]),
+      .bt_touch_valid_o    (bt_touch_valid),
+      .bt_touch_o          (bt_touch),
       .has_job_i           (has_job),
       .tree_pending_o      (tree_pending),
       .kvw_valid_o         (kvw_push_valid),
@@ -464,6 +468,8 @@ module yr_engine
       .bt_rsp_valid_o    (bt_rsp_valid),
       .bt_rsp_o          (bt_rsp),
       .bt_rsp_ready_i    (bt_rsp_ready),
+      .bt_touch_valid_i  (bt_touch_valid),
+      .bt_touch_i        (bt_touch),
       .probe_valid_i     (probe_valid),
       .probe_i           (probe),
       .probe_ready_o     (probe_ready),

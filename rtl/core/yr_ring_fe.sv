@@ -54,6 +54,10 @@ module yr_ring_fe
     output seq_upd_t                  upd_o,
     input  logic                      upd_ready_i,
 
+    // Block-table cache
+    output logic      bt_touch_valid_o,
+    output bt_touch_t bt_touch_o,
+
     // Scheduler
     input  logic [NUM_TENANTS-1:0] has_job_i,
     output logic [NUM_TENANTS-1:0] tree_pending_o,
@@ -697,6 +701,22 @@ module yr_ring_fe
     end
   end
 
+  // Touch the table line of a new job's first page at its first verdict, so that a miss is filled
+  // while the job's setup is read
+  logic decide_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decide_seen_q <= 1'b0;
+    end else begin
+      decide_seen_q <= (state_q == DECIDE);
+    end
+  end
+
+  assign bt_touch_valid_o = (state_q == DECIDE) && !decide_seen_q && (cmd_q.opcode == OP_TREE) &&
+                            (verdict == VERDICT_DISPATCH) && (entry_q.length != '0);
+  assign bt_touch_o = '{seq: seq, slot: entry_q.slot, line: '0};
+
   // Checks
   `YR_ASSERT(a_one_dispatch, $onehot0({kvw_valid_o, fork_valid_o, tree_valid_o}))
   `YR_ASSERT_NEVER(
@@ -710,6 +730,8 @@ module yr_ring_fe
   `YR_ASSERT(a_pending_no_underflow, cpl_retire_valid_i |-> (pending[cpl_retire_tenant_i] != '0))
   `YR_ASSERT(a_slot_release_used, slot_release_valid_i |-> slot_used_q[slot_release_i])
   `YR_ASSERT_KNOWN(a_state_known, state_q)
+  `YR_ASSERT(a_touch_one_cycle, bt_touch_valid_o |=> !bt_touch_valid_o)
+  `YR_ASSERT(a_touch_own_tree, bt_touch_valid_o |-> (own && lock == LOCK_IDLE))
 
 `ifndef SYNTHESIS
   // Recheck the room of the ring at consume, which follows the pick by several cycles. Software

@@ -43,6 +43,8 @@ module yr_seq_table
     output logic    [NUM_BT_CLIENTS-1:0] bt_rsp_valid_o,
     output bt_rsp_t                      bt_rsp_o,
     input  logic    [NUM_BT_CLIENTS-1:0] bt_rsp_ready_i,
+    input  logic                         bt_touch_valid_i,
+    input  bt_touch_t                    bt_touch_i,
 
     // Table walks
     input  logic          probe_valid_i,
@@ -226,6 +228,8 @@ module yr_seq_table
       .rsp_valid_o      (bt_rsp_valid_o),
       .rsp_o            (bt_rsp_o),
       .rsp_ready_i      (bt_rsp_ready_i),
+      .touch_valid_i    (bt_touch_valid_i),
+      .touch_i          (bt_touch_i),
       .probe_valid_i    (probe_valid_i),
       .probe_i          (probe_i),
       .probe_ready_o    (probe_ready_o),

@@ -333,6 +333,13 @@ package yr_pkg;
     logic  err;
   } bt_rsp_t;
 
+  // Touch of a table line ahead of its first read, with no answer
+  typedef struct packed {
+    seq_t                     seq;
+    slot_t                    slot;
+    logic [BT_LINE_IDX_W-1:0] line;
+  } bt_touch_t;
+
   // Table-walk probe of the cache and its write-back buffer
   typedef struct packed {
     logic                     invalidate;

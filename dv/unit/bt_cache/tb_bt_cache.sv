@@ -69,6 +69,8 @@ module tb_bt_cache;
   logic [NumClients-1:0] rsp_valid;
   bt_rsp_t rsp;
   logic [NumClients-1:0] rsp_ready = '0;
+  logic touch_valid = 1'b0;
+  bt_touch_t touch = '0;
   logic probe_valid = 1'b0;
   bt_probe_req_t probe = '0;
   logic probe_ready;
@@ -123,6 +125,8 @@ module tb_bt_cache;
       .rsp_valid_o      (rsp_valid),
       .rsp_o            (rsp),
       .rsp_ready_i      (rsp_ready),
+      .touch_valid_i    (touch_valid),
+      .touch_i          (touch),
       .probe_valid_i    (probe_valid),
       .probe_i          (probe),
       .probe_ready_o    (probe_ready),
@@ -253,6 +257,11 @@ module tb_bt_cache;
   int unsigned max_probe_latency = 0;
   int unsigned min_rsp_latency = 1000;
   int unsigned resets_done = 0;
+  int unsigned fill_reqs = 0;
+  addr_t last_fill_addr = '0;
+  int unsigned touches_sent = 0;
+  int unsigned touch_fills = 0;
+  int unsigned touch_hits = 0;
 
   function automatic int unsigned plusarg_seed();
     int unsigned value;
@@ -413,6 +422,7 @@ module tb_bt_cache;
     expected_faults.delete();
     failed_fills.delete();
     fill_keys.delete();
+    fill_touch.delete();
   endfunction
 
   // Client requests
@@ -593,6 +603,7 @@ module tb_bt_cache;
   // Feed fill reads back as read-path words, remembering the line of each
   rd_word_t fill_queue[$];
   int fill_keys[$];
+  bit fill_touch[$];
 
   initial begin
     forever begin
@@ -600,6 +611,7 @@ module tb_bt_cache;
       if (!rst_ni) begin
         fill_queue.delete();
         fill_keys.delete();
+        fill_touch.delete();
         fill_word_valid <= 1'b0;
         continue;
       end
@@ -608,17 +620,23 @@ module tb_bt_cache;
         slot = int'((fill_req.addr - TableBase) >> 12);
         fill_keys.push_back(owner_of_slot.exists(slot) ? line_key(
                             owner_of_slot[slot], int'(fill_req.addr[11:5])) : -1);
+        fill_touch.push_back(u_dut.miss_op_q.touch);
+        fill_reqs++;
+        last_fill_addr = fill_req.addr;
+        if (u_dut.miss_op_q.touch) touch_fills++;
       end
       if (fill_word_valid && fill_word_ready) begin
+        // A touch's failed fill answers no client, so no error response is owed for it
         if (fill_queue[0].err) begin
           error_fills++;
-          if (fill_keys[0] >= 0) begin
+          if (fill_keys[0] >= 0 && !fill_touch[0]) begin
             if (!failed_fills.exists(fill_keys[0])) failed_fills[fill_keys[0]] = 0;
             failed_fills[fill_keys[0]]++;
           end
         end
         void'(fill_queue.pop_front());
         void'(fill_keys.pop_front());
+        void'(fill_touch.pop_front());
       end
       if (rvalid) begin
         rd_word_t word;
@@ -729,6 +747,8 @@ module tb_bt_cache;
         end
       end
 
+      if (u_dut.c_valid_q && (u_dut.c_q.op.kind == u_dut.KIND_TOUCH) && !u_dut.c_q.start_miss)
+        touch_hits++;
       if (u_dut.c_valid_q && u_dut.c_q.install_blocked) blocked_installs++;
       if (u_dut.c_valid_q && u_dut.c_q.park) parks++;
       if (u_dut.c_valid_q && u_dut.c_q.around) arounds++;
@@ -1608,6 +1628,148 @@ module tb_bt_cache;
     $display("PASS tb_bt_cache: invalidation during a fill");
   endtask
 
+  // Touches: present one for a cycle, as the front end does at decode
+  task automatic send_touch(int seq, int line);
+    touch_valid <= 1'b1;
+    touch <= '{seq: seq_t'(seq), slot: slot_t'(slot_of[seq]), line: BT_LINE_IDX_W'(line)};
+    touches_sent++;
+    @(posedge clk_i);
+    touch_valid <= 1'b0;
+  endtask
+
+  task automatic expect_present(string what, int seq, int line, bit present);
+    bit hit;
+    bit ok;
+    line_data_t data;
+    int latency;
+    probe_line(1'b0, seq, line, hit, data, latency, ok);
+    if (!ok || (hit != present)) begin
+      $error("%s: line %0d of seq %0d %s", what, line, seq, present ? "missing" : "present");
+      errors++;
+    end else if (hit) begin
+      check_line(what, seq, line, data);
+    end
+  endtask
+
+  task automatic expect_fills(string what, int unsigned start, int unsigned count);
+    if (fill_reqs - start != count) begin
+      $error("%s: %0d fills, expected %0d", what, fill_reqs - start, count);
+      errors++;
+    end
+  endtask
+
+  task automatic test_touch();
+    int seq;
+    int start;
+    int tag;
+    bit ok;
+    bit hit;
+    line_data_t data;
+    int latency;
+    seq = 17;
+    $display("tb_bt_cache: touches");
+    adopt_seq(seq, 107, 1'b0);
+    u_mem.set_read_latency(20, 20);
+
+    // Write lines 3 and 12 and push them out to memory
+    dirty_line(seq, 3);
+    dirty_line(seq, 12);
+    evict(seq, 3, 1);
+    evict(seq, 12, 1);
+    drain_write_backs();
+    expect_present("touch setup", seq, 3, 1'b0);
+
+    // Fill a missing line, then leave a present one alone
+    start = fill_reqs;
+    send_touch(seq, 3);
+    idle(60);
+    expect_fills("touch of a missing line", start, 1);
+    if (last_fill_addr != line_addr(slot_of[seq], 3)) begin
+      $error("touch filled 0x%0h, expected line 3 at 0x%0h", last_fill_addr, line_addr(
+             slot_of[seq], 3));
+      errors++;
+    end
+    expect_present("touch of a missing line", seq, 3, 1'b1);
+    start = fill_reqs;
+    send_touch(seq, 3);
+    idle(60);
+    expect_fills("touch of a present line", start, 0);
+    expect_present("touch of a present line", seq, 3, 1'b1);
+
+    // Touch a line whose client fill is in flight: one fill only
+    u_mem.set_read_latency(200, 200);
+    expect_present("race setup", seq, 3, 1'b1);
+    probe_line(1'b1, seq, 3, hit, data, latency, ok);
+    start = fill_reqs;
+    tag = queue_access(0, 1'b0, 1'b0, seq, 3 * BT_LINE_ENTRIES + 5, '0);
+    idle(20);
+    send_touch(seq, 3);
+    wait (completed_tag[0] == tag);
+    idle(60);
+    expect_fills("touch behind a fill of its line", start, 1);
+    expect_present("touch behind a fill of its line", seq, 3, 1'b1);
+
+    // Touch another line while a client fill runs: the touch waits for the miss register
+    start = fill_reqs;
+    tag = queue_access(0, 1'b0, 1'b0, seq, 20 * BT_LINE_ENTRIES, '0);
+    idle(20);
+    send_touch(seq, 12);
+    wait (completed_tag[0] == tag);
+    idle(260);
+    expect_fills("touch behind another line's fill", start, 2);
+    expect_present("touch behind another line's fill", seq, 12, 1'b1);
+
+    // A second touch while one is held is dropped
+    start = fill_reqs;
+    tag = queue_access(0, 1'b0, 1'b0, seq, 21 * BT_LINE_ENTRIES, '0);
+    idle(20);
+    send_touch(seq, 22);
+    send_touch(seq, 23);
+    wait (completed_tag[0] == tag);
+    idle(260);
+    expect_fills("two touches at once", start, 2);
+    expect_present("two touches at once", seq, 22, 1'b1);
+    expect_present("two touches at once", seq, 23, 1'b0);
+
+    // An invalidation during a touch's fill keeps the line out
+    start = fill_reqs;
+    send_touch(seq, 24);
+    idle(20);
+    probe_line(1'b1, seq, 24, hit, data, latency, ok);
+    idle(260);
+    expect_fills("invalidation during a touch's fill", start, 1);
+    expect_present("invalidation during a touch's fill", seq, 24, 1'b0);
+
+    // An invalidation of the sequence drops a held touch
+    start = fill_reqs;
+    tag = queue_access(0, 1'b0, 1'b0, seq, 25 * BT_LINE_ENTRIES, '0);
+    idle(20);
+    send_touch(seq, 26);
+    probe_line(1'b1, seq, 40, hit, data, latency, ok);
+    wait (completed_tag[0] == tag);
+    idle(260);
+    expect_fills("invalidation of a held touch", start, 1);
+    expect_present("invalidation of a held touch", seq, 26, 1'b0);
+
+    // Touch during a walk of the same table; the walk checks every line against the model
+    u_mem.set_read_latency(20, 20);
+    fork
+      walk(seq, 32, ok);
+      begin
+        idle(10);
+        send_touch(seq, 27);
+        idle(30);
+        send_touch(seq, 12);
+      end
+    join
+    if (!ok) begin
+      $error("walk beside touches did not finish");
+      errors++;
+    end
+    expect_present("touch during a walk", seq, 27, 1'b1);
+    $display("PASS tb_bt_cache: touches");
+  endtask
+
   // Reset, with a request and a probe waiting at the ports for the first cycle after it
   task automatic reset_with_access(int low_cycles);
     bit hit;
@@ -1683,6 +1845,26 @@ module tb_bt_cache;
     end
   end
 
+  // Touch written lines of live tables now and then, as decodes of TREE commands do
+  initial begin
+    forever begin
+      @(posedge clk_i);
+      if (!random_on) continue;
+      touch_valid <= 1'b0;
+      if (!rst_ni || ($urandom_range(149) != 0) || (live_list.size() == 0)) continue;
+      begin
+        int seq;
+        int line;
+        seq  = live_list[$urandom_range(live_list.size()-1)];
+        line = hot_base[seq];
+        if (access_lock.exists(seq) || !line_written.exists(line_key(seq, line))) continue;
+        touch_valid <= 1'b1;
+        touch <= '{seq: seq_t'(seq), slot: slot_t'(slot_of[seq]), line: BT_LINE_IDX_W'(line)};
+        touches_sent++;
+      end
+    end
+  end
+
   // Random clients against random walks and frees
   task automatic random_phase(longint unsigned end_cycle, longint unsigned reset_at);
     bit reset_pending;
@@ -1735,6 +1917,7 @@ module tb_bt_cache;
     int waited;
     bit ok;
     random_on = 1'b0;
+    touch_valid <= 1'b0;
     u_mem.set_backpressure(0, 0, 0);
     u_mem.set_write_latency(1, 20);
     waited = 0;
@@ -1761,6 +1944,8 @@ module tb_bt_cache;
              arounds, refusals);
     $display("tb_bt_cache: %0d walks of a table with a failed write-back, %0d failed fills",
              faulted_walks, error_fills);
+    $display("tb_bt_cache: %0d touches, %0d filled a line, %0d found it present",
+             touches_sent, touch_fills, touch_hits);
     if (u_mem.protocol_errors != 0) begin
       $display("FAIL tb_bt_cache: memory model saw %0d protocol errors", u_mem.protocol_errors);
       errors++;
@@ -1768,7 +1953,7 @@ module tb_bt_cache;
     if ((checked_reads < 1000) || (walks_done < 10) || (frees_done < 5) || (faults_seen < 2) ||
         (held_events < 1) || (blocked_installs < 1) || (parks < 1) || (under_miss < 100) ||
         (drops_seen < 10) || (resets_done < 2) || (arounds < 2) || (refusals < 1) ||
-        (stuck_reads < 1) || (faulted_walks < 2)) begin
+        (stuck_reads < 1) || (faulted_walks < 2) || (touch_fills < 10) || (touch_hits < 10)) begin
       $display("FAIL tb_bt_cache: traffic too thin to cover the cache");
       errors++;
     end
@@ -1801,6 +1986,7 @@ module tb_bt_cache;
     test_failed_lines();
     test_invalidate_fill();
     test_second_copy();
+    test_touch();
     idle(50);
     for (int k = 0; k < LiveTarget; k++) create_random_seq(-1);
     $display("tb_bt_cache: reset alone at cycle %0d", cycle);

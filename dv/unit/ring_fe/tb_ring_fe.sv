@@ -98,6 +98,12 @@ module tb_ring_fe;
   dispatch_t fork_cmd;
   logic fork_ready = 1'b0;
   logic tree_valid;
+  logic bt_touch_valid;
+  bt_touch_t bt_touch;
+  bit touch_held = 1'b0;
+  bt_touch_t touch_seen;
+  int unsigned touches_matched = 0;
+  int unsigned trees_untouched = 0;
   dispatch_t tree_cmd;
   logic tree_ready = 1'b0;
   logic done_valid;
@@ -205,6 +211,8 @@ module tb_ring_fe;
       .upd_valid_o(upd_valid),
       .upd_o(upd),
       .upd_ready_i(1'b1),
+      .bt_touch_valid_o(bt_touch_valid),
+      .bt_touch_o(bt_touch),
       .has_job_i(has_job),
       .tree_pending_o(tree_pending),
       .kvw_valid_o(kvw_valid),
@@ -624,6 +632,31 @@ module tb_ring_fe;
       if (!rst_ni) continue;
 
       check_hint();
+
+      // Match every TREE with a prefix to a touch of line 0 of its table, seen at or before its
+      // dispatch, and an empty one to no touch
+      if (bt_touch_valid) begin
+        touch_held = 1'b1;
+        touch_seen = bt_touch;
+      end
+      if (tree_valid && tree_ready) begin
+        if (tree_cmd.entry.length == '0) begin
+          trees_untouched++;
+          if (touch_held && touch_seen.seq == tree_cmd.cmd.seq) begin
+            $error("ring_fe: TREE of seq %0d with an empty prefix touched its table", tree_cmd.cmd.seq);
+            errors++;
+          end
+        end else if (!touch_held || touch_seen.seq != tree_cmd.cmd.seq ||
+                     touch_seen.slot != tree_cmd.entry.slot || touch_seen.line != '0) begin
+          $error("ring_fe: TREE of seq %0d slot %0d dispatched without a touch of its line 0 (held %0b, seq %0d, slot %0d, line %0d)",
+                 tree_cmd.cmd.seq, tree_cmd.entry.slot, touch_held, touch_seen.seq,
+                 touch_seen.slot, touch_seen.line);
+          errors++;
+        end else begin
+          touches_matched++;
+        end
+        touch_held = 1'b0;
+      end
       if (kvw_valid && kvw_ready) check_dispatch(0, kvw);
       if (fork_valid && fork_ready) check_dispatch(1, fork_cmd);
       if (tree_valid && tree_ready) check_dispatch(2, tree_cmd);
@@ -837,6 +870,12 @@ module tb_ring_fe;
   task automatic judge();
     $display("tb_ring_fe: the new-job hint was up in %0d tenant cycles and down in %0d with a waiting TREE (longest wait %0d)",
              hint_cycles, hint_dropped, busy_head_most);
+    $display("tb_ring_fe: %0d TREE dispatches matched to a touch, %0d with an empty prefix and none",
+             touches_matched, trees_untouched);
+    if (touches_matched == 0) begin
+      $display("FAIL tb_ring_fe: no TREE with a prefix was dispatched, so the touch was not checked");
+      errors++;
+    end
     if (hint_cycles == 0) begin
       $display("FAIL tb_ring_fe: the new-job hint never rose, so it was not checked");
       errors++;

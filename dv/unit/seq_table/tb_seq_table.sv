@@ -96,6 +96,8 @@ module tb_seq_table;
       .bt_rsp_valid_o(bt_rsp_valid),
       .bt_rsp_o(bt_rsp),
       .bt_rsp_ready_i('1),
+      .bt_touch_valid_i(1'b0),
+      .bt_touch_i('0),
       .probe_valid_i(1'b0),
       .probe_i('0),
       .probe_ready_o(probe_ready),
