@@ -671,6 +671,60 @@ the testbench's check of a fill's mask rows against the tree read at setup.
      - constant
      - ``test-sched``
      - killed (``a_unlock_drained``)
+   * - M81
+     - ``yr_rd_path_issue``
+     - data
+     - constant
+     - ``test-rd_path``
+     - killed (``grant_without_tag_a``, a shared grant of the kept tag)
+   * - M82
+     - ``yr_rd_path_issue``
+     - data
+     - logic
+     - ``test-rd_path``
+     - killed (ARID 15 reused while outstanding)
+   * - M83
+     - ``yr_rd_path_issue``
+     - data
+     - signal
+     - ``test-rd_path``
+     - killed (descriptor fetch not granted with its kept tag free)
+   * - M84
+     - ``yr_bt_cache``
+     - control
+     - equal
+     - ``test-bt_cache``
+     - killed (``a_touch_busy_miss``)
+   * - M85
+     - ``yr_bt_cache``
+     - control
+     - constant
+     - ``test-bt_cache``
+     - killed (a touch of a missing line read nothing)
+   * - M86
+     - ``yr_bt_cache``
+     - control
+     - condition
+     - ``test-bt_cache``
+     - killed (``a_rsp_owed``, a touch answered)
+   * - M87
+     - ``yr_bt_cache``
+     - control
+     - condition
+     - ``test-bt_cache``
+     - killed (a held touch filled after its sequence was invalidated)
+   * - M88
+     - ``yr_ring_fe``
+     - data
+     - not_equal
+     - ``test-ring_fe``
+     - killed (TREE with a prefix dispatched without a touch)
+   * - M89
+     - ``yr_ring_fe``
+     - data
+     - invert
+     - ``test-ring_fe``
+     - killed (``a_touch_one_cycle`` and a TREE dispatched without a touch)
 
 Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25 and M28 were drawn with the top-level suite
 as their test. The front end, walk engine and completion unit testbenches now kill all of them
@@ -849,3 +903,11 @@ dv/mutants/run.sh M73 M80`` killed both. M73 failed the scheduler testbench's ch
 unlocks its sequence or retires with tickets in flight, and ``a_unlock_drained`` of
 ``yr_sched_job``. M80 failed only ``a_unlock_drained``, at four tenants, so a primed page loaded
 after the unlock is caught by the unit's assertion and not by the testbench's model.
+
+Rows M81 to M89 were written by hand on the lines of the descriptor's kept read tag (M81 to M83),
+the block-table cache's touch (M84 to M87) and the front end's touch at decode (M88 and M89). A
+draw of nine rows over the three files (``draw.sh 9`` with the three files named) reached two of
+the new lines and seven older ones, so the rows were written on the new lines with the faults of
+``fault.pl``, and committed before they ran. M83 puts ``shared_accept`` in place of
+``can_accept``, which no operator does, so its fault is named ``signal``. ``JOBS=2 bash
+dv/mutants/run.sh M81 M82 M83 M84 M85 M86 M87 M88 M89`` killed all nine.

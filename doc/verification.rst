@@ -1671,9 +1671,10 @@ Planted faults
 Whether these testbenches and the others notice a wrong line of RTL is measured with planted
 faults, as the Mutation testing document describes. ``make test`` runs every planted fault
 against its test.
-The table has 79 rows (M01 to M80, without M50). Two are waived (M25 and M45), one is proved
+The table has 88 rows (M01 to M89, without M50). Two are waived (M25 and M45), one is proved
 equivalent (M34), and ``dv/mutants/known_survivors.txt`` lists none. In the last run of
-``bash .ci/run`` the other 76 were killed.
+``bash .ci/run`` the other 76 rows then in the table were killed. M81 to M89 were added later and
+killed in a run of their own (Mutation testing document).
 Whether a spill or fill starts on a context with tickets in flight (DR-6) is not visible at the
 ports. The scheduler's assertion covers it. ``spill_last_page`` shows only that outputs, counts
 and counters stay right when a tenant becomes owed service near the victim's last page, not
