@@ -75,8 +75,9 @@ Every port name carries the house suffix ``_i`` or ``_o`` for its direction (for
 ``m_axi_arvalid_o`` and ``m_axi_arready_i``).
 
 The manager port issues INCR bursts of 1 to 64 beats of 32 bytes (``awsize`` and ``arsize`` are 5)
-that never cross a 4 KiB boundary. Reads use 16 IDs and writes 8 IDs. A read ID or a write ID is
-reused only after its last R beat or its B response. R beats of different IDs may interleave.
+that never cross a 4 KiB boundary. Reads use 16 IDs and writes 8 IDs. Read ID 15 is kept for
+descriptor reads, which may also use any other free read ID, and no other read uses it. A read ID
+or a write ID is reused only after its last R beat or its B response. R beats of different IDs may interleave.
 ``m_axi_rready_o`` and ``m_axi_bready_o`` are held high outside reset, so the memory must accept
 that its responses are never back-pressured. Write data follows the order of the write addresses.
 

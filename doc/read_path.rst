@@ -109,11 +109,19 @@ of the same length. A pair covers up to 8 token rows (64 beats each).
 Tags and priorities
 -------------------
 
-A request is granted only when a tag is free. The lowest free tag is taken. The stream may hold at
-most 12 tags, or 9 while ``hold_i`` is asserted. If ``hold_i`` rises while the stream holds more
-than 9, the stream simply receives no tag until it is below 9 again. The other clients share
-whatever tags are free, in the fixed priority ``RD_SETUP``, ``RD_DESC``, ``RD_CFILL``,
-``RD_WALK``, ``RD_KVW``.
+A request is granted only when a tag is free. Tag 15 (``RD_DESC_TAG``) is kept for descriptor
+fetches, and the other 15 tags are shared. A descriptor fetch takes the kept tag while it is free
+and otherwise the lowest free shared tag. Every other client takes the lowest free shared tag and
+never the kept one. The stream may hold at most 12 tags, or 9 while ``hold_i`` is asserted. If
+``hold_i`` rises while the stream holds more than 9, the stream simply receives no tag until it is
+below 9 again. The other clients share whatever shared tags are free, in the fixed priority
+``RD_DESC``, ``RD_SETUP``, ``RD_CFILL``, ``RD_WALK``, ``RD_KVW``.
+
+A descriptor fetch is granted in the first cycle in which it requests, the kept tag is free and
+the AR skid register is empty, whatever the other clients hold. A new tenant's descriptor
+therefore never waits for the tags of a fill, a setup or the stream. With the stream at 12 tags
+the other clients, the setup of a new job included, share 3 tags, and under ``hold_i`` they share
+6.
 
 The stream is also paced by an issue credit. The credit is 128 beats after reset, grows by one
 beat per cycle up to 128 and falls by the length of every stream burst when it is granted. The
@@ -132,9 +140,12 @@ credit. The stream and the other clients compete for a free tag as follows:
   stream if it is still waiting. The stream's turn is dropped as soon as it is no longer waiting.
 * A request of ``RD_SETUP`` with the urgent flag (the ``par`` and ``q`` reads of a new job) is
   granted ahead of the stream even on the stream's turn, which the stream keeps.
+* A descriptor fetch is granted ahead of every other request, the stream's turn included, which
+  the stream keeps.
 
 The stream therefore waits for at most one grant to another client, apart from a new job's
-setup reads, and the other clients as a group wait for at most one grant to the stream. Within the group the priority is strict, so a
+setup reads and descriptor fetches, and the other clients as a group wait for at most one grant to
+the stream. Within the group the priority is strict, so a
 lower-priority client can be held off for as long as a higher-priority client keeps requesting.
 
 A tag is freed when the last word of its burst is taken by its client. ``stream_tags_o`` counts
@@ -354,14 +365,21 @@ of these cases at least once: the stream at 12 tags, the stream at 9 tags under 
 grant by turn, all 16 tags busy, a word with an error, interleaved beats, the stream held back
 by its credit, an urgent setup read granted over the stream's turn, and the stream's next word
 kept for a loading context. It fails the run if a stream word is read from the buffer while its
-burst's context is loading. Every request also gets a random class and urgent flag, and the attribute settings
+burst's context is loading. The grant check also fails a grant of the kept tag to any client
+but the descriptor fetch, a descriptor fetch that is not granted while its kept tag is free and
+the skid register empty, and any grant over a waiting descriptor fetch. The random phases must
+grant a descriptor fetch over a waiting client and on the kept tag with all 15 shared tags busy.
+A directed phase (kept tag) lets the stream take its 12 tags and three other clients the
+remaining shared tags, holds their words, and then requires the descriptor's AR on ID 15 within
+three cycles of its request. Every request also gets a random class and urgent flag, and the attribute settings
 change every 1 to 60 cycles. In every cycle of ARVALID the testbench compares PROT, CACHE and QOS
 with its own lookup of the request's class in the settings of the burst's first ARVALID cycle.
 The random phases must change the settings at least once under a waiting AR and issue an urgent
 burst.
 
 Assertions in the RTL check request and output handshakes, that only free tags are granted and only
-busy tags freed, that every R beat names an outstanding tag, that RLAST comes exactly on the
+busy tags freed, that only a descriptor fetch takes the kept tag, that a descriptor fetch is
+granted the kept tag whenever it is free and is never passed over, that every R beat names an outstanding tag, that RLAST comes exactly on the
 burst's last beat, that no gather lane is written twice before its word is staged, that no read
 meets a write on the RAM port, that no word is read before it is written, the stream's tag limit,
 and that the stream is granted only with a full burst of credit.

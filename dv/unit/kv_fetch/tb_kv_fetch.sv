@@ -6,6 +6,7 @@ module tb_kv_fetch;
 
   localparam int unsigned CLIENTS = NUM_RD_CLIENTS;
   localparam int STREAM = int'(RD_STREAM);
+  localparam int DESC = int'(RD_DESC);
   localparam int unsigned CLIENT_PAGE = 4096;
   localparam access_sel_t StreamSel = '{kind: ACCESS_OPERAND, urgent: 1'b0};
   localparam int unsigned STALL_LIMIT = 20000;
@@ -293,6 +294,11 @@ module tb_kv_fetch;
   int unsigned seen_word_err;
   int unsigned seen_tags_max;
   int unsigned seen_client_words;
+  int unsigned desc_left;
+  int unsigned desc_wait;
+  int unsigned desc_wait_max;
+  int unsigned seen_desc_crowded;
+  int unsigned desc_stream_most;
   longint unsigned words_checked;
   longint unsigned pages_checked;
 
@@ -651,6 +657,23 @@ module tb_kv_fetch;
   endfunction
 
   function automatic void drive_clients();
+    // Offer descriptor fetches one at a time in the descriptor phase and time their grants
+    if (rd_req_valid[DESC]) begin
+      if (rd_req_ready[DESC]) begin
+        if (desc_wait > desc_wait_max) desc_wait_max = desc_wait;
+        if (u_dut.u_rd_path.u_issue.free_q[RD_DESC_TAG-1:0] == '0) seen_desc_crowded++;
+        if (int'(stream_tags) > desc_stream_most) desc_stream_most = int'(stream_tags);
+        desc_wait = 0;
+      end else begin
+        desc_wait++;
+      end
+    end
+    if (desc_left != 0 && !rd_req_valid_next[DESC] && client_words[DESC].size() == 0 &&
+        chance(5)) begin
+      desc_left--;
+      requests_left[DESC]++;
+      next_request(DESC);
+    end
     if (rd_req_ready[STREAM] !== 1'b0) fail("request ready raised on the unused stream entry");
     if (rd_word_valid[STREAM] !== 1'b0) fail("word valid raised on the unused stream entry");
     for (int c = 0; c < CLIENTS; c++) begin
@@ -1045,6 +1068,43 @@ module tb_kv_fetch;
     wait_idle("phase reset");
   endtask
 
+  // Stream at its limit and the other clients crowding the shared tags, with descriptor fetches
+  // among them
+  task automatic phase_descriptor();
+    $display("phase descriptor: full prefix pages, every other client busy, descriptor fetches");
+    set_pool();
+    u_rom.u_mem.set_read_latency(300, 500);
+    u_rom.u_mem.set_r_stall(10);
+    u_rom.u_mem.set_backpressure(0, 0, 0);
+    u_rom.u_mem.set_ordering(1'b1, 1'b1);
+    set_ports(90);
+    page_pct = 100;
+    tree_pct = 0;
+    full_pct = 100;
+    table_err_pct = 0;
+    foreign_pct = 0;
+    word_err_pct = 0;
+    bt_latency_max = 4;
+    cnt_latency_max = 4;
+    cnt_refuse_pct = 0;
+    words_after_ticket = 1'b1;
+    hold_toggle = 1'b0;
+    hold_next = 1'b0;
+    set_traffic(40, 30);
+    requests_left[DESC] = 0;
+    client_valid_pct = 100;
+    client_ready_pct = 20;
+    desc_left = 12;
+    desc_wait = 0;
+    desc_wait_max = 0;
+    wait_idle("phase descriptor");
+    $display("phase descriptor: %0d fetches granted with every shared tag busy, longest wait %0d cycles, stream at up to %0d tags then",
+             seen_desc_crowded, desc_wait_max, desc_stream_most);
+    if (desc_left != 0) fail("phase descriptor: not every descriptor fetch was offered");
+    if (seen_desc_crowded == 0) fail("phase descriptor: no fetch met a crowded read path");
+    if (desc_wait_max > 1) fail($sformatf("phase descriptor: a fetch waited %0d cycles", desc_wait_max));
+  endtask
+
   task automatic check_scenarios();
     $display("scenarios: table errors %0d, foreign owners %0d, owners matched %0d, tree pages %0d",
              seen_table_err, seen_foreign, seen_owner_ok, seen_tree);
@@ -1093,6 +1153,11 @@ module tb_kv_fetch;
     seen_word_err = 0;
     seen_tags_max = 0;
     seen_client_words = 0;
+    desc_left = 0;
+    desc_wait = 0;
+    desc_wait_max = 0;
+    seen_desc_crowded = 0;
+    desc_stream_most = 0;
     for (int c = 0; c < CLIENTS; c++) client_page[c] = 0;
     pool_base_next = POOL_FLOOR;
     page_next = '0;
@@ -1124,6 +1189,7 @@ module tb_kv_fetch;
     phase_mixed();
     phase_refusing();
     phase_stream();
+    phase_descriptor();
     phase_reset();
     check_scenarios();
 
