@@ -154,6 +154,39 @@ def start_latency(args):
     return lines
 
 
+def start_latency_cold_table(args):
+    """As start_latency, with each newcomer's first block-table line evicted before its TREE.
+
+    Line 0 of sequence q sits in cache set q mod 64, so seven other sequences whose line 0 falls
+    in the same set push it out to memory. The newcomers' prefixes fill line 0 of their tables, so
+    their scratch pages lie in line 1 and the first prefix page is the first access to line 0.
+    """
+    busy = [Job(tenant, 220 + tenant, args.busy_prefix) for tenant in range(4)]
+    late = [Job(tenant, 220 + tenant, 256, nodes=16, grp=4) for tenant in range(4, 7)]
+    filler = Job(7, 0, 16)
+    lines = ["# S-9: a newly backlogged tenant whose first block-table line is not cached starts "
+             "within 2,500 cycles while all four contexts are busy",
+             "seed 71", "watchdog hang=1000000"]
+    lines += setup(busy + late)
+    lines += ["", "# Evict line 0 of every newcomer's table",
+              f"data addr={hex40(filler.k)} rows=16", f"data addr={hex40(filler.v)} rows=16"]
+    for job in late:
+        for seq in range(job.seq % 64, 512, 64):
+            if seq == job.seq:
+                continue
+            lines += [f"SEQ_NEW ten={filler.tenant} seq={seq}",
+                      f"APPEND seq={seq} tok=16 k={hex40(filler.k)} v={hex40(filler.v)}"]
+    lines += ["wait", "", "counters mark", "mem read=500..500 write=500..500 rstall=10"]
+    lines += [job.tree("expect=OK") for job in busy]
+    lines.append("wait cycles=20000")
+    for job in late:
+        lines += [f"# Tenant {job.tenant} has had no job, so it is newly backlogged",
+                  "measure start max_cycles=2500", job.tree("expect=OK"), f"wait ten={job.tenant}",
+                  "wait cycles=3000"]
+    lines += ["wait", "counters expect spills=moved fills=moved unfilled=0", "check"]
+    return lines
+
+
 def short_jobs(args):
     jobs = [Job(tenant, 230 + tenant, 512) for tenant in range(3)]
     short = Job(3, 233, 16)
@@ -592,6 +625,7 @@ def fairness_settings(stint, quantum):
 CASES = {
     "sched_fairness": fairness,
     "sched_start_latency": start_latency,
+    "sched_start_cold_table": start_latency_cold_table,
     "sched_short_jobs": short_jobs,
     "sched_few_rows": few_rows,
     "sched_blocked_rings": blocked_rings,
