@@ -399,21 +399,23 @@ gave these figures.
    * - Figure
      - Seed 1
    * - Client responses (reads checked against the model)
-     - 7,662 (2,918)
+     - 7,685 (3,017)
    * - Shortest client response
      - 4 cycles
    * - Probes (hits), longest probe answer
-     - 15,188 (1,242), 3 cycles
+     - 15,570 (1,410), 3 cycles
    * - Walks (of a table with a failed write-back), frees, lines dropped by invalidation
-     - 88 (8), 26, 295
+     - 105 (7), 25, 291
    * - Write-backs, faults, B responses during a walk of their sequence
-     - 555, 17, 17
+     - 532, 17, 20
    * - Installs that waited for their own tenant's entry, reads answered past a stuck victim
-     - 13, 73
+     - 9, 80
    * - Writes around the cache, writes refused for their own tenant's failed line
-     - 48, 2
+     - 33, 3
    * - Requests parked behind a miss, responses given while another client's miss was out
-     - 688, 2,440
+     - 661, 2,402
+   * - Touches, touches that filled a line, touches that found it present
+     - 344, 14, 283
 
 To check that the testbench finds faults, 27 one-line changes of the RTL were each run on seeds
 1 and 2: no hold, ``wb_pending_o`` that ignores sent or held entries, probes or fills that ignore
