@@ -2,7 +2,7 @@ Known issues
 ============
 Every unit testbench in ``make test`` passes. Every planted fault of the table is killed, waived
 or proved equivalent in the last run of ``bash .ci/run`` (see the Mutation testing document).
-Fourteen top-level cases fail. They are listed, with their reasons, in
+Fifteen top-level cases fail. They are listed, with their reasons, in
 ``dv/tests/known_issues.txt`` and do not fail CI. This document gives those cases, the missed targets and the weaknesses found by tests or by
 reading the design.
 
@@ -240,6 +240,56 @@ pass on the design with the change: ``review_takeover_empty_prefix``,
 ``spill_reset_takeover``, ``sched_victim_ends``, ``spill_fill_abort_free`` and ``spill_errors_stint``. ``sched_settings_backlogged``
 writes ``STINT`` and was run on neither design, because the one with the change has no ``STINT``
 register and the other has no stints.
+
+Descriptor tag and table touch
+------------------------------
+
+Descriptor fetches rank first at the read path and read tag 15 is kept for them (design review
+S-8), and the front end touches line 0 of a new job's block table when it decodes the TREE (S-9).
+The start cases of ``make perf`` were run on the design with both changes, on the design before
+them, and on two builds that each left one change out. Both of those builds rank descriptor fetches
+first. The figures are the start latencies in cycles from each newcomer's doorbell, against 2,500.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Before
+     - Touch, no kept tag
+     - Kept tag, no touch
+     - Both (built)
+   * - ``sched_start_latency``
+     - 2,892, 2,040, 2,044
+     - 2,892, 2,040, 2,044
+     - 3,120, 2,020, 4,324
+     - 3,120, 2,020, 4,324
+   * - ``sched_start_cold_table``
+     - 2,712, 2,072, 2,108
+     - 2,732, 2,040, 5,604
+     - 2,820, 3,168, 3,232
+     - 2,852, 3,620, 2,988
+   * - ``sched_two_newcomers``
+     - 2,766, 7,569
+     - 2,766, 7,569
+     - 2,802, 7,393
+     - 2,802, 7,393
+
+The read-beat share changed little. ``target_read_beats`` gave 87.3% before and 87.4%
+after, and ``read_share_fixed_500`` 88.1% both times.
+
+Ranking descriptor fetches first changed no figure here, since the build with the touch alone
+gave the figures of the design before in two of the three cases. The kept tag leaves 15 tags to
+the stream and the other clients, so a new job's setup shares 6 tags under the hold instead of 7,
+and 9 instead of 10 while the stream is held for a loading first page. A 64-row setup has 9
+bursts (``par`` and eight of Q), so it no longer has room beside any other client's burst at that
+limit. That is the likely cost in ``sched_start_latency``, but the 4,324 cycles of its third
+newcomer were not traced. The touch did not shorten the first newcomer's start in
+``sched_start_cold_table`` (2,712 before, 2,732 with the touch alone). A first page's reads wait
+behind every pending setup read, so a table-line fill of about 500 cycles already overlaps the
+reads of Q, and the miss is not on the critical path of this design. Each change also moves the
+later events of a case, and the jumps of the later newcomers (5,604 and 3,620) were not traced.
+No case arranges the failing case of S-8, a new tenant ringing while a fill runs, so the benefit of
+the kept tag is shown only by the read path and KV fetch testbenches.
 
 Spill and fill
 --------------
@@ -592,6 +642,14 @@ Weaknesses
 * A failed setup does not set the job's abort flag. The job now keeps the status of its failed
   setup or reservation when its first page fails afterwards, but other logic that reads the abort
   flag as the first failure was not reviewed for the same case.
+
+* A touch whose fill is out holds the cache's single miss register, so a stream lookup of another
+  tenant that misses waits for it, at most one fill. A touch that arrives while another is held
+  is dropped, and a touch's failed fill is not reported. No case counts how often either happens.
+* The front end touches at its first verdict on a TREE that can dispatch. A TREE that then waits
+  (the scheduler not ready, or a lock that changes) has touched its line for nothing, and one that
+  is decided again touches it again.
+* The rows of design review S-8 and S-9 are not yet in the Design review document.
 
 Planted faults
 --------------
