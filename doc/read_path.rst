@@ -309,6 +309,11 @@ when the counts were read, 500 cycles after the FREE was fetched. The same case 
 12-tag limit. FORK timing was unchanged (789
 and 965 cycles).
 
+With read tag 15 kept for descriptor fetches, ``target_read_beats`` gave 87.4% and
+``read_share_fixed_500`` 88.1% (``make perf``), against 87.3% and 88.1% on the same build without
+the kept tag. The stream's 12 tags are unchanged, but a new job's setup now shares one tag fewer,
+which lengthens some starts of new tenants (Known issues document, Descriptor tag and table touch).
+
 The two extra tags gained little at the top level because the time for which a tag is held grows
 with the number of tags. If the stream holds all of its tags, a tag is held for 768 / 0.793, or
 about 970 cycles, with 12 tags and 896 / 0.811, or about 1,100 cycles, with 14. More bursts in
