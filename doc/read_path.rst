@@ -310,8 +310,8 @@ when the counts were read, 500 cycles after the FREE was fetched. The same case 
 and 965 cycles).
 
 With read tag 15 kept for descriptor fetches, ``target_read_beats`` gave 87.4% and
-``read_share_fixed_500`` 88.1% (``make perf``), against 87.3% and 88.1% on the same build without
-the kept tag. The stream's 12 tags are unchanged, but a new job's setup now shares one tag fewer,
+``read_share_fixed_500`` 88.1% (``make perf``), against 87.3% and 88.1% on the design before
+that change. The stream's 12 tags are unchanged, but a new job's setup now shares one tag fewer,
 which lengthens some starts of new tenants (Known issues document, Descriptor tag and table touch).
 
 The two extra tags gained little at the top level because the time for which a tag is held grows
