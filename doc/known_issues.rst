@@ -282,12 +282,15 @@ gave the figures of the design before in two of the three cases. The kept tag le
 the stream and the other clients, so a new job's setup shares 6 tags under the hold instead of 7,
 and 9 instead of 10 while the stream is held for a loading first page. A 64-row setup has 9
 bursts (``par`` and eight of Q), so it no longer has room beside any other client's burst at that
-limit. That is the likely cost in ``sched_start_latency``, but the 4,324 cycles of its third
-newcomer were not traced. The touch did not shorten the first newcomer's start in
+limit. A build that also lowered the stream's limits to 8 under the hold and 5 for a loading
+first page, which gives the setup its tags back, did not restore the figures: 2,904, 2,088 and
+5,432 cycles in ``sched_start_latency``, 2,948, 2,092 and 5,164 in ``sched_start_cold_table``, and
+3,096 and 7,467 in ``sched_two_newcomers``. The later newcomers therefore start either at about
+2,050 cycles or at 3,000 to 5,600, depending on the order of events rather than on the setup's
+tags alone, and the long starts were not traced. The touch did not shorten the first newcomer's start in
 ``sched_start_cold_table`` (2,712 before, 2,732 with the touch alone). A first page's reads wait
 behind every pending setup read, so a table-line fill of about 500 cycles already overlaps the
-reads of Q, and the miss is not on the critical path of this design. Each change also moves the
-later events of a case, and the jumps of the later newcomers (5,604 and 3,620) were not traced.
+reads of Q, and the miss is not on the critical path of this design.
 No case arranges the failing case of S-8, a new tenant ringing while a fill runs, so the benefit of
 the kept tag is shown only by the read path and KV fetch testbenches.
 
