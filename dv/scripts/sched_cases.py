@@ -595,6 +595,81 @@ def reset_takeover(args):
     return lines
 
 
+POOL_ALL = "0x44_0000_0000..0x44_0200_0000"
+
+
+def queued_takeover(args, first_seq, seed, variant):
+    """Tenants 0 to 2 stream a page a visit and tenant 3 eight pages, so early in tenant 3's visit
+    tenant 0 has the oldest last page and tenant 1 the next. Two newcomers rung then take over
+    tenant 0's context and then tenant 1's, whose spill comes after tenant 0's."""
+    oldest = Job(0, first_seq, 512)
+    victim = Job(1, first_seq + 1, 1024)
+    third = Job(2, first_seq + 2, 512)
+    long_visits = Job(3, first_seq + 3, 1536)
+    late = [Job(4, first_seq + 4, 64, nodes=16, grp=4), Job(5, first_seq + 5, 64, nodes=16, grp=4)]
+    waves = [[Job(tenant, first_seq + tenant, 256) for tenant in range(first, first + 4)] for first in (6, 10)]
+    titles = {"abort": "the second victim aborts on a failed draft-row write before its spill starts",
+              "spill_error": "SLVERR on the statistics write of the second victim, whose spill comes after the first",
+              "free": "FREE of the second victim's sequence before its spill starts"}
+    lines = [f"# S-6: two takeovers in one spill, and {titles[variant]}", f"seed {seed}", "watchdog hang=1000000",
+             f"tenant {long_visits.tenant} weight={FOLLOWER_PAGES}"]
+    lines += setup([oldest, victim, third, long_visits] + late + waves[0] + waves[1])
+    lines += ["", "tally mark", "counters mark", slow_memory()]
+
+    # Start the victim alone
+    if variant == "abort":
+        lines += ["# Tenant 1's job runs alone, so the next pool write is its first draft row. Its response",
+                  "# carries an error and is held until the job has been marked for the second newcomer",
+                  f"error write range={POOL_ALL} count=1", f"hold write range={POOL_ALL}"]
+    lines += [victim.tree("expect=OK" if variant == "free" else "expect=AXI_ERROR"),
+              f"wait write range={POOL_ALL} timeout=100000"]
+    lines += [job.tree("expect=OK") for job in (oldest, third, long_visits)]
+    if variant == "spill_error":
+        lines.append(f"error write range={victim.save_range()} count=1 resp=slverr")
+
+    # Ring the newcomers
+    lines += ["# Tenant 3's visit starts after this page of tenant 2",
+              f"wait read seq={third.seq} block=6 timeout=400000",
+              late[0].tree("expect=OK"), "wait cycles=100", late[1].tree("expect=OK"),
+              "# The spill of tenant 0 has started, and tenant 1 waits for the next one",
+              f"wait write range={oldest.save_range()} timeout=400000"]
+    if variant == "abort":
+        lines += ["wait cycles=1500", "hold release"]
+    elif variant == "free":
+        lines += ["wait cycles=1500", f"FREE seq={victim.seq} expect=OK"]
+
+    # Check the first part
+    errors = 0 if variant == "free" else 1
+    spilled = "0,1" if variant == "free" else "0"
+    lines += ["wait", f"expect errors={errors}", f"tally expect spilled={spilled}"]
+    if variant == "abort":
+        lines.append("# Tenant 1 ended before its spill started, so every spill has its fill")
+    lines.append(f"counters expect spills=moved fills=moved unfilled={1 if variant == 'spill_error' else 0}")
+
+    # Use every context twice
+    for index, wave in enumerate(waves):
+        lines += ["", "# Four new jobs at once need all four contexts, so a context never freed forces a spill"]
+        if index == 0:
+            lines.append("mem read=10..40 write=10..40")
+        lines += ["tally mark", "counters mark"]
+        lines += [job.tree("expect=OK") for job in wave]
+        lines += ["wait", "tally expect", "counters expect spills=zero fills=zero"]
+    lines.append("check")
+    return lines
+
+
+def takeover_victim_abort(args):
+    return queued_takeover(args, 167, 103, "abort")
+
+
+def takeover_queued_spill_error(args):
+    return queued_takeover(args, 181, 104, "spill_error")
+
+
+def takeover_victim_free(args):
+    return queued_takeover(args, 366, 105, "free")
+
+
 def fairness_settings(stint, quantum):
     return lambda args: fairness(args, stint=stint, quantum=quantum)
 
@@ -622,6 +697,9 @@ CASES = {
     "spill_errors_stint": spill_errors_stint,
     "sched_settings_backlogged": settings_backlogged,
     "spill_reset_takeover": reset_takeover,
+    "review_takeover_victim_abort": takeover_victim_abort,
+    "review_takeover_queued_spill_error": takeover_queued_spill_error,
+    "review_takeover_victim_free": takeover_victim_free,
 }
 
 # The same 16 tenants at each STINT and QUANTUM, a table of settings that only make perf runs
