@@ -869,6 +869,16 @@ the Measured results document.
    * - ``review_takeover_rows_up``, ``review_takeover_rows_down``
      - S-2: 16-row victims taken over by 64-row newcomers, and 64-row victims by 16-row and one-row
        newcomers
+   * - ``review_takeover_victim_abort``
+     - S-6: two newcomers take contexts over within one spill, and the second victim aborts on a
+       failed draft-row write before its spill starts. Two sets of four new jobs must then run with
+       no spill
+   * - ``review_takeover_queued_spill_error``
+     - S-6: the same takeovers with SLVERR on the second victim's statistics write, then the same
+       two sets of jobs
+   * - ``review_takeover_victim_free``
+     - S-6: the same takeovers with FREE of the second victim's sequence before its spill starts,
+       then the same two sets of jobs
    * - ``review_blocked_newcomers``
      - S-3: TREEs waiting behind a long APPEND and a full completion ring cause no spill or fill and
        starve no streaming tenant, and the measured tree must reach 85% read beats
