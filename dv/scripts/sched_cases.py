@@ -633,10 +633,13 @@ def queued_takeover(args, first_seq, seed, variant):
               late[0].tree("expect=OK"), "wait cycles=100", late[1].tree("expect=OK"),
               "# The spill of tenant 0 has started, and tenant 1 waits for the next one",
               f"wait write range={oldest.save_range()} timeout=400000"]
+    if variant != "spill_error":
+        lines += ["# Let tenant 1 drain first. Tenant 0's spill takes about 5,000 cycles, so it still runs",
+                  "wait cycles=1500"]
     if variant == "abort":
-        lines += ["wait cycles=1500", "hold release"]
+        lines.append("hold release")
     elif variant == "free":
-        lines += ["wait cycles=1500", f"FREE seq={victim.seq} expect=OK"]
+        lines.append(f"FREE seq={victim.seq} expect=OK")
 
     # Check the first part
     errors = 0 if variant == "free" else 1

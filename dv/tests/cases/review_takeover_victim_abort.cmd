@@ -136,6 +136,7 @@ wait cycles=100
 TREE seq=172 nodes=16 grp=4 par=0x40_7000_0000 q=0x40_7000_1000 kn=0x40_7000_8000 vn=0x40_7000_c000 out=0x40_7002_0000 expect=OK
 # The spill of tenant 0 has started, and tenant 1 waits for the next one
 wait write range=0x40_0200_0000..0x40_0200_8400 timeout=400000
+# Let tenant 1 drain first. Tenant 0's spill takes about 5,000 cycles, so it still runs
 wait cycles=1500
 hold release
 wait
