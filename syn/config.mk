@@ -40,6 +40,14 @@ export PLACE_DENSITY ?= 0.60
 UTILIZATION_yr_fork_cow = 25
 HALO_yr_fork_cow = 6 6
 
+# Place the register files of yr_fork_cow by hand, in back-to-back pairs with their pin edges facing
+# open rows. The macro placer set two pin edges face to face 12.6 um apart, and the router ended
+# with 314 violations on M4 where it dropped vias into the pins of one of them.
+MACRO_TCL_yr_fork_cow = $(SYN_DIR)/fork_cow_macros.tcl
+ifneq ($(MACRO_TCL_$(YR_LAYOUT)),)
+export MACRO_PLACEMENT_TCL = $(MACRO_TCL_$(YR_LAYOUT))
+endif
+
 # Repair hold in yr_sched to 30 ps on the estimates, and let hold repair add up to as many buffers
 # as the unit has cells. With no margin the routed layout missed hold by 20.7 ps at WC, and with the
 # margin alone repair stopped at its cap of 20% with hold 134 ps short after the clock tree. The
