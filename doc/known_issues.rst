@@ -431,16 +431,22 @@ Layout
   moved to modes of their own. So ``yr_sched`` takes a hold margin of 30 ps and a buffer cap of
   100% of its cells instead. Hold at BC ends with 4.4 ps to spare. ``yr_kv_write`` took 946 hold
   buffers on an earlier design, and how many of them this pessimism explains was not measured.
-* ``yr_fork_cow`` fails ``make pnr-unit PNR_TOP=yr_fork_cow`` on the design as merged, which
-  is 664 cells smaller by synthesis than the one that passed. With the settings of
-  ``syn/config.mk`` (25% utilization, 6 um halo) the macro placer put one register-file macro
-  against the left die edge, and the router ended with 314 violations on M4, all along that
-  macro's pin edge between signal nets and the power straps. Timing was met (+547.8 and +34.5 ps
-  at WC, +1018.4 and +13.6 ps at BC), and the routed netlist passed the equivalence and reset
-  checks. A second attempt with a 10 um halo placed the macros away from the edges and ended with
-  21 violations (2 of them shorts) on M5, V4 and V5. Its final report then stopped because the
-  extraction found four nets touching other nets' metal, so it gave no timing figures. The
-  committed settings are those of the first attempt.
+* ``yr_fork_cow`` passes ``make pnr-unit PNR_TOP=yr_fork_cow`` only with its four register files
+  placed by hand (``syn/fork_cow_macros.tcl``). Each ``fakeregfile_128x64`` has all 210 signal
+  pins on one M4 edge, 24 nm from the ends of its own M4 power rails. At 25% utilization and a
+  6 um halo the macro placer put two pin edges face to face, 12.6 um apart, with one of the two
+  macros against the left die edge. The router then dropped vias into the pins of that macro,
+  and ended with 314 violations on M4 (105 end-of-line spacing, 105 metal spacing, 53 corner
+  spacing and 51 end-of-line keep-out), every one of them between a pin's net and the macro's own
+  VDD or VSS rail. That run met timing (+547.8 and +34.5 ps at WC, +1018.4 and +13.6 ps at BC)
+  and passed the equivalence and reset checks. Placed as two back-to-back pairs in the middle of
+  the core, with every pin edge facing open rows, the layout has no router violation, meets
+  timing with +505.4 and +18.4 ps at WC and +1006.5 and +27.6 ps at BC, and passes both checks.
+  Hold at WC has 16 ps less margin than before. The script fixes the arrangement for four macros
+  and stops with an error on any other count, so a change in the unit's memory must be followed
+  there. An earlier try with a 10 um halo and the macro placer ended with 21 violations on M5, V4
+  and V5, and its final report stopped because the extraction found four nets touching other
+  nets' metal.
 * Before the spill victim was chosen a cycle ahead, ``yr_sched`` (115,980 cells by synthesis)
   failed its layout with no hold margin and the default buffer cap. Hold repair inserted 30,912
   and then 35,162 buffers, and the routed layout missed hold by 20.7 ps at WC. With a 30 ps

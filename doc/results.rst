@@ -941,7 +941,10 @@ are laid out at which sizes. Slack is taken after the final extraction, at the s
 and the fast corner (BC), over the paths between registers and those to and from the ports.
 Cells after layout count the standard cells of LEF class ``CORE``, which leaves out fill, tap,
 tie and end cells, and include the buffers of timing and hold repair. The area is that of those
-cells and the macros. DRC gives the router's violations after detailed routing.
+cells and the macros. DRC gives the router's violations after detailed routing. Equivalence gives
+the result of the equivalence check of the routed netlist against its RTL at the same sizes, and
+Reset from X that of the reset check described below the table. Each row gives the last run of
+the target named in it.
 
 .. list-table::
    :header-rows: 1
@@ -957,6 +960,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - Setup BC (ps)
      - Hold BC (ps)
      - DRC
+     - Equivalence
+     - Reset from X
      - Target
    * - ``yr_cpl``
      - full
@@ -969,6 +974,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +940.6
      - +37.5
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_cpl``
    * - ``yr_axi_wr``
      - full
@@ -981,6 +988,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1142.4
      - +34.8
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_axi_wr``
    * - ``yr_count_share``
      - full
@@ -993,6 +1002,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1210.1
      - +41.9
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_count_share``
    * - ``yr_tree_mask``
      - full
@@ -1005,6 +1016,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1191.8
      - +33.5
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_tree_mask``
    * - ``yr_kv_write``
      - full
@@ -1017,6 +1030,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1068.9
      - +6.8
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_kv_write``
    * - ``yr_ring_fe``
      - full
@@ -1029,6 +1044,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +696.8
      - +30.7
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_ring_fe``
    * - ``yr_regs``
      - full
@@ -1041,18 +1058,22 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1328.9
      - +33.7
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_regs``
    * - ``yr_fork_cow``
      - full
      - 38,011
-     - 42,607
-     - 7,200.0
+     - 42,941
+     - 7,220.2
      - 4
-     - +547.8
-     - +34.5
-     - +1018.4
-     - +13.6
-     - 314 (fails)
+     - +505.4
+     - +18.4
+     - +1006.5
+     - +27.6
+     - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_fork_cow``
    * - ``yr_softmax``
      - full
@@ -1065,6 +1086,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1071.6
      - +21.1
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_softmax``
    * - ``yr_kv_fetch``
      - full
@@ -1077,6 +1100,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +969.7
      - +14.8
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_kv_fetch``
    * - ``yr_seq_table``
      - reduced
@@ -1089,6 +1114,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +990.6
      - +33.5
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_seq_table``
    * - ``yr_page_alloc``
      - reduced
@@ -1101,6 +1128,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +946.4
      - +14.0
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_page_alloc``
    * - ``yr_qk_array_lane``
      - full
@@ -1113,6 +1142,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1190.7
      - +40.1
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_qk_array_lane``
    * - ``yr_pv_array_lane``
      - full
@@ -1125,6 +1156,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1014.1
      - +27.9
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_pv_array_lane``
    * - ``yr_adder_tree`` (``yr_adder_tree_4``)
      - 4 inputs
@@ -1137,6 +1170,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1216.3
      - +38.5
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_adder_tree_4``
    * - ``yr_adder_tree`` (``yr_adder_tree_128``)
      - 128 inputs
@@ -1149,6 +1184,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1134.0
      - +33.1
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_adder_tree_128``
    * - ``yr_sched``
      - reduced
@@ -1161,6 +1198,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +762.5
      - +4.4
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_sched``
 
 The testbenches of the three reduced units pass at the reduced sizes with ``make
@@ -1190,26 +1229,64 @@ that cross an array:
 
 These paths are timed by synthesis alone (``make synth``), on its estimate of their wires.
 
-Four settings came from failed first attempts. The ports are timed against a virtual clock that
-follows the arrival of the clock tree, because against the clock port itself ``yr_kv_write``
-failed hold by 85.3 ps at WC and 23.8 ps at BC, from inputs whose 111 ps hold budget stood
-against a tree of about 300 ps. ``yr_fork_cow`` is placed at 25% utilization with a 6 um halo
-around its macros, because at 40% and 2 um the router ended with 693 violations along the pin
-edges of its register-file macros. ``yr_sched`` needs a die sized for its 14,637 port bits, and
-its first run stopped in pin placement. Its hold repair aims at 30 ps and may add as many buffers
-as the unit has cells (``syn/hold_buffers.tcl``). With no margin and the default cap of 20%, the
-routed layout of an earlier design (115,980 cells by synthesis, before the spill victim was chosen
-a cycle ahead) missed hold by 20.7 ps at WC. The Known issues document explains why the unit
-needs some 109,000 hold buffers.
+Five settings came from failed first attempts. The ports are timed against a virtual clock that
+follows the arrival of the clock tree, because against the clock port itself ``yr_kv_write`` failed
+hold by 85.3 ps at WC and 23.8 ps at BC, from inputs whose 111 ps hold budget stood against a tree
+of about 300 ps. ``yr_fork_cow`` is placed at 25% utilization with a 6 um halo around its macros,
+because at 40% and 2 um the router ended with 693 violations along the pin edges of its
+register-file macros. Its four register files are also placed by hand
+(``syn/fork_cow_macros.tcl``), as two back-to-back pairs in the middle of the core, so that every
+pin edge faces open rows. With the macro placer's arrangement two pin edges faced each other
+12.6 um apart, and the router ended with 314 violations on M4 at one of them. ``yr_sched`` needs a
+die sized for its 14,637 port bits, and its first run stopped in pin placement. Its hold repair
+aims at 30 ps and may add as many buffers as the unit has cells (``syn/hold_buffers.tcl``). With no
+margin and the default cap of 20%, the routed layout of an earlier design (115,980 cells by
+synthesis, before the spill victim was chosen a cycle ahead) missed hold by 20.7 ps at WC. The
+Known issues document explains why the unit needs some 109,000 hold buffers.
 
-One unit fails ``make pnr-unit``. In its last run ``yr_fork_cow`` ended with 314 violations on
-M4, as the known issues describe. The other layouts pass.
+Every unit passed ``make pnr-unit`` in its last run. The runs of ``yr_qk_array_lane``,
+``yr_adder_tree_4`` and ``yr_pv_array_lane`` were repeated on the current RTL, in 186, 212 and
+213 s of wall time, and gave the same figures. The two runs of ``yr_fork_cow`` on the same RTL,
+each synthesized to 38,011 cells, compare as follows.
 
-Every routed netlist above was proved equal to its RTL at the same sizes by the equivalence
-check of ``make pnr``. Each was also simulated from unknown values with the cell models, every
-data input at 0 and the reset held for eight cycles. Every routed netlist drove known values on
-all of its valid, ready, doorbell, halt and event outputs during reset and for 32 cycles after it
-(``make pnr``). The units have no interrupt wire, because completions are signalled by writes.
+.. list-table::
+   :header-rows: 1
+
+   * - Macro placement
+     - Cells after layout
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Equivalence
+     - Reset from X
+     - Wall time of ``make pnr-unit PNR_TOP=yr_fork_cow``
+   * - Macro placer, two pin edges 12.6 um apart
+     - 42,607
+     - +547.8
+     - +34.5
+     - +1018.4
+     - +13.6
+     - 314 on M4
+     - proved
+     - passed
+     - 374 s, 1,715 MB peak
+   * - By hand, back-to-back pairs (``syn/fork_cow_macros.tcl``)
+     - 42,941
+     - +505.4
+     - +18.4
+     - +1006.5
+     - +27.6
+     - 0
+     - proved
+     - passed
+     - 366 s, 1,634 MB peak
+
+The reset check simulates the routed netlist from unknown values with the cell models, every data
+input at 0 and the reset held for eight cycles. It passes where every valid, ready, doorbell,
+halt and event output of the unit is known during reset and for 32 cycles after it. The units
+have no interrupt wire, because completions are signalled by writes.
 
 Reset check of the synthesized engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
