@@ -1,11 +1,5 @@
 # Register-file placement of yr_fork_cow
 
-# The register files have every signal pin on one M4 edge, 24 nm from the ends of their own M4
-# power rails. With two pin edges facing each other across a narrow channel, the router ran out
-# of M4 exits and dropped vias into the pins, which broke the rails' end-of-line spacing. The
-# tiles are therefore stacked as back-to-back pairs in the middle of the core, so that each pin
-# edge faces open rows.
-
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
@@ -38,7 +32,10 @@ set right_x [expr {$center_x + $back_gap / 2.0}]
 set upper_y [expr {$center_y + $pair_gap / 2.0}]
 set lower_y [expr {$center_y - $pair_gap / 2.0 - $height}]
 
-# Place each pair back to back, pins of the left tile facing left and of the right tile facing right
+# Place each pair back to back, pins of the left tile facing left and of the right tile facing
+# right. The register files have every signal pin on one M4 edge, 24 nm from the ends of their own
+# M4 power rails. Where two pin edges faced each other across a narrow channel, the router ran out
+# of M4 exits and dropped vias into the pins, which broke the rails' end-of-line spacing.
 set places [list \
   [list $left_x $upper_y R0] \
   [list $right_x $upper_y MY] \
