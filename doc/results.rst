@@ -1281,7 +1281,7 @@ each synthesized to 38,011 cells, compare as follows.
      - 0
      - proved
      - passed
-     - 366 s, 1,634 MB peak
+     - 366 s and 368 s in two runs with the same figures, 1,690 MB peak at most
 
 The reset check simulates the routed netlist from unknown values with the cell models, every data
 input at 0 and the reset held for eight cycles. It passes where every valid, ready, doorbell,
