@@ -1035,28 +1035,28 @@ the target named in it.
      - ``make pnr-unit PNR_TOP=yr_kv_write``
    * - ``yr_ring_fe``
      - full
-     - 25,084
-     - 42,788
-     - 6,750.9
+     - 25,149
+     - 39,268
+     - 6,490.4
      - 8
-     - +155.3
-     - +35.4
-     - +696.8
-     - +30.7
+     - +213.8
+     - +22.5
+     - +724.2
+     - +34.8
      - 0
      - proved
      - passed
      - ``make pnr-unit PNR_TOP=yr_ring_fe``
    * - ``yr_regs``
      - full
-     - 28,199
-     - 38,838
-     - 5,409.1
+     - 28,211
+     - 38,640
+     - 5,403.1
      - 0
-     - +409.7
-     - +73.5
-     - +1328.9
-     - +33.7
+     - +534.9
+     - +51.3
+     - +1286.8
+     - +30.7
      - 0
      - proved
      - passed
