@@ -431,6 +431,13 @@ Layout
   moved to modes of their own. So ``yr_sched`` takes a hold margin of 30 ps and a buffer cap of
   100% of its cells instead. Hold at BC ends with 4.4 ps to spare. ``yr_kv_write`` took 946 hold
   buffers on an earlier design, and how many of them this pessimism explains was not measured.
+* ``yr_kv_write`` fails ``make pnr-unit PNR_TOP=yr_kv_write`` on the current RTL, which
+  synthesizes to 27,064 cells against 26,515 for the layout that passed. Hold at BC misses by
+  1.2 ps, and 17 hold violations remain. The worst runs from ``u_move.stage_data_q[268]``
+  through one inverter to ``wd_in[12]`` of the ``fakeram7_64x256`` tile ``g_col[1]`` of
+  ``u_move.u_ring``, whose library hold time is 50 ps. Setup is met (+410.5 ps at WC), the
+  router left no violation, the routed netlist was proved equivalent and the reset check passed.
+  No fix has been tried.
 * ``yr_fork_cow`` passes ``make pnr-unit PNR_TOP=yr_fork_cow`` only with its four register files
   placed by hand (``syn/fork_cow_macros.tcl``). Each ``fakeregfile_128x64`` has all 210 signal
   pins on one M4 edge, 24 nm from the ends of its own M4 power rails. At 25% utilization and a

@@ -1021,14 +1021,14 @@ the target named in it.
      - ``make pnr-unit PNR_TOP=yr_tree_mask``
    * - ``yr_kv_write``
      - full
-     - 26,515
-     - 32,011
-     - 13,994.2
+     - 27,064
+     - 31,712
+     - 13,951.5
      - 5
-     - +396.0
-     - +25.0
-     - +1068.9
-     - +6.8
+     - +410.5
+     - +17.9
+     - +1060.5
+     - -1.2 (fails)
      - 0
      - proved
      - passed
@@ -1244,7 +1244,8 @@ margin and the default cap of 20%, the routed layout of an earlier design (115,9
 synthesis, before the spill victim was chosen a cycle ahead) missed hold by 20.7 ps at WC. The
 Known issues document explains why the unit needs some 109,000 hold buffers.
 
-Every unit passed ``make pnr-unit`` in its last run. The runs of ``yr_qk_array_lane``,
+Every unit but ``yr_kv_write`` passed ``make pnr-unit`` in its last run. ``yr_kv_write`` misses
+hold at BC by 1.2 ps, as the known issues describe. The runs of ``yr_qk_array_lane``,
 ``yr_adder_tree_4`` and ``yr_pv_array_lane`` were repeated on the current RTL, in 186, 212 and
 213 s of wall time, and gave the same figures. The two runs of ``yr_fork_cow`` on the same RTL,
 each synthesized to 38,011 cells, compare as follows.
