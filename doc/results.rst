@@ -1091,14 +1091,14 @@ the target named in it.
      - ``make pnr-unit PNR_TOP=yr_softmax``
    * - ``yr_kv_fetch``
      - full
-     - 67,668
-     - 76,397
-     - 21,966.1
+     - 67,954
+     - 76,827
+     - 21,996.8
      - 4
-     - +520.7
-     - +47.0
-     - +969.7
-     - +14.8
+     - +505.0
+     - +41.1
+     - +909.9
+     - +8.2
      - 0
      - proved
      - passed
