@@ -1245,10 +1245,14 @@ synthesis, before the spill victim was chosen a cycle ahead) missed hold by 20.7
 Known issues document explains why the unit needs some 109,000 hold buffers.
 
 Every unit but ``yr_kv_write`` passed ``make pnr-unit`` in its last run. ``yr_kv_write`` misses
-hold at BC by 1.2 ps, as the known issues describe. The runs of ``yr_qk_array_lane``,
-``yr_adder_tree_4`` and ``yr_pv_array_lane`` were repeated on the current RTL, in 186, 212 and
-213 s of wall time, and gave the same figures. The two runs of ``yr_fork_cow`` on the same RTL,
-each synthesized to 38,011 cells, compare as follows.
+hold at BC by 1.2 ps, as the known issues describe. ``make pnr-unit`` was run again on the current
+RTL for every unit but ``yr_sched`` and ``yr_adder_tree_128``, in 173 to 436 s of wall time each
+on two cores, at a peak of 2.2 GB or less. The RTL of ``yr_ring_fe``, ``yr_regs``,
+``yr_kv_write`` and ``yr_kv_fetch`` had changed since their earlier layouts, and their rows give
+the new runs. The other units gave the same figures again. The rows of ``yr_sched`` and
+``yr_adder_tree_128`` come from earlier runs, which passed ``make pnr-unit`` and so both checks.
+The two runs of ``yr_fork_cow`` on the same RTL, each synthesized to 38,011 cells, compare as
+follows.
 
 .. list-table::
    :header-rows: 1
