@@ -204,7 +204,9 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
        sets the percentage of draws on a live sequence that give a FORK (15 by default, at most
        35), taken from those that give a FREE. With ``errors`` each command is preceded, with that
        chance, by one error rule with a count of 1 to 6 on the page pool or the block-table
-       window, on reads or writes, which the harness charges as for any other error rule
+       window, on reads or writes, which the harness charges as for any other error rule.
+       The stream is drawn from the case seed and the line number of the directive, so a copy
+       of a case at another seed must keep the directive on the same line
    * - ``wait``, ``wait ten=T``, ``wait cycles=N``, ``wait fetched ten=T``
      - Wait until every command has completed and the engine is quiet, until tenant T's have,
        for N cycles, or until ``SQ_HEAD`` of tenant T reaches its tail
@@ -335,8 +337,11 @@ ring order, so their outcome is exact. A command that fails several checks gets 
 that the order of checks in the Interface specification gives, and the model predicts exactly
 that status. Commands that run at the same time can meet only through the pool, the tenant's
 charge, a table slot or a count, and there the order is free. For these
-the model computes the status twice, once with every overlapping command taken as before this
-one and once as after, and accepts the statuses in between. The harness then follows the
+the model takes every overlapping command once as before this one and once as after, which
+bounds each tenant's charge. For a reservation it tries every charge of the requester between
+its bounds, with the other tenants at either bound, and accepts every status found. A charge
+inside the range can give POOL_EMPTY where the low bound gives OK and the high bound gives
+QUOTA_EXCEEDED, so the two bounds alone are not enough. The harness then follows the
 engine's status. A failed APPEND or TREE on a shared partial page may have committed its copy,
 so the harness reads the counts of the copy and of the shared page through ``DBG_PAGE_INFO`` to
 see which. The shared page decides where no other running command names a sequence that holds

@@ -241,14 +241,19 @@ Verdict RefModel::evaluate(uint8_t tenant, const Descriptor& descriptor, const O
       const auto& more = uncertainty.used_more;
       std::array<int64_t, kTenants> less{};
       for (unsigned index = 0; index < kTenants; ++index) less[index] = -uncertainty.used_less[index];
-      Status best, worst, mixed_a, mixed_b;
-      grant(tenant, verdict.pages_needed, less[tenant], less, best);
+      Status worst;
       grant(tenant, verdict.pages_needed, more[tenant], more, worst);
-      grant(tenant, verdict.pages_needed, less[tenant], more, mixed_a);
-      grant(tenant, verdict.pages_needed, more[tenant], less, mixed_b);
       result = worst;
-      for (Status other : {best, mixed_a, mixed_b}) {
-        if (other != result && !verdict.allows(other)) verdict.allowed.push_back(other);
+
+      // Try every charge of the requester between its ends. A charge inside the range can fail on
+      // the pool where the low end passes and the high end fails on the limit.
+      const std::array<int64_t, kTenants>* ends[] = {&less, &more};
+      for (int64_t shift = less[tenant]; shift <= more[tenant]; ++shift) {
+        for (const auto* others : ends) {
+          Status other;
+          grant(tenant, verdict.pages_needed, shift, *others, other);
+          if (other != result && !verdict.allows(other)) verdict.allowed.push_back(other);
+        }
       }
     }
   }
