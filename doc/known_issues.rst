@@ -630,6 +630,12 @@ Weaknesses
   took 1,420 s of case time, beside 1,970 s for their cases and ``fork_beside_stream``. A twin keeps
   the setup before its case's first TREE, so a TREE that follows an APPEND, a FORK or an ACCEPT
   of a path on its sequence finds no twin and is not compared.
+* Where commands overlap, the reference model bounds each tenant's charge on its own and accepts
+  a reservation status that any charges within those bounds give, even a combination that no
+  order of the overlapping commands can reach. A wrong POOL_EMPTY or QUOTA_EXCEEDED of the
+  allocator under heavy overlap can therefore pass. Before this was widened to every charge of
+  the requester between its bounds, ``random_stress_5214`` failed on a correct POOL_EMPTY (157 of
+  160 pages charged, the requester at 30 of its limit of 40 asking for 6).
 
 Planted faults
 --------------
