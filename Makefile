@@ -264,9 +264,11 @@ GLS_UNITS ?= yr_regs yr_ring_fe yr_cpl yr_axi_wr yr_count_share yr_tree_mask yr_
   yr_seq_table yr_page_alloc yr_kv_fetch yr_sched
 GLS_CASE ?= dv/tests/cases/two_tenant_step.cmd
 GLS_DIR = $(BUILD)/gls
+GLS_RUN_DIR ?= $(GLS_DIR)/top
 GLS_THREADS ?= 3
 GLS_JOBS ?= 2
 GLS_FREE_GB ?= 4
+GLS_SYN_FREE_GB ?= $(GLS_FREE_GB)
 GLS_NETLISTS = $(foreach unit,$(GLS_UNITS),$(GLS_DIR)/netlist/$(unit).v)
 RTL_SOURCES := $(filter-out +%,$(shell cat $(RTL_F))) $(wildcard rtl/include/*.svh)
 
@@ -279,8 +281,8 @@ gls-netlists: $(GLS_NETLISTS)
 # finished run.
 $(GLS_DIR)/syn/%.time: $(RTL_SOURCES) $(SYNTH_SDC)
 	@free_gb=$$(awk '/MemAvailable/ { print int($$2 / 1048576) }' /proc/meminfo); \
-	if [ $$free_gb -lt $(GLS_FREE_GB) ]; then \
-	  echo "gls: $* not synthesized, $$free_gb GB available, $(GLS_FREE_GB) GB needed"; exit 1; fi
+	if [ $$free_gb -lt $(GLS_SYN_FREE_GB) ]; then \
+	  echo "gls: $* not synthesized, $$free_gb GB available, $(GLS_SYN_FREE_GB) GB needed"; exit 1; fi
 	@mkdir -p $(@D)
 	@/usr/bin/time -f "gls: $* synthesized in %e s wall, %U s user, %M kB peak" -o $@.part \
 	  $(MAKE) --no-print-directory synth SYNTH_TOP=$* SYNTH_THREADS=$(GLS_THREADS) SYNTH_DIR=$(GLS_DIR)/syn/$* \
@@ -302,17 +304,38 @@ gls-top: gls-netlists
 	done
 	@{ printf '%s\n' $(GLS_CELLS); \
 	  grep -vx $(foreach unit,$(GLS_UNITS),-e rtl/core/$(unit).sv) $(RTL_F); \
-	  printf '%s\n' $(GLS_NETLISTS); } > $(GLS_DIR)/engine.f
+	  printf '%s\n' $(GLS_NETLISTS); } > $(GLS_RUN_DIR).f
 	@free_gb=$$(awk '/MemAvailable/ { print int($$2 / 1048576) }' /proc/meminfo); \
 	if [ $$free_gb -lt $(GLS_FREE_GB) ]; then \
 	  echo "gls: harness not built, $$free_gb GB available, $(GLS_FREE_GB) GB needed"; exit 1; fi
 	@echo "gls: netlists of $(GLS_UNITS), every other unit in RTL"
-	@rm -rf $(GLS_DIR)/top
-	@TOP_BUILD=$(GLS_DIR)/top ENGINE_F=$(GLS_DIR)/engine.f ENGINE_BUILDER="$(HARNESS_BUILDER)" COVERAGE=0 \
+	@rm -rf $(GLS_RUN_DIR)
+	@TOP_BUILD=$(GLS_RUN_DIR) ENGINE_F=$(GLS_RUN_DIR).f ENGINE_BUILDER="$(HARNESS_BUILDER)" COVERAGE=0 \
 	  JOBS=$(GLS_JOBS) bash dv/scripts/run_top.sh $(GLS_CASE); status=$$?; \
-	for file in $(GLS_DIR)/top/run/*/time.txt; do \
+	for file in $(GLS_RUN_DIR)/run/*/time.txt; do \
 	  [ -f $$file ] && echo "gls: $$(basename $$(dirname $$file)) ran in $$(cat $$file)"; \
 	done; exit $$status
+
+# The same case with one datapath unit at a time as a netlist, every other unit in RTL, since the
+# harness build on all three at once needs more memory than a shared machine has. A run starts only
+# where its synthesis and its harness build fit the free memory with 4 GB to spare.
+GLS_DATAPATH_UNITS ?= yr_softmax yr_qk_array yr_pv_array
+GLS_SYN_FREE_GB_yr_softmax := 5
+GLS_FREE_GB_yr_softmax := 8
+GLS_SYN_FREE_GB_yr_qk_array := 8
+GLS_FREE_GB_yr_qk_array := 12
+GLS_SYN_FREE_GB_yr_pv_array := 10
+GLS_FREE_GB_yr_pv_array := 16
+
+.PHONY: gls-datapath
+
+gls-datapath:
+	@status=0; \
+	$(foreach unit,$(GLS_DATAPATH_UNITS),echo "gls: run of $(unit)"; \
+	  $(MAKE) --no-print-directory gls-top GLS_UNITS=$(unit) GLS_RUN_DIR=$(GLS_DIR)/$(unit) \
+	    GLS_SYN_FREE_GB=$(GLS_SYN_FREE_GB_$(unit)) GLS_FREE_GB=$(GLS_FREE_GB_$(unit)) \
+	    || { echo "gls: run of $(unit) FAIL"; status=1; };) \
+	if [ $$status -eq 0 ]; then echo "gls: PASS"; else echo "gls: FAIL"; fi; exit $$status
 
 # The same case on the whole engine's netlist at full size, from make synth. The harness and the
 # reference model take the product's sizes, so the reduced netlist of make synth-x-start cannot
