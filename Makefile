@@ -321,11 +321,11 @@ gls-top: gls-netlists
 # where its synthesis and its harness build fit the free memory with 4 GB to spare.
 GLS_DATAPATH_UNITS ?= yr_softmax yr_qk_array yr_pv_array
 GLS_SYN_FREE_GB_yr_softmax := 5
-GLS_FREE_GB_yr_softmax := 8
-GLS_SYN_FREE_GB_yr_qk_array := 8
-GLS_FREE_GB_yr_qk_array := 12
+GLS_FREE_GB_yr_softmax := 6
+GLS_SYN_FREE_GB_yr_qk_array := 10
+GLS_FREE_GB_yr_qk_array := 11
 GLS_SYN_FREE_GB_yr_pv_array := 10
-GLS_FREE_GB_yr_pv_array := 16
+GLS_FREE_GB_yr_pv_array := 14
 
 .PHONY: gls-datapath
 
