@@ -397,10 +397,13 @@ Layout
   synthesized alone at full size (490,236 cells, the units inside them included). It passes,
   after the same 66,829 cycles as the RTL.
   The arrays, ``yr_softmax``, the floating-point primitives and the parts of ``yr_engine``
-  itself stay in RTL. The netlists are those of synthesis, not of layout, the cells run without
-  timing, and the units were synthesized alone, so the optimization across units that ``make
-  synth`` applies to the whole engine is not simulated. Only one case with one seed has been run,
-  and how the simulator starts the flops of the cell models was not examined.
+  itself stay in RTL. ``make gls-datapath`` runs the same case three times, with the netlist of
+  ``yr_softmax``, ``yr_qk_array`` or ``yr_pv_array`` alone, and all three pass. No run has the
+  netlists of all units at once, or of a control unit beside a datapath unit. The netlists are
+  those of synthesis, not of layout, the cells run without timing, and the units were
+  synthesized alone, so the optimization across units that ``make synth`` applies to the whole
+  engine is not simulated. Only one case with one seed has been run, and how the simulator starts
+  the flops of the cell models was not examined.
 * Synthesis of the reduced ``yr_engine`` for ``make synth-x-start`` peaked at 10,659 MB and took
   1,029 s on three threads, close to the 10.6 to 11.3 GB of the last full-size runs, so run it
   where 11 GB are free.

@@ -1402,19 +1402,132 @@ netlist changed). The product's netlists were not changed.
      - Caught. The harness failed at cycle 1,726 with ``completion entry at 0x4001830000 written
        in part``
 
-``make gls-engine`` runs the same case on the whole engine's netlist at full size from ``make
-synth``. It has not completed. ``make synth`` on three threads gave 3,160,604 cells, 542,999
-registers and 302 RAM macros in 780 s of wall time at a peak of 10,475 MB. The simulator's
-harness build on that netlist was stopped after 263 s, when it held 16.2 GB and was still
-growing, because the shared machine had 6 GB left. The reduced netlist of ``make synth-x-start``
-was not used, because the harness and the reference model take the product's sizes and the
-reduced build packs block-table lines differently.
-
 All runs were made on the shared machine, so the wall times are inflated. The trial with two
 netlists ran while the RTL build and the unit syntheses shared the machine, and why it took 15
 times as long as the run with all twelve was not looked into. Most of each run
 (57,000 of its 66,829 cycles) is the harness's final check, which reads the count and owner of
 every page through the debug registers.
+
+Top-level case on the datapath units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-datapath`` runs the same case, ``two_tenant_step``, three times. Each run replaces one
+of ``yr_softmax``, ``yr_qk_array`` and ``yr_pv_array`` by its netlist and keeps every other unit
+in RTL, the twelve control units included. Together with ``make gls-top``, every unit of the top
+level has therefore passed a top-level case as a netlist. Each run is a call of ``make gls-top``
+with the one unit in ``GLS_UNITS`` and a run folder of its own, so you can also start a single
+run, for example::
+
+   make gls-top GLS_UNITS=yr_qk_array GLS_RUN_DIR=build/gls/yr_qk_array GLS_FREE_GB=11
+
+The units are synthesized alone at full size with the script and constraints of ``make
+synth-units``, and ``syn/gls_netlist.py`` wraps each netlist as above. None of the three has
+parameters or unpacked array ports, so the wrapper only renames the netlist and keeps the RTL's
+ports. The three netlists are not run together, because a harness build on 2.67 million cells
+would come close to that of the whole engine below.
+
+A run is refused where the free memory does not cover its synthesis and its harness build with
+4 GB to spare:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - RAM macros
+     - Synthesis wall time (s)
+     - Synthesis peak (MB)
+     - Free memory for synthesis (GB)
+     - Free memory for the harness build (GB)
+   * - ``yr_softmax``
+     - 48,382
+     - 8,542
+     - 8
+     - 7.3
+     - 289
+     - 5
+     - 6
+   * - ``yr_qk_array``
+     - 950,449
+     - 153,078
+     - 32
+     - 312.3
+     - 5,828
+     - 10
+     - 11
+   * - ``yr_pv_array``
+     - 1,667,057
+     - 259,531
+     - 160
+     - 364.9
+     - 5,701
+     - 10
+     - 14
+
+Synthesis ran on three threads, and each unit met the clock by the estimate of the layout, with
+179, 188 and 190 ps to spare. The figures of this section come from single runs, each started as
+in the example above. The results of the case:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Harness build
+     - Case run
+     - Result
+   * - ``yr_softmax``
+     - 61.6 s wall, 901 MB peak
+     - 276.3 s wall, 167.6 s user, 215 MB peak
+     - PASS after 66,576 cycles, 14 completions, 5,120 of 5,120 output elements within 2 ulps
+       (worst 0.5 ulp)
+   * - ``yr_qk_array``
+     - 208.9 s wall, 5,967 MB peak
+     - 529.8 s wall, 308.2 s user, 3,481 MB peak
+     - PASS after 66,576 cycles, 14 completions, 5,120 of 5,120 within 2 ulps (worst 0.5 ulp)
+   * - ``yr_pv_array``
+     - 295.2 s wall, 9,304 MB peak
+     - 575.6 s wall, 348.2 s user, 7,182 MB peak
+     - PASS after 66,576 cycles, 14 completions, 5,120 of 5,120 within 2 ulps (worst 0.5 ulp)
+
+The peaks are those of the largest process, as GNU time gives them. The harness build also runs
+two C++ compiles and the build of the reference model beside it. Sampled every 2 s over all its
+processes (proportional set size), the build peaked at 6.6 GB with the QK netlist and at 9.3 GB
+with the PV netlist. The case now takes 66,576 cycles, against 66,829 in the runs of ``make
+gls-top`` above, which were made on an earlier RTL. The RTL run was not repeated on the present
+design.
+
+The first run on the QK netlist was stopped in its case run when the shared machine's free
+memory fell below 4 GB while the PV array was synthesized beside it, and the run was repeated
+without it. The PV run's harness build overlapped the QK run's case run.
+
+To show that the case sees the datapath's gates, a deliberate test bug was planted in a copy of
+the softmax netlist, in the same way as for ``yr_cpl`` above. The product's netlist was not
+changed, and no bug was planted in the QK or PV netlists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Result
+   * - ``yr_softmax``: the ``INVx1`` cell that drives ``prob_o[88]`` (bit 24, an exponent bit, of
+       probability 2 of the group) replaced by a ``BUFx2``
+     - Caught. The harness's own checks passed after 66,576 cycles, and the scoring of the TREE
+       outputs failed with 66 of 5,120 elements within 2 ulps (worst 835,800 ulps)
+
+Whole engine's netlist
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-engine`` runs the same case on the whole engine's netlist at full size from ``make
+synth``. It has not completed. ``make synth`` on three threads gave 3,160,604 cells, 542,999
+registers and 302 RAM macros in 780 s of wall time at a peak of 10,475 MB. The simulator's
+harness build on that netlist was stopped after 263 s, when it held 16.2 GB and was still
+growing, because the shared machine had 6 GB left. It needs about 20 GB of free memory, and it was
+not run again, because the shared machine had no more than 17.5 GB free while the datapath runs
+were made. From the PV run, the harness build takes about 5.6 GB for each million cells of
+netlist. The reduced netlist of ``make synth-x-start`` was not used, because the harness and the
+reference model take the product's sizes and the reduced build packs block-table lines
+differently.
 
 Run time of the checks
 ----------------------
