@@ -1501,6 +1501,30 @@ The first run on the QK netlist was stopped in its case run when the shared mach
 memory fell below 4 GB while the PV array was synthesized beside it, and the run was repeated
 without it. The PV run's harness build overlapped the QK run's case run.
 
+``make gls-datapath`` itself was then run on the same netlists, without synthesis, and needed
+three calls on the shared machine. The first call passed the softmax run and was stopped in the
+QK run's harness build when the free memory fell below 4 GB. The second call
+(``GLS_DATAPATH_UNITS="yr_qk_array yr_pv_array"``) passed the QK run and refused the PV run with
+``harness not built, 12 GB available, 14 GB needed``, so it ended with FAIL. The third call
+(``GLS_DATAPATH_UNITS=yr_pv_array``) passed. Every run again took 66,576 cycles and put 5,120 of
+5,120 elements within 2 ulps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Harness build
+     - Case run
+   * - ``yr_softmax``
+     - 63.2 s wall, 894 MB peak
+     - 250.7 s wall, 177.4 s user, 216 MB peak
+   * - ``yr_qk_array``
+     - 178.3 s wall, 6,039 MB peak
+     - 344.4 s wall, 285.0 s user, 3,499 MB peak
+   * - ``yr_pv_array``
+     - 256.2 s wall, 9,382 MB peak
+     - 367.0 s wall, 339.2 s user, 7,175 MB peak
+
 To show that the case sees the datapath's gates, a deliberate test bug was planted in a copy of
 the softmax netlist, in the same way as for ``yr_cpl`` above. The product's netlist was not
 changed, and no bug was planted in the QK or PV netlists.
