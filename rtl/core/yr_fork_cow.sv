@@ -546,7 +546,7 @@ module yr_fork_cow
             invalidate_q <= '0;
             if (park_failed_q[park_tenant]) begin
               status_q <= ST_AXI_ERROR;
-              state_q  <= PARENT;
+              state_q  <= DONE;
             end else begin
               state_q <= INVALIDATE;
             end
@@ -581,11 +581,11 @@ module yr_fork_cow
               undo_q  <= 1'b1;
               state_q <= UNDO;
             end else if (is_fork_q) begin
-              state_q <= CHILD;
+              state_q <= DONE;
             end else if (draining_q) begin
               state_q <= PARK;
             end else if (status_q != ST_OK) begin
-              state_q <= PARENT;
+              state_q <= DONE;
             end else begin
               state_q <= INVALIDATE;
             end
@@ -593,7 +593,7 @@ module yr_fork_cow
         end
         UNDO: begin
           if (issue_block_q >= count_limit && counts_out_q == '0) begin
-            state_q <= CHILD;
+            state_q <= DONE;
           end
         end
         // A failed FREE of a DRAINING sequence also waits, and restores the lock only after the
@@ -610,11 +610,19 @@ module yr_fork_cow
             if (invalidate_q == LINE_CNT_W'(LINES - 1)) state_q <= WB_WAIT;
           end
         end
-        WB_WAIT: if (!wb_pending_i && (probes_out_q == '0)) state_q <= RELEASE;
-        RELEASE: if (upd_ready_i) state_q <= DONE;
+        WB_WAIT: if (!wb_pending_i && (probes_out_q == '0)) state_q <= DONE;
+        // Hand over the completion before any table update, so that no later command of the
+        // tenant can find the sequence free and complete first
+        DONE: begin
+          if (done_ready_i) begin
+            if (is_fork_q) state_q <= CHILD;
+            else if (status_q == ST_OK) state_q <= RELEASE;
+            else state_q <= PARENT;
+          end
+        end
+        RELEASE: if (upd_ready_i) state_q <= IDLE;
         CHILD: if (upd_ready_i) state_q <= PARENT;
-        PARENT: if (upd_ready_i) state_q <= DONE;
-        DONE: if (done_ready_i) state_q <= IDLE;
+        PARENT: if (upd_ready_i) state_q <= IDLE;
         default: state_q <= IDLE;
       endcase
     end

@@ -12,6 +12,7 @@ module tb_fork_cow;
   localparam int unsigned SinglePageBase = 16'hf000;
   localparam addr_t TableBase = 40'h00_4000_0000;
   localparam int unsigned EmptyWalkLatency = 3;
+  localparam int unsigned HoldCycles = 40;
 
   typedef logic [BT_LINE_BITS-1:0] line_t;
 
@@ -49,6 +50,7 @@ module tb_fork_cow;
     bit child_upd;
     bit parent_upd;
     bit release_upd;
+    bit done_taken;
   } active_t;
 
   typedef struct {
@@ -143,6 +145,8 @@ module tb_fork_cow;
   active_t active[$];
   int unsigned issued = 0;
   int unsigned finished = 0;
+  int unsigned hold_age = 0;
+  int unsigned held_completions = 0;
   int unsigned status_seen[8];
   int unsigned parked_frees = 0;
   bit overflow_owed = 1'b0;
@@ -243,6 +247,14 @@ module tb_fork_cow;
 
 
   // Handshake checks
+  a_no_update_before_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (done_valid && !done_ready) |-> !upd_valid)
+  else begin
+    $error("fork_cow: table update offered while the completion waits");
+    errors++;
+  end
+
   a_done_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (done_valid && !done_ready) |=> (done_valid && $stable(done)))
@@ -407,6 +419,7 @@ module tb_fork_cow;
     item.child_upd = 1'b0;
     item.parent_upd = 1'b0;
     item.release_upd = 1'b0;
+    item.done_taken = 1'b0;
     live = 0;
     foreach (seqs[s]) if (seqs[s].live && (seqs[s].pages.size() != 0)) live++;
 
@@ -579,6 +592,10 @@ module tb_fork_cow;
     if (i >= 0) begin
       active_t item;
       item = active[i];
+      if (!item.done_taken) begin
+        $error("fork_cow: child seq %0d updated before the FORK's completion was taken", value.seq);
+        errors++;
+      end
       if (item.status == ST_OK) begin
         if (!value.write_live || !value.entry.live || !value.write_lock ||
             (value.entry.lock != LOCK_IDLE) || !value.write_fields ||
@@ -602,6 +619,11 @@ module tb_fork_cow;
       $error("fork_cow: update of seq %0d with no command on it", value.seq);
       errors++;
       return;
+    end
+    if (!active[i].done_taken) begin
+      $error("fork_cow: %s of seq %0d updated the table before its completion was taken",
+             active[i].cmd.cmd.opcode.name(), value.seq);
+      errors++;
     end
     if ((active[i].cmd.cmd.opcode == OP_FREE) && (active[i].status == ST_OK)) begin
       if (!value.write_live || value.entry.live || !value.write_lock ||
@@ -630,6 +652,9 @@ module tb_fork_cow;
       end
       active[i].parent_upd = 1'b1;
     end
+
+    // Retire the command at its last table update
+    if (active[i].release_upd || active[i].parent_upd) active.delete(i);
   endfunction
 
   // Judge a completion and apply the command to the model
@@ -639,14 +664,14 @@ module tb_fork_cow;
     seq_t ps;
     len_t want_length;
     i = -1;
-    foreach (active[k]) if (active[k].cmd.cmd.index == value.index) i = k;
+    foreach (active[k]) if (active[k].cmd.cmd.index == value.index && !active[k].done_taken) i = k;
     if (i < 0) begin
       $error("fork_cow: completion of slot %0d with no command", value.index);
       errors++;
       return;
     end
     item = active[i];
-    active.delete(i);
+    active[i].done_taken = 1'b1;
     overflow_returned = 1'b0;
     ps = item.cmd.cmd.seq;
     want_length = ((item.cmd.cmd.opcode == OP_FREE) && (item.status == ST_OK)) ? '0 : item.cmd.entry.length;
@@ -660,16 +685,9 @@ module tb_fork_cow;
       $error("fork_cow: FREE of READING seq %0d completed before its job retired", ps);
       errors++;
     end
-    if ((item.cmd.cmd.opcode == OP_FORK) && !item.child_upd) begin
-      $error("fork_cow: FORK of seq %0d completed without its child update", ps);
-      errors++;
-    end
-    if (((item.cmd.cmd.opcode == OP_FORK) || (item.status != ST_OK)) && !item.parent_upd) begin
-      $error("fork_cow: %s of seq %0d completed without unlocking it", item.cmd.cmd.opcode.name(), ps);
-      errors++;
-    end
-    if ((item.cmd.cmd.opcode == OP_FREE) && (item.status == ST_OK) && !item.release_upd) begin
-      $error("fork_cow: FREE of seq %0d completed without releasing it", ps);
+    if (item.child_upd || item.parent_upd || item.release_upd) begin
+      $error("fork_cow: %s of seq %0d updated the table before its completion was taken",
+             item.cmd.cmd.opcode.name(), ps);
       errors++;
     end
 
@@ -764,15 +782,15 @@ module tb_fork_cow;
       @(posedge clk_i);
       if (!rst_ni) continue;
 
-      // Check the first update of a FORK, or the first probe of a FREE, of an empty sequence
+      // Check the completion of a FORK, or the first probe of a FREE, of an empty sequence
       if (empty_due != 0) begin
         bit offered;
-        offered = empty_fork ? (upd_valid && (upd.seq == empty_seq)) :
+        offered = empty_fork ? (done_valid && (done.seq == 16'(empty_seq))) :
                                (probe_valid && probe.invalidate && (probe.seq == empty_seq));
         if (offered != (cycle == empty_due)) begin
           $error("fork_cow: %s of empty seq %0d %s its first %s at cycle %0d, expected at %0d",
                  empty_fork ? "FORK" : "FREE", empty_seq, offered ? "offered" : "had not offered",
-                 empty_fork ? "update" : "probe", cycle, empty_due);
+                 empty_fork ? "completion" : "probe", cycle, empty_due);
           errors++;
         end
         if (offered || (cycle >= empty_due)) empty_due = 0;
@@ -785,7 +803,7 @@ module tb_fork_cow;
         issued++;
         if ((pending.blocks == 0) && !pending.reading) begin
           empty_fork = (pending.cmd.cmd.opcode == OP_FORK);
-          empty_seq = empty_fork ? pending.cmd.cmd.seq2 : pending.cmd.cmd.seq;
+          empty_seq = pending.cmd.cmd.seq;
           empty_due = cycle + EmptyWalkLatency;
           empty_walks++;
         end
@@ -1019,7 +1037,18 @@ module tb_fork_cow;
       cmd_valid <= has_pending;
       if (has_pending) cmd <= pending.cmd;
       upd_ready <= ($urandom_range(3) != 0);
-      done_ready <= ($urandom_range(2) != 0);
+
+      // Hold every fourth completion for a while, then answer at random
+      if (done_valid && done_ready) begin
+        hold_age <= 0;
+        done_ready <= ($urandom_range(2) != 0);
+      end else if (done_valid && (finished % 4 == 1) && (hold_age < HoldCycles)) begin
+        done_ready <= 1'b0;
+        hold_age <= hold_age + 1;
+        if (hold_age == HoldCycles - 1) held_completions++;
+      end else begin
+        done_ready <= ($urandom_range(2) != 0);
+      end
     end
   end
 
@@ -1066,6 +1095,11 @@ module tb_fork_cow;
              long_walks, parked_frees, failed_parked_frees, probe_hits, probes_overlapped);
     $display("tb_fork_cow: %0d increments taken after an overflow returned", taken_after_overflow);
     $display("tb_fork_cow: %0d walks of empty sequences timed", empty_walks);
+    $display("tb_fork_cow: %0d completions held for %0d cycles", held_completions, HoldCycles);
+    if (held_completions == 0) begin
+      $display("FAIL tb_fork_cow: no completion was held");
+      errors++;
+    end
     if (empty_walks == 0) begin
       $display("FAIL tb_fork_cow: no walk of an empty sequence was timed");
       errors++;
