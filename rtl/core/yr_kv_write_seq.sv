@@ -142,6 +142,14 @@ module yr_kv_write_seq
   len_t upd_length_q;
 
 
+  // Order the table update and the report. A command's completion is handed over before its
+  // sequence is unlocked, while draft rows are recorded before the scheduler hears of them.
+  logic update_first;
+  logic update_last;
+
+  assign update_first = SCRATCH && (upd_fields_q || upd_lock_q);
+  assign update_last  = !SCRATCH && (upd_fields_q || upd_lock_q);
+
   logic bt_take;
   logic cnt_take;
   logic take_take;
@@ -321,21 +329,25 @@ module yr_kv_write_seq
 
       KV_RELEASE: begin
         if (reserved_i == taken_i) begin
-          next_state_o = (upd_fields_q || upd_lock_q) ? KV_UPDATE : KV_REPORT;
+          next_state_o = update_first ? KV_UPDATE : KV_REPORT;
         end else if (rsv_valid_o && rsv_ready_i) begin
           next_state_o = KV_RELEASE_WAIT;
         end
       end
 
       KV_RELEASE_WAIT: begin
-        if (rsv_rsp_valid_i) next_state_o = (upd_fields_q || upd_lock_q) ? KV_UPDATE : KV_REPORT;
+        if (rsv_rsp_valid_i) next_state_o = update_first ? KV_UPDATE : KV_REPORT;
       end
 
-      KV_UPDATE: if (upd_ready_i) next_state_o = KV_REPORT;
+      KV_UPDATE: if (upd_ready_i) next_state_o = SCRATCH ? KV_REPORT : KV_IDLE;
 
       KV_REPORT: begin
         if (report_ready_i) begin
-          next_state_o = (is_draft_i && end_status_q == ST_OK) ? KV_PUSH : KV_IDLE;
+          if (update_last) begin
+            next_state_o = KV_UPDATE;
+          end else begin
+            next_state_o = (is_draft_i && end_status_q == ST_OK) ? KV_PUSH : KV_IDLE;
+          end
         end
       end
 

@@ -13,6 +13,7 @@ module tb_kv_write;
   localparam longint WatchdogCycles = 2_000_000;
   localparam int WaitLimit = 60_000;
   localparam int ReserveLatencyLimit = 300;
+  localparam int HoldCycles = 40;
   localparam int MaxErrors = 20;
 
   logic clk_i = 1'b0;
@@ -375,6 +376,9 @@ module tb_kv_write;
   endfunction
 
   // Sequence table: take updates and keep the view they build
+  logic [NUM_SEQS-1:0] completed = '0;
+  int done_queue_total = 0;
+
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       upd_ready <= 1'b0;
@@ -390,7 +394,13 @@ module tb_kv_write;
             fail($sformatf("seq %0d: update changes tenant, slot or list offset", upd.seq));
           end
         end
-        if (upd.write_lock) table_view[upd.seq].lock = upd.entry.lock;
+        if (upd.write_lock) begin
+          if (!completed[upd.seq]) begin
+            fail($sformatf("seq %0d unlocked before its completion was taken", upd.seq));
+          end
+          completed[upd.seq] = 1'b0;
+          table_view[upd.seq].lock = upd.entry.lock;
+        end
       end
       upd_ready <= chance(ready_pct);
     end
@@ -585,18 +595,43 @@ module tb_kv_write;
   // Outcomes
   done_t done_queue[$];
   scratch_rsp_t event_queue[$];
+  int hold_age = 0;
+  int held_completions = 0;
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       done_ready <= 1'b0;
       done_queue.delete();
       event_queue.delete();
+      completed = '0;
+      hold_age = 0;
     end else begin
-      if (done_valid && done_ready) done_queue.push_back(done);
+      if (done_valid && done_ready) begin
+        done_queue.push_back(done);
+        completed[done.seq[SEQ_W-1:0]] = 1'b1;
+      end
       if (scratch_rsp_valid) event_queue.push_back(scratch_rsp);
-      done_ready <= chance(ready_pct);
+
+      // Hold every third completion for a while, then answer at random
+      if (done_valid && done_ready) begin
+        hold_age = 0;
+        done_ready <= chance(ready_pct);
+      end else if (done_valid && (done_queue_total % 3 == 0) && (hold_age < HoldCycles)) begin
+        done_ready <= 1'b0;
+        hold_age++;
+        if (hold_age == HoldCycles) held_completions++;
+      end else begin
+        done_ready <= chance(ready_pct);
+      end
+      if (done_valid && done_ready) done_queue_total++;
     end
   end
+
+  // Nothing of a command is unlocked while its completion waits
+  a_no_unlock_before_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (done_valid && !done_ready) |-> !(upd_valid && upd.write_lock))
+  else fail("sequence unlock offered while the completion waits");
 
   // Steps run from one loop, so that each driver task has a single call site and the compiled
   // model stays small
@@ -887,6 +922,15 @@ module tb_kv_write;
     outcome = done_queue.pop_front();
   endtask
 
+  // Wait for the unlock that follows a completion
+  task automatic wait_unlock(int seq);
+    int waited = 0;
+    while (table_view[seq].lock != LOCK_IDLE) begin
+      @(posedge clk_i);
+      if (++waited > WaitLimit) $fatal(1, "FAIL: seq %0d not unlocked after %0d cycles", seq, WaitLimit);
+    end
+  endtask
+
   task automatic wait_event(int seq, scratch_event_e kind, output status_e status);
     int waited = 0;
     while (event_queue.size() == 0) begin
@@ -1072,6 +1116,7 @@ module tb_kv_write;
       fail($sformatf(
            "APPEND seq %0d: length %0d, expected %0d", seq, outcome.length, seqs[seq].length));
     end
+    wait_unlock(seq);
     seqs[seq].lock = LOCK_IDLE;
   endtask
 
@@ -1109,6 +1154,7 @@ module tb_kv_write;
       fail($sformatf(
            "ACCEPT seq %0d: length %0d, expected %0d", seq, outcome.length, seqs[seq].length));
     end
+    wait_unlock(seq);
     seqs[seq].lock = LOCK_IDLE;
   endtask
 
@@ -1354,6 +1400,8 @@ module tb_kv_write;
 
     wait_cycles(50);
     $display("longest draft-row reservation beside an APPEND: %0d cycles", reserve_cycles_max);
+    $display("%0d completions held for %0d cycles", held_completions, HoldCycles);
+    if (held_completions == 0) fail("no completion was held");
     if (u_mem.protocol_errors != 0) fail($sformatf("%0d AXI rule breaches", u_mem.protocol_errors));
     if (done_queue.size() != 0 || event_queue.size() != 0) fail("unexpected outcomes left over");
     if (errors == 0) begin
