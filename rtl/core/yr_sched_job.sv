@@ -363,22 +363,23 @@ module yr_sched_job
           if (abort_q[t]) begin
             state_d[t] = J_DRAIN;
           end else if (written_q[t] && !reading_q[t]) begin
-            state_d[t] = J_UNLOCK;
+            state_d[t] = J_DONE;
           end
         end
         J_DRAIN: if (drained && written_q[t] && !reading_q[t]) state_d[t] = J_LOCK;
         J_LOCK: if (upd_accept[t]) state_d[t] = J_CHECK;
-        J_CHECK: state_d[t] = check_draining ? J_RETIRE : J_RELEASE;
+        J_CHECK: state_d[t] = check_draining ? J_DONE : J_RELEASE;
         J_RELEASE: if (release_accept[t]) state_d[t] = J_RELEASING;
         J_RELEASING: begin
-          if (rsp_hit[t] && rsp_q.event_kind == SCRATCH_RELEASED) state_d[t] = J_UNLOCK;
+          if (rsp_hit[t] && rsp_q.event_kind == SCRATCH_RELEASED) state_d[t] = J_DONE;
         end
-        // Unlock a failed setup only once its primed page cannot load and its ticket is back, so
-        // that the next job of the sequence cannot complete ahead of it
-        J_SETTLE: if (!primed_i[ctx_i[t]] && drained) state_d[t] = J_UNLOCK;
+        // Complete a failed setup only once its primed page cannot load and its ticket is back
+        J_SETTLE: if (!primed_i[ctx_i[t]] && drained) state_d[t] = J_DONE;
+        // Unlock and retire only after the completion is taken, so that the next command of the
+        // sequence cannot complete ahead of it. The unlock of a DRAINING sequence is dropped.
+        J_DONE: if (done_accept[t]) state_d[t] = J_UNLOCK;
         J_UNLOCK: if (upd_accept[t]) state_d[t] = J_RETIRE;
-        J_RETIRE: if (retire_accept[t]) state_d[t] = J_DONE;
-        J_DONE: if (done_accept[t]) state_d[t] = J_FREE;
+        J_RETIRE: if (retire_accept[t]) state_d[t] = J_FREE;
         default: state_d[t] = J_FREE;
       endcase
 
@@ -665,9 +666,9 @@ module yr_sched_job
                (state_q[t] inside {J_SETUP, J_RESERVE, J_RESERVING, J_START, J_STREAM, J_FILL,
                                    J_FIN, J_FINISHING, J_WRITTEN, J_SETTLE}) |-> has_ctx_i[t])
     `YR_ASSERT(a_state_no_ctx,
-               (state_q[t] inside {J_FREE, J_CTX, J_SPILLED, J_DONE}) |-> !has_ctx_i[t])
+               (state_q[t] inside {J_FREE, J_CTX, J_SPILLED}) |-> !has_ctx_i[t])
     `YR_ASSERT(a_unlock_drained,
-               (state_q[t] inside {J_UNLOCK, J_RETIRE} && has_ctx_i[t]) |->
+               (state_q[t] inside {J_DONE, J_UNLOCK, J_RETIRE} && has_ctx_i[t]) |->
                (tickets_i[ctx_i[t]] == '0 && !primed_i[ctx_i[t]]))
     `YR_ASSERT(a_fin_state_issued,
                (state_q[t] inside {J_FIN, J_FINISHING, J_WRITTEN}) |-> issued_all_i[ctx_i[t]])

@@ -8,6 +8,7 @@ module tb_sched;
   localparam longint unsigned StallLimit = 20_000;
   localparam longint unsigned MoveLimit = 12_000;
   localparam longint unsigned CycleLimit = 10_000_000;
+  localparam int unsigned HoldCycles = 40;
   localparam addr_t JobBase = 40'h10_0000_0000;
   localparam addr_t SaveBase = 40'h20_0000_0000;
   localparam int unsigned SaveStride = 65536;
@@ -86,6 +87,7 @@ module tb_sched;
     bit drained_at_busy;
     bit drained;
     lock_e upd_log[$];
+    bit completed;
     bit retired;
     longint first_page_at;
     bit primed;
@@ -1244,12 +1246,9 @@ module tb_sched;
     if (job.written_ok && (!job.aborted || job.written_at < job.abort_at)) begin
       want.push_back(LOCK_READING);
     end
-    if (job.aborted) begin
-      want.push_back(LOCK_BUSY);
-      if (!job.drained_at_busy) want.push_back(LOCK_IDLE);
-    end else begin
-      want.push_back(LOCK_IDLE);
-    end
+    // A job on a DRAINING sequence also offers its unlock, which the table drops
+    if (job.aborted) want.push_back(LOCK_BUSY);
+    want.push_back(LOCK_IDLE);
     return want;
   endfunction
 
@@ -1907,6 +1906,8 @@ module tb_sched;
         // Check the unlock, after which the next job of the sequence may run and complete
         if (upd.entry.lock == LOCK_IDLE && job.has_ctx && inflight[job.ctx] != 0)
           fail($sformatf("job %0d unlocked with tickets in flight", job.id));
+        if (upd.entry.lock == LOCK_IDLE && !job.completed)
+          fail($sformatf("job %0d unlocked before its completion was taken", job.id));
         if (upd.entry.lock == LOCK_BUSY) begin
           job.busy_seen = 1;
           job.drained_at_busy = (lock_before == LOCK_DRAINING);
@@ -1938,6 +1939,8 @@ module tb_sched;
       last_progress = cycle;
       if (job == null || job.retired) begin
         fail("retire of no job");
+      end else if (!job.completed) begin
+        fail($sformatf("job %0d retired before its completion was taken", job.id));
       end else begin
         want = expected_locks(job);
         if (retire.seq != job.seq) fail("retire sequence");
@@ -1969,14 +1972,16 @@ module tb_sched;
         expect_live[job.tenant] = 1'b0;
         if (job.has_ctx && ctx_owner[job.ctx] == job) ctx_owner[job.ctx] = null;
         if (job.drained) locks[job.seq] = LOCK_IDLE;
+        by_tenant[retire.tenant] = null;
+        expect_has_job[retire.tenant] = 1'b0;
       end
     end
 
     if (done_valid && done_ready) begin
       job_c job = by_tenant[done.tenant];
       last_progress = cycle;
-      if (job == null || !job.retired) begin
-        fail("completion before retire");
+      if (job == null || job.retired || job.completed) begin
+        fail("completion of no job, or after its retire");
       end else begin
         if (done.opcode != OP_TREE || done.seq != job.seq || done.index != job.index ||
             done.length != len_t'(job.length)) begin
@@ -1987,9 +1992,9 @@ module tb_sched;
                "job %0d status %s, expected %s", job.id, done.status.name(), job.want_status.name()
                ));
         end
-        if (locks[job.seq] != LOCK_IDLE) fail("sequence still locked at completion");
-        by_tenant[done.tenant] = null;
-        expect_has_job[done.tenant] = 1'b0;
+        if (locks[job.seq] == LOCK_IDLE) fail("sequence unlocked before the completion");
+        if (!job_live[job.tenant]) fail("job no longer live at its completion");
+        job.completed = 1;
         finished++;
       end
     end
@@ -2273,6 +2278,17 @@ module tb_sched;
     end
   endtask
 
+  int unsigned hold_age = 0;
+  int unsigned held_completions = 0;
+
+  // Nothing of a job is unlocked or retired while its completion waits
+  a_no_release_before_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (done_valid && !done_ready) |->
+      !(retire_valid && retire.tenant == done.tenant) &&
+      !(upd_valid && 16'(upd.seq) == done.seq && upd.entry.lock == LOCK_IDLE))
+  else fail("unlock or retire offered while the completion waits");
+
   task automatic randomize_inputs();
     n_upd_ready = chance(ready_pct);
     n_rd_req_ready = chance(ready_pct);
@@ -2284,6 +2300,15 @@ module tb_sched;
     n_mask_wr_ready = chance(ready_pct);
     n_retire_ready = chance(ready_pct);
     n_done_ready = chance(ready_pct);
+
+    // Hold every fifth completion for a while
+    if (done_valid && done_ready) begin
+      hold_age = 0;
+    end else if (done_valid && (finished % 5 == 0) && (hold_age < HoldCycles)) begin
+      n_done_ready = 0;
+      hold_age++;
+      if (hold_age == HoldCycles) held_completions++;
+    end
     n_spill_req_ready = chance(ready_pct);
     n_spill_beat_ready = chance(ready_pct);
     for (int t = 0; t < NUM_TENANTS; t++) begin
@@ -3122,6 +3147,8 @@ module tb_sched;
     $display("tb_sched: %0d first pages loaded at the claim, %0d of them before the job's rows, %0d row waits for a spill read",
              seen_primed, seen_primed_early, release_waits);
     if (seen_primed_early == 0) fail("no first page went out before its job's rows, so the array holds were not used");
+    $display("tb_sched: %0d completions held for %0d cycles", held_completions, HoldCycles);
+    if (held_completions == 0) fail("no completion was held");
     if (errors == 0) begin
       $display("PASS: tb_sched seed %0d, %0d jobs finished", seed, finished);
     end else begin
