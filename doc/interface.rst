@@ -517,6 +517,21 @@ The outcomes where commands meet are these.
   order of reservations between tenants is free.
 * Commands of one tenant on different sequences may complete in any order.
 
+A command's completion is accepted by the completion unit no later than the cycle in which any
+of its sequences, table slots, pages, reservations or contexts is unlocked or released. The
+engine takes the completion first and lets go of what the command holds afterwards, so a later
+command of the tenant that waits for one of these can never complete ahead of it. The count
+changes that are the command's own work (the decrements of FREE and ACCEPT, and the undo of a
+failed command with the return of its unused reservation) come before the completion, as its
+write-backs do. The completion unit writes completion entries in the order in which it accepts
+them.
+
+The rule of ring order on one sequence covers every command that reaches the wait of step 3 of
+the checks at decode. A command refused before the wait takes no lock, and its completion may
+come before those of earlier commands on the same sequence. These are the commands with a bad
+field (step 1), a SEQ_NEW whose ``ten`` is not the ring's tenant, and a FORK whose ``new`` is
+live and owned by another tenant.
+
 Page allocation
 ---------------
 
@@ -554,8 +569,8 @@ Rules settled by the protocol models
 The Murphi models described in the Protocol models document fixed these rules, which the engine
 follows and the reference model assumes.
 
-* A tenant has a live job from the dispatch of its TREE until that TREE's completion is handed
-  to the completion unit. A page reaching zero is deferred exactly while its owner has a live
+* A tenant has a live job from the dispatch of its TREE until the job retires, which follows
+  the acceptance of that TREE's completion. A page reaching zero is deferred exactly while its owner has a live
   job, and the deferred pages return to the pool, and leave the owner's charge, when the job ends
   by retirement or abort.
 * A copy-on-write is decided when the pages are reserved. A page whose count is 1 is written in

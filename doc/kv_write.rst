@@ -136,7 +136,8 @@ An APPEND runs these steps in order:
    one page ahead of the mover, so takes and table writes overlap the copies.
 5. Wait for the write response of every chunk and for every table response.
 6. Release the reserved pages that were not taken, which is none after a success.
-7. Update the sequence with ``L + tok`` and IDLE, and report OK with ``L + tok``.
+7. Report OK with ``L + tok``, and once the report is taken, update the sequence with ``L + tok``
+   and IDLE.
 
 Copy-on-write
 -------------
@@ -197,10 +198,13 @@ ACCEPT with path bits ``p_0 < p_1 < ... < p_(c-1)`` and ``S`` draft rows runs th
    and do not start a new page are gathered into one run.
 3. Wait for the write response of every chunk.
 4. Decrement the pages of blocks ``ceil((L + c) / 16)`` to ``ceil((L + S) / 16) - 1``.
-5. Update the sequence with ``L + c``, ``S = 0`` and IDLE, and report OK with ``L + c``.
+5. Report OK with ``L + c``, and once the report is taken, update the sequence with ``L + c``,
+   ``S = 0`` and IDLE.
 
 The decrements come before the update, so that the counts already match the table when the
-sequence is unlocked. An empty path runs only steps 1, 4 and 5, and ``S = 0`` runs only step 5.
+sequence is unlocked. A command's report always goes before its update, so that no later command
+of the sequence can complete ahead of it. The draft-row context keeps the opposite order, because
+the scheduler must not act on draft rows before ``S`` is written. An empty path runs only steps 1, 4 and 5, and ``S = 0`` runs only step 5.
 
 Moving rows down in ascending order never overwrites a row before it is read. The destination of
 row ``j`` is ``L + j``, and the source of every later row ``i > j`` is ``L + p_i`` with

@@ -42,7 +42,7 @@ and are taken in the cycle they are valid.
    * - ``has_job_o``
      - out
      - 16
-     - Tenant has a job, from the cycle after dispatch to the cycle after its completion is taken
+     - Tenant has a job, from the cycle after dispatch to the cycle after its retire is taken
    * - ``job_live_o``, ``job_seq_o``
      - out
      - 16, 16 x ``seq_t``
@@ -192,27 +192,27 @@ port takes one job at a time by round robin, so the payload is held stable until
      - ``J_WRITTEN``, or ``J_DRAIN`` on an abort
    * - ``J_WRITTEN``
      - SCRATCH_WRITTEN and the READING update
-     - ``J_UNLOCK``, or ``J_DRAIN`` on an abort
+     - ``J_DONE``, or ``J_DRAIN`` on an abort
    * - ``J_DRAIN``
      - No ticket in flight, SCRATCH_WRITTEN, and the READING update if one is due
      - ``J_LOCK``
    * - ``J_LOCK``, ``J_CHECK``
      - The BUSY update, then one cycle to read the lock
-     - ``J_RETIRE`` if DRAINING, else ``J_RELEASE``
+     - ``J_DONE`` if DRAINING, else ``J_RELEASE``
    * - ``J_RELEASE``, ``J_RELEASING``
      - The release request to be taken, then SCRATCH_RELEASED
-     - ``J_UNLOCK``
+     - ``J_DONE``
    * - ``J_SETTLE``
      - No primed page left to load on its context, and no ticket in flight
+     - ``J_DONE``
+   * - ``J_DONE``
+     - The completion to be taken
      - ``J_UNLOCK``
    * - ``J_UNLOCK``
      - The IDLE update
      - ``J_RETIRE``
    * - ``J_RETIRE``
      - The retire to be taken
-     - ``J_DONE``
-   * - ``J_DONE``
-     - The completion to be taken
      - ``J_FREE``
 
 ``cmd_ready_o`` is high while the dispatched tenant's entry is ``J_FREE``, and low in reset and in
@@ -239,8 +239,8 @@ context mask are written from it, one row per cycle.
 
 Setup ends when every word has been taken, the generator has given its verdict and every query and
 mask row has been written. A read error gives AXI_ERROR, which wins over MALFORMED_TREE because the
-parent array is then meaningless. A failed setup has no side effect: the job sets the lock IDLE,
-retires, frees its context and completes with the status.
+parent array is then meaningless. A failed setup has no side effect. The job completes with the
+status, then sets the lock IDLE, retires and frees its context.
 
 Draft rows
 ----------
@@ -397,13 +397,15 @@ When a job's last page has been loaded and its context has no ticket in flight, 
 ``fin`` (context, ``rows_m1``, ``out``) and waits for ``fin_done``. It then waits for
 SCRATCH_WRITTEN and its READING update, and retires in this order:
 
-#. The lock is set IDLE. The sequence table drops the update if a FREE has made the sequence
-   DRAINING, and the FREE then owns the sequence.
+#. The completion is sent (TREE, the descriptor's index and sequence, the status, length L).
+#. Once it is taken, the lock is set IDLE. The sequence table drops the update if a FREE has made
+   the sequence DRAINING, and the FREE then owns the sequence.
 #. The retire is sent to the allocator, which splices the tenant's deferred pages.
-#. In the cycle after the retire is taken, the context is free and ``job_live_o`` falls, so a
-   parked FREE of the sequence can finish.
-#. The completion is sent (TREE, the descriptor's index and sequence, the status, length L), and
-   ``has_job_o`` falls in the cycle after it is taken.
+#. In the cycle after the retire is taken, the context is free, and ``job_live_o`` and
+   ``has_job_o`` fall, so a parked FREE of the sequence can finish.
+
+The completion goes first so that no later command of the sequence can be dispatched, or a parked
+FREE finish, before the completion unit holds the TREE's entry.
 
 Aborts
 ------
