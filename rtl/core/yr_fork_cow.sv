@@ -621,8 +621,8 @@ module yr_fork_cow
           end
         end
         RELEASE: if (upd_ready_i) state_q <= IDLE;
-        CHILD: if (upd_ready_i) state_q <= PARENT;
-        PARENT: if (upd_ready_i) state_q <= IDLE;
+        CHILD:   if (upd_ready_i) state_q <= PARENT;
+        PARENT:  if (upd_ready_i) state_q <= IDLE;
         default: state_q <= IDLE;
       endcase
     end
