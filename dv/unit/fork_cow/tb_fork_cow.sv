@@ -653,8 +653,14 @@ module tb_fork_cow;
       active[i].parent_upd = 1'b1;
     end
 
-    // Retire the command at its last table update
-    if (active[i].release_upd || active[i].parent_upd) active.delete(i);
+    // Retire the command at its last table update, which a FORK gives after its child's
+    if (active[i].release_upd || active[i].parent_upd) begin
+      if ((active[i].cmd.cmd.opcode == OP_FORK) && !active[i].child_upd) begin
+        $error("fork_cow: FORK of seq %0d unlocked its parent without setting its child", value.seq);
+        errors++;
+      end
+      active.delete(i);
+    end
   endfunction
 
   // Judge a completion and apply the command to the model
