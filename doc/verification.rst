@@ -39,6 +39,10 @@ document, and every TREE output is scored against float64 golden values computed
        save-area traffic
    * - ``dv/top/yr_engine_checks.sv``
      - Concurrent handshake assertions, bound into ``yr_engine``
+   * - ``dv/top/yr_order_checks.sv``
+     - Ring order of the completions on each sequence at the completion unit's inputs, bound
+       into ``yr_engine`` when the engine is built from RTL, because it reads the front end's
+       decode
    * - ``dv/top/cover/*.sv``
      - Cover points, each module bound into the unit it watches
    * - ``dv/scripts/coverage_report.py``, ``dv/tests/coverage_exclusions.txt``
@@ -436,6 +440,11 @@ Checks
      - Every completion
    * - Completions of one sequence in ring order
      - Every completion of a command that reached the sequence lock
+   * - The same order where the completion unit accepts the outcomes. A command's sequences are
+       its ``seq`` and, for FORK, ``new``. Commands refused before the lock wait are left out,
+       as the Interface specification allows (``a_ring_order_on_sequence``). Every accepted
+       outcome belongs to a command that decode let go (``a_completion_in_flight``).
+     - Every cycle, as concurrent assertions in ``yr_order_checks.sv``
    * - Completion writes in tail order, never more than ``CQ_SIZE - 1`` entries unread, one MSI
        with ``MSI_DATA`` on four lanes after each entry, none for a lost entry
      - Every completion write and MSI write

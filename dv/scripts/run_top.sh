@@ -114,6 +114,10 @@ elif [ -f "$ENGINE_F" ] && [ -f rtl/core/yr_engine.sv ]; then
     coverage_flags=(--coverage-line --coverage-user dv/top/coverage.vlt)
     cover_files=(dv/top/cover/*.sv)
   fi
+  # Bind the order checker only to the RTL, since it reads the front end's decode
+  if [ "$ENGINE_F" = rtl/yr_engine.f ]; then
+    cover_files+=(dv/top/yr_order_checks.sv)
+  fi
   echo "run_top: building the engine with the testbench${coverage_flags[*]:+, with coverage}"
 
   # Compile the model's slow code, which builds the model and registers the coverage points, at
