@@ -671,6 +671,66 @@ the testbench's check of a fill's mask rows against the tree read at setup.
      - constant
      - ``test-sched``
      - killed (``a_unlock_drained``)
+   * - M81
+     - ``yr_fork_cow``
+     - control
+     - constant
+     - ``test-fork_cow``
+     - killed (a FREE released before its completion, then lost)
+   * - M82
+     - ``yr_fork_cow``
+     - control
+     - constant
+     - ``test-fork_cow``
+     - killed (a FORK that skips its child update)
+   * - M83
+     - ``yr_fork_cow``
+     - control
+     - not_equal
+     - ``test-fork_cow``
+     - killed (release update of a FREE differs)
+   * - M84
+     - ``yr_fork_cow``
+     - control
+     - condition
+     - ``test-fork_cow``
+     - killed (table update dropped before it was taken)
+   * - M85
+     - ``yr_kv_write_seq``
+     - data
+     - constant
+     - ``test-kv_write``
+     - killed (unlocked before its completion was taken)
+   * - M86
+     - ``yr_kv_write_seq``
+     - control
+     - condition
+     - ``test-kv_write``
+     - killed (sequence never unlocked)
+   * - M87
+     - ``yr_kv_write_seq``
+     - control
+     - condition
+     - ``test-kv_write``
+     - killed (``a_upd_stable``)
+   * - M88
+     - ``yr_sched_job``
+     - control
+     - condition
+     - ``test-sched``
+     - killed (``a_owner_requests`` of the completion port)
+   * - M89
+     - ``yr_sched_job``
+     - control
+     - constant
+     - ``test-sched``
+     - killed (``has_job_o`` after the retire)
+   * - M90
+     - ``yr_sched_job``
+     - control
+     - constant
+     - ``test-sched``
+     - killed (unlocked and retired before its completion was taken)
 
 Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25 and M28 were drawn with the top-level suite
 as their test. The front end, walk engine and completion unit testbenches now kill all of them
@@ -849,3 +909,20 @@ dv/mutants/run.sh M73 M80`` killed both. M73 failed the scheduler testbench's ch
 unlocks its sequence or retires with tickets in flight, and ``a_unlock_drained`` of
 ``yr_sched_job``. M80 failed only ``a_unlock_drained``, at four tenants, so a primed page loaded
 after the unlock is caught by the unit's assertion and not by the testbench's model.
+
+Every unit now hands a command's completion to the completion unit before it unlocks or releases
+anything the command holds. ``draw.sh 6 rtl/core/yr_fork_cow.sv rtl/core/yr_kv_write_seq.sv
+rtl/core/yr_sched_job.sv``, run in a scratch clone, drew no new line, so rows M81 to M90 were
+written by hand on the new order, with faults of ``fault.pl`` where one applies, and committed
+before they ran. M81 sends a FREE from its write-back wait straight to the release, which skips
+the completion. M82 to M84 send a FORK past its child update, swap the release and the parent
+update of a FREE by its status, and leave the release without waiting for the table's ready. M85
+to M87 make the command context of the KV write unit update before its report, never update, and
+update without waiting for the table's ready. M88 to M90 leave the job's completion untaken,
+return a retired job to its completion, and send a failed job on a DRAINING sequence to its
+unlock ahead of its completion. M73 and M80 were moved to their edited line, whose wait now leads
+to the completion. ``JOBS=2 bash dv/mutants/run.sh M73 M80 M81 M82 M83 M84 M85 M86 M87 M88 M89
+M90`` killed all rows but M82, which survived because the walk engine testbench no longer
+required a FORK's child update before its completion. The testbench now fails a FORK that
+unlocks its parent without having set its child, and ``JOBS=2 bash dv/mutants/run.sh M82``
+killed it.
