@@ -2,28 +2,17 @@ Known issues
 ============
 Every unit testbench in ``make test`` passes. Every planted fault of the table is killed, waived
 or proved equivalent in the last run of ``bash .ci/run`` (see the Mutation testing document).
-Fourteen top-level cases fail. They are listed, with their reasons, in
+Thirteen top-level cases fail. They are listed, with their reasons, in
 ``dv/tests/known_issues.txt`` and do not fail CI. This document gives those cases, the missed targets and the weaknesses found by tests or by
 reading the design.
 
 Failing cases
 -------------
 
-One of the fourteen is a fault of the design, found by a random stream with failed bursts, and
-is not fixed.
-
-* ``random_errors``: the random commands of ``random_mix`` with failed bursts (``errors=8``,
-  seed 3011). At cycle 7,962 a SEQ_NEW of sequence 317 completes OK ahead of the FREE of that
-  sequence queued before it on the same ring. The fork and copy-on-write engine releases the
-  sequence in the sequence table (RELEASE) before its completion is taken by the completion unit
-  (DONE). The front end then decodes the waiting SEQ_NEW, sees the sequence free, and finishes it,
-  and the completion unit's round-robin choice between its sources took the front end's entry
-  first. This breaks the rule that completion unlocks a command's sequences. The same race
-  occurred earlier in the run with the arbiter favouring the FREE. The fix is to hand over the
-  completion first and update the table after it (DONE before RELEASE, and before CHILD and PARENT
-  for FORK and a failed FREE), so that the FREE's entry is always written first. The KV write
-  unit (update before report) and the job table (unlock before retire) have the same order and
-  were not seen to fail. The cause was traced with the simulator. The fix is not built.
+``random_errors`` (seed 3011), in which a SEQ_NEW completed OK ahead of the FREE of its sequence
+queued before it, passes now that every unit hands a command's completion to the completion unit
+before it unlocks or releases anything the command holds (Interface specification, Sequence locks
+and ordering).
 
 Two faults of the design found by the cases of failed TREEs are fixed, and their cases pass.
 ``tree_fail_next``, an ACCEPT behind a TREE that fails as MALFORMED_TREE, completed before the
@@ -530,6 +519,22 @@ Run time of the checks
 Weaknesses
 ----------
 
+* A command's own count changes come before its completion, and so does the return of a failed
+  command's unused reservation and an aborted TREE's draft pages. Another command of the tenant,
+  on another sequence, can therefore be granted those pages and complete before the failed
+  command's completion is accepted. Commands on different sequences may complete in any order, so
+  no rule is broken, but software cannot take a completion as the moment its pages came back.
+* A TREE job now stays live, and pages of its tenant that reach zero are still deferred, from the
+  acceptance of its completion until its retire a few cycles later. The Murphi models of the
+  Protocol models document end the job at the completion and were not run again with this order.
+* The completion order checker of the top-level tests matches an accepted outcome to the oldest
+  command in flight of its tenant with the same ring slot and ``seq`` field. Two such commands in
+  flight at once (a ring slot reused while the earlier command on the same sequence is still
+  running) could hide a reorder between them. The checker is bound only when the engine is built
+  from RTL, so the runs on netlists rely on the harness's check of the completion ring.
+* A FORK refused at decode because ``new`` belongs to another tenant does not wait for earlier
+  commands on its parent and may complete ahead of them, as the Interface specification allows.
+
 * The block-table cache gives each tenant one write-back buffer entry, so a tenant has one table
   write-back open at a time. A second write of the tenant that must evict one of its modified
   lines waits for the first B (about one write latency), or until the walk ends while a FORK or
@@ -598,8 +603,8 @@ Planted faults
 
 No planted fault survives unanswered. The checks that kill some of the rows leave these gaps:
 
-* The walk engine testbench times the first update or probe of an empty sequence's walk only for
-  a FORK and for a FREE of a sequence that is not READING. A parked FREE of an empty READING
+* The walk engine testbench times the completion or first probe of an empty sequence's walk only
+  for a FORK and for a FREE of a sequence that is not READING. A parked FREE of an empty READING
   sequence is not timed.
 * The scheduler testbench bounds a visit without a fill only at a page that follows a page of its
   own tenant while another tenant with pages left is known to be due. It concludes nothing while
