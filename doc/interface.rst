@@ -526,11 +526,12 @@ failed command with the return of its unused reservation) come before the comple
 write-backs do. The completion unit writes completion entries in the order in which it accepts
 them.
 
-The rule of ring order on one sequence covers every command that reaches the wait of step 3 of
-the checks at decode. A command refused before the wait takes no lock, and its completion may
-come before those of earlier commands on the same sequence. These are the commands with a bad
-field (step 1), a SEQ_NEW whose ``ten`` is not the ring's tenant, and a FORK whose ``new`` is
-live and owned by another tenant.
+Ring order on one sequence holds for every command that reaches the wait of step 3 of the checks
+at decode. It also holds for a command refused at step 2 because its sequence is not live or
+belongs to another tenant, because no earlier command of the tenant can still hold that sequence.
+The other refusals before the wait take no lock, and their completions may come before those of
+earlier commands on the same sequence. These are a bad field (step 1), a SEQ_NEW whose ``ten`` is
+not the ring's tenant, and a FORK whose ``new`` is live and owned by another tenant.
 
 Page allocation
 ---------------
