@@ -30,6 +30,15 @@ cycles and ``sched_two_newcomers`` 2,766 and 7,569 cycles against 2,500. The sec
 7,569 cycles are traced under Cases of the scheduler change. The other figures given below for
 these two cases are from the earlier runs.
 
+With every unit handing over its completion first, ``bash dv/scripts/run_top.sh`` measured
+3,096, 2,100 and 4,428 cycles for ``sched_start_latency`` and 2,994 and 7,417 cycles for
+``sched_two_newcomers``, where the design before that change gave 2,892, 2,040 and 2,044 and
+2,766 and 7,569 in the same runner. With the job table's old order put back, and the walk engine
+and KV write unit left in the new one, ``sched_start_latency`` gave 3,096, 2,048 and 4,396, so
+the job table is not the cause. The newcomers' own path does not pass through the changed logic,
+and the shift of earlier completions may have moved the stream's phase at their doorbells, but
+the cause is not traced.
+
 ``read_share_spread_beats``, ``sched_start_latency`` and ``sched_fairness`` are described below,
 and the seven companions of ``sched_fairness`` at other settings of ``STINT`` and ``QUANTUM``
 with that case. ``sched_two_newcomers`` and ``review_blocked_newcomers`` are described under
