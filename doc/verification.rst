@@ -31,6 +31,8 @@ File                                  Contents
 ``dv/top/testbench_port.cpp``         The ``port`` directives, with the ATTR registers as written
                                       in ``access_attributes.h``
 ``dv/top/yr_engine_checks.sv``        Concurrent handshake assertions, bound into ``yr_engine``
+``dv/top/yr_order_checks.sv``         Ring order of completions on each sequence at the completion
+                                      unit's inputs, bound into ``yr_engine`` built from RTL
 ``dv/top/cover/*.sv``                 Cover points, each bound into the unit it watches
 ``dv/top/memory_selftest.cpp``        Self-test of the memory model
 ``dv/top/ref_main.cpp``               The reference model run on its own
@@ -405,6 +407,11 @@ Checks
      - Every failed APPEND or TREE whose partial last page was shared, by ``DBG_PAGE_INFO``
        of the copy and the shared page. A reading that another running command can move is
        left out. ``USED`` follows when the tenant has nothing in flight
+   * - The same order where the completion unit accepts the outcomes. A command's sequences are
+       its ``seq`` and, for FORK, ``new``. Commands refused before the lock wait are left out,
+       as the Interface specification allows (``a_ring_order_on_sequence``). Every accepted
+       outcome belongs to a command that decode let go (``a_completion_in_flight``).
+     - Every cycle, as concurrent assertions in ``yr_order_checks.sv``
    * - Completion writes in tail order, never more than ``CQ_SIZE - 1`` entries unread, one MSI
        with ``MSI_DATA`` on four lanes after each entry, none for a lost entry
      - Every completion write and MSI write
