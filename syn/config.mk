@@ -56,6 +56,10 @@ endif
 # on this die, so port paths need far more padding than a neighbour's tree would ask.
 HOLD_MARGIN_yr_sched = 30
 HOLD_BUFFERS_yr_sched = 100
+
+# Repair hold in yr_kv_write to 20 ps on the estimates. With no margin the routed layout missed
+# hold at BC by 1.2 ps, on a register that drives a RAM macro's write data through one inverter.
+HOLD_MARGIN_yr_kv_write = 20
 export HOLD_SLACK_MARGIN ?= $(HOLD_MARGIN_$(YR_LAYOUT))
 ifneq ($(HOLD_BUFFERS_$(YR_LAYOUT)),)
 export HOLD_BUFFER_PERCENT = $(HOLD_BUFFERS_$(YR_LAYOUT))
