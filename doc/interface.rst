@@ -498,7 +498,9 @@ tenant's earlier commands complete, so completions can arrive out of submission 
 the ring slot. A sequence is IDLE, BUSY (a command is changing it), READING (its TREE job has
 finished all writes and only reads) or DRAINING (freed while READING). Dispatch locks a
 command's sequences BUSY (both for FORK), and completion unlocks them. A TREE sequence becomes
-READING once its draft rows are written, and IDLE when the job retires.
+READING once its draft rows are written, and IDLE when the job retires. A job that has already
+failed when its draft rows are written leaves the sequence BUSY and releases the draft rows
+itself, so a FREE queued behind it waits for its completion.
 
 The outcomes where commands meet are these.
 
@@ -654,7 +656,11 @@ table, every count and every charge are as before the command.
        table-fault flag is neither set nor cleared. You can issue FREE again. If the sequence
        was READING and its TREE job aborted before the FREE completed, the job left its draft
        pages to the FREE, so they stay in the table: S keeps the TREE's node count, the draft
-       rows are undefined and the pages stay charged until a FREE succeeds. While the table cannot be
+       rows are undefined and the pages stay charged until a FREE succeeds. A job failure is
+       not seen at the ports when it happens, so after a TREE that failed while its draft rows
+       were written and a FREE queued behind it that fails, S is either the node count as
+       above or 0 with the draft pages released. A FREE that succeeds later releases the same
+       pages in both cases. While the table cannot be
        read, every page of the sequence stays charged to the tenant, because the engine learns
        the page IDs only from the table.
    * - Child-table write (FORK)

@@ -5,6 +5,8 @@
 #include <string>
 #include <vector>
 
+#include "yr_regs.h"
+
 namespace yr {
 
 namespace {
@@ -97,6 +99,8 @@ void Testbench::count_parent_reads(uint64_t address, uint64_t bytes, const std::
 
 // A TREE that aborts while FREE of its READING sequence is pending leaves its draft pages to that
 // FREE. Keep the job until the FREE ends, since a FREE whose walk fails leaves them in the table.
+// A job that fails before its draft rows are written never makes the sequence READING, and then
+// releases them itself while the FREE waits. The ports do not show which came first.
 void Testbench::keep_aborted_draft(const Command& command, const Ring& ring) {
   const Descriptor& descriptor = command.descriptor;
   if (descriptor.opcode() != kTree || command.status != kAxiError) return;
@@ -107,7 +111,7 @@ void Testbench::keep_aborted_draft(const Command& command, const Ring& ring) {
     model_.keep_draft(command.tenant, descriptor, command.operands);
     kept_drafts_[descriptor.seq()] = std::make_shared<Command>(command);
     note("TREE seq " + std::to_string(descriptor.seq()) + " aborted with FREE of line " + std::to_string(other.line) +
-         " pending, which now owns its draft pages");
+         " pending, which owns its draft pages if it found the sequence READING");
     return;
   }
 }
@@ -123,8 +127,74 @@ void Testbench::learn_kept_draft(const Command& command, uint32_t length_before)
   if (command.status == kOk) return;
   const ModelSequence& sequence = model_.sequence(seq);
   note("FREE seq " + std::to_string(seq) + " failed, so the sequence keeps " + std::to_string(sequence.pending) +
-       " draft rows of the aborted TREE");
-  learn_pages(*tree, length_before, length_before + sequence.pending, command.effect);
+       " draft rows of the aborted TREE, unless the TREE released them before the FREE was dispatched");
+  unsure_drafts_.insert(seq);
+  if (!learn_pages(*tree, length_before, length_before + sequence.pending, command.effect, true)) {
+    settle_draft(seq, true, "its draft pages no longer hold the draft rows");
+  }
+}
+
+// A draft page of such a sequence may already be free in the engine
+bool Testbench::unsure_draft_page(uint32_t serial) const {
+  for (uint16_t seq : unsure_drafts_) {
+    const ModelSequence& sequence = model_.sequence(seq);
+    for (uint32_t block = RefModel::blocks_for(sequence.length); block < sequence.blocks.size(); ++block) {
+      if (sequence.blocks[block] == serial) return true;
+    }
+  }
+  return false;
+}
+
+// Take the draft rows as kept, or as released by the aborted TREE
+void Testbench::settle_draft(uint16_t seq, bool released, const std::string& reason) {
+  if (!unsure_drafts_.erase(seq)) return;
+  if (released) model_.drop_draft(seq);
+  note("seq " + std::to_string(seq) + (released ? " lost" : " kept") + " the draft rows of its aborted TREE, since " +
+       reason);
+}
+
+// A draft page that another command has taken was released by the aborted TREE
+void Testbench::settle_moved_drafts() {
+  std::vector<uint16_t> moved;
+  for (uint16_t seq : unsure_drafts_) {
+    const ModelSequence& sequence = model_.sequence(seq);
+    for (uint32_t block = RefModel::blocks_for(sequence.length); block < sequence.blocks.size(); ++block) {
+      uint32_t serial = sequence.blocks[block];
+      int32_t physical = model_.pages().at(serial).physical;
+      if (physical < 0) continue;
+      auto holder = physical_.find(static_cast<uint32_t>(physical));
+      if (holder != physical_.end() && holder->second != serial) moved.push_back(seq);
+    }
+  }
+  for (uint16_t seq : moved) settle_draft(seq, true, "another command took one of its draft pages");
+}
+
+// Read the count of one draft page wholly beyond L of each such sequence. Return true while the
+// reads are outstanding.
+bool Testbench::probe_unsure_drafts() {
+  bool started = false;
+  std::vector<uint16_t> blind;
+  for (uint16_t seq : unsure_drafts_) {
+    const ModelSequence& sequence = model_.sequence(seq);
+    uint32_t block = RefModel::blocks_for(sequence.length);
+    if (block >= sequence.blocks.size() || model_.pages().at(sequence.blocks[block]).physical < 0) {
+      blind.push_back(seq);
+      continue;
+    }
+    const ModelPage& page = model_.pages().at(sequence.blocks[block]);
+    uint32_t physical = static_cast<uint32_t>(page.physical);
+    uint32_t expected = page.count | uint32_t{page.owner} << YR_DBG_PAGE_INFO_OWNER_SHIFT;
+    started = true;
+    read_page_info(physical, [this, seq, physical, expected](uint32_t info) {
+      uint32_t mask = YR_DBG_PAGE_INFO_COUNT_MASK | YR_DBG_PAGE_INFO_OWNER_MASK;
+      settle_draft(seq, (info & mask) != expected,
+                   "page " + std::to_string(physical) + " reads count " + std::to_string(info & 0xff));
+    });
+  }
+
+  // Draft rows that share the last page of L leave no count behind, and nothing follows to tell
+  for (uint16_t seq : blind) settle_draft(seq, false, "no page of its own tells otherwise");
+  return started;
 }
 
 // Take the draft rows of a failed ACCEPT as memory holds them. The failed row moves leave them

@@ -42,6 +42,19 @@ void RefModel::keep_draft(uint8_t tenant, const Descriptor& descriptor, const Op
   kept_drafts_[descriptor.seq()] = KeptDraft{tenant, descriptor, operands};
 }
 
+// Free the pages wholly beyond L at once, since the job that deferred them has retired
+void RefModel::drop_draft(uint16_t seq) {
+  ModelSequence& sequence = sequences_[seq];
+  sequence.pending = 0;
+  while (sequence.blocks.size() > blocks_for(sequence.length)) {
+    auto page = pages_.find(sequence.blocks.back());
+    sequence.blocks.pop_back();
+    if (page == pages_.end() || page->second.count == 0 || --page->second.count != 0) continue;
+    --used_[page->second.owner];
+    pages_.erase(page);
+  }
+}
+
 uint32_t RefModel::free_pages() const {
   uint64_t charged = 0;
   for (uint32_t used : used_) charged += used;

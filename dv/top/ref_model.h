@@ -115,6 +115,8 @@ class RefModel {
   void set_tree_live(uint8_t tenant, bool live);
   // A TREE aborted while FREE of its READING sequence was pending; a failed FREE keeps its draft rows
   void keep_draft(uint8_t tenant, const Descriptor& descriptor, const Operands& operands);
+  // The aborted TREE released its draft rows itself, long before the engine showed it
+  void drop_draft(uint16_t seq);
   void set_table_fault(uint16_t seq) { sequences_[seq].table_fault = true; }
   uint32_t release_deferred(uint8_t tenant);
 

@@ -149,6 +149,7 @@ void Testbench::start_reset(unsigned cycles) {
   error_events_.clear();
   pool_written_.clear();
   physical_.clear();
+  unsure_drafts_.clear();
   expected_faults_ = 0;
   error_statuses_ = 0;
   lost_errors_ = 0;
@@ -451,7 +452,7 @@ bool Testbench::execute(const Line& line) {
   if (keyword == "check") {
     wait_reason_ = "quiet engine for a check";
     wait_until_ = [this]() {
-      if (!quiet()) return false;
+      if (!quiet() || probe_unsure_drafts()) return false;
       note("check of every tenant's pages and charge");
       for (unsigned tenant = 0; tenant < kTenants; ++tenant) check_tenant_pages(static_cast<uint8_t>(tenant));
       return true;
@@ -1037,6 +1038,10 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
     if (sequence.live && sequence.table_fault && sequence.owner == command->tenant) uncertainty.fault_maybe = true;
   }
   Verdict verdict = model_.evaluate(command->tenant, descriptor, command->operands, uncertainty);
+  if (!verdict.allows(static_cast<Status>(entry.status)) && unsure_drafts_.count(seq)) {
+    settle_draft(seq, true, "its " + std::string(opcode_name(opcode)) + " completed with " + status_name(entry.status));
+    verdict = model_.evaluate(command->tenant, descriptor, command->operands, uncertainty);
+  }
   if (restore_fault) model_.sequence(seq).table_fault = true;
   Status status = static_cast<Status>(entry.status);
   if (entry.status != kOk) {
@@ -1137,6 +1142,8 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
     learn_pages(*command, length_before, length_before, command->effect);
   }
   learn_kept_draft(*command, length_before);
+  if (status == kOk && (opcode == kFree || opcode == kAccept)) unsure_drafts_.erase(seq);
+  settle_moved_drafts();
   adopt_failed_accept(*command);
 
   std::string accounting = model_.check_accounting();
@@ -1244,6 +1251,7 @@ std::string Testbench::running_commands() const {
 
 // A page whose holder is being freed, accepted or aborted may already be free in the engine
 bool Testbench::page_leaving(uint32_t serial, uint64_t except) const {
+  if (unsure_draft_page(serial)) return true;
   for (const Ring& ring : rings_) {
     for (const auto& entry : ring.in_flight) {
       if (entry.second->serial == except) continue;
@@ -1388,8 +1396,8 @@ int32_t Testbench::find_copy(const Command& command, uint16_t seq, uint32_t bloc
   return -1;
 }
 
-void Testbench::learn_pages(const Command& command, uint32_t first_position, uint32_t end_position,
-                            const Effect& effect) {
+bool Testbench::learn_pages(const Command& command, uint32_t first_position, uint32_t end_position,
+                            const Effect& effect, bool may_miss) {
   uint16_t seq = command.descriptor.seq();
   uint32_t first_block = first_position / kTokensPerPage;
   uint32_t last_block = end_position > first_position ? (end_position - 1) / kTokensPerPage : first_block;
@@ -1488,8 +1496,10 @@ void Testbench::learn_pages(const Command& command, uint32_t first_position, uin
         continue;
       }
     }
+    if (may_miss) return false;
     fail(where + ": no page written by line " + std::to_string(command.line) + " holds the expected K and V rows");
   }
+  return true;
 }
 
 void Testbench::check_rows(uint16_t seq, uint32_t block, const std::string& context) {
@@ -1669,6 +1679,7 @@ void Testbench::final_check() {
     if (quiet()) finished_ = true;
     return;
   }
+  if (probe_unsure_drafts()) return;
   final_checked_ = true;
   note("final check after " + std::to_string(table_reads_) + " block-table reads and " +
        std::to_string(table_writes_) + " block-table writes");

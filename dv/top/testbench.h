@@ -160,7 +160,8 @@ class Testbench {
   void service_arrivals();
   void score(const Arrival& arrival, std::shared_ptr<Command> command, bool copy_committed);
   Uncertainty uncertainty_for(const Command& command) const;
-  void learn_pages(const Command& command, uint32_t first_position, uint32_t end_position, const Effect& effect);
+  bool learn_pages(const Command& command, uint32_t first_position, uint32_t end_position, const Effect& effect,
+                   bool may_miss = false);
   void check_rows(uint16_t seq, uint32_t block, const std::string& context);
   void dump_tree(const Command& command);
   void check_tenant_pages(uint8_t tenant);
@@ -204,6 +205,10 @@ class Testbench {
   void count_parent_reads(uint64_t address, uint64_t bytes, const std::string& where);
   void keep_aborted_draft(const Command& command, const Ring& ring);
   void learn_kept_draft(const Command& command, uint32_t length_before);
+  bool unsure_draft_page(uint32_t serial) const;
+  void settle_draft(uint16_t seq, bool released, const std::string& reason);
+  void settle_moved_drafts();
+  bool probe_unsure_drafts();
   void adopt_failed_accept(const Command& command);
 
   // Scheduler measurements, triggers and repeated jobs (testbench_sched.cpp)
@@ -301,6 +306,7 @@ class Testbench {
 
   bool parents_once_ = false;
   std::map<uint16_t, std::shared_ptr<Command>> kept_drafts_;
+  std::set<uint16_t> unsure_drafts_;
 
   uint32_t expected_faults_ = 0;
   uint32_t error_statuses_ = 0;
