@@ -14,6 +14,14 @@ queued before it, passes now that every unit hands a command's completion to the
 before it unlocks or releases anything the command holds (Interface specification, Sequence locks
 and ordering).
 
+``random_errors_5307`` and ``random_errors_5312`` are ``random_errors`` at two more seeds with a
+quarter of the commands forks, taken from a long random run. Both pass on the design as it is. The
+first failed before the completion-first order with an ACCEPT reported ahead of an earlier command
+on its sequence. The second failed in the testbench, not in the design. A TREE of sequence 315
+failed on a prefix read before its draft rows were written, so the sequence never became READING,
+the FREE behind it waited, and the job released its draft pages. The testbench had given those
+pages to the FREE, and after the FREE failed it refused the next owner's write of one of them.
+
 Two faults of the design found by the cases of failed TREEs are fixed, and their cases pass.
 ``tree_fail_next``, an ACCEPT behind a TREE that fails as MALFORMED_TREE, completed before the
 TREE, as ``format_limits`` and ``status_order`` did, until a failed setup waited for its first
@@ -561,6 +569,11 @@ Weaknesses
   walk and release its own draft pages when the walk fails, but that has not been built.
   ``free_walk_tree_abort`` shows this outcome at the ports, with the walk's failure before the
   job's and with both about together, and the reference model follows it.
+* When a TREE fails while its draft rows are being written and the FREE behind it fails too, the
+  top-level testbench cannot tell from the ports whether the FREE found the sequence READING. It
+  keeps the draft rows until another command takes one of the draft pages, a later status on the
+  sequence needs S = 0, or a draft page's count is read before a check. Until then it accepts any
+  access to those pages, and reservations of that tenant are predicted with the pages charged.
 * The attribute check tells a table walk read from a cache fill by its length, but the walk of a
   table of one line reads one beat. A one-beat read of a table slot while a FORK or FREE of its
   sequence runs is therefore accepted with either QoS. A read of ``par`` or ``q`` counts as
