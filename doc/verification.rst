@@ -756,6 +756,10 @@ Test plan
    * - ``random_errors``
      - The commands of ``random_mix`` with failed bursts on the page pool and the block-table
        window (``errors=8``, seed 3011)
+   * - ``random_errors_5307``, ``random_errors_5312``
+     - ``random_errors`` at seeds 5307 and 5312 with a quarter of the commands forks
+       (``forks=25``), taken from a long random run. The second ends a TREE with AXI_ERROR
+       before its draft rows are written while a FREE of its sequence waits, and that FREE fails
    * - ``tree_fail_order``
      - TREEs that fail as MALFORMED_TREE, QUOTA_EXCEEDED and POOL_EMPTY, and with AXI_ERROR on
        the parent, query, draft-row, prefix and table reads and on a draft-row write, each with an
