@@ -573,7 +573,9 @@ Weaknesses
   top-level testbench cannot tell from the ports whether the FREE found the sequence READING. It
   keeps the draft rows until another command takes one of the draft pages, a later status on the
   sequence needs S = 0, or a draft page's count is read before a check. Until then it accepts any
-  access to those pages, and reservations of that tenant are predicted with the pages charged.
+  access to those pages, does not compare the tenant's charge when its ring empties, and predicts
+  the tenant's reservations with the pages charged. ``free_walk_tree_early_abort`` arranges the
+  order at the ports and checks the charge and S = 0 directly.
 * The attribute check tells a table walk read from a cache fill by its length, but the walk of a
   table of one line reads one beat. A one-beat read of a table slot while a FORK or FREE of its
   sequence runs is therefore accepted with either QoS. A read of ``par`` or ``q`` counts as

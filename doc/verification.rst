@@ -384,9 +384,16 @@ descriptor read, has left its draft pages to the FREE. The model keeps the job u
 ends. When the FREE succeeds it releases every page as usual, and when its walk fails the model
 puts the draft rows back, with S equal to the node count and the pages charged, and learns
 their page IDs from the rows that the job wrote. A FREE still waiting for a BUSY sequence when
-the job aborts would find S = 0, which this rule does not follow. ``free_walk_tree_abort``
-arranges READING with a wait of 6,000 cycles. The stand-alone model takes a TREE expected to
-fail whose next command on the sequence is a FREE expected to fail in the same way.
+the job aborts finds S = 0 instead, and the ports do not show which of the two happened. After a
+failed FREE the harness therefore holds the draft rows as unsure. Pages of them count as leaving,
+and the tenant's charge is not compared when its ring empties. The model drops the rows (S = 0,
+pages wholly beyond L released at once) when another command takes one of those pages, or when a
+later status on the sequence is allowed only with S = 0. Before a ``check`` and the final check
+the harness reads the count of the first draft page wholly beyond L and drops the rows unless it
+reads count 1 and the owner. ``free_walk_tree_abort`` arranges READING with a wait of 6,000
+cycles, and ``free_walk_tree_early_abort`` a job that fails before its draft rows are written.
+The stand-alone model takes a TREE expected to fail whose next command on the sequence is a FREE
+expected to fail in the same way, and drops the rows when a later expected status needs S = 0.
 
 An ACCEPT that fails with AXI_ERROR leaves L and S as they were and its draft rows undefined.
 The harness then takes those rows as memory holds them, so that a later ACCEPT, TREE or final
@@ -931,6 +938,10 @@ Test plan
        TREE gets MALFORMED_COMMAND), every page reads count 1 and ``USED`` counts the draft pages,
        against fixed values and the model. An ACCEPT of the empty path then drops them and a
        second FREE releases the rest
+   * - ``free_walk_tree_early_abort``
+     - A TREE that fails on its first prefix read while slow writes hold its draft rows back, and
+       a FREE queued behind it whose walk read fails. The job releases its own draft rows, so the
+       charge drops by the draft page and a new TREE on the sequence runs with S = 0
    * - ``spill_reset``
      - A reset while a spill write is outstanding and again while a fill read is outstanding,
        register reads in the first cycles after each, then a serving step on the same sequence

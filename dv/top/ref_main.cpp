@@ -1,6 +1,7 @@
 // Reference model run on its own
 #include <cstdio>
 #include <cstring>
+#include <set>
 #include <string>
 
 #include "command_file.h"
@@ -26,6 +27,8 @@ int run(const std::string& path) {
   Status expected = kOk;
   std::array<int, kSequences> owner;
   owner.fill(-1);
+  std::set<uint16_t> kept;
+  std::set<uint16_t> unsure;
 
   for (size_t index = 0; index < lines.size(); ++index) {
     if (lines[index].keyword == "random") {
@@ -73,6 +76,8 @@ int run(const std::string& path) {
     if (line.keyword == "reset") {
       model.reset();
       owner.fill(-1);
+      kept.clear();
+      unsure.clear();
       continue;
     }
     if (!line.is_command()) continue;
@@ -102,8 +107,17 @@ int run(const std::string& path) {
       uncertainty.setup_error_required = descriptor.opcode() == kTree;
     }
     Verdict verdict = model.evaluate(static_cast<uint8_t>(tenant), descriptor, operands, uncertainty);
+
+    // Take the draft rows of a failed FREE's TREE as released when the case expects a status
+    // that only S = 0 gives
+    if (expecting && !verdict.allows(expected) && unsure.erase(seq)) {
+      model.drop_draft(seq);
+      verdict = model.evaluate(static_cast<uint8_t>(tenant), descriptor, operands, uncertainty);
+    }
     Status status = verdict.predicted();
     model.apply(static_cast<uint8_t>(tenant), descriptor, operands, status, false);
+    if (descriptor.opcode() == kFree && kept.erase(seq) && status != kOk) unsure.insert(seq);
+    if (status == kOk && (descriptor.opcode() == kFree || descriptor.opcode() == kAccept)) unsure.erase(seq);
 
     // Without the engine, take a failed TREE whose next command on the sequence is a FREE
     // expected to fail as aborted while that FREE was pending
@@ -113,6 +127,7 @@ int run(const std::string& path) {
         if (!next.is_command() || !next.has("seq") || next.get("seq") != seq) continue;
         if (next.keyword == "FREE" && next.has("expect") && next.text("expect") == "AXI_ERROR") {
           model.keep_draft(static_cast<uint8_t>(tenant), descriptor, operands);
+          kept.insert(seq);
         }
         break;
       }

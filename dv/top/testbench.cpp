@@ -1651,6 +1651,11 @@ void Testbench::poll_idle(uint64_t deadline) {
 
 void Testbench::check_tenant_pages(uint8_t tenant) {
   if (phase() == ResetPhase::kAsserted) return;
+
+  // Leave the charge of a tenant with draft rows of an unknown outcome to the next check
+  for (uint16_t seq : unsure_drafts_) {
+    if (model_.sequence(seq).owner == tenant) return;
+  }
   expect_register(tenant_register(tenant, YR_USED), YR_USED_MASK, model_.used(tenant),
                   "USED of tenant " + std::to_string(tenant));
 
