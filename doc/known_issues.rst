@@ -22,18 +22,8 @@ failed on a prefix read before its draft rows were written, so the sequence neve
 the FREE behind it waited, and the job released its draft pages. The testbench had given those
 pages to the FREE, and after the FREE failed it refused the next owner's write of one of them.
 
-Two cases show a fault of the same order on the design before that change. They have not
-been run on the design as it is.
-
-* ``order_free_seq_new_busy``: a FREE waits for the write response of its sequence's evicted
-  table line, which the case holds, and a SEQ_NEW of the same number and table slot waits behind
-  it. The AW channel is blocked as another tenant's TREE finishes, and the held response is
-  then released. The FREE completes OK at cycle 9,592 and the SEQ_NEW completes
-  MALFORMED_COMMAND at cycle 9,593, where the model expects OK. The SEQ_NEW left its wait on the
-  unlocked sequence and was checked again while the slot was still held, so the FREE released
-  its sequence before its completion and its slot. The cause was not traced in the design.
-  ``order_free_seq_new`` shows the same outcome with no response held, in its last FREE and
-  SEQ_NEW (cycles 13,848 and 13,850).
+``order_free_seq_new`` and ``order_free_seq_new_busy``, in which a SEQ_NEW queued behind a FREE
+of the same number and table slot completed MALFORMED_COMMAND, pass with the same order.
 
 Two faults of the design found by the cases of failed TREEs are fixed, and their cases pass.
 ``tree_fail_next``, an ACCEPT behind a TREE that fails as MALFORMED_TREE, completed before the
