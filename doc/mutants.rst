@@ -156,9 +156,9 @@ that output with its valid signal, and both the design and the copy are compared
 Results
 -------
 
-The table has 79 rows, M01 to M80 without M50, of which 41 are ``control`` and 38 ``data``. In the
-last run of ``bash .ci/run`` 76 were killed, M25 and M45 survived and are waived, and M34 survived
-and is proved equivalent. ``dv/mutants/known_survivors.txt`` lists no row. The result column gives
+The table has 98 rows, M01 to M99 without M50, of which 54 are ``control`` and 44 ``data``. M25
+and M45 survive and are waived, and M34 survives and is proved equivalent. Every other row was
+killed in the last run of ``bash .ci/run``. ``dv/mutants/known_survivors.txt`` lists no row. The result column gives
 the check that kills each row. A row marked as having survived before was answered with the new
 check named there, and the Known issues document lists the gaps that remain in those checks.
 
@@ -299,6 +299,25 @@ M78  ``yr_sched_spill``       control  constant   ``test-sched``        killed (
 M79  ``yr_sched_ctx``         control  constant   ``test-sched``        killed (a short accumulator
                                                                         burst before any takeover)
 M80  ``yr_sched_job``         control  constant   ``test-sched``        killed (``a_unlock_drained``)
+M81  ``yr_rd_path_issue``     data     constant   ``test-rd_path``      killed
+M82  ``yr_rd_path_issue``     data     logic      ``test-rd_path``      killed
+M83  ``yr_rd_path_issue``     data     signal     ``test-rd_path``      killed
+M84  ``yr_bt_cache``          control  equal      ``test-bt_cache``     killed
+M85  ``yr_bt_cache``          control  constant   ``test-bt_cache``     killed
+M86  ``yr_bt_cache``          control  condition  ``test-bt_cache``     killed
+M87  ``yr_bt_cache``          control  condition  ``test-bt_cache``     killed
+M88  ``yr_ring_fe``           data     not_equal  ``test-ring_fe``      killed
+M89  ``yr_ring_fe``           data     invert     ``test-ring_fe``      killed
+M90  ``yr_fork_cow``          control  constant   ``test-fork_cow``     killed
+M91  ``yr_fork_cow``          control  constant   ``test-fork_cow``     killed
+M92  ``yr_fork_cow``          control  not_equal  ``test-fork_cow``     killed
+M93  ``yr_fork_cow``          control  condition  ``test-fork_cow``     killed
+M94  ``yr_kv_write_seq``      data     constant   ``test-kv_write``     killed
+M95  ``yr_kv_write_seq``      control  condition  ``test-kv_write``     killed
+M96  ``yr_kv_write_seq``      control  condition  ``test-kv_write``     killed
+M97  ``yr_sched_job``         control  condition  ``test-sched``        killed
+M98  ``yr_sched_job``         control  constant   ``test-sched``        killed
+M99  ``yr_sched_job``         control  constant   ``test-sched``        killed
 ===  =======================  =======  =========  ====================  ==============================
 
 Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25, M28 and M55 to M57 were drawn with the
@@ -354,6 +373,10 @@ they ran:
   takeover, which ``draw.sh 6`` on the issue unit and the spill engine did not reach. M78 puts a
   constant in place of ``shared_i``, which no operator does.
 * M80, the primed term of the settle wait of a failed setup, beside M73 on its ticket term.
+* M81 to M89, the read tag kept for descriptor fetches and the touch of a new TREE's first
+  block-table line, of which a draw over their three files reached two lines.
+* M90 to M99, the completion-first order of the walk engine, the KV write unit and the job table,
+  which a draw over those files did not reach.
 
 M50 left the table, because the free-entry search of the write-back buffer that it changed is gone
 with one entry per tenant. M13, M36, M52 and M73 were moved to the lines where their text or term
