@@ -312,7 +312,7 @@ and 965 cycles).
 With read tag 15 kept for descriptor fetches, ``target_read_beats`` gave 87.4% and
 ``read_share_fixed_500`` 88.1% (``make perf``), against 87.3% and 88.1% on the design before
 that change. The stream's 12 tags are unchanged, but a new job's setup now shares one tag fewer,
-which lengthens some starts of new tenants (Known issues document, Descriptor tag and table touch).
+which lengthens some starts of new tenants (Known issues document, Failing cases).
 
 The two extra tags gained little at the top level because the time for which a tag is held grows
 with the number of tags. If the stream holds all of its tags, a tag is held for 768 / 0.793, or

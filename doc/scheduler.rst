@@ -789,9 +789,9 @@ are below. Paths that start at an input port carry the port's input delay and la
      - +56.2 ps, +120.9 ps and +52.8 ps
 
 An earlier run of the design with spills ahead and stints missed by 307.8 ps with ideal clocks
-(total -1,696 ps), from the claim choice to ``ctx_busy_q``. A run on the design just before the
-sixth timing pass of the Results document missed by 33.6 ps (total -107.5 ps), in
-``yr_sched_issue``, and by 28.5 ps from the claim choice to ``ctx_busy_q``.
+(total -1,696 ps), from the claim choice to ``ctx_busy_q``. A later run, before the claim
+choice was kept one-hot and the job fields were registered with it, missed by 33.6 ps (total
+-107.5 ps), in ``yr_sched_issue``, and by 28.5 ps from the claim choice to ``ctx_busy_q``.
 
 The parent store (16 x 512 bits) is a ``yr_ram_1r1w``. At 8,192 bits it is above the wrapper's
 limit of 4,096 bits for flops, so the wrapper places it as twelve ``fakeregfile_32x46`` tiles in
