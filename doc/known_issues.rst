@@ -289,7 +289,7 @@ Testbench and reference model
   after an APPEND, FORK or ACCEPT on its sequence has none.
 * In ``review_spill_six`` two of 49,152 elements lie beyond 2 ulps (worst 11.33 ulps). Both equal
   their unspilled twin and the FP32 model, so they are rounding of outputs that cancel to near zero
-  (Top-level verification, Far elements and the FP32 model).
+  (Top-level verification document, Far elements and the FP32 model).
 
 Verification not done yet
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -300,12 +300,15 @@ Verification not done yet
   write-back of an evicted line. ABC ``pdr`` and k-induction gave no result in 5 to 15 minutes,
   and no helper invariants have been written.
 * The scheduler's proofs leave its loader and spill engine free, and prove the service bound only
-  while no interrupted tenant is filled (Top-level verification, Not proved).
-* Line and branch coverage, formal proofs and layout have not been run on the whole design. The
-  full-size netlist has not been proved equal to the RTL or simulated, and its hold is not timed.
+  while no interrupted tenant is filled (Top-level verification document, Not proved).
+* Formal proofs and layout have not been run on the whole design. The top-level cases count no
+  coverage in the floating-point primitives, adder trees and array lanes, whose points come from
+  their unit testbenches. The full-size netlist has not been proved equal to the RTL or
+  simulated, and its hold is not timed.
 * The Murphi models were cut to 3 pages and a count limit of 2 to run within five minutes.
 * The access class is checked against each address only at the top level (Top-level
-  verification, Access attributes). The unit testbenches check only each request's own class.
+  verification document, Access attributes). The unit testbenches check only the class of each
+  request.
 * The assertions of S-1 and S-2 are not visible at the ports, and the top-level cases see them
   only through scored outputs and the watchdog.
 * Eight spill cases get their spills from the victim rule at ``STINT`` 0 with a long visit, which
