@@ -156,15 +156,15 @@ that output with its valid signal, and both the design and the copy are compared
 Results
 -------
 
-The table has 98 rows, M01 to M99 without M50, of which 54 are ``control`` and 44 ``data``. M25
+The table has 100 rows, M01 to M101 without M50, of which 56 are ``control`` and 44 ``data``. M25
 and M45 survive and are waived, and M34 survives and is proved equivalent. Every other row was
 killed in the last run of ``bash .ci/run``. ``dv/mutants/known_survivors.txt`` lists no row. The result column gives
 the check that kills each row. A row marked as having survived before was answered with the new
 check named there, and the Known issues document lists the gaps that remain in those checks.
 
-===  =======================  =======  =========  ====================  ==============================
+==== =======================  =======  =========  ====================  ==============================
 Id   Unit                     Kind     Fault      Test                  Result
-===  =======================  =======  =========  ====================  ==============================
+==== =======================  =======  =========  ====================  ==============================
 M01  ``yr_ring_fe``           data     equal      ``test-ring_fe``      killed (commands acted on out
                                                                         of ring order)
 M02  ``yr_fork_cow``          control  condition  ``test-fork_cow``     killed (FREE of a READING
@@ -318,7 +318,11 @@ M96  ``yr_kv_write_seq``      control  condition  ``test-kv_write``     killed
 M97  ``yr_sched_job``         control  condition  ``test-sched``        killed
 M98  ``yr_sched_job``         control  constant   ``test-sched``        killed
 M99  ``yr_sched_job``         control  constant   ``test-sched``        killed
-===  =======================  =======  =========  ====================  ==============================
+M100 ``yr_kv_write``          control  constant   ``test-kv_write``     killed (abort of a granted draft
+                                                                        reservation)
+M101 ``yr_kv_write_ctx``      control  constant   ``test-kv_write``     killed (abort of a granted draft
+                                                                        reservation)
+==== =======================  =======  =========  ====================  ==============================
 
 Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25, M28 and M55 to M57 were drawn with the
 top-level suite as their test, because no unit testbench compiled their files then. Their test
@@ -377,6 +381,8 @@ they ran:
   block-table line, of which a draw over their three files reached two lines.
 * M90 to M99, the completion-first order of the walk engine, the KV write unit and the job table,
   which a draw over those files did not reach.
+* M100 and M101, the abort input of the KV write unit, which releases the draft reservation of a
+  TREE that fails between its grant and its switch.
 
 M50 left the table, because the free-entry search of the write-back buffer that it changed is gone
 with one entry per tenant. M13, M36, M52 and M73 were moved to the lines where their text or term

@@ -1111,9 +1111,9 @@ Planted faults
 
 Whether the testbenches notice a wrong line of RTL is measured with planted faults, as the
 Mutation testing document describes, and that document holds the table. ``make test`` runs every
-planted fault against its test. The table has 98 rows (M01 to M99, without M50). Two are waived
+planted fault against its test. The table has 100 rows (M01 to M101, without M50). Two are waived
 (M25 and M45), one is proved equivalent (M34), and ``dv/mutants/known_survivors.txt`` lists none.
-In the last run of ``bash .ci/run`` the other 95 were killed.
+In the last run of ``bash .ci/run`` the other 97 were killed.
 
 Formal proofs
 -------------
