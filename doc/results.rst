@@ -221,8 +221,8 @@ than by the estimate of the layout. Every slack below is against 2.222 ns. The e
 layout counts the buffer trees, wire loads and clock tree that layout builds, and ``make synth``
 passes or fails on it. The timing with ideal clocks takes every net as the netlist drives it.
 
-``make synth`` was run twice on the design before the kept descriptor tag, the table touch and
-the completion-first order, and both runs gave the same figures. It has not been run since.
+``make synth`` was last run on the design with the kept descriptor tag, the table touch and the
+completion-first order, before the spill queue of the scheduler.
 
 .. list-table::
    :header-rows: 1
@@ -231,26 +231,26 @@ the completion-first order, and both runs gave the same figures. It has not been
      - Measured
      - Make target
    * - Worst setup slack, estimate of the layout
-     - +178 ps, met
+     - +182 ps, met
      - ``make synth``
    * - Worst setup slack, ideal clocks and unbuffered nets
-     - +118.1 ps in ``u_pv_array`` (``valid_q`` to ``u_out.filled_q``), 12 cells. No endpoint
-       misses
+     - +96.7 ps in ``u_pv_array`` (``acc_old_q`` to a lane's rescale multiplier), 30 cells. No
+       endpoint misses
      - ``make synth``
    * - Worst slack in ``u_sched``, ideal clocks
-     - +205.4 ps (``u_regs`` tenant registers to ``u_ctx.victim_owner_q``), 44 cells
+     - +148.5 ps (``u_regs`` tenant registers to ``u_ctx.victim_owner_q``), 43 cells
      - ``make synth``
    * - Cells
-     - 3,187,936, of them 543,584 flops
+     - 3,167,436, of them 543,614 flops
      - ``make synth``
    * - RAM macros
      - 302
      - ``make synth``
    * - Area
-     - 935,787 um\ :sup:`2`
+     - 934,089 um\ :sup:`2`
      - ``make synth``
    * - Wall time and peak memory, three threads
-     - about 12 minutes, 11.4 GB
+     - 317 s, 10.9 GB
      - ``make synth``
 
 The RAM wrappers map every array over 4,096 bits to the macro that needs the fewest tiles, and
