@@ -371,28 +371,28 @@ and event output is known during reset and for 32 cycles after it.
      - ``make pnr-unit PNR_TOP=yr_tree_mask``
    * - ``yr_kv_write``
      - full
-     - 27,064
-     - 31,712
-     - 13,951.5
+     - 26,622
+     - 32,263
+     - 14,021.8
      - 5
-     - +410.5
-     - +17.9
-     - +1060.5
-     - -1.2 (fails)
+     - +402.2
+     - +36.2
+     - +1006.9
+     - +18.8
      - 0
      - proved
      - passed
      - ``make pnr-unit PNR_TOP=yr_kv_write``
    * - ``yr_ring_fe``
      - full
-     - 25,149
-     - 39,268
-     - 6,490.4
+     - 25,226
+     - 39,780
+     - 6,526.0
      - 8
-     - +213.8
-     - +22.5
-     - +724.2
-     - +34.8
+     - +182.8
+     - +26.8
+     - +714.4
+     - +23.5
      - 0
      - proved
      - passed
@@ -413,14 +413,14 @@ and event output is known during reset and for 32 cycles after it.
      - ``make pnr-unit PNR_TOP=yr_regs``
    * - ``yr_fork_cow``
      - full
-     - 38,011
-     - 42,941
-     - 7,220.2
+     - 38,408
+     - 43,045
+     - 7,237.5
      - 4
-     - +505.4
-     - +18.4
-     - +1006.5
-     - +27.6
+     - +548.3
+     - +21.9
+     - +1029.9
+     - +17.0
      - 0
      - proved
      - passed
@@ -441,28 +441,28 @@ and event output is known during reset and for 32 cycles after it.
      - ``make pnr-unit PNR_TOP=yr_softmax``
    * - ``yr_kv_fetch``
      - full
-     - 67,954
-     - 76,827
-     - 21,996.8
+     - 68,222
+     - 78,115
+     - 22,040.5
      - 4
-     - +505.0
-     - +41.1
-     - +909.9
-     - +8.2
+     - +430.1
+     - +49.0
+     - +881.6
+     - +10.5
      - 0
      - proved
      - passed
      - ``make pnr-unit PNR_TOP=yr_kv_fetch``
    * - ``yr_seq_table``
      - reduced
-     - 57,378
-     - 62,387
-     - 11,609.0
+     - 57,506
+     - 63,186
+     - 11,698.9
      - 1
-     - +587.6
-     - +56.3
-     - +990.6
-     - +33.5
+     - +692.6
+     - +53.7
+     - +1000.5
+     - +17.7
      - 0
      - proved
      - passed
@@ -580,20 +580,24 @@ and event output is known during reset and for 32 cycles after it.
      - passed
      - ``make pnr-unit PNR_TOP=yr_pv_array_8``
 
-Every unit but ``yr_kv_write`` passed ``make pnr-unit`` in its last run. ``yr_kv_write`` missed
-hold at BC by 1.2 ps. The layout settings now give that unit a hold margin of 20 ps, and its
-layout has not been run again with it. The rows of ``yr_sched`` and ``yr_adder_tree_128`` come
-from runs on an earlier RTL, and no layout has been run on the completion-first order. The
-testbenches of the three reduced units pass at the reduced sizes with ``make test-reduced``.
+Every unit passed ``make pnr-unit`` in its last run. ``yr_kv_write``, ``yr_fork_cow``,
+``yr_ring_fe``, ``yr_kv_fetch`` and ``yr_seq_table`` were laid out again on the RTL with the kept
+descriptor tag, the table touch and the completion-first order. The other rows come from runs on
+the RTL before those changes, which did not touch those units, except ``yr_sched``, whose job
+table changed with the completion-first order and whose row comes from an earlier RTL, as does
+the row of ``yr_adder_tree_128``. The testbenches of the three reduced units pass at the reduced
+sizes with ``make test-reduced``.
 
-Four settings of ``syn/config.mk`` differ from the stock flow. The ports are timed against a
+Five settings of ``syn/config.mk`` differ from the stock flow. The ports are timed against a
 virtual clock that follows the arrival of the clock tree, because against the clock port itself
 inputs with a 111 ps hold budget stood against a tree of about 300 ps. ``yr_fork_cow`` is placed
 at 25% utilization with a 6 um halo, and its four register files are placed by hand in two
 back-to-back pairs (``syn/fork_cow_macros.tcl``), because with the macro placer's arrangement the
 router left 314 violations on M4. ``yr_sched`` takes a die sized for its 14,637 port bits and a
 hold margin of 30 ps with a buffer cap of 100% of its cells. ``yr_pv_array_8`` is placed at 30%
-utilization to leave perimeter for its 9,843 port bits.
+utilization to leave perimeter for its 9,843 port bits. ``yr_kv_write`` repairs hold to a margin
+of 20 ps, because without it the layout missed hold at BC by 1.2 ps on a register that drives a
+RAM macro's write data through one inverter.
 
 Reset check of the synthesized engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
