@@ -434,10 +434,12 @@ module yr_sched_ctx
   `YR_ASSERT(a_victim_owner,
              (victim_valid_q && ctx_busy_i[victim_q]) |-> victim_owner_q == ctx_owner_i[victim_q])
 
-  // Check the victim for both kinds of spill, so that the new-job hint only selects at the end
+  // Check the victim for both kinds of spill, so that the new-job hint only selects at the end. A
+  // victim chosen free of any spill cannot be queued a cycle later, because the give-up that would
+  // queue it also parks its job.
   assign victim_kept = victim_valid_q && ctx_busy_i[victim_q] && streaming_i[victim_owner_q] &&
                        tickets_i[victim_q] == '0 && !issued_all_i[victim_q] &&
-                       !(visit_ctx_valid_i && visit_ctx_i == victim_q) && !spill_pending[victim_q];
+                       !(visit_ctx_valid_i && visit_ctx_i == victim_q);
   assign victim_for_new = victim_kept && victim_newcomer_q;
   assign victim_for_fill = victim_kept && !victim_newcomer_q && fill_target &&
                            victim_owner_q != visit_tenant_i &&
