@@ -641,7 +641,7 @@ progress, and the waiting visit resumes after the jump without new credit, in ``
 the job is still away. The visit is credited when it is picked, so a spilled tenant keeps its
 deficit and its turn.
 
-``spill_event_o`` pulses in the cycle after a spill starts and ``fill_event_o`` in the cycle
+``spill_event_o`` pulses in the cycle after a context is given up and ``fill_event_o`` in the cycle
 after a fill claims its context.
 
 Budget
