@@ -268,6 +268,18 @@ table with ``HARNESS`` set to that build).
    * - ``sched_few_rows``, worst relative deviation, array busy
      - 1.1%, 42.9% (lowest window 41.4%)
      - 3.0%, 42.6% (lowest window 41.5%)
+   * - ``sched_fairness``, worst relative deviation, array busy, starved windows
+     - 87.5%, 34.4% (lowest window 31.0%), none
+     - 98.6%, 33.2% (lowest window 28.3%), none
+
+Two figures got worse. The array-busy share of ``sched_fairness`` fell by 1.2 points (2.7 in
+its lowest window) and its worst relative deviation rose, against design review S-10, which asks
+for no lower share. ``sched_few_rows`` stays within its 5% target but its worst deviation rose
+from 1.1% to 3.0%. Neither was traced. In both cases every tenant sends TREE after TREE, so every
+job's first visit is now a stint, every decode caps the stream at one page until the new job's
+setup reads are out, and every hint pauses a running fill. Each of the three can cost array
+cycles or move a window's share, and runs with ``SETUP_CAP`` at 4 or the pause switched off would
+tell them apart.
 
 The target of 2,500 cycles is still missed, for these reasons, which were found by reading the
 design against the measured figures. No cycle trace was taken of these runs.
