@@ -2,14 +2,14 @@ Known issues
 ============
 Every unit testbench in ``make test`` passes. Every planted fault of the table is killed, waived
 or proved equivalent in the last run of ``bash .ci/run`` (see the Mutation testing document).
-Fourteen top-level cases fail. They are listed, with their reasons, in
+Fifteen top-level cases fail. They are listed, with their reasons, in
 ``dv/tests/known_issues.txt`` and do not fail CI. This document gives those cases, the missed targets and the weaknesses found by tests or by
 reading the design.
 
 Failing cases
 -------------
 
-One of the fourteen is a fault of the design, found by a random stream with failed bursts, and
+One of the fifteen is a fault of the design, found by a random stream with failed bursts, and
 is not fixed.
 
 * ``random_errors``: the random commands of ``random_mix`` with failed bursts (``errors=8``,
@@ -268,6 +268,9 @@ table with ``HARNESS`` set to that build).
    * - ``sched_few_rows``, worst relative deviation, array busy
      - 1.1%, 42.9% (lowest window 41.4%)
      - 3.0%, 42.6% (lowest window 41.5%)
+   * - ``sched_fill_newcomer`` (new)
+     -
+     - 3,460 cycles, every output within 2 ulps
    * - ``sched_fairness``, worst relative deviation, array busy, starved windows
      - 87.5%, 34.4% (lowest window 31.0%), none
      - 98.6%, 33.2% (lowest window 28.3%), none
@@ -294,7 +297,9 @@ design against the measured figures. No cycle trace was taken of these runs.
   ``J_CTX`` until the fill's last read has returned, because a running fill is never given up. The
   pause covers only the cycles between the TREE's hint and its dispatch, a few cycles, so it frees
   tags for little more than the new job's descriptor and does not shorten the wait. This is the
-  likely cause of the third newcomer of ``sched_start_latency`` (4,548 cycles). Two setups, or a
+  likely cause of the third newcomer of ``sched_start_latency`` (4,548 cycles) and of
+  ``sched_fill_newcomer`` (3,460 cycles), which rings the new tenant's doorbell at a fill's first
+  save-area read. Two setups, or a
   setup beside a fill, on the one read client need a second setup engine with its words routed in
   request order, and are not built. For the same reason a second new job's setup reads start only
   once the first job's rows are written, not beside them as design review S-7 asks.
