@@ -2,14 +2,14 @@ Known issues
 ============
 Every unit testbench in ``make test`` passes. Every planted fault of the table is killed, waived
 or proved equivalent in the last run of ``bash .ci/run`` (see the Mutation testing document).
-Fourteen top-level cases fail. They are listed, with their reasons, in
+Fifteen top-level cases fail. They are listed, with their reasons, in
 ``dv/tests/known_issues.txt`` and do not fail CI. This document gives those cases, the missed targets and the weaknesses found by tests or by
 reading the design.
 
 Failing cases
 -------------
 
-One of the fourteen is a fault of the design, found by a random stream with failed bursts, and
+One of the fifteen is a fault of the design, found by a random stream with failed bursts, and
 is not fixed.
 
 * ``random_errors``: the random commands of ``random_mix`` with failed bursts (``errors=8``,
@@ -40,6 +40,13 @@ In the last run of ``bash .ci/run`` ``sched_start_latency`` measured 2,892, 2,04
 cycles and ``sched_two_newcomers`` 2,766 and 7,569 cycles against 2,500. The second newcomer's
 7,569 cycles are traced under Cases of the scheduler change. The other figures given below for
 these two cases are from the earlier runs.
+
+``sched_fill_newcomer`` rings a new tenant's doorbell at a fill's first save-area read, with six
+tenants backlogged on the four contexts at 500 cycles of latency. Its new tenant starts 4,704
+cycles after the doorbell against 2,500, and every output is within 2 ulps. The new job's setup
+waits in ``J_CTX`` until the fill has read everything, because the loader runs one setup or fill at
+a time and a running fill is never given up. A second setup engine beside the fill, with the read
+words routed in request order, would remove that wait.
 
 ``read_share_spread_beats``, ``sched_start_latency`` and ``sched_fairness`` are described below,
 and the seven companions of ``sched_fairness`` at other settings of ``STINT`` and ``QUANTUM``
