@@ -537,6 +537,14 @@ Run time of the checks
 Weaknesses
 ----------
 
+* The front end raises ``tree_pending_i`` for a few cycles between a TREE's arrival at its ring
+  head and its first decode, before it knows whether the TREE can dispatch. A context that has no
+  ticket in flight in those cycles is spilled for the new tenant, even when the TREE then waits
+  on its sequence (design review S-3). ``review_blocked_newcomers`` sees no such spill only
+  because every stream holds tickets at that moment. A spill for a new tenant only once its job
+  waits in ``J_CTX`` would close this, at the cost of the few cycles between the hint and the
+  dispatch.
+
 * The block-table cache gives each tenant one write-back buffer entry, so a tenant has one table
   write-back open at a time. A second write of the tenant that must evict one of its modified
   lines waits for the first B (about one write latency), or until the walk ends while a FORK or
