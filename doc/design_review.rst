@@ -398,3 +398,58 @@ testbenches named here pass.
        and 1,536 with ``QUANTUM`` of 256, 512, 1,024 and 2,048, run by ``make perf``, which
        prints the worst relative deviation, the worst deviation in percentage points, the
        no-starvation check and the share of cycles with the array busy for each.
+   * - S-6
+     - A spill of one context runs while a new job takes over a second, whose spill waits behind
+       the first. The second victim aborts (a draft-row error) before its spill starts, so that
+       spill never reads a row. If a taken-over context were freed only when its spill had read
+       its last row, it would stay busy after the new job retires, and four such events would
+       leave no context.
+     - high
+     - A taken-over context is freed when its spill has read its last row or its queue entry has
+       been dropped, and the job using it has ended. The entry of a victim that aborts while it
+       waits is dropped at once, its rows are released, and the victim leaves its spill.
+     - Scheduler testbench phase of four new tenants queued behind a spill in which a queued
+       victim fails its draft rows (one entry dropped, every job completes), the per-context
+       release bitmap checked every cycle, and the assertions ``a_free_when_both`` and
+       ``a_hold_bound`` of ``yr_sched_ctx``. Planted faults M81 and M94 are killed. No top-level
+       case arranges an abort of a queued victim
+   * - S-7
+     - Two new jobs decode 100 cycles apart. The first one's setup takes the loader's tags and its
+       first page goes out at once, and the second one's setup reads get tags only as the first
+       one's free.
+     - high
+     - From the TREE's hint until a new job's setup reads are all issued, the stream holds at
+       most ``SETUP_CAP`` tickets (one page at reset), and a first page waits until no setup
+       read is left to issue. A second setup still starts only when the first one's rows are
+       written, because the loader runs one setup or fill at a time (not built).
+     - Scheduler testbench checks of the cap and of the first pages against the setup reads,
+       planted faults M89 to M91. Case ``sched_two_newcomers``: 2,322 and 5,981 cycles against
+       2,500 (2,766 and 7,569 before), listed in the known issues
+   * - S-8
+     - A fill of 25 bursts starts just before a new tenant's doorbell and the new tenant's
+       descriptor and setup wait for it.
+     - high
+     - A running fill issues no further read while a tenant without a job has its TREE hint up,
+       for at most 1,024 cycles per fill. The descriptor fetch's rank and kept tag are built on
+       another branch. A new job that has been dispatched still waits for the fill to end.
+     - Scheduler testbench phase of a hint raised three times during fills (3,072 cycles of
+       paused reads, every fill request checked), planted fault M93. Case
+       ``sched_fill_newcomer``: 3,460 cycles against 2,500, every output within 2 ulps, listed in
+       the known issues
+   * - S-9
+     - The hold leaves nine stream tags and the bursts of pages already loaded ahead of the
+       setup, and the new job's first page goes before its last query bursts.
+     - medium
+     - The cap applies from the hint, the setup issues its bursts back to back, and the first page
+       waits behind the setup reads. The first block-table line at decode is built on another
+       branch.
+     - Case ``sched_start_latency``: 2,876, 2,016 and 4,548 cycles against 2,500 (2,892, 2,040
+       and 2,044 before), listed in the known issues
+   * - S-10
+     - Giving up a running fill for a new job costs the round a spill and a whole fill again.
+     - medium
+     - A running fill is never given up. A new job's first visit is a stint, and its context is
+       not a spill-ahead victim before that stint has streamed.
+     - Cases ``sched_fairness`` and ``review_blocked_newcomers``. The array-busy share of
+       ``sched_fairness`` fell from 34.4% to 33.2%, against this row, and is listed in the known
+       issues with its untraced candidates

@@ -37,9 +37,10 @@ while the failed job waited for that page and was taken as its first failure. Th
 the status of its failed setup or reservation (Scheduler document).
 
 In the last run of ``bash .ci/run`` ``sched_start_latency`` measured 2,892, 2,040 and 2,044
-cycles and ``sched_two_newcomers`` 2,766 and 7,569 cycles against 2,500. The second newcomer's
-7,569 cycles are traced under Cases of the scheduler change. The other figures given below for
-these two cases are from the earlier runs.
+cycles and ``sched_two_newcomers`` 2,766 and 7,569 cycles against 2,500. With the spill queue,
+the stream's cap and the fill's pause (Start of new tenants, below) they measure 2,876, 2,016 and
+4,548, and 2,322 and 5,981. The other figures given below for these two cases are from the
+earlier runs.
 
 ``sched_fill_newcomer`` rings a new tenant's doorbell at a fill's first save-area read, with six
 tenants backlogged on the four contexts at 500 cycles of latency. Its new tenant starts 4,704
@@ -247,6 +248,73 @@ pass on the design with the change: ``review_takeover_empty_prefix``,
 ``spill_reset_takeover``, ``sched_victim_ends``, ``spill_fill_abort_free`` and ``spill_errors_stint``. ``sched_settings_backlogged``
 writes ``STINT`` and was run on neither design, because the one with the change has no ``STINT``
 register and the other has no stints.
+
+Start of new tenants
+--------------------
+
+A new job now takes over a drained context while other spills run or wait, the spills run in the
+order their contexts were given up, the stream holds at most ``SETUP_CAP`` tickets from the TREE's
+hint until the new job's setup reads are issued, a first page waits behind those reads, a fill
+pauses its reads while the hint is up, and a new job's first visit is a stint (Scheduler document).
+The figures below come from one build of the top-level harness on that design, run with
+``COVERAGE=0 JOBS=3 bash dv/scripts/run_top.sh`` (``sched_fill_newcomer`` and the cases of the
+table with ``HARNESS`` set to that build).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Before
+     - With the spill queue
+   * - ``sched_start_latency``
+     - 2,892, 2,040 and 2,044 cycles
+     - 2,876, 2,016 and 4,548 cycles
+   * - ``sched_two_newcomers``
+     - 2,766 and 7,569 cycles
+     - 2,322 and 5,981 cycles
+   * - ``sched_few_rows``, worst relative deviation, array busy
+     - 1.1%, 42.9% (lowest window 41.4%)
+     - 3.0%, 42.6% (lowest window 41.5%)
+   * - ``sched_fill_newcomer`` (new)
+     -
+     - 3,460 cycles, every output within 2 ulps
+   * - ``sched_fairness``, worst relative deviation, array busy, starved windows
+     - 87.5%, 34.4% (lowest window 31.0%), none
+     - 98.6%, 33.2% (lowest window 28.3%), none
+
+Two figures got worse. The array-busy share of ``sched_fairness`` fell by 1.2 points (2.7 in
+its lowest window) and its worst relative deviation rose, against design review S-10, which asks
+for no lower share. ``sched_few_rows`` stays within its 5% target but its worst deviation rose
+from 1.1% to 3.0%. Neither was traced. In both cases every tenant sends TREE after TREE, so every
+job's first visit is now a stint, every decode caps the stream at one page until the new job's
+setup reads are out, and every hint pauses a running fill. Each of the three can cost array
+cycles or move a window's share, and runs with ``SETUP_CAP`` at 4 or the pause switched off would
+tell them apart.
+
+The target of 2,500 cycles is still missed, for these reasons, which were found by reading the
+design against the measured figures. No cycle trace was taken of these runs.
+
+* The second newcomer's first array cycle waits for its own spill. The QK array holds every row of
+  a new job's first group until the spill that owes the row has read it, and the second context's
+  spill starts only when the first one ends. After a takeover a spill writes one accumulator row
+  per burst, which at 500 cycles of write latency takes about 5,000 cycles for 64 rows. The plan
+  holds only the first softmax and PV update of a row, so that the QK array would start at once.
+  That hold needs the softmax and PV pipelines to stall row by row and is not built.
+* The loader runs one setup or one fill at a time. A new job dispatched while a fill runs waits in
+  ``J_CTX`` until the fill's last read has returned, because a running fill is never given up. The
+  pause covers only the cycles between the TREE's hint and its dispatch, a few cycles, so it frees
+  tags for little more than the new job's descriptor and does not shorten the wait. This is the
+  likely cause of the third newcomer of ``sched_start_latency`` (4,548 cycles) and of
+  ``sched_fill_newcomer`` (3,460 cycles), which rings the new tenant's doorbell at a fill's first
+  save-area read. Two setups, or a
+  setup beside a fill, on the one read client need a second setup engine with its words routed in
+  request order, and are not built. For the same reason a second new job's setup reads start only
+  once the first job's rows are written, not beside them as design review S-7 asks.
+* The first newcomer's time goes mostly to the descriptor fetch and decode (about 540 cycles),
+  the victim's drain (about 560), the setup reads behind the stream's bursts already issued, and
+  the first page's block-table lookup. The cap stops new stream pages from the hint on, but the
+  bursts already issued still fall due first. Ranking the descriptor fetch first and looking the
+  first table line up at decode are built on another branch and are not in these figures.
 
 Spill and fill
 --------------
@@ -537,13 +605,17 @@ Run time of the checks
 Weaknesses
 ----------
 
-* The front end raises ``tree_pending_i`` for a few cycles between a TREE's arrival at its ring
-  head and its first decode, before it knows whether the TREE can dispatch. A context that has no
-  ticket in flight in those cycles is spilled for the new tenant, even when the TREE then waits
-  on its sequence (design review S-3). ``review_blocked_newcomers`` sees no such spill only
-  because every stream holds tickets at that moment. A spill for a new tenant only once its job
-  waits in ``J_CTX`` would close this, at the cost of the few cycles between the hint and the
-  dispatch.
+* No proof shows that the scheduler cannot deadlock when spills ahead, fills and several
+  takeovers of queued contexts meet, and the bound on how long a context holds rows for its spill
+  (``a_hold_bound``, four times ``SPILL_BOUND``) is checked only in simulation.
+* The fill's pause follows only the front end's hint for a decoded TREE. No signal tells the
+  scheduler that a doorbell is pending or that a descriptor is in fetch, so a fill does not pause
+  for those. The pause lasts at most 1,024 cycles per fill, because the hint comes from outside.
+* The stream's cap also follows the hint. A TREE whose hint stays up without a dispatch (the
+  few cycles before its first decode) caps the stream for that time.
+* A new job's first visit is a stint, so a tenant that sends jobs shorter than ``STINT`` back to
+  back takes each of them whole in one visit and carries the excess as debt. Its share over a long
+  run is unchanged, but its share within a window moves by up to one stint.
 
 * The block-table cache gives each tenant one write-back buffer entry, so a tenant has one table
   write-back open at a time. A second write of the tenant that must evict one of its modified

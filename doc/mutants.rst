@@ -573,12 +573,6 @@ the testbench's check of a fill's mask rows against the tree read at setup.
      - ``test-fork_cow``
      - killed (first update or probe of an empty sequence's walk a cycle late), survived before
        that check
-   * - M65
-     - ``yr_sched_ctx``
-     - data
-     - logic
-     - ``test-sched``
-     - killed
    * - M66
      - ``yr_sched_ctx``
      - data
@@ -635,32 +629,14 @@ the testbench's check of a fill's mask rows against the tree read at setup.
      - signal
      - ``test-sched``
      - killed (two visits in turn of one tenant between two visits of a tenant that stays ready)
-   * - M75
-     - ``yr_sched_issue``
-     - control
-     - constant
-     - ``test-sched``
-     - killed (``a_deficit_floor`` in the one-page job phase), survived before that phase
    * - M76
      - ``yr_sched_spill``
      - control
      - condition
      - ``test-sched``
      - killed (a long accumulator burst after a takeover)
-   * - M77
-     - ``yr_sched_ctx``
-     - control
-     - constant
-     - ``test-sched``
-     - killed (a long accumulator burst after a takeover)
    * - M78
      - ``yr_sched_spill``
-     - control
-     - constant
-     - ``test-sched``
-     - killed (a short accumulator burst before any takeover)
-   * - M79
-     - ``yr_sched_ctx``
      - control
      - constant
      - ``test-sched``
@@ -671,6 +647,90 @@ the testbench's check of a fill's mask rows against the tree read at setup.
      - constant
      - ``test-sched``
      - killed (``a_unlock_drained``)
+   * - M81
+     - ``yr_sched_ctx``
+     - control
+     - constant
+     - ``test-sched``
+     - killed (no queued entry dropped in the phase whose queued victim aborts)
+   * - M82
+     - ``yr_sched_ctx``
+     - data
+     - constant
+     - ``test-sched``
+     - killed (a queued context's rows released for a 64-row victim)
+   * - M83
+     - ``yr_sched_ctx``
+     - control
+     - constant
+     - ``test-sched``
+     - killed (``a_push_queued``), survived before the dead check at the give-up was removed
+   * - M84
+     - ``yr_sched_ctx``
+     - control
+     - constant
+     - ``test-sched``
+     - killed (a long accumulator burst after a takeover)
+   * - M85
+     - ``yr_sched_ctx``
+     - data
+     - logic
+     - ``test-sched``
+     - killed (``a_held_pending``)
+   * - M86
+     - ``yr_sched_ctx``
+     - control
+     - condition
+     - ``test-sched``
+     - killed (a spill started ahead of a context given up earlier)
+   * - M87
+     - ``yr_sched_ctx``
+     - data
+     - logic
+     - ``test-sched``
+     - killed (a context queued for a victim without rows)
+   * - M88
+     - ``yr_sched_ctx``
+     - control
+     - constant
+     - ``test-sched``
+     - killed (a short accumulator burst before any takeover)
+   * - M89
+     - ``yr_sched_issue``
+     - control
+     - condition
+     - ``test-sched``
+     - killed (a page loaded over the cap)
+   * - M90
+     - ``yr_sched_issue``
+     - control
+     - constant
+     - ``test-sched``
+     - killed (a first page loaded while setup reads were left)
+   * - M91
+     - ``yr_sched_issue``
+     - control
+     - constant
+     - ``test-sched``
+     - killed (``a_deficit_floor``)
+   * - M92
+     - ``yr_sched_issue``
+     - control
+     - condition
+     - ``test-sched``
+     - killed (a stint cut short after a fill)
+   * - M93
+     - ``yr_sched_load``
+     - control
+     - constant
+     - ``test-sched``
+     - killed (a fill read offered during the pause)
+   * - M94
+     - ``yr_sched_job``
+     - control
+     - constant
+     - ``test-sched``
+     - killed (``a_spill_end_state``)
 
 Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25 and M28 were drawn with the top-level suite
 as their test. The front end, walk engine and completion unit testbenches now kill all of them
@@ -849,3 +909,16 @@ dv/mutants/run.sh M73 M80`` killed both. M73 failed the scheduler testbench's ch
 unlocks its sequence or retires with tickets in flight, and ``a_unlock_drained`` of
 ``yr_sched_job``. M80 failed only ``a_unlock_drained``, at four tenants, so a primed page loaded
 after the unlock is caught by the unit's assertion and not by the testbench's model.
+
+Rows M65, M75, M77 and M79 left the table when the spill queue was built, because their lines were
+rewritten: the spill start became the queue's push (M87 now plants M65's fault there), the first
+page's debt test gained the wait for setup reads (M91 plants M75's fault on the new line), and the
+takeover flag became one flag per context (M84 and M88 plant the faults of M77 and M79). Rows M81
+to M94 were written by hand on the lines of the queue, the cap, the first-page wait, the stint of
+a new job and the fill's pause. ``JOBS=2 bash dv/mutants/run.sh M81 M82 M83 M84 M85 M86 M87 M88
+M89 M90 M91 M92 M93 M94`` killed every row but M83, which let a context still owed to a spill be
+chosen as a victim. The check at the give-up caught such a choice a cycle later, so the fault only
+delayed a give-up. That check was dead logic and was removed, and ``JOBS=1 bash
+dv/mutants/run.sh M83`` on the design without it killed M83 by ``a_push_queued``, a give-up of a
+context that was already queued.
+

@@ -1723,7 +1723,19 @@ through (AXI data above one bit, address bits above 4 KiB, write cookies, access
 The ``sched_own`` proof reads its own versions of the scheduler's loader and spill engine from
 ``formal/sched_own/``. They have the ports of ``yr_sched_load`` and ``yr_sched_spill`` and leave
 every output undriven, which the proof takes as a free value in every cycle, so the proof holds
-for any behaviour of those two units. A change to the ports of either unit must be copied there.
+for any behaviour of those two units, except that the spill engine is busy only from a start that
+the queue gives it to its end, ends only while busy, and is idle in the cycle after its end. A
+change to the ports of either unit must be copied there.
+
+No proof shows that the scheduler cannot deadlock when spills ahead, fills and two or more
+takeovers of queued contexts meet. A liveness proof of ``yr_sched`` with its loader and spill
+engine did not fit in the time given to this change. That case is covered by simulation: the
+scheduler testbench's phases of three and four new tenants queued behind a spill, one with a
+queued victim that aborts, run beside spills ahead and fills, and the random spill phases, all
+under its progress check (no job changes state and no page is loaded for 12,000 cycles fails the
+run), and the top-level cases ``sched_two_newcomers`` and ``sched_fill_newcomer``. The bound on how
+long a context can hold rows for its spill (``a_hold_bound`` of ``yr_sched_ctx``) is checked only
+in simulation.
 
 Proved properties
 ~~~~~~~~~~~~~~~~~
@@ -1835,7 +1847,9 @@ Proved properties
      - A busy context is held by exactly one job, the context's recorded owner, and a free context
        by none. A context's owner and busy flag change only by a claim, and the busy flag falls
        only when the holder retires or ends its spill. A claim of a busy context is a new job's
-       takeover of a context whose owner is in its spill and whose spill has started. No spill
+       takeover of a context that was given up and whose owner is in its spill. Every entry of
+       the spill queue belongs to a victim in its spill, no two entries and not the running spill
+       share a victim, and a queued context not yet taken over is still held by its victim. No spill
        starts, no context is claimed for a setup or a fill, and no finalize is requested or open
        while its context has a ticket in flight. Tickets are held only by a streaming or draining
        job, or by a new job whose first page was loaded at its claim, from its setup until its
