@@ -22,7 +22,7 @@ VERILATOR_COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --cover
 
 include $(wildcard dv/unit/*/unit.mk)
 
-.PHONY: all lint elab test test-units test-top mutants coverage perf model formal clean
+.PHONY: all lint elab test test-units test-top mutants coverage perf soak model formal clean
 
 all: lint elab test
 
@@ -104,18 +104,26 @@ coverage:
 	  --exclusions dv/tests/coverage_exclusions.txt $(COVERAGE_FILES)
 
 # Measured targets: read-beat share, FORK of 32,768 tokens, fairness of 16 tenants and start latency
+# The fairness cases at other STINT and QUANTUM settings run only here, from dv/tests/cases/perf
 PERF_CASES := target_read_beats read_share_fixed_500 read_share_spread_bursts \
   read_share_spread_beats fork_timing fork_latency_500 fork_latency_quiet sched_fairness \
-  sched_start_latency sched_two_newcomers sched_fill_newcomer sched_fairness_stint0_quantum1 \
+  sched_start_latency sched_start_cold_table sched_two_newcomers sched_fill_newcomer \
+  sched_fairness_stint0_quantum1 \
   sched_fairness_stint0_quantum2 sched_fairness_stint0_quantum4 sched_fairness_stint0_quantum8 \
   sched_fairness_stint1536_quantum2 sched_fairness_stint1536_quantum4 \
   sched_fairness_stint1536_quantum8
+PERF_FILES = $(foreach c,$(PERF_CASES),$(firstword $(wildcard dv/tests/cases/$(c).cmd dv/tests/cases/perf/$(c).cmd) \
+  dv/tests/cases/$(c).cmd))
 
 perf:
-	@bash dv/scripts/run_top.sh $(foreach c,$(PERF_CASES),dv/tests/cases/$(c).cmd); status=$$?; \
+	@bash dv/scripts/run_top.sh $(PERF_FILES); status=$$?; \
 	for c in $(PERF_CASES); do \
 	  grep -H "measure:" $(BUILD)/dv/top/run/$$c/sim.log || { echo "perf: $$c printed no figure"; status=1; }; \
 	done; exit $$status
+
+# Random generators on seeds that CI does not run, SOAK_SEEDS of each (outside CI)
+soak:
+	@bash dv/scripts/soak.sh
 
 model:
 	@bash model/run.sh
@@ -163,7 +171,7 @@ synth-units:
 # its parameters.
 PNR_UNITS ?= yr_cpl yr_axi_wr yr_count_share yr_tree_mask yr_kv_write yr_ring_fe yr_regs yr_fork_cow \
   yr_softmax yr_kv_fetch yr_seq_table yr_page_alloc yr_sched yr_qk_array_lane yr_pv_array_lane \
-  yr_adder_tree_4 yr_adder_tree_128
+  yr_adder_tree_4 yr_adder_tree_128 yr_qk_array_16 yr_pv_array_8
 PNR_REDUCED_UNITS := yr_seq_table yr_page_alloc yr_sched
 PNR_TOP ?= yr_cpl
 PNR_CORES ?= 2
@@ -177,6 +185,13 @@ PNR_MODULE_yr_adder_tree_4 := yr_adder_tree
 PNR_PARAMS_yr_adder_tree_4 := INPUTS=4 SATURATE=1
 PNR_MODULE_yr_adder_tree_128 := yr_adder_tree
 PNR_PARAMS_yr_adder_tree_128 := INPUTS=128 SATURATE=1
+# Whole arrays at fewer lanes. Each keeps the product's RAM macro for its context rows: a 16-lane Q
+# row and an 8-lane accumulator row each fill one fakeram7_64x256 tile, as the full rows fill eight
+# and sixteen.
+PNR_MODULE_yr_qk_array_16 := yr_qk_array
+PNR_PARAMS_yr_qk_array_16 := LANES=16
+PNR_MODULE_yr_pv_array_8 := yr_pv_array
+PNR_PARAMS_yr_pv_array_8 := LANES=8
 PNR_MODULE = $(or $(PNR_MODULE_$(PNR_TOP)),$(PNR_TOP))
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_TOP))
 
@@ -264,9 +279,11 @@ GLS_UNITS ?= yr_regs yr_ring_fe yr_cpl yr_axi_wr yr_count_share yr_tree_mask yr_
   yr_seq_table yr_page_alloc yr_kv_fetch yr_sched
 GLS_CASE ?= dv/tests/cases/two_tenant_step.cmd
 GLS_DIR = $(BUILD)/gls
+GLS_RUN_DIR ?= $(GLS_DIR)/top
 GLS_THREADS ?= 3
 GLS_JOBS ?= 2
 GLS_FREE_GB ?= 4
+GLS_SYN_FREE_GB ?= $(GLS_FREE_GB)
 GLS_NETLISTS = $(foreach unit,$(GLS_UNITS),$(GLS_DIR)/netlist/$(unit).v)
 RTL_SOURCES := $(filter-out +%,$(shell cat $(RTL_F))) $(wildcard rtl/include/*.svh)
 
@@ -279,8 +296,8 @@ gls-netlists: $(GLS_NETLISTS)
 # finished run.
 $(GLS_DIR)/syn/%.time: $(RTL_SOURCES) $(SYNTH_SDC)
 	@free_gb=$$(awk '/MemAvailable/ { print int($$2 / 1048576) }' /proc/meminfo); \
-	if [ $$free_gb -lt $(GLS_FREE_GB) ]; then \
-	  echo "gls: $* not synthesized, $$free_gb GB available, $(GLS_FREE_GB) GB needed"; exit 1; fi
+	if [ $$free_gb -lt $(GLS_SYN_FREE_GB) ]; then \
+	  echo "gls: $* not synthesized, $$free_gb GB available, $(GLS_SYN_FREE_GB) GB needed"; exit 1; fi
 	@mkdir -p $(@D)
 	@/usr/bin/time -f "gls: $* synthesized in %e s wall, %U s user, %M kB peak" -o $@.part \
 	  $(MAKE) --no-print-directory synth SYNTH_TOP=$* SYNTH_THREADS=$(GLS_THREADS) SYNTH_DIR=$(GLS_DIR)/syn/$* \
@@ -302,17 +319,38 @@ gls-top: gls-netlists
 	done
 	@{ printf '%s\n' $(GLS_CELLS); \
 	  grep -vx $(foreach unit,$(GLS_UNITS),-e rtl/core/$(unit).sv) $(RTL_F); \
-	  printf '%s\n' $(GLS_NETLISTS); } > $(GLS_DIR)/engine.f
+	  printf '%s\n' $(GLS_NETLISTS); } > $(GLS_RUN_DIR).f
 	@free_gb=$$(awk '/MemAvailable/ { print int($$2 / 1048576) }' /proc/meminfo); \
 	if [ $$free_gb -lt $(GLS_FREE_GB) ]; then \
 	  echo "gls: harness not built, $$free_gb GB available, $(GLS_FREE_GB) GB needed"; exit 1; fi
 	@echo "gls: netlists of $(GLS_UNITS), every other unit in RTL"
-	@rm -rf $(GLS_DIR)/top
-	@TOP_BUILD=$(GLS_DIR)/top ENGINE_F=$(GLS_DIR)/engine.f ENGINE_BUILDER="$(HARNESS_BUILDER)" COVERAGE=0 \
+	@rm -rf $(GLS_RUN_DIR)
+	@TOP_BUILD=$(GLS_RUN_DIR) ENGINE_F=$(GLS_RUN_DIR).f ENGINE_BUILDER="$(HARNESS_BUILDER)" COVERAGE=0 \
 	  JOBS=$(GLS_JOBS) bash dv/scripts/run_top.sh $(GLS_CASE); status=$$?; \
-	for file in $(GLS_DIR)/top/run/*/time.txt; do \
+	for file in $(GLS_RUN_DIR)/run/*/time.txt; do \
 	  [ -f $$file ] && echo "gls: $$(basename $$(dirname $$file)) ran in $$(cat $$file)"; \
 	done; exit $$status
+
+# The same case with one datapath unit at a time as a netlist, every other unit in RTL, since the
+# harness build on all three at once needs more memory than a shared machine has. A run starts only
+# where its synthesis and its harness build fit the free memory with 4 GB to spare.
+GLS_DATAPATH_UNITS ?= yr_softmax yr_qk_array yr_pv_array
+GLS_SYN_FREE_GB_yr_softmax := 5
+GLS_FREE_GB_yr_softmax := 6
+GLS_SYN_FREE_GB_yr_qk_array := 10
+GLS_FREE_GB_yr_qk_array := 11
+GLS_SYN_FREE_GB_yr_pv_array := 10
+GLS_FREE_GB_yr_pv_array := 14
+
+.PHONY: gls-datapath
+
+gls-datapath:
+	@status=0; \
+	$(foreach unit,$(GLS_DATAPATH_UNITS),echo "gls: run of $(unit)"; \
+	  $(MAKE) --no-print-directory gls-top GLS_UNITS=$(unit) GLS_RUN_DIR=$(GLS_DIR)/$(unit) \
+	    GLS_SYN_FREE_GB=$(GLS_SYN_FREE_GB_$(unit)) GLS_FREE_GB=$(GLS_FREE_GB_$(unit)) \
+	    || { echo "gls: run of $(unit) FAIL"; status=1; };) \
+	if [ $$status -eq 0 ]; then echo "gls: PASS"; else echo "gls: FAIL"; fi; exit $$status
 
 # The same case on the whole engine's netlist at full size, from make synth. The harness and the
 # reference model take the product's sizes, so the reduced netlist of make synth-x-start cannot

@@ -75,8 +75,9 @@ Every port name carries the house suffix ``_i`` or ``_o`` for its direction (for
 ``m_axi_arvalid_o`` and ``m_axi_arready_i``).
 
 The manager port issues INCR bursts of 1 to 64 beats of 32 bytes (``awsize`` and ``arsize`` are 5)
-that never cross a 4 KiB boundary. Reads use 16 IDs and writes 8 IDs. A read ID or a write ID is
-reused only after its last R beat or its B response. R beats of different IDs may interleave.
+that never cross a 4 KiB boundary. Reads use 16 IDs and writes 8 IDs. Read ID 15 is kept for
+descriptor reads, which may also use any other free read ID, and no other read uses it. A read ID
+or a write ID is reused only after its last R beat or its B response. R beats of different IDs may interleave.
 ``m_axi_rready_o`` and ``m_axi_bready_o`` are held high outside reset, so the memory must accept
 that its responses are never back-pressured. Write data follows the order of the write addresses.
 
@@ -517,6 +518,22 @@ The outcomes where commands meet are these.
   order of reservations between tenants is free.
 * Commands of one tenant on different sequences may complete in any order.
 
+A command's completion is accepted by the completion unit no later than the cycle in which any
+of its sequences, table slots, pages, reservations or contexts is unlocked or released. The
+engine takes the completion first and lets go of what the command holds afterwards, so a later
+command of the tenant that waits for one of these can never complete ahead of it. The count
+changes that are the command's own work (the decrements of FREE and ACCEPT, and the undo of a
+failed command with the return of its unused reservation) come before the completion, as its
+write-backs do. The completion unit writes completion entries in the order in which it accepts
+them.
+
+Ring order on one sequence holds for every command that reaches the wait of step 3 of the checks
+at decode. It also holds for a command refused at step 2 because its sequence is not live or
+belongs to another tenant, because no earlier command of the tenant can still hold that sequence.
+The other refusals before the wait take no lock, and their completions may come before those of
+earlier commands on the same sequence. These are a bad field (step 1), a SEQ_NEW whose ``ten`` is
+not the ring's tenant, and a FORK whose ``new`` is live and owned by another tenant.
+
 Page allocation
 ---------------
 
@@ -554,8 +571,8 @@ Rules settled by the protocol models
 The Murphi models described in the Protocol models document fixed these rules, which the engine
 follows and the reference model assumes.
 
-* A tenant has a live job from the dispatch of its TREE until that TREE's completion is handed
-  to the completion unit. A page reaching zero is deferred exactly while its owner has a live
+* A tenant has a live job from the dispatch of its TREE until the job retires, which follows
+  the acceptance of that TREE's completion. A page reaching zero is deferred exactly while its owner has a live
   job, and the deferred pages return to the pool, and leave the owner's charge, when the job ends
   by retirement or abort.
 * A copy-on-write is decided when the pages are reserved. A page whose count is 1 is written in
@@ -889,8 +906,8 @@ separated by any amount of blank space.
 FORK's ``bt`` is optional, and the harness chooses a free table slot when it is missing. The
 command goes to the ring of the tenant that owns ``seq`` (for SEQ_NEW, ``ten``), unless the line
 gives ``ten=`` explicitly. ``path=`` with no nodes is the empty path. Harness settings (memory
-latency, error injection, register values, operand data and resets) are described in the
-Verification document.
+latency, error injection, register values, operand data and resets) are described in the Command
+files section of the Top-level verification document.
 
 Performance targets
 -------------------

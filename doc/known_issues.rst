@@ -2,28 +2,30 @@ Known issues
 ============
 Every unit testbench in ``make test`` passes. Every planted fault of the table is killed, waived
 or proved equivalent in the last run of ``bash .ci/run`` (see the Mutation testing document).
-Fifteen top-level cases fail. They are listed, with their reasons, in
+Sixteen top-level cases fail. They are listed, with their reasons, in
 ``dv/tests/known_issues.txt`` and do not fail CI. This document gives those cases, the missed targets and the weaknesses found by tests or by
 reading the design.
 
 Failing cases
 -------------
 
-One of the fifteen is a fault of the design, found by a random stream with failed bursts, and
-is not fixed.
+``random_errors`` (seed 3011), in which a SEQ_NEW completed OK ahead of the FREE of its sequence
+queued before it, passes now that every unit hands a command's completion to the completion unit
+before it unlocks or releases anything the command holds (Interface specification, Sequence locks
+and ordering).
 
-* ``random_errors``: the random commands of ``random_mix`` with failed bursts (``errors=8``,
-  seed 3011). At cycle 7,962 a SEQ_NEW of sequence 317 completes OK ahead of the FREE of that
-  sequence queued before it on the same ring. The fork and copy-on-write engine releases the
-  sequence in the sequence table (RELEASE) before its completion is taken by the completion unit
-  (DONE). The front end then decodes the waiting SEQ_NEW, sees the sequence free, and finishes it,
-  and the completion unit's round-robin choice between its sources took the front end's entry
-  first. This breaks the rule that completion unlocks a command's sequences. The same race
-  occurred earlier in the run with the arbiter favouring the FREE. The fix is to hand over the
-  completion first and update the table after it (DONE before RELEASE, and before CHILD and PARENT
-  for FORK and a failed FREE), so that the FREE's entry is always written first. The KV write
-  unit (update before report) and the job table (unlock before retire) have the same order and
-  were not seen to fail. The cause was traced with the simulator. The fix is not built.
+Two cases show a fault of the same order on the design before that change. They have not
+been run on the design as it is.
+
+* ``order_free_seq_new_busy``: a FREE waits for the write response of its sequence's evicted
+  table line, which the case holds, and a SEQ_NEW of the same number and table slot waits behind
+  it. The AW channel is blocked as another tenant's TREE finishes, and the held response is
+  then released. The FREE completes OK at cycle 9,592 and the SEQ_NEW completes
+  MALFORMED_COMMAND at cycle 9,593, where the model expects OK. The SEQ_NEW left its wait on the
+  unlocked sequence and was checked again while the slot was still held, so the FREE released
+  its sequence before its completion and its slot. The cause was not traced in the design.
+  ``order_free_seq_new`` shows the same outcome with no response held, in its last FREE and
+  SEQ_NEW (cycles 13,848 and 13,850).
 
 Two faults of the design found by the cases of failed TREEs are fixed, and their cases pass.
 ``tree_fail_next``, an ACCEPT behind a TREE that fails as MALFORMED_TREE, completed before the
@@ -48,6 +50,15 @@ cycles after the doorbell against 2,500, and every output is within 2 ulps. The 
 waits in ``J_CTX`` until the fill has read everything, because the loader runs one setup or fill at
 a time and a running fill is never given up. A second setup engine beside the fill, with the read
 words routed in request order, would remove that wait.
+
+With every unit handing over its completion first, ``bash dv/scripts/run_top.sh`` measured
+3,096, 2,100 and 4,428 cycles for ``sched_start_latency`` and 2,994 and 7,417 cycles for
+``sched_two_newcomers``, where the design before that change gave 2,892, 2,040 and 2,044 and
+2,766 and 7,569 in the same runner. With the job table's old order put back, and the walk engine
+and KV write unit left in the new one, ``sched_start_latency`` gave 3,096, 2,048 and 4,396, so
+the job table is not the cause. The newcomers' own path does not pass through the changed logic,
+and the shift of earlier completions may have moved the stream's phase at their doorbells, but
+the cause is not traced.
 
 ``read_share_spread_beats``, ``sched_start_latency`` and ``sched_fairness`` are described below,
 and the seven companions of ``sched_fairness`` at other settings of ``STINT`` and ``QUANTUM``
@@ -249,6 +260,59 @@ pass on the design with the change: ``review_takeover_empty_prefix``,
 writes ``STINT`` and was run on neither design, because the one with the change has no ``STINT``
 register and the other has no stints.
 
+Descriptor tag and table touch
+------------------------------
+
+Descriptor fetches rank first at the read path and read tag 15 is kept for them (design review
+S-8), and the front end touches line 0 of a new job's block table when it decodes the TREE (S-9).
+The start cases of ``make perf`` were run on the design with both changes, on the design before
+them, and on two builds that each left one change out. Both of those builds rank descriptor fetches
+first. The figures are the start latencies in cycles from each newcomer's doorbell, against 2,500.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Before
+     - Touch, no kept tag
+     - Kept tag, no touch
+     - Both (built)
+   * - ``sched_start_latency``
+     - 2,892, 2,040, 2,044
+     - 2,892, 2,040, 2,044
+     - 3,120, 2,020, 4,324
+     - 3,120, 2,020, 4,324
+   * - ``sched_start_cold_table``
+     - 2,712, 2,072, 2,108
+     - 2,732, 2,040, 5,604
+     - 2,820, 3,168, 3,232
+     - 2,852, 3,620, 2,988
+   * - ``sched_two_newcomers``
+     - 2,766, 7,569
+     - 2,766, 7,569
+     - 2,802, 7,393
+     - 2,802, 7,393
+
+The read-beat share changed little. ``target_read_beats`` gave 87.3% before and 87.4%
+after, and ``read_share_fixed_500`` 88.1% both times.
+
+Ranking descriptor fetches first changed no figure here, since the build with the touch alone
+gave the figures of the design before in two of the three cases. The kept tag leaves 15 tags to
+the stream and the other clients, so a new job's setup shares 6 tags under the hold instead of 7,
+and 9 instead of 10 while the stream is held for a loading first page. A 64-row setup has 9
+bursts (``par`` and eight of Q), so it no longer has room beside any other client's burst at that
+limit. A build that also lowered the stream's limits to 8 under the hold and 5 for a loading
+first page, which gives the setup its tags back, did not restore the figures: 2,904, 2,088 and
+5,432 cycles in ``sched_start_latency``, 2,948, 2,092 and 5,164 in ``sched_start_cold_table``, and
+3,096 and 7,467 in ``sched_two_newcomers``. The later newcomers therefore start either at about
+2,050 cycles or at 3,000 to 5,600, depending on the order of events rather than on the setup's
+tags alone, and the long starts were not traced. The touch did not shorten the first newcomer's start in
+``sched_start_cold_table`` (2,712 before, 2,732 with the touch alone). A first page's reads wait
+behind every pending setup read, so a table-line fill of about 500 cycles already overlaps the
+reads of Q, and the miss is not on the critical path of this design.
+No case arranges the failing case of S-8, a new tenant ringing while a fill runs, so the benefit of
+the kept tag is shown only by the read path and KV fetch testbenches.
+
 Start of new tenants
 --------------------
 
@@ -343,11 +407,10 @@ Spill and fill
   cycles after their submission, about 600 cycles a page, against 256 for the stream alone. Spill
   traffic (1,056 write beats per spill) has priority over output writes at the write port.
 * In the same run of ``review_spill_six`` two of the 49,152 output elements lie beyond 2 BF16 ulps
-  of the golden values (worst 11.33 ulps, in the job of tenant 8), within the 99.9% target. Spill
-  and fill move the FP32 state exactly, which the scheduler testbench checks row by row, so the
-  two elements are taken to be the rounding of outputs near zero, but they were not traced. A
-  second build with a different spill timing gave the same two elements and the same worst
-  figure.
+  of the golden values (worst 11.33 ulps, in the job of tenant 8), within the 99.9% target. The
+  worst one has the bits of the FP32 model of the arithmetic, and every output of the case equals
+  its unspilled twin bit for bit, so it is the rounding of an output that cancels to near zero
+  (see Far elements and the FP32 model in the Top-level verification document).
 
 FORK beside other traffic
 -------------------------
@@ -447,16 +510,20 @@ Layout
 ------
 
 * ``yr_qk_array`` (947,898 cells at full size by ``make synth-units``) and ``yr_pv_array``
-  (1,661,646) are laid out only by their parts, and the whole ``yr_engine`` (3,117,895 cells even
-  at the reduced sizes, by ``make synth-x-start``) is not laid out. The arrays are sized by the
-  128 dimensions and the four tokens of a group, which are tied to the row format (256-byte rows,
-  1,024-bit reorder words), so the reduced set leaves them at full size. The layouts of
-  ``yr_qk_array_lane``, ``yr_pv_array_lane`` and ``yr_adder_tree`` (4 and 128 inputs) pass, but
-  they time each part against the port budgets of the SDC. The broadcast of the Q and K rows to
-  the 128 QK lanes, of the probabilities, V rows and the eight copies of ``alpha`` to the 128 PV
-  lanes, the gather of the products into the four adder trees, and the control of each array
-  (issue, stage registers, mask, scale multipliers, context RAMs and accumulator store) are timed
-  by synthesis alone. The Results document lists these paths.
+  (1,661,646) are laid out whole only at fewer lanes, and the whole ``yr_engine`` (3,117,895 cells
+  even at the reduced sizes, by ``make synth-x-start``) is not laid out. ``yr_qk_array_16`` (16
+  lanes) and ``yr_pv_array_8`` (8 lanes) pass every check and time the control, the context RAMs,
+  the accumulator store and the broadcast and gather wires of each array at those sizes. The
+  fan-out of the Q, K, V and probability rows to 128 lanes, the wires across an array of full
+  width, the seven levels of a 128-input adder tree, and context rows eight and sixteen tiles
+  wide are timed by synthesis alone. The part layouts of
+  ``yr_qk_array_lane``, ``yr_pv_array_lane`` and ``yr_adder_tree`` (4 and 128 inputs) time each
+  part at full size, but against the port budgets of the SDC.
+* The two array layouts keep the product's ports. At fewer lanes most input bits of the dimensions
+  above the lanes (Q rows, accumulator rows and the V words in the PV array) have no load, and the
+  accumulator bits above the lanes leave the PV array as constant zeros, so those pins carry no
+  path. The output writer of ``yr_pv_array_8`` keeps its full-size macros, of which 30 of the
+  32 are written with constant zeros.
 * ``yr_softmax`` and ``yr_kv_fetch`` are laid out at full size. The reduced set does not change
   the softmax and narrows only the page identifiers of the KV fetch, so neither has a reduced
   layout.
@@ -472,10 +539,13 @@ Layout
   synthesized alone at full size (490,236 cells, the units inside them included). It passes,
   after the same 66,829 cycles as the RTL.
   The arrays, ``yr_softmax``, the floating-point primitives and the parts of ``yr_engine``
-  itself stay in RTL. The netlists are those of synthesis, not of layout, the cells run without
-  timing, and the units were synthesized alone, so the optimization across units that ``make
-  synth`` applies to the whole engine is not simulated. Only one case with one seed has been run,
-  and how the simulator starts the flops of the cell models was not examined.
+  itself stay in RTL. ``make gls-datapath`` runs the same case three times, with the netlist of
+  ``yr_softmax``, ``yr_qk_array`` or ``yr_pv_array`` alone, and all three pass. No run has the
+  netlists of all units at once, or of a control unit beside a datapath unit. The netlists are
+  those of synthesis, not of layout, the cells run without timing, and the units were
+  synthesized alone, so the optimization across units that ``make synth`` applies to the whole
+  engine is not simulated. Only one case with one seed has been run, and how the simulator starts
+  the flops of the cell models was not examined.
 * Synthesis of the reduced ``yr_engine`` for ``make synth-x-start`` peaked at 10,659 MB and took
   1,029 s on three threads, close to the 10.6 to 11.3 GB of the last full-size runs, so run it
   where 11 GB are free.
@@ -506,16 +576,29 @@ Layout
   moved to modes of their own. So ``yr_sched`` takes a hold margin of 30 ps and a buffer cap of
   100% of its cells instead. Hold at BC ends with 4.4 ps to spare. ``yr_kv_write`` took 946 hold
   buffers on an earlier design, and how many of them this pessimism explains was not measured.
-* ``yr_fork_cow`` fails ``make pnr-unit PNR_TOP=yr_fork_cow`` on the design as merged, which
-  is 664 cells smaller by synthesis than the one that passed. With the settings of
-  ``syn/config.mk`` (25% utilization, 6 um halo) the macro placer put one register-file macro
-  against the left die edge, and the router ended with 314 violations on M4, all along that
-  macro's pin edge between signal nets and the power straps. Timing was met (+547.8 and +34.5 ps
-  at WC, +1018.4 and +13.6 ps at BC), and the routed netlist passed the equivalence and reset
-  checks. A second attempt with a 10 um halo placed the macros away from the edges and ended with
-  21 violations (2 of them shorts) on M5, V4 and V5. Its final report then stopped because the
-  extraction found four nets touching other nets' metal, so it gave no timing figures. The
-  committed settings are those of the first attempt.
+* ``yr_kv_write`` fails ``make pnr-unit PNR_TOP=yr_kv_write`` on the current RTL, which
+  synthesizes to 27,064 cells against 26,515 for the layout that passed. Hold at BC misses by
+  1.2 ps, and 17 hold violations remain. The worst runs from ``u_move.stage_data_q[268]``
+  through one inverter to ``wd_in[12]`` of the ``fakeram7_64x256`` tile ``g_col[1]`` of
+  ``u_move.u_ring``, whose library hold time is 50 ps. Setup is met (+410.5 ps at WC), the
+  router left no violation, the routed netlist was proved equivalent and the reset check passed.
+  No fix has been tried.
+* ``yr_fork_cow`` passes ``make pnr-unit PNR_TOP=yr_fork_cow`` only with its four register files
+  placed by hand (``syn/fork_cow_macros.tcl``). Each ``fakeregfile_128x64`` has all 210 signal
+  pins on one M4 edge, 24 nm from the ends of its own M4 power rails. At 25% utilization and a
+  6 um halo the macro placer put two pin edges face to face, 12.6 um apart, with one of the two
+  macros against the left die edge. The router then dropped vias into the pins of that macro,
+  and ended with 314 violations on M4 (105 end-of-line spacing, 105 metal spacing, 53 corner
+  spacing and 51 end-of-line keep-out), every one of them between a pin's net and the macro's own
+  VDD or VSS rail. That run met timing (+547.8 and +34.5 ps at WC, +1018.4 and +13.6 ps at BC)
+  and passed the equivalence and reset checks. Placed as two back-to-back pairs in the middle of
+  the core, with every pin edge facing open rows, the layout has no router violation, meets
+  timing with +505.4 and +18.4 ps at WC and +1006.5 and +27.6 ps at BC, and passes both checks.
+  Hold at WC has 16 ps less margin than before. The script fixes the arrangement for four macros
+  and stops with an error on any other count, so a change in the unit's memory must be followed
+  there. An earlier try with a 10 um halo and the macro placer ended with 21 violations on M5, V4
+  and V5, and its final report stopped because the extraction found four nets touching other
+  nets' metal.
 * Before the spill victim was chosen a cycle ahead, ``yr_sched`` (115,980 cells by synthesis)
   failed its layout with no hold margin and the default buffer cap. Hold repair inserted 30,912
   and then 35,162 buffers, and the routed layout missed hold by 20.7 ps at WC. With a 30 ps
@@ -605,6 +688,22 @@ Run time of the checks
 Weaknesses
 ----------
 
+* A command's own count changes come before its completion, and so does the return of a failed
+  command's unused reservation and an aborted TREE's draft pages. Another command of the tenant,
+  on another sequence, can therefore be granted those pages and complete before the failed
+  command's completion is accepted. Commands on different sequences may complete in any order, so
+  no rule is broken, but software cannot take a completion as the moment its pages came back.
+* A TREE job now stays live, and pages of its tenant that reach zero are still deferred, from the
+  acceptance of its completion until its retire a few cycles later. The Murphi models of the
+  Protocol models document end the job at the completion and were not run again with this order.
+* The completion order checker of the top-level tests matches an accepted outcome to the oldest
+  command in flight of its tenant with the same ring slot and ``seq`` field. Two such commands in
+  flight at once (a ring slot reused while the earlier command on the same sequence is still
+  running) could hide a reorder between them. The checker is bound only when the engine is built
+  from RTL, so the runs on netlists rely on the harness's check of the completion ring.
+* A FORK refused at decode because ``new`` belongs to another tenant does not wait for earlier
+  commands on its parent and may complete ahead of them, as the Interface specification allows.
+
 * No proof shows that the scheduler cannot deadlock when spills ahead, fills and several
   takeovers of queued contexts meet, and the bound on how long a context holds rows for its spill
   (``a_hold_bound``, four times ``SPILL_BOUND``) is checked only in simulation.
@@ -667,26 +766,66 @@ Weaknesses
   page is charged at the claim, so the jump that starts its first visit serves no page.
 * A TREE whose tenant aborts after its draft reservation was granted, and before the copy of a
   shared page is switched in the table, is undone by the same path as an abort before the
-  reservation, but no test arranges that timing. An abort that meets the switch's table write in
+  reservation. ``tree_abort_before_switch`` fails such TREEs on their setup, table, page read
+  and page write transfers, but only the failed first page read is seen at the ports to land
+  after the copy was written and before its switch, and the order of the reservation and the
+  table lookup is not visible there. An abort that meets the switch's table write in
   flight keeps the copy, which then counts as committed before the failure. No planted fault
   covers the abort input of the KV write unit, the exit of a granted reservation on an error, or
   the rule that an aborted job keeps its first status over the AXI_ERROR of its cancelled
   reservation, and no test makes a page owner mismatch meet that rule.
-* The top-level harness takes the copy of a shared page left by a failed APPEND or TREE as
-  committed before the failure whenever memory holds it, and does not check when it was
-  committed. Only the cases' own ``expect pages=`` lines catch a copy made after the failure,
-  which is how ``axi_errors_tables`` found one.
+* The top-level harness checks that a copy of a shared page left by a failed APPEND or TREE is
+  either committed or wholly undone, but not when it was committed. Only the cases' own
+  ``expect pages=`` lines catch a copy made after the failure, which is how
+  ``axi_errors_tables`` found one. Where another running command names a sequence that holds
+  the shared page, and an APPEND or TREE runs that could take the returned copy, neither
+  reading is trusted and the check is skipped. A copy whose own write failed is never found,
+  so only the final count of every page covers it.
+* The order check judges an earlier command that is still in flight on the model as it stands,
+  so a status that the model allows only through uncertainty (a table slot freed by a command
+  running at the same time) can make it take a command that failed at decode for a dispatched
+  one, or the reverse. An earlier command that failed at decode is not ordered against later
+  commands, because the Interface specification does not order them.
+* No directed case reproduces the reordering of ``random_errors``. The ``order_*`` cases hold
+  completion, MSI and table write-back responses and block the AW channel, and the FREE and the
+  SEQ_NEW behind it met at the completion unit within a cycle in several of them, but the
+  completion unit took the FREE's entry first every time. ``order_free_seq_new_busy`` found a
+  related fault instead.
 * A failed setup does not set the job's abort flag. The job now keeps the status of its failed
   setup or reservation when its first page fails afterwards, but other logic that reads the abort
   flag as the first failure was not reviewed for the same case.
+* The FP32 model of ``golden.py`` rounds exp2 and the reciprocal correctly, where the primitives
+  are within 0.6 ulp, so it is not a bit-exact reference for every element. Only the elements
+  more than 8 ulps from float64 are held to it, within 1 ulp. A data fault that moves fewer than
+  0.1% of a case's elements by less than 8 ulps is caught only where the case has an unspilled
+  twin or repeats its jobs with ``repeats compare``.
+* Eleven spill cases have an unspilled twin (``dv/tests/twins.txt``). The others have none, and
+  the twins cost run time. In one runner call with ``JOBS=3`` on a shared machine the eleven twins
+  took 1,420 s of case time, beside 1,970 s for their cases and ``fork_beside_stream``. A twin keeps
+  the setup before its case's first TREE, so a TREE that follows an APPEND, a FORK or an ACCEPT
+  of a path on its sequence finds no twin and is not compared.
+* Where commands overlap, the reference model bounds each tenant's charge on its own and accepts
+  a reservation status that any charges within those bounds give, even a combination that no
+  order of the overlapping commands can reach. A wrong POOL_EMPTY or QUOTA_EXCEEDED of the
+  allocator under heavy overlap can therefore pass. Before this was widened to every charge of
+  the requester between its bounds, ``random_stress_5214`` failed on a correct POOL_EMPTY (157 of
+  160 pages charged, the requester at 30 of its limit of 40 asking for 6).
+
+* A touch whose fill is out holds the cache's single miss register, so a stream lookup of another
+  tenant that misses waits for it, at most one fill. A touch that arrives while another is held
+  is dropped, and a touch's failed fill is not reported. No case counts how often either happens.
+* The front end touches at its first verdict on a TREE that can dispatch. A TREE that then waits
+  (the scheduler not ready, or a lock that changes) has touched its line for nothing, and one that
+  is decided again touches it again.
+* The rows of design review S-8 and S-9 are not yet in the Design review document.
 
 Planted faults
 --------------
 
 No planted fault survives unanswered. The checks that kill some of the rows leave these gaps:
 
-* The walk engine testbench times the first update or probe of an empty sequence's walk only for
-  a FORK and for a FREE of a sequence that is not READING. A parked FREE of an empty READING
+* The walk engine testbench times the completion or first probe of an empty sequence's walk only
+  for a FORK and for a FREE of a sequence that is not READING. A parked FREE of an empty READING
   sequence is not timed.
 * The scheduler testbench bounds a visit without a fill only at a page that follows a page of its
   own tenant while another tenant with pages left is known to be due. It concludes nothing while

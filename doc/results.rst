@@ -941,7 +941,10 @@ are laid out at which sizes. Slack is taken after the final extraction, at the s
 and the fast corner (BC), over the paths between registers and those to and from the ports.
 Cells after layout count the standard cells of LEF class ``CORE``, which leaves out fill, tap,
 tie and end cells, and include the buffers of timing and hold repair. The area is that of those
-cells and the macros. DRC gives the router's violations after detailed routing.
+cells and the macros. DRC gives the router's violations after detailed routing. Equivalence gives
+the result of the equivalence check of the routed netlist against its RTL at the same sizes, and
+Reset from X that of the reset check described below the table. Each row gives the last run of
+the target named in it.
 
 .. list-table::
    :header-rows: 1
@@ -957,6 +960,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - Setup BC (ps)
      - Hold BC (ps)
      - DRC
+     - Equivalence
+     - Reset from X
      - Target
    * - ``yr_cpl``
      - full
@@ -969,6 +974,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +940.6
      - +37.5
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_cpl``
    * - ``yr_axi_wr``
      - full
@@ -981,6 +988,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1142.4
      - +34.8
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_axi_wr``
    * - ``yr_count_share``
      - full
@@ -993,6 +1002,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1210.1
      - +41.9
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_count_share``
    * - ``yr_tree_mask``
      - full
@@ -1005,54 +1016,64 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1191.8
      - +33.5
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_tree_mask``
    * - ``yr_kv_write``
      - full
-     - 26,515
-     - 32,011
-     - 13,994.2
+     - 27,064
+     - 31,712
+     - 13,951.5
      - 5
-     - +396.0
-     - +25.0
-     - +1068.9
-     - +6.8
+     - +410.5
+     - +17.9
+     - +1060.5
+     - -1.2 (fails)
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_kv_write``
    * - ``yr_ring_fe``
      - full
-     - 25,084
-     - 42,788
-     - 6,750.9
+     - 25,149
+     - 39,268
+     - 6,490.4
      - 8
-     - +155.3
-     - +35.4
-     - +696.8
-     - +30.7
+     - +213.8
+     - +22.5
+     - +724.2
+     - +34.8
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_ring_fe``
    * - ``yr_regs``
      - full
-     - 28,199
-     - 38,838
-     - 5,409.1
+     - 28,211
+     - 38,640
+     - 5,403.1
      - 0
-     - +409.7
-     - +73.5
-     - +1328.9
-     - +33.7
+     - +534.9
+     - +51.3
+     - +1286.8
+     - +30.7
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_regs``
    * - ``yr_fork_cow``
      - full
      - 38,011
-     - 42,607
-     - 7,200.0
+     - 42,941
+     - 7,220.2
      - 4
-     - +547.8
-     - +34.5
-     - +1018.4
-     - +13.6
-     - 314 (fails)
+     - +505.4
+     - +18.4
+     - +1006.5
+     - +27.6
+     - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_fork_cow``
    * - ``yr_softmax``
      - full
@@ -1065,18 +1086,22 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1071.6
      - +21.1
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_softmax``
    * - ``yr_kv_fetch``
      - full
-     - 67,668
-     - 76,397
-     - 21,966.1
+     - 67,954
+     - 76,827
+     - 21,996.8
      - 4
-     - +520.7
-     - +47.0
-     - +969.7
-     - +14.8
+     - +505.0
+     - +41.1
+     - +909.9
+     - +8.2
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_kv_fetch``
    * - ``yr_seq_table``
      - reduced
@@ -1089,6 +1114,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +990.6
      - +33.5
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_seq_table``
    * - ``yr_page_alloc``
      - reduced
@@ -1101,6 +1128,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +946.4
      - +14.0
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_page_alloc``
    * - ``yr_qk_array_lane``
      - full
@@ -1113,6 +1142,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1190.7
      - +40.1
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_qk_array_lane``
    * - ``yr_pv_array_lane``
      - full
@@ -1125,6 +1156,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1014.1
      - +27.9
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_pv_array_lane``
    * - ``yr_adder_tree`` (``yr_adder_tree_4``)
      - 4 inputs
@@ -1137,6 +1170,8 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1216.3
      - +38.5
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_adder_tree_4``
    * - ``yr_adder_tree`` (``yr_adder_tree_128``)
      - 128 inputs
@@ -1149,7 +1184,33 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +1134.0
      - +33.1
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_adder_tree_128``
+   * - ``yr_qk_array`` (``yr_qk_array_16``)
+     - 16 lanes
+     - 179,613
+     - 199,882
+     - 32,911.1
+     - 4
+     - +384.4
+     - +24.8
+     - +890.9
+     - +15.4
+     - 0
+     - ``make pnr-unit PNR_TOP=yr_qk_array_16``
+   * - ``yr_pv_array`` (``yr_pv_array_8``)
+     - 8 lanes
+     - 121,008
+     - 128,142
+     - 37,150.5
+     - 40
+     - +443.2
+     - +42.7
+     - +934.4
+     - +17.7
+     - 0
+     - ``make pnr-unit PNR_TOP=yr_pv_array_8``
    * - ``yr_sched``
      - reduced
      - 120,298
@@ -1161,55 +1222,116 @@ cells and the macros. DRC gives the router's violations after detailed routing.
      - +762.5
      - +4.4
      - 0
+     - proved
+     - passed
      - ``make pnr-unit PNR_TOP=yr_sched``
 
 The testbenches of the three reduced units pass at the reduced sizes with ``make
 test-reduced``, seeds 1 to 3, each in four states and from a random two-state start.
 
-The QK and PV arrays are laid out by their parts. ``yr_qk_array_lane`` and ``yr_pv_array_lane``
-are single lanes at full size. ``yr_adder_tree_128`` is the adder tree of the QK array at its own
-size (``INPUTS`` 128, ``SATURATE`` set), and ``yr_adder_tree_4`` is the same RTL with ``INPUTS``
-at 4. Four inputs is the smallest tree with both kinds of level: adders that sum two inputs, and
-an adder that sums the results of two smaller trees. A larger tree only adds levels of the second
-kind. The 128-input layout took 47 minutes on one core, and ``yr_sched`` 32 minutes on two, each
-at a peak of 3.4 GB or less.
+The QK and PV arrays are laid out by their parts at full size and whole at fewer lanes.
+``yr_qk_array_lane`` and ``yr_pv_array_lane`` are single lanes at full size. ``yr_adder_tree_128``
+is the adder tree of the QK array at its own size (``INPUTS`` 128, ``SATURATE`` set), and
+``yr_adder_tree_4`` is the same RTL with ``INPUTS`` at 4. Four inputs is the smallest tree with
+both kinds of level: adders that sum two inputs, and an adder that sums the results of two smaller
+trees. A larger tree only adds levels of the second kind. The 128-input layout took 47 minutes on
+one core, and ``yr_sched`` 32 minutes on two, each at a peak of 3.4 GB or less.
 
-Each part is timed against the port budgets of the SDC, so these layouts do not cover the paths
-that cross an array:
+The parameter ``LANES`` of ``yr_qk_array`` and ``yr_pv_array`` sets how many dimensions the array
+computes, one lane each. It defaults to ``HEAD_DIM`` (128), which the product build uses.
+``yr_qk_array_16`` is the whole QK array with 16 lanes and four adder trees of 16 inputs, and
+``yr_pv_array_8`` the whole PV array with 8 lanes. These sizes keep the context rows in the
+product's macro. A 16-lane Q row (256 bits) fills one ``fakeram7_64x256`` tile in each context,
+where the full row takes eight, and an 8-lane accumulator row fills one tile in each of the eight
+banks, where the full row takes sixteen. At fewer lanes the Q rows would move to
+``fakeram_256x128`` and the accumulator rows to flops. The mask RAM stays in flops, as in the
+product. The output writer of the PV array has no lane parameter and keeps its 32
+``fakeregfile_64x64`` macros for 2,048-bit rows, whose dimensions above the lanes are written as
+zeros. The ports keep the product's widths (4,643 bits on the QK array and 9,843 on the PV array),
+so ``yr_pv_array_8`` is placed at 30% utilization to leave perimeter for its pins. 40% was not
+tried. Synthesis keeps only the bits of the K and V load buffers that reach a lane.
 
-* the broadcast of the Q row (``q_row_q``, 2,048 bits) and the four K rows (``k_lane_q``) to the
-  128 QK lanes, and of the probabilities, the V rows (``v_lane_q``) and the multiply valids to the
-  128 PV lanes
+Unlike the parts, these two layouts time the paths that cross an array, at their sizes:
+
+* the broadcast of the Q row (``q_row_q``) and the four K rows (``k_lane_q``) to the QK lanes, and
+  of the probabilities, the V rows (``v_lane_q``) and the multiply valids to the PV lanes
 * the eight copies of ``alpha`` and its valid (``group_alpha``, ``group_scale_valid``), each of
-  which drives the rescale multipliers of 16 PV lanes
-* the gather of the products of the 128 lanes into the four adder trees, whose 4,096 input bits
-  are ports in the tree's layout and wires across the array in the design
+  which drives the rescale multipliers of one PV lane here and of 16 at full size
+* the gather of the products of the lanes into the four adder trees
 * the control of each array: issue, the stage registers (``valid_q``, ``tag_q``, ``stage_q``), the
   mask, the scale multipliers, the context RAMs of the Q and mask rows, the accumulator store with
-  its reads and writes, and the output registers
+  its reads and writes, the output writer and the output registers
 
-These paths are timed by synthesis alone (``make synth``), on its estimate of their wires.
+Both passed at the first attempt. Place and route took 35 minutes on one core for
+``yr_qk_array_16`` at a peak of 2.9 GB, and 29 minutes for ``yr_pv_array_8`` at 2.4 GB. What they
+leave out is the full-size extent of these paths: a fan-out to 128 lanes instead of 16 or 8, wires
+across an array with eight or sixteen times as many lanes, seven levels of adders in each tree
+instead of four, and Q and accumulator rows eight and sixteen tiles wide instead of one.
+At full size these are timed by synthesis alone (``make synth``), on its estimate of their wires.
 
-Four settings came from failed first attempts. The ports are timed against a virtual clock that
-follows the arrival of the clock tree, because against the clock port itself ``yr_kv_write``
-failed hold by 85.3 ps at WC and 23.8 ps at BC, from inputs whose 111 ps hold budget stood
-against a tree of about 300 ps. ``yr_fork_cow`` is placed at 25% utilization with a 6 um halo
-around its macros, because at 40% and 2 um the router ended with 693 violations along the pin
-edges of its register-file macros. ``yr_sched`` needs a die sized for its 14,637 port bits, and
-its first run stopped in pin placement. Its hold repair aims at 30 ps and may add as many buffers
-as the unit has cells (``syn/hold_buffers.tcl``). With no margin and the default cap of 20%, the
-routed layout of an earlier design (115,980 cells by synthesis, before the spill victim was chosen
-a cycle ahead) missed hold by 20.7 ps at WC. The Known issues document explains why the unit
-needs some 109,000 hold buffers.
+Five settings came from failed first attempts. The ports are timed against a virtual clock that
+follows the arrival of the clock tree, because against the clock port itself ``yr_kv_write`` failed
+hold by 85.3 ps at WC and 23.8 ps at BC, from inputs whose 111 ps hold budget stood against a tree
+of about 300 ps. ``yr_fork_cow`` is placed at 25% utilization with a 6 um halo around its macros,
+because at 40% and 2 um the router ended with 693 violations along the pin edges of its
+register-file macros. Its four register files are also placed by hand
+(``syn/fork_cow_macros.tcl``), as two back-to-back pairs in the middle of the core, so that every
+pin edge faces open rows. With the macro placer's arrangement two pin edges faced each other
+12.6 um apart, and the router ended with 314 violations on M4 at one of them. ``yr_sched`` needs a
+die sized for its 14,637 port bits, and its first run stopped in pin placement. Its hold repair
+aims at 30 ps and may add as many buffers as the unit has cells (``syn/hold_buffers.tcl``). With no
+margin and the default cap of 20%, the routed layout of an earlier design (115,980 cells by
+synthesis, before the spill victim was chosen a cycle ahead) missed hold by 20.7 ps at WC. The
+Known issues document explains why the unit needs some 109,000 hold buffers.
 
-One unit fails ``make pnr-unit``. In its last run ``yr_fork_cow`` ended with 314 violations on
-M4, as the known issues describe. The other layouts pass.
+Every unit but ``yr_kv_write`` passed ``make pnr-unit`` in its last run. ``yr_kv_write`` misses
+hold at BC by 1.2 ps, as the known issues describe. ``make pnr-unit`` was run again on the current
+RTL for every unit but ``yr_sched`` and ``yr_adder_tree_128``, in 173 to 436 s of wall time each
+on two cores, at a peak of 2.2 GB or less. The RTL of ``yr_ring_fe``, ``yr_regs``,
+``yr_kv_write`` and ``yr_kv_fetch`` had changed since their earlier layouts, and their rows give
+the new runs. The other units gave the same figures again. The rows of ``yr_sched`` and
+``yr_adder_tree_128`` come from earlier runs, which passed ``make pnr-unit`` and so both checks.
+The two runs of ``yr_fork_cow`` on the same RTL, each synthesized to 38,011 cells, compare as
+follows.
 
-Every routed netlist above was proved equal to its RTL at the same sizes by the equivalence
-check of ``make pnr``. Each was also simulated from unknown values with the cell models, every
-data input at 0 and the reset held for eight cycles. Every routed netlist drove known values on
-all of its valid, ready, doorbell, halt and event outputs during reset and for 32 cycles after it
-(``make pnr``). The units have no interrupt wire, because completions are signalled by writes.
+.. list-table::
+   :header-rows: 1
+
+   * - Macro placement
+     - Cells after layout
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Equivalence
+     - Reset from X
+     - Wall time of ``make pnr-unit PNR_TOP=yr_fork_cow``
+   * - Macro placer, two pin edges 12.6 um apart
+     - 42,607
+     - +547.8
+     - +34.5
+     - +1018.4
+     - +13.6
+     - 314 on M4
+     - proved
+     - passed
+     - 374 s, 1,715 MB peak
+   * - By hand, back-to-back pairs (``syn/fork_cow_macros.tcl``)
+     - 42,941
+     - +505.4
+     - +18.4
+     - +1006.5
+     - +27.6
+     - 0
+     - proved
+     - passed
+     - 366 s and 368 s in two runs with the same figures, 1,690 MB peak at most
+
+The reset check simulates the routed netlist from unknown values with the cell models, every data
+input at 0 and the reset held for eight cycles. It passes where every valid, ready, doorbell,
+halt and event output of the unit is known during reset and for 32 cycles after it. The units
+have no interrupt wire, because completions are signalled by writes.
 
 Reset check of the synthesized engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1402,19 +1524,156 @@ netlist changed). The product's netlists were not changed.
      - Caught. The harness failed at cycle 1,726 with ``completion entry at 0x4001830000 written
        in part``
 
-``make gls-engine`` runs the same case on the whole engine's netlist at full size from ``make
-synth``. It has not completed. ``make synth`` on three threads gave 3,160,604 cells, 542,999
-registers and 302 RAM macros in 780 s of wall time at a peak of 10,475 MB. The simulator's
-harness build on that netlist was stopped after 263 s, when it held 16.2 GB and was still
-growing, because the shared machine had 6 GB left. The reduced netlist of ``make synth-x-start``
-was not used, because the harness and the reference model take the product's sizes and the
-reduced build packs block-table lines differently.
-
 All runs were made on the shared machine, so the wall times are inflated. The trial with two
 netlists ran while the RTL build and the unit syntheses shared the machine, and why it took 15
 times as long as the run with all twelve was not looked into. Most of each run
 (57,000 of its 66,829 cycles) is the harness's final check, which reads the count and owner of
 every page through the debug registers.
+
+Top-level case on the datapath units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-datapath`` runs the same case, ``two_tenant_step``, three times. Each run replaces one
+of ``yr_softmax``, ``yr_qk_array`` and ``yr_pv_array`` by its netlist and keeps every other unit
+in RTL, the twelve control units included. Together with ``make gls-top``, every unit of the top
+level has therefore passed a top-level case as a netlist. Each run is a call of ``make gls-top``
+with the one unit in ``GLS_UNITS`` and a run folder of its own, so you can also start a single
+run, for example::
+
+   make gls-top GLS_UNITS=yr_qk_array GLS_RUN_DIR=build/gls/yr_qk_array GLS_FREE_GB=11
+
+The units are synthesized alone at full size with the script and constraints of ``make
+synth-units``, and ``syn/gls_netlist.py`` wraps each netlist as above. None of the three has
+parameters or unpacked array ports, so the wrapper only renames the netlist and keeps the RTL's
+ports. The three netlists are not run together, because a harness build on 2.67 million cells
+would come close to that of the whole engine below.
+
+A run is refused where the free memory does not cover its synthesis and its harness build with
+4 GB to spare:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - RAM macros
+     - Synthesis wall time (s)
+     - Synthesis peak (MB)
+     - Free memory for synthesis (GB)
+     - Free memory for the harness build (GB)
+   * - ``yr_softmax``
+     - 48,382
+     - 8,542
+     - 8
+     - 7.3
+     - 289
+     - 5
+     - 6
+   * - ``yr_qk_array``
+     - 950,449
+     - 153,078
+     - 32
+     - 312.3
+     - 5,828
+     - 10
+     - 11
+   * - ``yr_pv_array``
+     - 1,667,057
+     - 259,531
+     - 160
+     - 364.9
+     - 5,701
+     - 10
+     - 14
+
+Synthesis ran on three threads, and each unit met the clock by the estimate of the layout, with
+179, 188 and 190 ps to spare. The figures of this section come from single runs, each started as
+in the example above. The results of the case:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Harness build
+     - Case run
+     - Result
+   * - ``yr_softmax``
+     - 61.6 s wall, 901 MB peak
+     - 276.3 s wall, 167.6 s user, 215 MB peak
+     - PASS after 66,576 cycles, 14 completions, 5,120 of 5,120 output elements within 2 ulps
+       (worst 0.5 ulp)
+   * - ``yr_qk_array``
+     - 208.9 s wall, 5,967 MB peak
+     - 529.8 s wall, 308.2 s user, 3,481 MB peak
+     - PASS after 66,576 cycles, 14 completions, 5,120 of 5,120 within 2 ulps (worst 0.5 ulp)
+   * - ``yr_pv_array``
+     - 295.2 s wall, 9,304 MB peak
+     - 575.6 s wall, 348.2 s user, 7,182 MB peak
+     - PASS after 66,576 cycles, 14 completions, 5,120 of 5,120 within 2 ulps (worst 0.5 ulp)
+
+The peaks are those of the largest process, as GNU time gives them. The harness build also runs
+two C++ compiles and the build of the reference model beside it. Sampled every 2 s over all its
+processes (proportional set size), the build peaked at 6.6 GB with the QK netlist and at 9.3 GB
+with the PV netlist. The case now takes 66,576 cycles, against 66,829 in the runs of ``make
+gls-top`` above, which were made on an earlier RTL. The RTL run was not repeated on the present
+design.
+
+The first run on the QK netlist was stopped in its case run when the shared machine's free
+memory fell below 4 GB while the PV array was synthesized beside it, and the run was repeated
+without it. The PV run's harness build overlapped the QK run's case run.
+
+``make gls-datapath`` itself was then run on the same netlists, without synthesis, and needed
+three calls on the shared machine. The first call passed the softmax run and was stopped in the
+QK run's harness build when the free memory fell below 4 GB. The second call
+(``GLS_DATAPATH_UNITS="yr_qk_array yr_pv_array"``) passed the QK run and refused the PV run with
+``harness not built, 12 GB available, 14 GB needed``, so it ended with FAIL. The third call
+(``GLS_DATAPATH_UNITS=yr_pv_array``) passed. Every run again took 66,576 cycles and put 5,120 of
+5,120 elements within 2 ulps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Harness build
+     - Case run
+   * - ``yr_softmax``
+     - 63.2 s wall, 894 MB peak
+     - 250.7 s wall, 177.4 s user, 216 MB peak
+   * - ``yr_qk_array``
+     - 178.3 s wall, 6,039 MB peak
+     - 344.4 s wall, 285.0 s user, 3,499 MB peak
+   * - ``yr_pv_array``
+     - 256.2 s wall, 9,382 MB peak
+     - 367.0 s wall, 339.2 s user, 7,175 MB peak
+
+To show that the case sees the datapath's gates, a deliberate test bug was planted in a copy of
+the softmax netlist, in the same way as for ``yr_cpl`` above. The product's netlist was not
+changed, and no bug was planted in the QK or PV netlists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Result
+   * - ``yr_softmax``: the ``INVx1`` cell that drives ``prob_o[88]`` (bit 24, an exponent bit, of
+       probability 2 of the group) replaced by a ``BUFx2``
+     - Caught. The harness's own checks passed after 66,576 cycles, and the scoring of the TREE
+       outputs failed with 66 of 5,120 elements within 2 ulps (worst 835,800 ulps)
+
+Whole engine's netlist
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-engine`` runs the same case on the whole engine's netlist at full size from ``make
+synth``. It has not completed. ``make synth`` on three threads gave 3,160,604 cells, 542,999
+registers and 302 RAM macros in 780 s of wall time at a peak of 10,475 MB. The simulator's
+harness build on that netlist was stopped after 263 s, when it held 16.2 GB and was still
+growing, because the shared machine had 6 GB left. It needs about 20 GB of free memory, and it was
+not run again, because the shared machine had no more than 17.5 GB free while the datapath runs
+were made. From the PV run, the harness build takes about 5.6 GB for each million cells of
+netlist. The reduced netlist of ``make synth-x-start`` was not used, because the harness and the
+reference model take the product's sizes and the reduced build packs block-table lines
+differently.
 
 Run time of the checks
 ----------------------

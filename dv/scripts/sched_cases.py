@@ -78,6 +78,13 @@ class Job:
         return f"{hex40(self.kn)}..{hex40(self.kn + 256 * self.nodes)}"
 
 
+def far_note(seq, row, dim, ulps):
+    """Comment on an output element that the FP32 arithmetic leaves far from float64."""
+    return [f"# Element {dim} of row {row} of seq {seq}'s output lies {ulps} ulps from float64. Its weighted",
+            "# values cancel to about 1e-7 of their magnitude, and the FP32 model of the arithmetic gives",
+            "# the same bits, spilled or not"]
+
+
 def jobs_setup(jobs):
     lines = []
     for job in jobs:
@@ -144,6 +151,39 @@ def start_latency(args):
              "seed 71", "watchdog hang=1000000"]
     lines += setup(busy + late)
     lines += ["", "counters mark", "mem read=500..500 write=500..500 rstall=10"]
+    lines += [job.tree("expect=OK") for job in busy]
+    lines.append("wait cycles=20000")
+    for job in late:
+        lines += [f"# Tenant {job.tenant} has had no job, so it is newly backlogged",
+                  "measure start max_cycles=2500", job.tree("expect=OK"), f"wait ten={job.tenant}",
+                  "wait cycles=3000"]
+    lines += ["wait", "counters expect spills=moved fills=moved unfilled=0", "check"]
+    return lines
+
+
+def start_latency_cold_table(args):
+    """As start_latency, with each newcomer's first block-table line evicted before its TREE.
+
+    Line 0 of sequence q sits in cache set q mod 64, so seven other sequences whose line 0 falls
+    in the same set push it out to memory. The newcomers' prefixes fill line 0 of their tables, so
+    their scratch pages lie in line 1 and the first prefix page is the first access to line 0.
+    """
+    busy = [Job(tenant, 220 + tenant, args.busy_prefix) for tenant in range(4)]
+    late = [Job(tenant, 220 + tenant, 256, nodes=16, grp=4) for tenant in range(4, 7)]
+    filler = Job(7, 0, 16)
+    lines = ["# S-9: a newly backlogged tenant whose first block-table line is not cached starts "
+             "within 2,500 cycles while all four contexts are busy",
+             "seed 71", "watchdog hang=1000000"]
+    lines += setup(busy + late)
+    lines += ["", "# Evict line 0 of every newcomer's table",
+              f"data addr={hex40(filler.k)} rows=16", f"data addr={hex40(filler.v)} rows=16"]
+    for job in late:
+        for seq in range(job.seq % 64, 512, 64):
+            if seq == job.seq:
+                continue
+            lines += [f"SEQ_NEW ten={filler.tenant} seq={seq}",
+                      f"APPEND seq={seq} tok=16 k={hex40(filler.k)} v={hex40(filler.v)}"]
+    lines += ["wait", "", "counters mark", "mem read=500..500 write=500..500 rstall=10"]
     lines += [job.tree("expect=OK") for job in busy]
     lines.append("wait cycles=20000")
     for job in late:
@@ -291,6 +331,7 @@ def spill_last_page(args):
     lines += setup(busy + [victim, late])
     lines += reference_runs([victim, late])
     lines += ["", "counters mark", "mem read=300..500 write=300..500 rstall=10"]
+    lines += far_note(301, 47, 124, 31.92)
     lines += [job.tree("expect=OK") for job in busy]
     for delay in (0, 150, 400):
         lines += ["", f"# Tenant 4's doorbell {delay} cycles after the read of the victim's last prefix page",
@@ -484,6 +525,7 @@ def victim_ends(args):
              "seed 98", "watchdog hang=1000000"]
     lines += setup(longs + shorts + [late])
     lines += reference_runs(longs + shorts + [late])
+    lines += far_note(495, 49, 88, 10.55)
     lines.append("mem read=300..500 write=300..500 rstall=10")
     for victim in shorts:
         others = [job for job in longs if job.tenant != victim.tenant]
@@ -525,6 +567,7 @@ def fill_abort_free(args):
               f"error read range={failed.save_range()} count=2 resp=slverr beat=middle",
               "# The first read of tenant 0's save area starts a fill, and its data waits for the release",
               f"hold read range={freed.save_range()}"]
+    lines += far_note(504, 23, 25, 27.08)
     lines += [job.tree("expect=AXI_ERROR" if job is failed else "expect=OK") for job in jobs]
     lines += ["", "# Free tenant 0's sequence while its fill waits for the save area",
               f"wait read range={freed.save_range()} timeout=400000", f"FREE seq={freed.seq} expect=OK",
@@ -600,6 +643,84 @@ def reset_takeover(args):
     return lines
 
 
+POOL_ALL = "0x44_0000_0000..0x44_0200_0000"
+
+
+def queued_takeover(args, first_seq, seed, variant):
+    """Tenants 0 to 2 stream a page a visit and tenant 3 eight pages, so early in tenant 3's visit
+    tenant 0 has the oldest last page and tenant 1 the next. Two newcomers rung then take over
+    tenant 0's context and then tenant 1's, whose spill comes after tenant 0's."""
+    oldest = Job(0, first_seq, 512)
+    victim = Job(1, first_seq + 1, 1024)
+    third = Job(2, first_seq + 2, 512)
+    long_visits = Job(3, first_seq + 3, 1536)
+    late = [Job(4, first_seq + 4, 64, nodes=16, grp=4), Job(5, first_seq + 5, 64, nodes=16, grp=4)]
+    waves = [[Job(tenant, first_seq + tenant, 256) for tenant in range(first, first + 4)] for first in (6, 10)]
+    titles = {"abort": "the second victim aborts on a failed draft-row write before its spill starts",
+              "spill_error": "SLVERR on the statistics write of the second victim, whose spill comes after the first",
+              "free": "FREE of the second victim's sequence before its spill starts"}
+    lines = [f"# S-6: two takeovers in one spill, and {titles[variant]}", f"seed {seed}", "watchdog hang=1000000",
+             f"tenant {long_visits.tenant} weight={FOLLOWER_PAGES}"]
+    lines += setup([oldest, victim, third, long_visits] + late + waves[0] + waves[1])
+    lines += ["", "tally mark", "counters mark", slow_memory()]
+
+    # Start the victim alone
+    if variant == "abort":
+        lines += ["# Tenant 1's job runs alone, so the next pool write is its first draft row. Its response",
+                  "# carries an error and is held until the job has been marked for the second newcomer",
+                  f"error write range={POOL_ALL} count=1", f"hold write range={POOL_ALL}"]
+    lines += [victim.tree("expect=OK" if variant == "free" else "expect=AXI_ERROR"),
+              f"wait write range={POOL_ALL} timeout=100000"]
+    lines += [job.tree("expect=OK") for job in (oldest, third, long_visits)]
+    if variant == "spill_error":
+        lines.append(f"error write range={victim.save_range()} count=1 resp=slverr")
+
+    # Ring the newcomers
+    lines += ["# Tenant 3's visit starts after this page of tenant 2",
+              f"wait read seq={third.seq} block=6 timeout=400000",
+              late[0].tree("expect=OK"), "wait cycles=100", late[1].tree("expect=OK"),
+              "# The spill of tenant 0 has started, and tenant 1 waits for the next one",
+              f"wait write range={oldest.save_range()} timeout=400000"]
+    if variant != "spill_error":
+        lines += ["# Let tenant 1 drain first. Tenant 0's spill takes about 5,000 cycles, so it still runs",
+                  "wait cycles=1500"]
+    if variant == "abort":
+        lines.append("hold release")
+    elif variant == "free":
+        lines.append(f"FREE seq={victim.seq} expect=OK")
+
+    # Check the first part
+    errors = 0 if variant == "free" else 1
+    spilled = "0,1" if variant == "free" else "0"
+    lines += ["wait", f"expect errors={errors}", f"tally expect spilled={spilled}"]
+    if variant == "abort":
+        lines.append("# Tenant 1 ended before its spill started, so every spill has its fill")
+    lines.append(f"counters expect spills=moved fills=moved unfilled={1 if variant == 'spill_error' else 0}")
+
+    # Use every context twice
+    for index, wave in enumerate(waves):
+        lines += ["", "# Four new jobs at once need all four contexts, so a context never freed forces a spill"]
+        if index == 0:
+            lines.append("mem read=10..40 write=10..40")
+        lines += ["tally mark", "counters mark"]
+        lines += [job.tree("expect=OK") for job in wave]
+        lines += ["wait", "tally expect", "counters expect spills=zero fills=zero"]
+    lines.append("check")
+    return lines
+
+
+def takeover_victim_abort(args):
+    return queued_takeover(args, 167, 103, "abort")
+
+
+def takeover_queued_spill_error(args):
+    return queued_takeover(args, 181, 104, "spill_error")
+
+
+def takeover_victim_free(args):
+    return queued_takeover(args, 366, 105, "free")
+
+
 def fairness_settings(stint, quantum):
     return lambda args: fairness(args, stint=stint, quantum=quantum)
 
@@ -607,6 +728,7 @@ def fairness_settings(stint, quantum):
 CASES = {
     "sched_fairness": fairness,
     "sched_start_latency": start_latency,
+    "sched_start_cold_table": start_latency_cold_table,
     "sched_short_jobs": short_jobs,
     "sched_few_rows": few_rows,
     "sched_blocked_rings": blocked_rings,
@@ -628,22 +750,28 @@ CASES = {
     "spill_errors_stint": spill_errors_stint,
     "sched_settings_backlogged": settings_backlogged,
     "spill_reset_takeover": reset_takeover,
+    "review_takeover_victim_abort": takeover_victim_abort,
+    "review_takeover_queued_spill_error": takeover_queued_spill_error,
+    "review_takeover_victim_free": takeover_victim_free,
 }
 
-# The same 16 tenants at each STINT and QUANTUM that make perf reports
+# The same 16 tenants at each STINT and QUANTUM, a table of settings that only make perf runs
+PERF_CASES = {}
 for _stint in (0, STINT_DEFAULT):
     for _pages in (1, 2, 4, 8):
         if _stint == STINT_DEFAULT and _pages == 1:
             continue
         _name = f"sched_fairness_stint{_stint}_quantum{_pages}"
-        CASES[_name] = fairness_settings(_stint, 256 * _pages)
+        PERF_CASES[_name] = fairness_settings(_stint, 256 * _pages)
 
 
-def write_cases(cases, args, script):
+def write_cases(cases, args, script, folder=None):
+    out = folder or args.out
+    out.mkdir(parents=True, exist_ok=True)
     for name, build in cases.items():
         lines = build(args)
         text = f"# Generated by dv/scripts/{script}.py\n{lines[0]}\n" + "\n".join(lines[1:]) + "\n"
-        (args.out / f"{name}.cmd").write_text(text)
+        (out / f"{name}.cmd").write_text(text)
         print(f"{script}: wrote {name}.cmd ({len(lines)} lines)")
 
 
@@ -657,6 +785,7 @@ def main():
     parser.add_argument("--short-measure", type=int, default=300000)
     args = parser.parse_args()
     write_cases(CASES, args, "sched_cases")
+    write_cases(PERF_CASES, args, "sched_cases", args.out / "perf")
 
 
 if __name__ == "__main__":

@@ -5,7 +5,7 @@ import argparse
 import pathlib
 import random
 
-from sched_cases import FOLLOWER_PAGES, Job, hex40, jobs_setup, long_followers, window, write_cases
+from sched_cases import FOLLOWER_PAGES, Job, far_note, hex40, jobs_setup, long_followers, window, write_cases
 
 
 def operands(tenant, slot):
@@ -76,12 +76,12 @@ def sequence_commands(args):
     return lines
 
 
-def random_arrivals(args):
+def random_arrivals(args, seed=82):
     """Tenants at weights 1 to 4 arriving at random with short and long jobs."""
-    rng = random.Random(82)
+    rng = random.Random(seed)
     tenants = list(range(10))
     lines = ["# Ten tenants at weights 1 to 4 with short and long jobs arriving at random",
-             "seed 82", "watchdog hang=1000000"]
+             f"seed {seed}", "watchdog hang=1000000"]
     lines += [f"tenant {t} weight={rng.randint(1, 4)}" for t in tenants]
     plans = []
     for tenant in tenants:
@@ -144,6 +144,7 @@ def blocked_rings(args):
               "error read range=0x40_0110_0000..0x40_0110_1000 count=1 beat=middle",
               halted.tree("expect=OK"), "wait cycles=2000", "expect pending=1 ten=4",
               "expect pending=1 ten=5"]
+    lines += far_note(400, 41, 124, 8.60)
     lines += [job.tree("expect=OK") for job in busy]
     lines += ["wait ten=0", "wait ten=1", "wait ten=2", "wait ten=3",
               "expect pending=1 ten=4", "expect pending=1 ten=5",
@@ -438,8 +439,15 @@ CASES = {
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", type=pathlib.Path, default=pathlib.Path("dv/tests/cases"))
+    parser.add_argument("--arrival-seeds", type=int, nargs="*", default=[],
+                        help="write only spill_mix_arrivals at these seeds, for make soak")
     args = parser.parse_args()
-    write_cases(CASES, args, "spill_mix_cases")
+    if args.arrival_seeds:
+        cases = {f"spill_mix_arrivals_s{seed}": (lambda a, s=seed: random_arrivals(a, s))
+                 for seed in args.arrival_seeds}
+        write_cases(cases, args, "spill_mix_cases")
+    else:
+        write_cases(CASES, args, "spill_mix_cases")
 
 
 if __name__ == "__main__":
