@@ -424,10 +424,10 @@ module yr_sched_ctx
       victim_q <= '0;
       victim_owner_q <= '0;
     end else begin
-      victim_valid_q <= newcomer ? (victim_ok != '0) : (fill_target && ahead_found);
-      victim_newcomer_q <= newcomer;
-      victim_q <= newcomer ? newcomer_ctx : ahead_ctx;
-      victim_owner_q <= newcomer ? newcomer_owner : ahead_owner;
+      victim_valid_q <= new_waiting ? (victim_ok != '0) : (fill_target && ahead_found);
+      victim_newcomer_q <= new_waiting;
+      victim_q <= new_waiting ? newcomer_ctx : ahead_ctx;
+      victim_owner_q <= new_waiting ? newcomer_owner : ahead_owner;
     end
   end
 
@@ -449,12 +449,14 @@ module yr_sched_ctx
   assign victim_tenant_o = victim_owner_q;
   assign victim_data_o = !ctx_first_i[victim_q];
 
-  // Give up a context for a new tenant already at its doorbell, to save its dispatch time, and
-  // while earlier spills still run, as long as no context given up earlier waits for a new job.
+  // Give up a context for a new tenant only once its job has dispatched, even while earlier spills
+  // still run, as long as no context given up earlier waits for a new job. The front end's hint
+  // comes before the TREE's first decode and may fall again when the TREE waits on its sequence,
+  // so it only marks a victim to drain, and spills ahead for a fill go on under it.
   // A spill ahead waits for the spill unit and its queue to be idle.
   assign spill_need = (newcomer || fill_found_q) && !free_found;
   assign spill_ready = !free_found && !spill_busy && (in_spill_i == '0);
-  assign spill_start_o = newcomer ? (!free_found && takeable_q == '0 && victim_for_new) :
+  assign spill_start_o = new_waiting ? (!free_found && takeable_q == '0 && victim_for_new) :
                                     (spill_ready && fill_found_q && victim_for_fill);
 
   // Hand a context given up to a new job before or while its spill runs. Setup writes only query
