@@ -2116,6 +2116,7 @@ module tb_sched;
   int queued_checks;
   int queue_drops;
   int dropped_takeovers;
+  int dropped_untaken;
   int give_up_order[$];
 
   task automatic check_release();
@@ -2218,15 +2219,21 @@ module tb_sched;
     end
 
     // A victim that aborts before its queued spill starts leaves no rows to read. Forget the
-    // spill of a context already taken over, so that the next takeover of the context is judged
-    // as a takeover and not as a reuse before a spill that never comes.
+    // spill of a context already taken over, and release a context not yet taken over, so that
+    // the next claim of the context is not judged as a reuse before a spill that never comes.
     for (int c = 0; c < NUM_CONTEXTS; c++) begin
       if (u_dut.u_ctx.queue_drop[c]) begin
+        job_c victim = by_tenant[u_dut.u_ctx.queue_owner_q[c]];
         spill_left[c] = 0;
         queue_drops++;
         if (spilling[c] != null && spilling[c].tenant == int'(u_dut.u_ctx.queue_owner_q[c])) begin
           spilling[c] = null;
           dropped_takeovers++;
+        end else if (victim != null && ctx_owner[c] == victim) begin
+          ctx_owner[c] = null;
+          victim.has_ctx = 0;
+          victim.away = 1;
+          dropped_untaken++;
         end
         foreach (give_up_order[i]) begin
           if (give_up_order[i] == c) begin
@@ -3427,8 +3434,8 @@ module tb_sched;
     $display("tb_sched: %0d first pages loaded at the claim, %0d of them before the job's rows, %0d row waits for a spill read",
              seen_primed, seen_primed_early, release_waits);
     if (seen_primed_early == 0) fail("no first page went out before its job's rows, so the array holds were not used");
-    $display("tb_sched: %0d queued contexts checked against their victim's rows, %0d entries dropped, %0d of them taken over",
-             queued_checks, queue_drops, dropped_takeovers);
+    $display("tb_sched: %0d queued contexts checked against their victim's rows, %0d entries dropped (%0d taken over, %0d not)",
+             queued_checks, queue_drops, dropped_takeovers, dropped_untaken);
     $display("tb_sched: %0d pages loaded under the cap, %0d cycles held at it, %0d first pages behind the setup reads",
              capped_loads, cap_refusals, primes_checked);
     if (queued_checks == 0) fail("no queued context was checked");
