@@ -356,7 +356,10 @@ testbenches named here pass.
        tenant 6 rings for APPENDs and an ACCEPT. No spill or fill may be counted while they wait,
        and every streaming tenant must have array cycles in every 10,000-cycle window. It fails
        on the design with the change (6 spills while they wait and two tenants starved, then 1
-       spill and no starved window once the front end's hint rule was added). With the hint
+       spill and no starved window once the front end's hint rule was added). A context is now
+       given up for a new tenant only once its TREE has dispatched, because the hint rises for a
+       few cycles before the first decode, and a spill in those cycles was seen with the spill
+       queue. With the hint
        only for a TREE at the ring head no spill or fill is counted while the TREEs wait and no
        window is starved, but the measured tree reads a beat in only 82.4% of its cycles against
        85%, so the case still fails (see the known issues).
@@ -411,8 +414,9 @@ testbenches named here pass.
      - Scheduler testbench phase of four new tenants queued behind a spill in which a queued
        victim fails its draft rows (one entry dropped, every job completes), the per-context
        release bitmap checked every cycle, and the assertions ``a_free_when_both`` and
-       ``a_hold_bound`` of ``yr_sched_ctx``. Planted faults M81 and M94 are killed. No top-level
-       case arranges an abort of a queued victim
+       ``a_hold_bound`` of ``yr_sched_ctx``. Planted faults M100 and M113 are killed. Top-level
+       cases ``review_takeover_victim_abort``, ``review_takeover_queued_spill_error`` and
+       ``review_takeover_victim_free``, each followed by jobs that need every context
    * - S-7
      - Two new jobs decode 100 cycles apart. The first one's setup takes the loader's tags and its
        first page goes out at once, and the second one's setup reads get tags only as the first
@@ -423,17 +427,18 @@ testbenches named here pass.
        read is left to issue. A second setup still starts only when the first one's rows are
        written, because the loader runs one setup or fill at a time (not built).
      - Scheduler testbench checks of the cap and of the first pages against the setup reads,
-       planted faults M89 to M91. Case ``sched_two_newcomers``: 2,322 and 5,981 cycles against
+       planted faults M108 to M110. Case ``sched_two_newcomers``: 2,322 and 5,981 cycles against
        2,500 (2,766 and 7,569 before), listed in the known issues
    * - S-8
      - A fill of 25 bursts starts just before a new tenant's doorbell and the new tenant's
        descriptor and setup wait for it.
      - high
      - A running fill issues no further read while a tenant without a job has its TREE hint up,
-       for at most 1,024 cycles per fill. The descriptor fetch's rank and kept tag are built on
-       another branch. A new job that has been dispatched still waits for the fill to end.
+       for at most 1,024 cycles per fill. Descriptor fetches rank first at the read path and read
+       tag 15 is kept for them. A new job that has been dispatched still waits for the fill to
+       end.
      - Scheduler testbench phase of a hint raised three times during fills (3,072 cycles of
-       paused reads, every fill request checked), planted fault M93. Case
+       paused reads, every fill request checked), planted fault M112. Case
        ``sched_fill_newcomer``: 3,460 cycles against 2,500, every output within 2 ulps, listed in
        the known issues
    * - S-9
@@ -441,8 +446,8 @@ testbenches named here pass.
        setup, and the new job's first page goes before its last query bursts.
      - medium
      - The cap applies from the hint, the setup issues its bursts back to back, and the first page
-       waits behind the setup reads. The first block-table line at decode is built on another
-       branch.
+       waits behind the setup reads. The front end touches the new job's first block-table line
+       when it decodes the TREE.
      - Case ``sched_start_latency``: 2,876, 2,016 and 4,548 cycles against 2,500 (2,892, 2,040
        and 2,044 before), listed in the known issues
    * - S-10

@@ -156,150 +156,185 @@ that output with its valid signal, and both the design and the copy are compared
 Results
 -------
 
-The table has 79 rows, M01 to M80 without M50, of which 41 are ``control`` and 38 ``data``. In the
-last run of ``bash .ci/run`` 76 were killed, M25 and M45 survived and are waived, and M34 survived
-and is proved equivalent. ``dv/mutants/known_survivors.txt`` lists no row. The result column gives
+The table has 108 rows, M01 to M113 without M50, M65, M75, M77 and M79, of which 62 are
+``control`` and 46 ``data``. M25 and M45 survive and are waived, and M34 survives and is proved
+equivalent. Every other row up to M99 was killed in the last run of ``bash .ci/run``, and M100 to
+M113 in their own run, given below. ``dv/mutants/known_survivors.txt`` lists no row. The result column gives
 the check that kills each row. A row marked as having survived before was answered with the new
 check named there, and the Known issues document lists the gaps that remain in those checks.
 
-===  =======================  =======  =========  ====================  ==============================
-Id   Unit                     Kind     Fault      Test                  Result
-===  =======================  =======  =========  ====================  ==============================
-M01  ``yr_ring_fe``           data     equal      ``test-ring_fe``      killed (commands acted on out
-                                                                        of ring order)
-M02  ``yr_fork_cow``          control  condition  ``test-fork_cow``     killed (FREE of a READING
-                                                                        sequence completed before its
-                                                                        job)
-M03  ``yr_fork_cow``          control  logic      ``test-fork_cow``     killed (FORK completion
-                                                                        length)
-M04  ``yr_fp32_add``          control  condition  ``test-fp32_add``     killed (unknown sum)
-M05  ``yr_fp32_mul``          control  reset      ``test-fp32_mul``     killed (latency check)
-M06  ``yr_cpl``               data     index      ``test-cpl``          killed (MSI data)
-M07  ``yr_ring_fe``           data     equal      ``test-ring_fe``      killed (commands acted on out
-                                                                        of ring order)
-M08  ``yr_cpl``               control  constant   ``test-cpl``          killed (completion write
-                                                                        compare)
-M09  ``yr_rd_path_issue``     control  index      ``test-rd_path``      killed (grant without a free
-                                                                        tag)
-M10  ``yr_regs``              control  reset      ``test-regs``         killed (reset value read back)
-M11  ``yr_count_share``       data     index      ``test-fork_cow``     killed (arbiter accepted
-                                                                        without a request)
-M12  ``yr_rd_path_issue``     control  logic      ``test-rd_path``      killed (progress watchdog)
-M13  ``yr_rd_path_issue``     control  constant   ``test-rd_path``      killed (stream granted ahead
-                                                                        of a waiting client)
-M14  ``yr_count_share``       data     index      ``test-fork_cow``     killed (unknown lane response
-                                                                        ready)
-M15  ``yr_regs``              control  index      ``test-regs``         killed (SPILL_COUNT read back)
-M16  ``yr_fp_exp2``           control  reset      ``test-fp_exp2``      killed (unknown result)
-M17  ``yr_ram_1r1w``          data     constant   ``test-common_ram``   killed (one-row tiled 1R1W
-                                                                        read back)
-M18  ``yr_regs``              data     logic      ``test-regs``         killed (illegal CQ_BASE_HI
-                                                                        accepted)
-M19  ``yr_fifo``              data     not_equal  ``test-common_fifo``  killed (pop_valid when empty)
-M20  ``yr_fp32_max``          data     equal      ``test-fp32_max``     killed (result compare)
-M21  ``yr_ring_fe``           data     not_equal  ``test-ring_fe``      killed (well-formed FREE
-                                                                        refused)
-M22  ``yr_skid``              control  condition  ``test-common_skid``  killed (output valid lost)
-M23  ``yr_regs``              data     logic      ``test-regs``         killed (weight 0 accepted)
-M24  ``yr_fork_cow``          data     logic      ``test-fork_cow``     killed (child write outside
-                                                                        the child table)
-M25  ``yr_ring_fe``           control  condition  ``test-ring_fe``      survives, waived
-M26  ``yr_fifo``              control  constant   ``test-common_fifo``  killed (count compare)
-M27  ``yr_arb_rr``            data     index      ``test-common_arb``   killed (grant compare)
-M28  ``yr_ring_fe``           control  condition  ``test-ring_fe``      killed (commands acted on out
-                                                                        of ring order)
-M29  ``yr_rd_path_issue``     data     index      ``test-rd_path``      killed (stream passed over
-                                                                        twice)
-M30  ``yr_rd_path_deliver``   data     index      ``test-rd_path``      killed (data compare)
-M31  ``yr_page_alloc_count``  control  index      ``test-page_alloc``   killed (pool over-commit
-                                                                        assertion)
-M32  ``yr_page_alloc_quota``  control  condition  ``test-page_alloc``   killed (reservation status)
-M33  ``yr_page_alloc_take``   data     logic      ``test-page_alloc``   killed (take without
-                                                                        reservation assertion)
-M34  ``yr_seq_table``         control  reset      ``test-seq_table``    survives, proved equivalent
-M35  ``yr_seq_table``         data     index      ``test-seq_table``    killed (lookup answer)
-M36  ``yr_seq_table``         data     invert     ``test-seq_table``    killed (flop view after
-                                                                        updates)
-M37  ``yr_tree_mask``         data     equal      ``test-sched``        killed (unexpected scratch
-                                                                        request)
-M38  ``yr_tree_mask``         control  condition  ``test-sched``        killed (mask row compare)
-M39  ``yr_tree_mask``         control  equal      ``test-sched``        killed (unexpected mask row)
-M40  ``yr_qk_array``          control  condition  ``test-datapath``     killed (unknown multiplier
-                                                                        operands) on the second run,
-                                                                        time-out on the first
-M41  ``yr_qk_array_issue``    data     equal      ``test-datapath``     killed (unknown read valid)
-M42  ``yr_out_writer``        data     step       ``test-datapath``     killed (beat missing in an
-                                                                        output burst)
-M43  ``yr_axi_wr``            data     index      ``test-axi_wr``       killed (memory word compare)
-M44  ``yr_axi_wr``            control  index      ``test-axi_wr``       killed (response cookie not
-                                                                        owed)
-M45  ``yr_axi_wr``            control  constant   ``test-axi_wr``       survived, waived
-M46  ``yr_kv_write_ctx``      control  constant   ``test-kv_write``     killed
-M47  ``yr_kv_write``          data     index      ``test-kv_write``     killed once the testbench
-                                                                        presented an APPEND while
-                                                                        another ran, survived before
-M48  ``yr_kv_write``          data     index      ``test-kv_write``     killed
-M49  ``yr_bt_cache``          control  equal      ``test-bt_cache``     killed
-M51  ``yr_bt_cache_wb``       data     index      ``test-bt_cache``     killed
-M52  ``yr_sched_ctx``         data     not_equal  ``test-sched``        killed
-M53  ``yr_sched_spill``       data     logic      ``test-sched``        killed
-M54  ``yr_sched_spill``       control  constant   ``test-sched``        killed
-M55  ``yr_kv_fetch``          data     equal      ``test-kv_fetch``     killed (table request with no
-                                                                        page waiting)
-M56  ``yr_kv_fetch``          control  condition  ``test-kv_fetch``     killed (owner read of the
-                                                                        wrong page)
-M57  ``yr_kv_fetch``          control  condition  ``test-kv_fetch``     killed (owner read withdrawn
-                                                                        before the count port took
-                                                                        it); survived the top-level
-                                                                        cases
-M58  ``yr_sched_setup``       control  condition  ``test-sched``        killed (mask row of a fill
-                                                                        that differs from the tree
-                                                                        read at setup)
-M59  ``yr_fork_cow``          control  constant   ``test-fork_cow``     killed (page count decremented
-                                                                        below zero)
-M60  ``yr_fork_cow``          data     equal      ``test-fork_cow``     killed (walk probe while
-                                                                        ``walk_active_o`` is low),
-                                                                        survived before that check
-M61  ``yr_fork_cow``          data     equal      ``test-fork_cow``     killed (FREE of a READING
-                                                                        sequence completed before its
-                                                                        job)
-M62  ``yr_fork_cow``          control  logic      ``test-fork_cow``     killed (progress watchdog)
-M63  ``yr_fork_cow``          data     invert     ``test-fork_cow``     killed (progress watchdog)
-M64  ``yr_fork_cow``          control  constant   ``test-fork_cow``     killed (first update or probe
-                                                                        of an empty sequence's walk a
-                                                                        cycle late), survived before
-                                                                        that check
-M65  ``yr_sched_ctx``         data     logic      ``test-sched``        killed
-M66  ``yr_sched_ctx``         data     not_equal  ``test-sched``        killed (a second claim of a
-                                                                        context whose spill had rows
-                                                                        left to read), survived before
-                                                                        that check
-M67  ``yr_sched_spill``       control  condition  ``test-sched``        killed
-M68  ``yr_sched_spill``       control  constant   ``test-sched``        killed
-M69  ``yr_sched_issue``       data     logic      ``test-sched``        killed (page loaded with the
-                                                                        deficit spent while another
-                                                                        tenant was due), survived
-                                                                        before that check
-M70  ``yr_qk_array_issue``    data     constant   ``test-datapath``     killed
-M71  ``yr_rd_path_issue``     data     constant   ``test-rd_path``      killed
-M72  ``yr_rd_path_issue``     data     constant   ``test-rd_path``      killed
-M73  ``yr_sched_job``         control  constant   ``test-sched``        killed
-M74  ``yr_sched_issue``       data     signal     ``test-sched``        killed (two visits in turn of
-                                                                        one tenant between two visits
-                                                                        of a tenant that stays ready)
-M75  ``yr_sched_issue``       control  constant   ``test-sched``        killed (``a_deficit_floor`` in
-                                                                        the one-page job phase),
-                                                                        survived before that phase
-M76  ``yr_sched_spill``       control  condition  ``test-sched``        killed (a long accumulator
-                                                                        burst after a takeover)
-M77  ``yr_sched_ctx``         control  constant   ``test-sched``        killed (a long accumulator
-                                                                        burst after a takeover)
-M78  ``yr_sched_spill``       control  constant   ``test-sched``        killed (a short accumulator
-                                                                        burst before any takeover)
-M79  ``yr_sched_ctx``         control  constant   ``test-sched``        killed (a short accumulator
-                                                                        burst before any takeover)
-M80  ``yr_sched_job``         control  constant   ``test-sched``        killed (``a_unlock_drained``)
-===  =======================  =======  =========  ====================  ==============================
+====  =======================  =======  =========  ====================  ==============================
+Id    Unit                     Kind     Fault      Test                  Result
+====  =======================  =======  =========  ====================  ==============================
+M01   ``yr_ring_fe``           data     equal      ``test-ring_fe``      killed (commands acted on out
+                                                                         of ring order)
+M02   ``yr_fork_cow``          control  condition  ``test-fork_cow``     killed (FREE of a READING
+                                                                         sequence completed before its
+                                                                         job)
+M03   ``yr_fork_cow``          control  logic      ``test-fork_cow``     killed (FORK completion
+                                                                         length)
+M04   ``yr_fp32_add``          control  condition  ``test-fp32_add``     killed (unknown sum)
+M05   ``yr_fp32_mul``          control  reset      ``test-fp32_mul``     killed (latency check)
+M06   ``yr_cpl``               data     index      ``test-cpl``          killed (MSI data)
+M07   ``yr_ring_fe``           data     equal      ``test-ring_fe``      killed (commands acted on out
+                                                                         of ring order)
+M08   ``yr_cpl``               control  constant   ``test-cpl``          killed (completion write
+                                                                         compare)
+M09   ``yr_rd_path_issue``     control  index      ``test-rd_path``      killed (grant without a free
+                                                                         tag)
+M10   ``yr_regs``              control  reset      ``test-regs``         killed (reset value read back)
+M11   ``yr_count_share``       data     index      ``test-fork_cow``     killed (arbiter accepted
+                                                                         without a request)
+M12   ``yr_rd_path_issue``     control  logic      ``test-rd_path``      killed (progress watchdog)
+M13   ``yr_rd_path_issue``     control  constant   ``test-rd_path``      killed (stream granted ahead
+                                                                         of a waiting client)
+M14   ``yr_count_share``       data     index      ``test-fork_cow``     killed (unknown lane response
+                                                                         ready)
+M15   ``yr_regs``              control  index      ``test-regs``         killed (SPILL_COUNT read back)
+M16   ``yr_fp_exp2``           control  reset      ``test-fp_exp2``      killed (unknown result)
+M17   ``yr_ram_1r1w``          data     constant   ``test-common_ram``   killed (one-row tiled 1R1W
+                                                                         read back)
+M18   ``yr_regs``              data     logic      ``test-regs``         killed (illegal CQ_BASE_HI
+                                                                         accepted)
+M19   ``yr_fifo``              data     not_equal  ``test-common_fifo``  killed (pop_valid when empty)
+M20   ``yr_fp32_max``          data     equal      ``test-fp32_max``     killed (result compare)
+M21   ``yr_ring_fe``           data     not_equal  ``test-ring_fe``      killed (well-formed FREE
+                                                                         refused)
+M22   ``yr_skid``              control  condition  ``test-common_skid``  killed (output valid lost)
+M23   ``yr_regs``              data     logic      ``test-regs``         killed (weight 0 accepted)
+M24   ``yr_fork_cow``          data     logic      ``test-fork_cow``     killed (child write outside
+                                                                         the child table)
+M25   ``yr_ring_fe``           control  condition  ``test-ring_fe``      survives, waived
+M26   ``yr_fifo``              control  constant   ``test-common_fifo``  killed (count compare)
+M27   ``yr_arb_rr``            data     index      ``test-common_arb``   killed (grant compare)
+M28   ``yr_ring_fe``           control  condition  ``test-ring_fe``      killed (commands acted on out
+                                                                         of ring order)
+M29   ``yr_rd_path_issue``     data     index      ``test-rd_path``      killed (stream passed over
+                                                                         twice)
+M30   ``yr_rd_path_deliver``   data     index      ``test-rd_path``      killed (data compare)
+M31   ``yr_page_alloc_count``  control  index      ``test-page_alloc``   killed (pool over-commit
+                                                                         assertion)
+M32   ``yr_page_alloc_quota``  control  condition  ``test-page_alloc``   killed (reservation status)
+M33   ``yr_page_alloc_take``   data     logic      ``test-page_alloc``   killed (take without
+                                                                         reservation assertion)
+M34   ``yr_seq_table``         control  reset      ``test-seq_table``    survives, proved equivalent
+M35   ``yr_seq_table``         data     index      ``test-seq_table``    killed (lookup answer)
+M36   ``yr_seq_table``         data     invert     ``test-seq_table``    killed (flop view after
+                                                                         updates)
+M37   ``yr_tree_mask``         data     equal      ``test-sched``        killed (unexpected scratch
+                                                                         request)
+M38   ``yr_tree_mask``         control  condition  ``test-sched``        killed (mask row compare)
+M39   ``yr_tree_mask``         control  equal      ``test-sched``        killed (unexpected mask row)
+M40   ``yr_qk_array``          control  condition  ``test-datapath``     killed (unknown multiplier
+                                                                         operands) on the second run,
+                                                                         time-out on the first
+M41   ``yr_qk_array_issue``    data     equal      ``test-datapath``     killed (unknown read valid)
+M42   ``yr_out_writer``        data     step       ``test-datapath``     killed (beat missing in an
+                                                                         output burst)
+M43   ``yr_axi_wr``            data     index      ``test-axi_wr``       killed (memory word compare)
+M44   ``yr_axi_wr``            control  index      ``test-axi_wr``       killed (response cookie not
+                                                                         owed)
+M45   ``yr_axi_wr``            control  constant   ``test-axi_wr``       survived, waived
+M46   ``yr_kv_write_ctx``      control  constant   ``test-kv_write``     killed
+M47   ``yr_kv_write``          data     index      ``test-kv_write``     killed once the testbench
+                                                                         presented an APPEND while
+                                                                         another ran, survived before
+M48   ``yr_kv_write``          data     index      ``test-kv_write``     killed
+M49   ``yr_bt_cache``          control  equal      ``test-bt_cache``     killed
+M51   ``yr_bt_cache_wb``       data     index      ``test-bt_cache``     killed
+M52   ``yr_sched_ctx``         data     not_equal  ``test-sched``        killed
+M53   ``yr_sched_spill``       data     logic      ``test-sched``        killed
+M54   ``yr_sched_spill``       control  constant   ``test-sched``        killed
+M55   ``yr_kv_fetch``          data     equal      ``test-kv_fetch``     killed (table request with no
+                                                                         page waiting)
+M56   ``yr_kv_fetch``          control  condition  ``test-kv_fetch``     killed (owner read of the
+                                                                         wrong page)
+M57   ``yr_kv_fetch``          control  condition  ``test-kv_fetch``     killed (owner read withdrawn
+                                                                         before the count port took
+                                                                         it); survived the top-level
+                                                                         cases
+M58   ``yr_sched_setup``       control  condition  ``test-sched``        killed (mask row of a fill
+                                                                         that differs from the tree
+                                                                         read at setup)
+M59   ``yr_fork_cow``          control  constant   ``test-fork_cow``     killed (page count decremented
+                                                                         below zero)
+M60   ``yr_fork_cow``          data     equal      ``test-fork_cow``     killed (walk probe while
+                                                                         ``walk_active_o`` is low),
+                                                                         survived before that check
+M61   ``yr_fork_cow``          data     equal      ``test-fork_cow``     killed (FREE of a READING
+                                                                         sequence completed before its
+                                                                         job)
+M62   ``yr_fork_cow``          control  logic      ``test-fork_cow``     killed (progress watchdog)
+M63   ``yr_fork_cow``          data     invert     ``test-fork_cow``     killed (progress watchdog)
+M64   ``yr_fork_cow``          control  constant   ``test-fork_cow``     killed (first update or probe
+                                                                         of an empty sequence's walk a
+                                                                         cycle late), survived before
+                                                                         that check
+M66   ``yr_sched_ctx``         data     not_equal  ``test-sched``        killed (a second claim of a
+                                                                         context whose spill had rows
+                                                                         left to read), survived before
+                                                                         that check
+M67   ``yr_sched_spill``       control  condition  ``test-sched``        killed
+M68   ``yr_sched_spill``       control  constant   ``test-sched``        killed
+M69   ``yr_sched_issue``       data     logic      ``test-sched``        killed (page loaded with the
+                                                                         deficit spent while another
+                                                                         tenant was due), survived
+                                                                         before that check
+M70   ``yr_qk_array_issue``    data     constant   ``test-datapath``     killed
+M71   ``yr_rd_path_issue``     data     constant   ``test-rd_path``      killed
+M72   ``yr_rd_path_issue``     data     constant   ``test-rd_path``      killed
+M73   ``yr_sched_job``         control  constant   ``test-sched``        killed
+M74   ``yr_sched_issue``       data     signal     ``test-sched``        killed (two visits in turn of
+                                                                         one tenant between two visits
+                                                                         of a tenant that stays ready)
+M76   ``yr_sched_spill``       control  condition  ``test-sched``        killed (a long accumulator
+                                                                         burst after a takeover)
+M78   ``yr_sched_spill``       control  constant   ``test-sched``        killed (a short accumulator
+                                                                         burst before any takeover)
+M80   ``yr_sched_job``         control  constant   ``test-sched``        killed (``a_unlock_drained``)
+M81   ``yr_rd_path_issue``     data     constant   ``test-rd_path``      killed
+M82   ``yr_rd_path_issue``     data     logic      ``test-rd_path``      killed
+M83   ``yr_rd_path_issue``     data     signal     ``test-rd_path``      killed
+M84   ``yr_bt_cache``          control  equal      ``test-bt_cache``     killed
+M85   ``yr_bt_cache``          control  constant   ``test-bt_cache``     killed
+M86   ``yr_bt_cache``          control  condition  ``test-bt_cache``     killed
+M87   ``yr_bt_cache``          control  condition  ``test-bt_cache``     killed
+M88   ``yr_ring_fe``           data     not_equal  ``test-ring_fe``      killed
+M89   ``yr_ring_fe``           data     invert     ``test-ring_fe``      killed
+M90   ``yr_fork_cow``          control  constant   ``test-fork_cow``     killed
+M91   ``yr_fork_cow``          control  constant   ``test-fork_cow``     killed
+M92   ``yr_fork_cow``          control  not_equal  ``test-fork_cow``     killed
+M93   ``yr_fork_cow``          control  condition  ``test-fork_cow``     killed
+M94   ``yr_kv_write_seq``      data     constant   ``test-kv_write``     killed
+M95   ``yr_kv_write_seq``      control  condition  ``test-kv_write``     killed
+M96   ``yr_kv_write_seq``      control  condition  ``test-kv_write``     killed
+M97   ``yr_sched_job``         control  condition  ``test-sched``        killed
+M98   ``yr_sched_job``         control  constant   ``test-sched``        killed
+M99   ``yr_sched_job``         control  constant   ``test-sched``        killed
+M100  ``yr_sched_ctx``         control  constant   ``test-sched``        killed (no queued entry dropped in the
+                                                                         phase whose queued victim aborts)
+M101  ``yr_sched_ctx``         data     constant   ``test-sched``        killed (a queued context's rows
+                                                                         released for a 64-row victim)
+M102  ``yr_sched_ctx``         control  constant   ``test-sched``        killed (``a_push_queued``)
+M103  ``yr_sched_ctx``         control  constant   ``test-sched``        killed (a long accumulator burst
+                                                                         after a takeover)
+M104  ``yr_sched_ctx``         data     logic      ``test-sched``        killed (``a_held_pending``)
+M105  ``yr_sched_ctx``         control  condition  ``test-sched``        killed (a spill started ahead of a
+                                                                         context given up earlier)
+M106  ``yr_sched_ctx``         data     logic      ``test-sched``        killed (a context queued for a
+                                                                         victim without rows)
+M107  ``yr_sched_ctx``         control  constant   ``test-sched``        killed (a short accumulator burst
+                                                                         before any takeover)
+M108  ``yr_sched_issue``       control  condition  ``test-sched``        killed (a page loaded over the cap)
+M109  ``yr_sched_issue``       control  constant   ``test-sched``        killed (a first page loaded while
+                                                                         setup reads were left)
+M110  ``yr_sched_issue``       control  constant   ``test-sched``        killed (``a_deficit_floor``)
+M111  ``yr_sched_issue``       control  condition  ``test-sched``        killed (a stint cut short after a
+                                                                         fill)
+M112  ``yr_sched_load``        control  constant   ``test-sched``        killed (a fill read offered during
+                                                                         the pause)
+M113  ``yr_sched_job``         control  constant   ``test-sched``        killed (``a_spill_end_state``)
+====  =======================  =======  =========  ====================  ==============================
 
 Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25, M28 and M55 to M57 were drawn with the
 top-level suite as their test, because no unit testbench compiled their files then. Their test
@@ -354,7 +389,16 @@ they ran:
   takeover, which ``draw.sh 6`` on the issue unit and the spill engine did not reach. M78 puts a
   constant in place of ``shared_i``, which no operator does.
 * M80, the primed term of the settle wait of a failed setup, beside M73 on its ticket term.
+* M81 to M89, the read tag kept for descriptor fetches and the touch of a new TREE's first
+  block-table line, of which a draw over their three files reached two lines.
+* M90 to M99, the completion-first order of the walk engine, the KV write unit and the job table,
+  which a draw over those files did not reach.
+* M100 to M113, the spill queue, the stream's cap, the first page's wait behind setup reads, the
+  stint of a new job and the fill's pause.
 
 M50 left the table, because the free-entry search of the write-back buffer that it changed is gone
-with one entry per tenant. M13, M36, M52 and M73 were moved to the lines where their text or term
+with one entry per tenant. M65, M75, M77 and M79 left it when the spill queue was built, because
+their lines were rewritten. M106 plants M65's fault on the queue's push, M110 plants M75's on the
+first page's debt test, which now also waits for setup reads, and M103 and M107 plant those of M77
+and M79 on the takeover flag, which is now kept per context. M13, M36, M52 and M73 were moved to the lines where their text or term
 now stands, after the logic they changed was rewritten.

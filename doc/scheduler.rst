@@ -476,13 +476,14 @@ layout and the rules seen at the ports are given in the Interface document (Sche
 fill). This section covers how the scheduler follows them.
 
 A context is given up to a spill when no context is free and either a new job waits in
-``J_CTX``, a tenant without a job has ``tree_pending_i`` set, or a fill is due. Which context goes
+``J_CTX`` or a fill is due. Which context goes
 depends on the reason. A context given up with rows to save joins the spill queue, which holds at
 most one entry for each context, and the spill unit takes the entries in the order they were given
 up. A context that is queued or whose spill still has rows to read is never given up again, and
 no claim other than a takeover meets it.
 
-Without a new tenant the spill is a spill ahead. The fill due is the one chosen for the next claim
+Without a new job in ``J_CTX`` the spill is a spill ahead, also while a tenant without a job has
+``tree_pending_i`` set. The fill due is the one chosen for the next claim
 (below), and the victim is the context whose owner lies furthest ahead of the current visit's
 tenant in round order, counted as ``owner - tenant`` modulo 16, among the contexts that meet all of
 these rules:
@@ -511,12 +512,13 @@ choice reaches the spill's addresses and the saved cursor from a register. With 
 in turn, the tenant whose visit has just ended is normally the victim, since its next visit is a
 whole round away.
 
-A new tenant does not wait for a visit to end. While the front end raises ``tree_pending_i`` for a
-tenant without a job (see below), or while a new job waits in ``J_CTX``, any
-drained context that is not the current visit's may be given up, also while other spills run or
-wait, as long as no context given up earlier still waits for a new job to take it. One context is
-marked to drain (``drain_o`` of ``yr_sched_ctx``) under the same rule, even if its visit has not
-ended. The issue unit counts for each context the pages loaded since its last one
+A new tenant does not wait for a visit to end. While a new job waits in ``J_CTX``, any drained
+context that is not the current visit's may be given up, also while other spills run or wait, as
+long as no context given up earlier still waits for a new job to take it. One context is marked
+to drain (``drain_o`` of ``yr_sched_ctx``) under the same rule, even if its visit has not ended,
+and the mark is also set while the front end raises ``tree_pending_i`` for a tenant without a job
+(see below). The hint alone gives no context up, because it rises before the TREE's first decode
+and falls again if the TREE then waits on its sequence. The issue unit counts for each context the pages loaded since its last one
 (``age_o``), and the mark goes to the context whose last page is oldest, because pages retire in
 load order and its tickets come back first. The issue unit loads no page of a marked context. The
 mark is dropped when a context is given up, when a context becomes free, or when no new tenant is
@@ -551,8 +553,9 @@ it waiting on its sequence (BUSY, READING or DRAINING), the hint stays down unti
 moves or a later decode of the same TREE gives another verdict. A TREE behind a long APPEND on its
 sequence, or one whose completion ring is full, therefore holds no context drained and no stream.
 Between the TREE's arrival at the head and its first decode the hint is up for a few cycles
-before the front end knows whether the TREE can dispatch. A TREE that can dispatch is dispatched
-at that decode, and the new job in ``J_CTX`` then keeps the drain mark.
+before the front end knows whether the TREE can dispatch. In those cycles a drained context may be
+marked, but none is given up. A TREE that can dispatch is dispatched at that decode, and the new
+job in ``J_CTX`` then keeps the drain mark and gives the marked context up once it has drained.
 
 The spill and the setup also report what the QK array needs for its takeover holds (see the
 Datapath document). The setup sets ``loading_o`` of the context it writes from the cycle after
