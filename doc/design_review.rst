@@ -414,7 +414,7 @@ testbenches named here pass.
      - Scheduler testbench phase of four new tenants queued behind a spill in which a queued
        victim fails its draft rows (one entry dropped, every job completes), the per-context
        release bitmap checked every cycle, and the assertions ``a_free_when_both`` and
-       ``a_hold_bound`` of ``yr_sched_ctx``. Planted faults M100 and M113 are killed. Top-level
+       ``a_hold_bound`` of ``yr_sched_ctx``. Planted faults M102 and M115 are killed. Top-level
        cases ``review_takeover_victim_abort``, ``review_takeover_queued_spill_error`` and
        ``review_takeover_victim_free``, each followed by jobs that need every context
    * - S-7
@@ -427,7 +427,7 @@ testbenches named here pass.
        read is left to issue. A second setup still starts only when the first one's rows are
        written, because the loader runs one setup or fill at a time (not built).
      - Scheduler testbench checks of the cap and of the first pages against the setup reads,
-       planted faults M108 to M110. Case ``sched_two_newcomers``: 2,322 and 5,981 cycles against
+       planted faults M110 to M112. Case ``sched_two_newcomers``: 2,322 and 5,981 cycles against
        2,500 (2,766 and 7,569 before), listed in the known issues
    * - S-8
      - A fill of 25 bursts starts just before a new tenant's doorbell and the new tenant's
@@ -438,7 +438,7 @@ testbenches named here pass.
        tag 15 is kept for them. A new job that has been dispatched still waits for the fill to
        end.
      - Scheduler testbench phase of a hint raised three times during fills (3,072 cycles of
-       paused reads, every fill request checked), planted fault M112. Case
+       paused reads, every fill request checked), planted fault M114. Case
        ``sched_fill_newcomer``: 3,460 cycles against 2,500, every output within 2 ulps, listed in
        the known issues
    * - S-9

@@ -328,11 +328,34 @@ partial page creates a copy, and ACCEPT moves rows within the sequence. The mode
 tenant's charge, the pages deferred while the tenant has a TREE in flight and the table slots in
 use, and applies the grant rule of the Page allocation section.
 
-The engine picks page IDs freely, so the model learns them instead of predicting them. After a
-command that wrote rows completes, each new page object is matched with a pool page written
-during the command whose K and V rows equal the model's rows for that block, which also checks
-the data. A page ID is trusted only while its page object is alive, and two live page objects
-may not share one ID.
+The engine picks page IDs freely, so the model never predicts them. It learns them instead:
+after a command that wrote rows completes, each new page object is matched with a pool page
+written during the command whose K and V rows equal the model's rows for that block. The match
+also checks the data. A page ID is trusted only while the model's page object is alive, and two
+live page objects may not share one ID. The engine unlocks a sequence when a command completes
+inside it, so an ACCEPT queued behind a TREE can move its first rows before the TREE's completion
+entry reaches memory. While such an ACCEPT is in flight, each position that it writes may hold
+either the model's row or the row that the ACCEPT moves there.
+
+A TREE that ends with AXI_ERROR while FREE of its sequence is pending, with that FREE's
+descriptor read, has left its draft pages to the FREE. The model keeps the job until the FREE
+ends. When the FREE succeeds it releases every page as usual, and when its walk fails the model
+puts the draft rows back, with S equal to the node count and the pages charged, and learns
+their page IDs from the rows that the job wrote. A FREE still waiting for a BUSY sequence when
+the job aborts finds S = 0 instead, and the ports do not show which of the two happened. After a
+failed FREE the harness therefore holds the draft rows as unsure. Pages of them count as leaving,
+and the tenant's charge is not compared when its ring empties. The model drops the rows (S = 0,
+pages wholly beyond L released at once) when another command takes one of those pages, or when a
+later status on the sequence is allowed only with S = 0. Before a ``check`` and the final check
+the harness reads the count of the first draft page wholly beyond L and drops the rows unless it
+reads count 1 and the owner. ``free_walk_tree_abort`` arranges READING with a wait of 6,000
+cycles, and ``free_walk_tree_early_abort`` a job that fails before its draft rows are written.
+The stand-alone model takes a TREE expected to fail whose next command on the sequence is a FREE
+expected to fail in the same way, and drops the rows when a later expected status needs S = 0.
+
+An ACCEPT that fails with AXI_ERROR leaves L and S as they were and its draft rows undefined.
+The harness then takes those rows as memory holds them, so that a later ACCEPT, TREE or final
+check compares against the rows that the engine will use.
 
 Commands are applied in the order their completions arrive. Commands on one sequence complete in
 ring order, so their outcome is exact. A command that fails several checks gets the one status
@@ -782,6 +805,10 @@ the Measured results document.
    * - ``axi_errors_accept``
      - Failed ACCEPT row-move reads and writes on the first and a later burst, each followed by an
        ACCEPT of the empty path, then the path moved without errors
+   * - ``random_errors_5307``, ``random_errors_5312``
+     - ``random_errors`` at seeds 5307 and 5312 with a quarter of the commands forks
+       (``forks=25``), taken from a long random run. The second ends a TREE with AXI_ERROR
+       before its draft rows are written while a FREE of its sequence waits, and that FREE fails
    * - ``tree_fail_order``
      - TREEs that fail as MALFORMED_TREE, QUOTA_EXCEEDED and POOL_EMPTY, and with AXI_ERROR on
        the parent, query, draft-row, prefix and table reads and on a draft-row write, each with an
@@ -914,6 +941,10 @@ the Measured results document.
        tree it was given and read ``par`` once
    * - ``review_reset_spill``
      - Reset with six jobs spilling and filling, the counters read after it, then the same work
+   * - ``free_walk_tree_early_abort``
+     - A TREE that fails on its first prefix read while slow writes hold its draft rows back, and
+       a FREE queued behind it whose walk read fails. The job releases its own draft rows, so the
+       charge drops by the draft page and a new TREE on the sequence runs with S = 0
    * - ``review_takeover_empty_prefix``
      - S-1: three newcomers with empty prefixes take contexts over from four long jobs
    * - ``review_takeover_spill_error``, ``review_takeover_spill_error_rows``
@@ -1080,9 +1111,10 @@ Planted faults
 
 Whether the testbenches notice a wrong line of RTL is measured with planted faults, as the
 Mutation testing document describes, and that document holds the table. ``make test`` runs every
-planted fault against its test. The table has 79 rows (M01 to M80, without M50). Two are waived
-(M25 and M45), one is proved equivalent (M34), and ``dv/mutants/known_survivors.txt`` lists none.
-In the last run of ``bash .ci/run`` the other 76 were killed.
+planted fault against its test. The table has 110 rows (M01 to M115, without M50, M65, M75, M77
+and M79). Two are waived (M25 and M45), one is proved equivalent (M34), and
+``dv/mutants/known_survivors.txt`` lists none. In the last run of ``bash .ci/run`` the other rows
+up to M101 were killed, and M102 to M115 were killed in a run of their own.
 
 Formal proofs
 -------------
