@@ -1518,7 +1518,10 @@ module tb_sched;
   // callers check.
   function automatic void take_ctx(job_c job, int ctx);
     if (!job.has_ctx) begin
-      if (spilling[ctx] != null && spill_acc_reads[ctx] == spilling[ctx].rows) spilling[ctx] = null;
+      if (spilling[ctx] != null && (spilling[ctx].pages_issued == 0 ||
+                                    spill_acc_reads[ctx] == spilling[ctx].rows)) begin
+        spilling[ctx] = null;
+      end
       if (ctx_owner[ctx] != null && ctx_owner[ctx] != job && ctx_owner[ctx].reserved &&
           !ctx_owner[ctx].retired) begin
         if (job.fills == 0 && spilling[ctx] == null) begin
