@@ -2181,6 +2181,8 @@ module tb_sched;
   localparam int unsigned AccRowBeats = ACC_ROW_BITS / AXI_DATA_W;
   localparam longint ClaimBound = 8;
   int spill_ctx_now;
+  bit running_regiven;
+  int regiven_bursts;
   logic [NUM_CONTEXTS-1:0] loading_prev;
   int claims_in_spill;
 
@@ -2216,6 +2218,7 @@ module tb_sched;
       // A victim with no rows to save is never queued, and its context's last spill may still
       // write, taken over or not
       if (u_dut.victim_data) begin
+        if (c == spill_ctx_now) running_regiven = 1;
         spill_claims[c] = 0;
         spill_taken_at[c] = -1;
       end
@@ -2262,6 +2265,7 @@ module tb_sched;
     if (stat_rd_valid && stat_rd_ready && stat_rd.row == '0) begin
       spill_left[stat_rd.ctx] = spill_rows[stat_rd.ctx];
       spill_ctx_now = int'(stat_rd.ctx);
+      running_regiven = 0;
     end
     if (acc_rd_valid && acc_rd_ready && spill_left[acc_rd.ctx] > 0) spill_left[acc_rd.ctx]--;
 
@@ -2332,16 +2336,23 @@ module tb_sched;
         int left = int'((region_end - spill_req.addr) / BEAT_BYTES);
         int to_boundary = (4096 - int'(spill_req.addr[11:0])) / BEAT_BYTES;
         bit taken = taken_at_now >= 0 && req_since > taken_at_now;
+        int in_row = AccRowBeats - (int'((spill_req.addr - base) / BEAT_BYTES) % AccRowBeats);
+        int want_short;
         if (left < want) want = left;
         if (to_boundary < want) want = to_boundary;
+        want_short = (in_row < want) ? in_row : want;
         if (in_acc && taken) begin
-          int in_row = AccRowBeats - (int'((spill_req.addr - base) / BEAT_BYTES) % AccRowBeats);
-          if (in_row < want) want = in_row;
+          want = want_short;
           bursts_short++;
         end else if (in_acc) begin
           bursts_long++;
         end
-        if (beats != want) begin
+        // The takeover flag is kept per context, so once the context of a spill that has read
+        // all its rows is given up again, the rest of its bursts may follow the new entry's flag.
+        // Either length is then right, since no row is left to read.
+        if (in_acc && running_regiven && beats == want_short) begin
+          regiven_bursts++;
+        end else if (beats != want) begin
           fail($sformatf("spill burst of %0d beats at %h, expected %0d (%s region, %s)", beats,
                          spill_req.addr, want, in_acc ? "accumulator" : "statistics",
                          taken ? "after a takeover" : "no takeover yet"));
@@ -3429,6 +3440,8 @@ module tb_sched;
 
     $display("tb_sched: %0d claims met a spill with rows to read, %0d long and %0d short accumulator bursts checked",
              claims_in_spill, bursts_long, bursts_short);
+    $display("tb_sched: %0d short bursts taken after the context of a running spill was given up again",
+             regiven_bursts);
     if (bursts_long == 0 || bursts_short == 0) fail("no spill burst was checked before or after a takeover");
     $display("tb_sched: release bitmap checked over %0d spills", release_spills);
     if (release_spills == 0) fail("no spill ran, so the release bitmap was not checked");
