@@ -427,8 +427,8 @@ testbenches named here pass.
        read is left to issue. A second setup still starts only when the first one's rows are
        written, because the loader runs one setup or fill at a time (not built).
      - Scheduler testbench checks of the cap and of the first pages against the setup reads,
-       planted faults M110 to M112. Case ``sched_two_newcomers``: 2,322 and 5,981 cycles against
-       2,500 (2,766 and 7,569 before), listed in the known issues
+       planted faults M110 to M112. Case ``sched_two_newcomers``: 2,760 and 6,355 cycles against
+       2,500 (2,802 and 7,393 without the spill queue), listed in the known issues
    * - S-8
      - A fill of 25 bursts starts just before a new tenant's doorbell and the new tenant's
        descriptor and setup wait for it.
@@ -439,7 +439,7 @@ testbenches named here pass.
        end.
      - Scheduler testbench phase of a hint raised three times during fills (3,072 cycles of
        paused reads, every fill request checked), planted fault M114. Case
-       ``sched_fill_newcomer``: 3,460 cycles against 2,500, every output within 2 ulps, listed in
+       ``sched_fill_newcomer``: 3,084 cycles against 2,500, every output within 2 ulps, listed in
        the known issues
    * - S-9
      - The hold leaves nine stream tags and the bursts of pages already loaded ahead of the
@@ -448,13 +448,16 @@ testbenches named here pass.
      - The cap applies from the hint, the setup issues its bursts back to back, and the first page
        waits behind the setup reads. The front end touches the new job's first block-table line
        when it decodes the TREE.
-     - Case ``sched_start_latency``: 2,876, 2,016 and 4,548 cycles against 2,500 (2,892, 2,040
-       and 2,044 before), listed in the known issues
+     - Cases ``sched_start_latency``: 2,444, 2,096 and 4,380 cycles against 2,500 (3,120, 2,020
+       and 4,324 without the spill queue), and ``sched_start_cold_table``: 2,512, 2,124 and 1,992
+       cycles (2,852, 3,620 and 2,988), both listed in the known issues
    * - S-10
      - Giving up a running fill for a new job costs the round a spill and a whole fill again.
      - medium
      - A running fill is never given up. A new job's first visit is a stint, and its context is
        not a spill-ahead victim before that stint has streamed.
      - Cases ``sched_fairness`` and ``review_blocked_newcomers``. The array-busy share of
-       ``sched_fairness`` fell from 34.4% to 33.2%, against this row, and is listed in the known
-       issues with its untraced candidates
+       ``sched_fairness`` is 32.6% against 34.4% without the change, lower as this row forbids,
+       and its worst relative deviation 94.1% against 87.5%. ``review_blocked_newcomers`` counts
+       no spill or fill while its TREEs wait, and its measured tree reads a beat in 82.7% of its
+       cycles against 82.4%. The fall in ``sched_fairness`` was not traced

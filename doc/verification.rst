@@ -1252,11 +1252,13 @@ Proof            Kind         Depth  Properties
                                      owner, its recorded one, and a free context none. Owner and
                                      busy flag change only by a claim, and the flag falls only when
                                      the holder retires or ends its spill. A claim of a busy
-                                     context is a takeover of a context whose spill has started. No
-                                     spill, claim or finalize meets a context with a ticket in
-                                     flight. Only a streaming, draining or primed job holds
-                                     tickets, and a job that unlocks or retires has no ticket in
-                                     flight and no primed page.
+                                     context is a takeover of a context whose spill has started.
+                                     Every spill queue entry belongs to a victim in its spill, and
+                                     no two entries share a victim. No spill, claim or finalize
+                                     meets a context with a ticket in flight. Only a streaming,
+                                     draining or primed job holds tickets, and a job that
+                                     completes, unlocks or retires has no ticket in flight and no
+                                     primed page.
 ``sched_round``  k-induction  3      ``yr_sched_issue`` with 16 tenants, 2-bit weights, 6-bit
                                      ``QUANTUM`` and 8-bit ``STINT``. While a tenant stays ready,
                                      the other tenants start at most 2 (N - 1) visits before it is
