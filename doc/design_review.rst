@@ -397,6 +397,9 @@ testbenches named here pass.
        their watchdogs unchanged, and with ``SPILL_COUNT`` and ``FILL_COUNT`` checked against
        the page-level model of the round in ``dv/scripts/sched_model.py`` (24 to 42, 24 to 42
        and 30 to 51 of each), which pass on the design with the change (27, 30 and 44 of each).
+       ``review_par_changed_spilled`` now rings its other five tenants 6,000 cycles after
+       tenant 3, whose first visit is a stint that no spill cuts, and the model gives 25 to 45
+       for that order (29 counted with the spill queue).
        Case ``sched_fairness`` and its seven companions at ``STINT`` 0
        and 1,536 with ``QUANTUM`` of 256, 512, 1,024 and 2,048, run by ``make perf``, which
        prints the worst relative deviation, the worst deviation in percentage points, the
