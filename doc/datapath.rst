@@ -86,11 +86,10 @@ through the arrays, a held ticket or row also holds every page behind it.
 * A ticket is not accepted while ``loading_i`` of its context is set. The scheduler sets the bit
   from the cycle after the context is claimed until the new job's query and mask rows are all
   written, because until then the context can still hold the victim's rows.
-* A row ``r`` of the first group of a job (``first`` set) on context ``c`` is issued only once bit
-  ``r`` of both ``release_stat_i[c]`` and ``release_acc_i[c]`` is set, and on a cycle of its own
-  parity. The scheduler keeps the bits clear for the victim's rows while the context waits for its
-  spill, and the spill sets a row's bits when it has taken that row's statistics and its
-  accumulator row.
+* A row of the first group of a job (``first`` set) on the context named by ``release_ctx_i`` is
+  issued only once bit ``r`` of both ``release_stat_i`` and ``release_acc_i`` is set, and on a
+  cycle of its own parity. The spill sets a row's bits when it has taken that row's statistics and
+  its accumulator row.
 
 The hold is placed at the issue of the row, not at the softmax or PV write, because every later
 update of a row follows its issue in the pipeline. Holding row ``r`` therefore keeps the new job's
@@ -311,10 +310,10 @@ All ports are valid and ready handshakes except where the table says otherwise.
    * - ``loading_i``
      - in
      - One bit per context, set while the context's query and mask rows are loaded, no handshake
-   * - ``release_stat_i``, ``release_acc_i``
+   * - ``release_ctx_i``, ``release_stat_i``, ``release_acc_i``
      - in
-     - Per context and row, statistics and accumulator row read by the spill that owes them (all
-       set for a context with no spill queued or running), no handshake
+     - Context being spilled and, per row, statistics and accumulator row read by the spill (all
+       set when no spill runs), no handshake
    * - ``word_*``, ``word_is_v_i``
      - in
      - ``rd_word_t`` K and V words in group order

@@ -356,10 +356,7 @@ testbenches named here pass.
        tenant 6 rings for APPENDs and an ACCEPT. No spill or fill may be counted while they wait,
        and every streaming tenant must have array cycles in every 10,000-cycle window. It fails
        on the design with the change (6 spills while they wait and two tenants starved, then 1
-       spill and no starved window once the front end's hint rule was added). A context is now
-       given up for a new tenant only once its TREE has dispatched, because the hint rises for a
-       few cycles before the first decode, and a spill in those cycles was seen with the spill
-       queue. With the hint
+       spill and no starved window once the front end's hint rule was added). With the hint
        only for a TREE at the ring head no spill or fill is counted while the TREEs wait and no
        window is starved, but the measured tree reads a beat in only 82.4% of its cycles against
        85%, so the case still fails (see the known issues).
@@ -397,70 +394,7 @@ testbenches named here pass.
        their watchdogs unchanged, and with ``SPILL_COUNT`` and ``FILL_COUNT`` checked against
        the page-level model of the round in ``dv/scripts/sched_model.py`` (24 to 42, 24 to 42
        and 30 to 51 of each), which pass on the design with the change (27, 30 and 44 of each).
-       ``review_par_changed_spilled`` now rings its other five tenants 6,000 cycles after
-       tenant 3, whose first visit is a stint that no spill cuts, and the model gives 25 to 45
-       for that order (29 counted with the spill queue).
        Case ``sched_fairness`` and its seven companions at ``STINT`` 0
        and 1,536 with ``QUANTUM`` of 256, 512, 1,024 and 2,048, run by ``make perf``, which
        prints the worst relative deviation, the worst deviation in percentage points, the
        no-starvation check and the share of cycles with the array busy for each.
-   * - S-6
-     - A spill of one context runs while a new job takes over a second, whose spill waits behind
-       the first. The second victim aborts (a draft-row error) before its spill starts, so that
-       spill never reads a row. If a taken-over context were freed only when its spill had read
-       its last row, it would stay busy after the new job retires, and four such events would
-       leave no context.
-     - high
-     - A taken-over context is freed when its spill has read its last row or its queue entry has
-       been dropped, and the job using it has ended. The entry of a victim that aborts while it
-       waits is dropped at once, its rows are released, and the victim leaves its spill.
-     - Scheduler testbench phase of four new tenants queued behind a spill in which a queued
-       victim fails its draft rows (one entry dropped, every job completes), the per-context
-       release bitmap checked every cycle, and the assertions ``a_free_when_both`` and
-       ``a_hold_bound`` of ``yr_sched_ctx``. Planted faults M102 and M115 are killed. Top-level
-       cases ``review_takeover_victim_abort``, ``review_takeover_queued_spill_error`` and
-       ``review_takeover_victim_free``, each followed by jobs that need every context
-   * - S-7
-     - Two new jobs decode 100 cycles apart. The first one's setup takes the loader's tags and its
-       first page goes out at once, and the second one's setup reads get tags only as the first
-       one's free.
-     - high
-     - From the TREE's hint until a new job's setup reads are all issued, the stream holds at
-       most ``SETUP_CAP`` tickets (one page at reset), and a first page waits until no setup
-       read is left to issue. A second setup still starts only when the first one's rows are
-       written, because the loader runs one setup or fill at a time (not built).
-     - Scheduler testbench checks of the cap and of the first pages against the setup reads,
-       planted faults M110 to M112. Case ``sched_two_newcomers``: 2,760 and 6,355 cycles against
-       2,500 (2,802 and 7,393 without the spill queue), listed in the known issues
-   * - S-8
-     - A fill of 25 bursts starts just before a new tenant's doorbell and the new tenant's
-       descriptor and setup wait for it.
-     - high
-     - A running fill issues no further read while a tenant without a job has its TREE hint up,
-       for at most 1,024 cycles per fill. Descriptor fetches rank first at the read path and read
-       tag 15 is kept for them. A new job that has been dispatched still waits for the fill to
-       end.
-     - Scheduler testbench phase of a hint raised three times during fills (3,072 cycles of
-       paused reads, every fill request checked), planted fault M114. Case
-       ``sched_fill_newcomer``: 3,084 cycles against 2,500, every output within 2 ulps, listed in
-       the known issues
-   * - S-9
-     - The hold leaves nine stream tags and the bursts of pages already loaded ahead of the
-       setup, and the new job's first page goes before its last query bursts.
-     - medium
-     - The cap applies from the hint, the setup issues its bursts back to back, and the first page
-       waits behind the setup reads. The front end touches the new job's first block-table line
-       when it decodes the TREE.
-     - Cases ``sched_start_latency``: 2,444, 2,096 and 4,380 cycles against 2,500 (3,120, 2,020
-       and 4,324 without the spill queue), and ``sched_start_cold_table``: 2,512, 2,124 and 1,992
-       cycles (2,852, 3,620 and 2,988), both listed in the known issues
-   * - S-10
-     - Giving up a running fill for a new job costs the round a spill and a whole fill again.
-     - medium
-     - A running fill is never given up. A new job's first visit is a stint, and its context is
-       not a spill-ahead victim before that stint has streamed.
-     - Cases ``sched_fairness`` and ``review_blocked_newcomers``. The array-busy share of
-       ``sched_fairness`` is 32.6% against 34.4% without the change, lower as this row forbids,
-       and its worst relative deviation 94.1% against 87.5%. ``review_blocked_newcomers`` counts
-       no spill or fill while its TREEs wait, and its measured tree reads a beat in 82.7% of its
-       cycles against 82.4%. The fall in ``sched_fairness`` was not traced

@@ -820,15 +820,10 @@ A tenant without a job whose TREE can dispatch is handled as follows.
   last page is oldest, because it drains soonest. It issues no further page and is spilled once
   its pages in flight have retired. Another resident context that drains first may be spilled
   instead.
-* The new job takes the context over once it is given up, whether its spill runs or waits behind
-  other spills, which run in the order their contexts were given up. Its setup reads are issued
-  at once, and its first page's reads follow the last of them, so that their latency overlaps the
-  spills. The first page goes out at once only while the tenant's deficit is not below zero.
-  Otherwise it waits for the tenant's visit. A new job dispatched while a fill runs waits for the
-  end of the fill.
-* From the TREE's decode until the new job's setup reads are all issued, the stream keeps at most
-  ``SETUP_CAP`` pages in flight, and a running fill issues no further read for up to 1,024 cycles
-  while the TREE waits to dispatch.
+* The new job takes the context over as its spill starts. Its setup reads and its first page's
+  reads are issued at once, so that their latency overlaps the spill, and a running fill does
+  not delay them. The first page goes out at once only while the tenant's deficit is not below
+  zero. Otherwise it waits for the tenant's visit.
 * The new job's first page waits at the QK array's input until all its query and mask rows are
   written, since until then the context holds the victim's.
 * A per-row release bitmap holds the new job's first softmax update of a row until the spill has

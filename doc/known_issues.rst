@@ -2,9 +2,9 @@ Known issues
 ============
 
 Every unit testbench in ``make test`` passes, and every planted fault of the table is killed,
-waived or proved equivalent (see the Mutation testing document). Sixteen top-level cases fail.
+waived or proved equivalent (see the Mutation testing document). Fourteen top-level cases fail.
 They are listed with their reasons in ``dv/tests/known_issues.txt``, and they do not fail CI.
-Fifteen of them fail on a missed target of the specification, and one on a spill count.
+Each of them fails on a missed target of the specification.
 
 The random cases and the soak found three classes of fault, which are fixed and whose cases pass:
 a completion reported ahead of an earlier command on its sequence, the reference model's grant
@@ -25,25 +25,23 @@ Failing cases
    under Missed targets.
 
 ``sched_start_latency``
-   Three 64-row newcomers start 2,444, 2,096 and 4,380 cycles after their doorbells against
-   2,500 (3,120, 2,020 and 4,324 without the spill queue). The third one's job waits in ``J_CTX``
-   for a running fill, as explained under Missed targets.
+   Three 64-row newcomers start 3,120, 2,020 and 4,324 cycles after their doorbells against
+   2,500, with read tag 15 kept for descriptor fetches. Without the kept tag they started 2,892,
+   2,040 and 2,044. The first newcomer's victim must drain before the takeover, and its setup
+   reads fall due behind the stream's bursts already issued.
 
 ``sched_fairness``
    At the default ``STINT`` of 1,536 and ``QUANTUM`` of 256 the worst relative deviation over
-   200,000-cycle windows is 94.1% against 5% (87.5% without the spill queue, the stream's cap and
-   new jobs' stints), and the engine is busy in 32.6% of cycles (34.4% before, 29.0% in the
-   lowest window). This is the miss that design review DR-13 predicts,
+   200,000-cycle windows is 87.5% against 5%. This is the miss that design review DR-13 predicts,
    as explained under Missed targets.
 
 ``sched_two_newcomers``
-   Two newcomers rung 100 cycles apart start 2,760 and 6,355 cycles after their doorbells
-   against 2,500 (2,802 and 7,393 without the spill queue). The second one takes its context over
-   at once, but its first group waits at the QK array for its own spill (design review S-4), as
-   explained under Missed targets.
+   Two newcomers rung 100 cycles apart start 2,802 and 7,393 cycles after their doorbells
+   against 2,500 (2,766 and 7,569 without the kept descriptor tag). The second waits for the first
+   one's spill, which takes 5,044 cycles, before it can take a context over (design review S-4).
 
 ``review_blocked_newcomers``
-   The measured tree reads a beat in 82.7% of its cycles against 85%, while TREEs of two other
+   The measured tree reads a beat in 82.4% of its cycles against 85%, while TREEs of two other
    tenants wait behind a long APPEND and a full completion ring. No spill or fill was counted
    while they waited and no window was starved, so the shortfall is not the held stream. The
    share counts the APPEND's reads as well, and the shortfall was not traced (design review S-3).
@@ -74,23 +72,11 @@ Failing cases
    At ``QUANTUM`` 2,048 the worst relative deviation is 261.3% against 5%, as DR-13 predicts.
 
 ``sched_start_cold_table``
-   Three newcomers whose first block-table line is not cached start 2,512, 2,124 and 1,992
-   cycles after their doorbells against 2,500 (2,852, 3,620 and 2,988 without the spill queue,
-   design review S-9). The first one's victim drains before the takeover and its setup reads fall
-   due behind the stream's bursts already issued. The first page's reads wait behind every
-   pending setup read, so the table fill is not on the critical path.
-
-``sched_fill_newcomer``
-   A new tenant rung at a fill's first save-area read, with six tenants on the four contexts,
-   starts 3,084 cycles after its doorbell against 2,500, and every output is within 2 ulps. Its
-   job waits in ``J_CTX`` until the fill has read everything (design review S-8).
-
-``review_takeover_victim_abort``
-   The case counts 3 spills and 2 fills where it expects every spill to have its fill.
-   ``SPILL_COUNT`` counts a context when it is given up, so the queue entry of tenant 1, whose
-   victim aborts before its spill starts, is counted although nothing is written to the save area.
-   Counting at the spill engine's start, and at the give-up of a victim without rows, would match
-   the register's description, and was not built.
+   Three newcomers whose first block-table line is not cached start 2,852, 3,620 and 2,988
+   cycles after their doorbells against 2,500 (design review S-9). Before the kept descriptor tag
+   and the table touch at decode the case gave 2,712, 2,072 and 2,108. The first page's reads
+   wait behind every pending setup read, so the table fill is not on the critical path, and the
+   later starts vary with the order of events.
 
 Missed targets
 --------------
@@ -124,26 +110,15 @@ Fairness
    golden scores and final check are not run.
 
 Start latency
-   A new job takes over a drained context as soon as its TREE has dispatched, also while other
-   spills run, and the stream is capped at ``SETUP_CAP`` tickets until its setup reads are out.
-   Two causes keep later newcomers past 2,500 cycles. They were found by reading the design
-   against the measured figures, and no cycle trace was taken of these runs.
-
-   * The QK array holds every row of a new job's first group until the spill that owes the row
-     has read it, and the second context's spill starts only when the first one ends. After a
-     takeover a spill writes one accumulator row per burst, so a 64-row spill takes about 5,000
-     cycles at 500 cycles of write latency. The plan holds only the first softmax and PV update of
-     a row, which needs the softmax and PV pipelines to stall row by row, and is not built. This
-     sets the second start of ``sched_two_newcomers``.
-   * The loader runs one setup or one fill at a time, and a running fill is never given up. A
-     new job dispatched while a fill runs waits in ``J_CTX`` until the fill's last read has
-     returned. This sets the third start of ``sched_start_latency`` and the start of
-     ``sched_fill_newcomer``. A second setup engine beside the fill, with the read words routed
-     in request order, would remove the wait, and is not built.
-
-   In an earlier trace of the first newcomer its victim took 565 cycles to drain, and its setup's
-   513 beats took 1,470 cycles behind the stream's issued bursts instead of the 1,070 that the
-   latency and the port allow.
+   In a trace of the first newcomer of ``sched_start_latency`` its victim took 565 cycles to
+   drain, the setup's 513 beats took 1,470 cycles behind the stream's issued bursts instead of the
+   1,070 that the latency and the port allow, and the first page took 450 more cycles behind the
+   pages already in the KV fetch unit. Marking the victim at the TREE's decode, as design review
+   S-3 asks, costs about 530 cycles. A second newcomer waits for the first one's spill, because
+   one spill runs at a time, and a running fill is not stopped for a new job. The kept descriptor
+   tag leaves a 64-row setup (9 bursts) one tag fewer beside the held stream. The completion-first
+   order moved the figures to 3,096, 2,100 and 4,428 in one run without the kept tag, which was
+   not traced, and the design with both has not been measured.
 
 CI run time
    The last run of ``bash .ci/run`` from a clean clone took 43 minutes 39 seconds on eight cores,
@@ -227,20 +202,12 @@ Scheduler
   is spilled and filled before it resumes, its deficit can fall by up to another ``STINT`` + 256
   for each such fill. The credit bound of ``sched_round`` assumes that this does not happen, and
   no test counts how often it does.
-* A fill that is running when a new TREE arrives is never given up, and the new job's setup
-  waits in ``J_CTX`` until the fill has read everything, because the one loader runs one setup or
-  fill at a time. The fill pauses its reads only while the front end's hint is up, which covers
-  the few cycles before the dispatch, and for at most 1,024 cycles per fill. No signal tells the
-  scheduler that a doorbell is pending or a descriptor is in fetch. A second setup engine beside
-  the fill, with the read words routed in request order, would remove the wait.
-* The stream's cap also follows the hint, so a TREE whose hint is up without a dispatch caps the
-  stream for those cycles.
-* A new job's first visit is a stint, so a tenant that sends jobs shorter than ``STINT`` back to
-  back takes each of them whole in one visit and carries the excess as debt. Its share over a
-  long run is unchanged, but its share within a window moves by up to one stint.
-* No proof shows that the scheduler cannot deadlock when spills ahead, fills and several
-  takeovers of queued contexts meet, and the bound on how long a context holds rows for its spill
-  (``a_hold_bound``, four times ``SPILL_BOUND``) is checked only in simulation.
+* While a newcomer waits for a spill no fill is claimed. In ``sched_two_newcomers`` no page but the
+  newcomers' first pages went out for 14,653 cycles. A newcomer's context can also be the next
+  spill's victim after one page, which throws its setup away.
+* A fill that is running when a new TREE arrives is not stopped, and the new job's setup waits up
+  to about 2,000 cycles for it. Stopping it would need the fill's outstanding read words dropped
+  in order on the shared read client, and was not built.
 * With more backlogged tenants than contexts the loader fills one context after another.
   ``review_spill_six`` ends its jobs at about 600 cycles a page, against 256 for the stream alone,
   and spill traffic (1,056 write beats per spill) has priority over output writes.

@@ -156,10 +156,9 @@ that output with its valid signal, and both the design and the copy are compared
 Results
 -------
 
-The table has 110 rows, M01 to M115 without M50, M65, M75, M77 and M79, of which 64 are
-``control`` and 46 ``data``. M25 and M45 survive and are waived, and M34 survives and is proved
-equivalent. Every other row up to M101 was killed in the last run of ``bash .ci/run``, and M102 to
-M115 in a run of their own. ``dv/mutants/known_survivors.txt`` lists no row. The result column gives
+The table has 100 rows, M01 to M101 without M50, of which 56 are ``control`` and 44 ``data``. M25
+and M45 survive and are waived, and M34 survives and is proved equivalent. Every other row was
+killed in the last run of ``bash .ci/run``. ``dv/mutants/known_survivors.txt`` lists no row. The result column gives
 the check that kills each row. A row marked as having survived before was answered with the new
 check named there, and the Known issues document lists the gaps that remain in those checks.
 
@@ -270,6 +269,7 @@ M64  ``yr_fork_cow``          control  constant   ``test-fork_cow``     killed (
                                                                         of an empty sequence's walk a
                                                                         cycle late), survived before
                                                                         that check
+M65  ``yr_sched_ctx``         data     logic      ``test-sched``        killed
 M66  ``yr_sched_ctx``         data     not_equal  ``test-sched``        killed (a second claim of a
                                                                         context whose spill had rows
                                                                         left to read), survived before
@@ -287,9 +287,16 @@ M73  ``yr_sched_job``         control  constant   ``test-sched``        killed
 M74  ``yr_sched_issue``       data     signal     ``test-sched``        killed (two visits in turn of
                                                                         one tenant between two visits
                                                                         of a tenant that stays ready)
+M75  ``yr_sched_issue``       control  constant   ``test-sched``        killed (``a_deficit_floor`` in
+                                                                        the one-page job phase),
+                                                                        survived before that phase
 M76  ``yr_sched_spill``       control  condition  ``test-sched``        killed (a long accumulator
                                                                         burst after a takeover)
+M77  ``yr_sched_ctx``         control  constant   ``test-sched``        killed (a long accumulator
+                                                                        burst after a takeover)
 M78  ``yr_sched_spill``       control  constant   ``test-sched``        killed (a short accumulator
+                                                                        burst before any takeover)
+M79  ``yr_sched_ctx``         control  constant   ``test-sched``        killed (a short accumulator
                                                                         burst before any takeover)
 M80  ``yr_sched_job``         control  constant   ``test-sched``        killed (``a_unlock_drained``)
 M81  ``yr_rd_path_issue``     data     constant   ``test-rd_path``      killed
@@ -315,30 +322,6 @@ M100 ``yr_kv_write``          control  constant   ``test-kv_write``     killed (
                                                                         reservation)
 M101 ``yr_kv_write_ctx``      control  constant   ``test-kv_write``     killed (abort of a granted draft
                                                                         reservation)
-M102 ``yr_sched_ctx``         control  constant   ``test-sched``        killed (no queued entry dropped in
-                                                                        the phase whose queued victim
-                                                                        aborts)
-M103 ``yr_sched_ctx``         data     constant   ``test-sched``        killed (a queued context's rows
-                                                                        released for a 64-row victim)
-M104 ``yr_sched_ctx``         control  constant   ``test-sched``        killed (``a_push_queued``)
-M105 ``yr_sched_ctx``         control  constant   ``test-sched``        killed (a long accumulator burst
-                                                                        after a takeover)
-M106 ``yr_sched_ctx``         data     logic      ``test-sched``        killed (``a_held_pending``)
-M107 ``yr_sched_ctx``         control  condition  ``test-sched``        killed (a spill started ahead of a
-                                                                        context given up earlier)
-M108 ``yr_sched_ctx``         data     logic      ``test-sched``        killed (a context queued for a
-                                                                        victim without rows)
-M109 ``yr_sched_ctx``         control  constant   ``test-sched``        killed (a short accumulator burst
-                                                                        before any takeover)
-M110 ``yr_sched_issue``       control  condition  ``test-sched``        killed (a page loaded over the cap)
-M111 ``yr_sched_issue``       control  constant   ``test-sched``        killed (a first page loaded while
-                                                                        setup reads were left)
-M112 ``yr_sched_issue``       control  constant   ``test-sched``        killed (``a_deficit_floor``)
-M113 ``yr_sched_issue``       control  condition  ``test-sched``        killed (a stint cut short after a
-                                                                        fill)
-M114 ``yr_sched_load``        control  constant   ``test-sched``        killed (a fill read offered during
-                                                                        the pause)
-M115 ``yr_sched_job``         control  constant   ``test-sched``        killed (``a_spill_end_state``)
 ==== =======================  =======  =========  ====================  ==============================
 
 Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25, M28 and M55 to M57 were drawn with the
@@ -400,12 +383,7 @@ they ran:
   which a draw over those files did not reach.
 * M100 and M101, the abort input of the KV write unit, which releases the draft reservation of a
   TREE that fails between its grant and its switch.
-* M102 to M115, the spill queue, the stream's cap, the first page's wait behind setup reads, the
-  stint of a new job and the fill's pause.
 
 M50 left the table, because the free-entry search of the write-back buffer that it changed is gone
-with one entry per tenant. M65, M75, M77 and M79 left it when the spill queue was built, because
-their lines were rewritten. M108 plants M65's fault on the queue's push, M112 plants M75's on the
-first page's debt test, which now also waits for setup reads, and M105 and M109 plant those of M77
-and M79 on the takeover flag, which is now kept per context. M13, M36, M52 and M73 were moved to the lines where their text or term
+with one entry per tenant. M13, M36, M52 and M73 were moved to the lines where their text or term
 now stands, after the logic they changed was rewritten.

@@ -156,12 +156,6 @@ address bits 39 to 32 in its bits 7 to 0.
      - [15:0] least array cycles of a visit that needed a fill, 0 to 65,535. Cycles taken
        beyond the tenant's deficit are carried as a negative deficit. 0 gives visits of one
        quantum.
-   * - ``0x03C``
-     - ``SETUP_CAP``
-     - RW
-     - 1
-     - [2:0] page tickets the stream may hold in flight from the decode of a new tenant's TREE
-       until its setup reads are all issued, 1 to 4. 4 leaves the stream uncapped.
    * - ``0x040``
      - ``FAULT_COUNT``
      - RO

@@ -31,10 +31,6 @@ and are taken in the cycle they are valid.
      - in
      - 16, 16, 16 x 8
      - ``QUANTUM``, ``STINT`` and each tenant's ``WEIGHT``
-   * - ``setup_cap_i``
-     - in
-     - 3
-     - ``SETUP_CAP``
    * - ``save_base_i``
      - in
      - 16 x ``addr_t``
@@ -141,11 +137,11 @@ and are taken in the cycle they are valid.
      - out
      - 4
      - Context claimed by a setup or fill whose query and mask rows are not all written yet
-   * - ``release_stat_o``, ``release_acc_o``
+   * - ``release_ctx_o``, ``release_stat_o``, ``release_acc_o``
      - out
-     - 4 x 64, 4 x 64
-     - For each context and row, whether the spill that owes that row has read its statistics
-       and its accumulator row. Bits are set for a context with no spill queued or running
+     - ``ctx_t``, 64, 64
+     - Context being spilled, and for each row whether the spill has read its statistics and its
+       accumulator row, all set when no spill runs
    * - ``spill_event_o``, ``fill_event_o``
      - out
      - 1, 1
@@ -301,21 +297,12 @@ loads a page only while these rules hold:
   has ``tree_pending_i`` set or a new job waits in ``J_CTX``, so that a ticket is free for the new
   job's first page,
 * while ``hold_o`` is high, the context has fewer than 3 tickets in flight,
-* while a tenant without a job has ``tree_pending_i`` set, a new job waits in ``J_CTX`` or a
-  new job's setup still has reads to issue, fewer than ``setup_cap_i`` tickets are in flight over
-  all contexts (the cap, one page by default), so that the stream's bursts leave the setup its
-  tags,
 * the page register is empty and the previous page has been charged.
-
-The cap is taken from registered conditions, so it starts two cycles after a hint rises and ends
-two cycles after the last setup request is taken.
 
 A new job's first page does not wait for a visit. In the cycle after the job claims its context,
 the job starts the context's stream cursor as primed (``start_prime_o`` of ``yr_sched_job``), and
-the issue unit loads that one page as soon as the page register is free, fewer than 4 tickets
-are in flight and no new job's setup has reads left to issue, ahead of any page of the visit in
-progress. The first page therefore never takes a tag ahead of a setup read of any new job, while
-the visits go on meanwhile. Its cost is charged to the new job's
+the issue unit loads that one page as soon as the page register is free and fewer than 4 tickets
+are in flight, ahead of any page of the visit in progress. Its cost is charged to the new job's
 tenant as for any page. A tenant whose deficit is below zero gets no such page: its first page
 waits for its visit, as every later page does. Without this rule a tenant of one-page jobs would
 be served at each claim whatever its deficit, and its deficit would fall without bound. The
@@ -373,7 +360,7 @@ spill-ahead rule keeps its context.
 Stints
 ~~~~~~
 
-A fill, and the claim of a new job, mark the tenant as due a stint. When the next visit of that tenant starts to serve, the
+A fill marks its tenant as due a stint. When the next visit of that tenant starts to serve, the
 mark moves to the visit, and the visit then goes on while the deficit is positive or the cost
 charged in the visit is below ``stint_i``. The deficit is charged for every page as usual, so a
 stint that runs past the deficit leaves it negative, and the tenant's following visits end in
@@ -475,15 +462,11 @@ Spill and fill
 layout and the rules seen at the ports are given in the Interface document (Scheduling, Spill and
 fill). This section covers how the scheduler follows them.
 
-A context is given up to a spill when no context is free and either a new job waits in
-``J_CTX`` or a fill is due. Which context goes
-depends on the reason. A context given up with rows to save joins the spill queue, which holds at
-most one entry for each context, and the spill unit takes the entries in the order they were given
-up. A context that is queued or whose spill still has rows to read is never given up again, and
-no claim other than a takeover meets it.
+A spill is wanted when no context is free, no spill is running, and either a new job waits in
+``J_CTX``, a tenant without a job has ``tree_pending_i`` set, or a fill is due. Which context goes
+depends on the reason.
 
-Without a new job in ``J_CTX`` the spill is a spill ahead, also while a tenant without a job has
-``tree_pending_i`` set. The fill due is the one chosen for the next claim
+Without a new tenant the spill is a spill ahead. The fill due is the one chosen for the next claim
 (below), and the victim is the context whose owner lies furthest ahead of the current visit's
 tenant in round order, counted as ``owner - tenant`` modulo 16, among the contexts that meet all of
 these rules:
@@ -495,16 +478,13 @@ these rules:
   the filled one gains nothing,
 * its tenant is not newly backlogged, since such a tenant is about to jump,
 * it has loaded a page since its job started or was filled (``paged_o`` of ``yr_sched_issue``),
-  and its tenant owes no stint (``stint_due_o``), unless the visit logic waits in ``V_WAIT`` for
-  the fill.
+  unless the visit logic waits in ``V_WAIT`` for the fill.
 
-The last rule keeps a new job, or one just filled, from being spilled before its first visit, the
-stint, has streamed. A spill ahead is given up only while the spill unit is idle and no victim is
-in its spill, so it never waits in the queue.
+The last rule keeps a new job, or one just filled, from being spilled before its first visit.
 Its escape keeps the round from waiting forever when every other resident job is in that state,
 which can happen when a tenant in debt becomes due again after later tenants were filled.
 
-The context is given up once it has no ticket in flight. Its tenant is neither the current
+The spill starts once that context has no ticket in flight. Its tenant is neither the current
 visit's nor the next one's, so it loads no page meanwhile and its tickets come back within one
 page latency. The victim of either kind and its owner are chosen one cycle ahead into registers,
 and the spill start checks that the chosen context still meets the rules of its kind, so that the
@@ -512,33 +492,28 @@ choice reaches the spill's addresses and the saved cursor from a register. With 
 in turn, the tenant whose visit has just ended is normally the victim, since its next visit is a
 whole round away.
 
-A new tenant does not wait for a visit to end. While a new job waits in ``J_CTX``, any drained
-context that is not the current visit's may be given up, also while other spills run or wait, as
-long as no context given up earlier still waits for a new job to take it. One context is marked
-to drain (``drain_o`` of ``yr_sched_ctx``) under the same rule, even if its visit has not ended,
-and the mark is also set while the front end raises ``tree_pending_i`` for a tenant without a job
-(see below). The hint alone gives no context up, because it rises before the TREE's first decode
-and falls again if the TREE then waits on its sequence. The issue unit counts for each context the pages loaded since its last one
+A new tenant does not wait for a visit to end. While the front end raises ``tree_pending_i`` for a
+tenant without a job (see below), or while a new job waits in ``J_CTX``, any
+drained context that is not the current visit's may be spilled, and one context is marked to
+drain (``drain_o`` of ``yr_sched_ctx``) even if its visit has not ended and even while another
+spill runs. The issue unit counts for each context the pages loaded since its last one
 (``age_o``), and the mark goes to the context whose last page is oldest, because pages retire in
 load order and its tickets come back first. The issue unit loads no page of a marked context. The
-mark is dropped when a context is given up, when a context becomes free, or when no new tenant is
+mark is dropped when a spill starts, when a context becomes free, or when no new tenant is
 waiting.
 
-In the cycle the context is given up, it is parked in ``yr_sched_issue`` (no more pages) and its
+In the cycle the spill starts, the context is parked in ``yr_sched_issue`` (no more pages) and its
 stream cursor (next block, pages left, next tree page, first flag) is copied into the job table.
 A job that has not issued a page is released at once without writing anything, and its fill
 reads only the query rows and rebuilds the masks.
 
-A new job waiting in ``J_CTX`` takes over a context that has been given up and whose victim is
-still in ``J_SPILL``, whether its spill waits in the queue or runs, from the cycle after the give-up,
-provided the loader is idle and no context is free. Waiting one cycle keeps the give-up out of the
-claim logic. The victim then no longer holds the context, and the end of its spill does not free
-it. The new job's setup runs beside the spills, its first page is loaded once the setup reads are
-all issued (see Page issue), and its later pages follow its reservation without waiting for the
-spill. The QK array's holds keep the spill's reads apart from the new job's updates, row by row
-(below). Two new jobs within one spill therefore each take a context over and start once their
-query and mask rows are written. The second one's first softmax and PV updates wait for its own
-spill, queued behind the first.
+A new job waiting in ``J_CTX`` takes over the context being spilled, from the cycle after the
+spill starts to the end of the spill, provided the loader is idle and no context is free. Waiting
+one cycle keeps the spill start out of the claim logic.
+The victim then no longer holds the context, and the end of its spill does not free it. The new
+job's setup runs beside the spill, its first page is loaded in the cycles after the claim (see
+Page issue), and its later pages follow its reservation without waiting for the spill. The QK
+array's holds keep the spill's reads apart from the new job's updates, row by row (below).
 
 The spill reads neither the query nor the mask rows, because a fill reloads them, so the new
 job writes both at once. A context whose spill has not
@@ -553,39 +528,31 @@ it waiting on its sequence (BUSY, READING or DRAINING), the hint stays down unti
 moves or a later decode of the same TREE gives another verdict. A TREE behind a long APPEND on its
 sequence, or one whose completion ring is full, therefore holds no context drained and no stream.
 Between the TREE's arrival at the head and its first decode the hint is up for a few cycles
-before the front end knows whether the TREE can dispatch. In those cycles a drained context may be
-marked, but none is given up. A TREE that can dispatch is dispatched at that decode, and the new
-job in ``J_CTX`` then keeps the drain mark and gives the marked context up once it has drained.
+before the front end knows whether the TREE can dispatch. A TREE that can dispatch is dispatched
+at that decode, and the new job in ``J_CTX`` then keeps the drain mark.
 
 The spill and the setup also report what the QK array needs for its takeover holds (see the
 Datapath document). The setup sets ``loading_o`` of the context it writes from the cycle after
 the claim until its query and mask rows are all written, and the QK array takes no ticket of that
-context meanwhile. Each context has a release bitmap of two bits per row. While the context waits
-in the queue, the bits of rows at or above the victim's R are set, because those rows hold nothing
-of the victim, and the others are clear. The running spill sets a row's statistics bit when it
-takes that row's statistics, and its accumulator bit when it takes the accumulator row into its row
-register. Every bit of a context is set again when its spill returns to idle, when its entry is
-dropped, and by reset, so a held row never waits for a read that does not come. A victim that
-aborts while its entry waits (a draft-row error, for example) has its entry dropped at once, since
-nobody needs its rows, and the victim's job leaves ``J_SPILL`` by ``spill_drop_o``. A running spill
-never stops early on a write error or on an abort of the victim, so apart from reset the end of
-the spill is the only release of rows it has read. These holds are
+context meanwhile. The spill keeps a release bitmap of two bits per row. At its start the bits of
+rows at or above the victim's R are set, because those rows hold nothing of the victim, and the
+others are clear. A row's statistics bit is set when the spill takes that row's statistics, and
+its accumulator bit when the spill takes the accumulator row into its row register. Every bit is
+set again when the spill returns to idle, and by reset, so a held row never waits for a read that
+does not come. The spill never stops early on a write error or on an abort of the victim, so apart
+from reset the end of the spill is the only release of rows it has not read. These holds are
 what keeps a taken-over context safe, since the new job's query and mask rows and its pages no
 longer wait for the spill. ``rows_read_o`` of ``yr_sched_spill`` is high while
 a spill runs once it has taken every accumulator row, for the rule that frees a taken-over
 context.
 
-A taken-over context is therefore freed when its spill has read its last row or its entry has been
-dropped, and the job using it has ended. The victim's abort or spill error alone never frees it,
-because the victim gave the context up at the takeover and only a holder's retire or spill end
-clears a context's busy flag. Assertions check these rules: a context's busy flag falls only after
-its holder's retire or spill end (``a_ctx_freed_by_holder``), no claim other than a takeover meets
-a context that is queued or still read (``a_claim_reading``), a context that is neither busy nor
-owed to a spill is free for the next claim (``a_free_when_both``), and no context holds rows for
-more than ``NUM_CONTEXTS x SPILL_BOUND`` cycles (``a_hold_bound``, with ``SPILL_BOUND`` a parameter
-of ``yr_sched_ctx``, 16,384 cycles by default). Tickets flow in order through the arrays, so the
-last bound is also the longest that another context's ticket can wait behind a new job's first
-page. The scheduler testbench checks the queued and running bitmaps at the ports as well.
+A taken-over context is therefore freed only when the spill has read its last row and the job
+using it has ended. The victim's abort or spill error never frees it, because the victim gave the
+context up at the takeover and only a holder's retire or spill end clears a context's busy flag.
+Assertions check both halves: a context's busy flag falls only after its holder's retire or spill
+end (``a_ctx_freed_by_holder``), and no claim other than a takeover meets a context the spill is
+still reading (``a_claim_reading``). The scheduler testbench checks the second at the ports as
+well.
 
 ``yr_sched_spill`` reads the R row statistics into flops (one row every three cycles), writes
 them as ``ceil(R / 2)`` beats at ``SAVE_BASE + 32768``, and then writes the accumulator rows as
@@ -627,13 +594,6 @@ bursts, and the fill's reads of the statistics and accumulator regions follow th
 request. Words go to the setup until it has all of its own. The fill writes eight statistics rows
 from each word and one accumulator row from every four words.
 
-A running fill is never given up, but it pauses. While a tenant without a job has
-``tree_pending_i`` set, the fill, its query reloads included, issues no further read, so that the
-new tenant's reads find the tags free. The pause lasts at most 1,024 cycles in each fill
-(``PAUSE_CYCLES`` of ``yr_sched_load``), because the hint comes from outside and the round can
-wait for the fill. A new job that has been dispatched waits in ``J_CTX`` until the fill ends, since
-the loader runs one setup or fill at a time.
-
 A read error in either part gives AXI_ERROR, and the job then aborts through ``J_DRAIN`` with its
 new context. A fill fails with no other status. The tree was judged at setup, so the generator's
 verdict at a fill is always OK, which an assertion checks, and it is not used. Otherwise the job
@@ -646,7 +606,7 @@ progress, and the waiting visit resumes after the jump without new credit, in ``
 the job is still away. The visit is credited when it is picked, so a spilled tenant keeps its
 deficit and its turn.
 
-``spill_event_o`` pulses in the cycle after a context is given up and ``fill_event_o`` in the cycle
+``spill_event_o`` pulses in the cycle after a spill starts and ``fill_event_o`` in the cycle
 after a fill claims its context.
 
 Budget
@@ -866,36 +826,6 @@ when expected, the lock update sequence at retire, retire before completion, and
 cycles without a handshake. A second check fails the run when jobs are live and for 12,000
 cycles no job has changed state and no page has been loaded. It catches a round that stands still
 while setup, spill and fill traffic keeps the handshake watchdog content.
-
-Four phases cover the spill queue, the fill's pause and the cap. Three and then four new tenants
-ring at once while four 64-row jobs hold every context, so that two and three entries wait behind a
-running spill and each new job takes a queued context over. In a third run of four, the victim of
-a queued entry fails its draft rows before its spill starts, so that its entry is dropped. In the
-fourth phase six tenants keep fills running on the four contexts, and a tenant without a job
-raises its hint three times during a fill for 1,500 cycles. Every cycle the testbench checks each
-context's release bitmap (queued, being read, or all set), that spills start in the order their
-contexts were given up, that no fill read is offered while the hint is up and the fill's pause
-budget is not spent, that no page of a visit is loaded over ``SETUP_CAP`` tickets while a new
-tenant's hint is up, a new job waits for its context or its setup has reads left to issue, and
-that no first page is loaded while such reads are left. A new job's first visit is checked as a
-stint. The figures of seed 1 of ``make test-sched`` (four-state run) are below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Phase
-     - Figure
-   * - Three new tenants at once
-     - at most 2 entries queued behind a running spill, 3 takeovers of a queued context
-   * - Four new tenants at once
-     - at most 3 entries queued behind a running spill, 4 takeovers of a queued context
-   * - Four new tenants, a queued victim aborting
-     - at most 2 entries queued, 3 takeovers of a queued context, 1 entry dropped
-   * - Fill paused for a hint
-     - 3,072 cycles of paused fill reads (three pauses of 1,024), 1,169 fill requests checked
-   * - Whole run
-     - 109,606 cycle checks of a queued context's bitmap, 1,668 pages loaded under the cap, 853
-       first pages checked against the setup reads
 
 Two formal proofs cover the rules that the testbench samples (the Formal proofs section of the
 Top-level verification document). ``sched_own`` proves one owner per context and that no context

@@ -1111,10 +1111,9 @@ Planted faults
 
 Whether the testbenches notice a wrong line of RTL is measured with planted faults, as the
 Mutation testing document describes, and that document holds the table. ``make test`` runs every
-planted fault against its test. The table has 110 rows (M01 to M115, without M50, M65, M75, M77
-and M79). Two are waived (M25 and M45), one is proved equivalent (M34), and
-``dv/mutants/known_survivors.txt`` lists none. In the last run of ``bash .ci/run`` the other rows
-up to M101 were killed, and M102 to M115 were killed in a run of their own.
+planted fault against its test. The table has 100 rows (M01 to M101, without M50). Two are waived
+(M25 and M45), one is proved equivalent (M34), and ``dv/mutants/known_survivors.txt`` lists none.
+In the last run of ``bash .ci/run`` the other 97 were killed.
 
 Formal proofs
 -------------
@@ -1156,21 +1155,9 @@ access attributes). With ``COUNT_W`` set to 3, ``COUNT_MAX`` becomes 7, because 
 it as a constant cut to that width.
 
 The ``sched_own`` proof reads its own versions of the scheduler's loader and spill engine from
-``formal/sched_own/``. They have the ports of ``yr_sched_load`` and ``yr_sched_spill`` and leave
-every output undriven, which the proof takes as a free value in every cycle, so the proof holds
-for any behaviour of those two units, except that the spill engine is busy only from a start that
-the queue gives it to its end, ends only while busy, and is idle in the cycle after its end. A
-change to the ports of either unit must be copied there.
-
-No proof shows that the scheduler cannot deadlock when spills ahead, fills and two or more
-takeovers of queued contexts meet. A liveness proof of ``yr_sched`` with its loader and spill
-engine did not fit in the time given to this change. That case is covered by simulation: the
-scheduler testbench's phases of three and four new tenants queued behind a spill, one with a
-queued victim that aborts, run beside spills ahead and fills, and the random spill phases, all
-under its progress check (no job changes state and no page is loaded for 12,000 cycles fails the
-run), and the top-level cases ``sched_two_newcomers`` and ``sched_fill_newcomer``. The bound on how
-long a context can hold rows for its spill (``a_hold_bound`` of ``yr_sched_ctx``) is checked only
-in simulation.
+``formal/sched_own/``. They have the ports of ``yr_sched_load`` and ``yr_sched_spill`` and drive
+every output with a free value in every cycle, so the proof holds for any behaviour of those two
+units. A change to the ports of either unit must be copied there.
 
 Proved properties
 ~~~~~~~~~~~~~~~~~
@@ -1252,13 +1239,11 @@ Proof            Kind         Depth  Properties
                                      owner, its recorded one, and a free context none. Owner and
                                      busy flag change only by a claim, and the flag falls only when
                                      the holder retires or ends its spill. A claim of a busy
-                                     context is a takeover of a context whose spill has started.
-                                     Every spill queue entry belongs to a victim in its spill, and
-                                     no two entries share a victim. No spill, claim or finalize
-                                     meets a context with a ticket in flight. Only a streaming,
-                                     draining or primed job holds tickets, and a job that
-                                     completes, unlocks or retires has no ticket in flight and no
-                                     primed page.
+                                     context is a takeover of a context whose spill has started. No
+                                     spill, claim or finalize meets a context with a ticket in
+                                     flight. Only a streaming, draining or primed job holds
+                                     tickets, and a job that unlocks or retires has no ticket in
+                                     flight and no primed page.
 ``sched_round``  k-induction  3      ``yr_sched_issue`` with 16 tenants, 2-bit weights, 6-bit
                                      ``QUANTUM`` and 8-bit ``STINT``. While a tenant stays ready,
                                      the other tenants start at most 2 (N - 1) visits before it is

@@ -20,7 +20,6 @@
 #define YR_SOFTMAX_SCALE           0x030u
 #define YR_QUANTUM                 0x034u
 #define YR_STINT                   0x038u
-#define YR_SETUP_CAP               0x03Cu
 #define YR_FAULT_COUNT             0x040u
 #define YR_CMD_COUNT               0x044u
 #define YR_ERROR_COUNT             0x048u
@@ -97,7 +96,6 @@
 #define YR_SOFTMAX_SCALE_RESET     0x3DB504F3u
 #define YR_QUANTUM_RESET           0x00000100u
 #define YR_STINT_RESET             0x00000600u
-#define YR_SETUP_CAP_RESET         0x00000001u
 #define YR_FAULT_COUNT_RESET       0x00000000u
 #define YR_CMD_COUNT_RESET         0x00000000u
 #define YR_ERROR_COUNT_RESET       0x00000000u
@@ -158,7 +156,6 @@
 #define YR_SOFTMAX_SCALE_MASK      0xFFFFFFFFu
 #define YR_QUANTUM_MASK            0x0000FFFFu
 #define YR_STINT_MASK              0x0000FFFFu
-#define YR_SETUP_CAP_MASK          0x00000007u
 #define YR_FAULT_COUNT_MASK        0xFFFFFFFFu
 #define YR_CMD_COUNT_MASK          0xFFFFFFFFu
 #define YR_ERROR_COUNT_MASK        0xFFFFFFFFu
@@ -239,7 +236,6 @@
 #define YR_WEIGHT_MAX              255u
 #define YR_QUANTUM_MAX             65535u
 #define YR_STINT_MAX               65535u
-#define YR_SETUP_CAP_MAX           4u
 #define YR_LIMIT_MAX               65536u
 #define YR_POOL_BASE_ALIGN         8192u
 #define YR_TABLE_BASE_ALIGN        4096u

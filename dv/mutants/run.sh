@@ -150,7 +150,7 @@ fi
 # Run the mutants in parallel
 results=$work/results.txt
 cut -f1 <<<"$selected" | xargs -P "$jobs" -I{} bash -c 'run_mutant "$1"' _ {} | tee "$results.unsorted"
-sort -V "$results.unsorted" >"$results"
+sort "$results.unsorted" >"$results"
 
 # Judge the results against the waivers, once the proofs are done
 if ((${#proofs[@]} > 0)); then

@@ -491,21 +491,6 @@ def two_newcomers(args):
     return lines
 
 
-def fill_newcomer(args):
-    busy = [Job(tenant, 500 + tenant, args.busy_prefix // 2) for tenant in range(6)]
-    late = Job(6, 506, 64, nodes=16, grp=4)
-    lines = ["# S-8: a new tenant rings while a fill runs, with six tenants backlogged on the four contexts",
-             "seed 103", "watchdog hang=1000000"]
-    lines += setup(busy + [late])
-    lines += ["", "tally mark", "counters mark", slow_memory()]
-    lines += [job.tree("expect=OK") for job in busy]
-    lines += ["wait cycles=20000", "# Ring as soon as a fill reads a save area",
-              f"wait read range={SAVE_ALL} timeout=400000",
-              "measure start max_cycles=2500", late.tree("expect=OK"),
-              "wait", "tally expect", "counters expect spills=moved fills=moved unfilled=0", "check"]
-    return lines
-
-
 def out_range(job):
     return f"{hex40(job.out)}..{hex40(job.out + 256 * job.nodes * job.grp)}"
 
@@ -744,7 +729,6 @@ CASES = {
     "review_takeover_rows_down": takeover_rows_down,
     "review_blocked_newcomers": blocked_newcomers,
     "sched_two_newcomers": two_newcomers,
-    "sched_fill_newcomer": fill_newcomer,
     "sched_victim_ends": victim_ends,
     "spill_fill_abort_free": fill_abort_free,
     "spill_errors_stint": spill_errors_stint,

@@ -12,10 +12,9 @@ QUANTUM_DEFAULT = 256
 class Tenant:
     """One tenant's TREE job as the round sees it: its pages, their cost and its deficit."""
 
-    def __init__(self, index, prefix, nodes, grp, weight=1, start=0):
+    def __init__(self, index, prefix, nodes, grp, weight=1):
         self.index = index
         self.weight = weight
-        self.start = start
         self.rows = nodes * grp
         self.pages = []
         for start in range(0, prefix, 16):
@@ -93,8 +92,7 @@ class Model:
         now = 0
         pages = {index: list(tenant.pages) for index, tenant in self.tenants.items()}
         deficit = {index: 0 for index in self.tenants}
-        arrival = {index: timing.arrival[position] + self.tenants[index].start
-                   for position, index in enumerate(self.order)}
+        arrival = {index: timing.arrival[position] for position, index in enumerate(self.order)}
         resident = {}
         spilled = set()
         needs_stint = set()
@@ -253,8 +251,8 @@ def ten_jobs():
 
 CASES = {
     "review_spill_six": (six_jobs, 250),
-    "review_par_changed_spilled": (lambda: [Tenant(3, 1000, 16, 4)] +
-                                   [Tenant(index, 512, 16, 4, start=6000) for index in range(4, 9)], 250),
+    "review_par_changed_spilled": (lambda: [Tenant(3, 1000, 16, 4)] + [Tenant(index, 512, 16, 4) for index in range(4, 9)],
+                                   250),
     "spill_ten_tenants": (ten_jobs, 400),
 }
 

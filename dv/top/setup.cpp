@@ -44,7 +44,6 @@ const std::map<std::string, uint32_t> kGlobal = {
     {"SOFTMAX_SCALE", YR_SOFTMAX_SCALE},
     {"QUANTUM", YR_QUANTUM},
     {"STINT", YR_STINT},
-    {"SETUP_CAP", YR_SETUP_CAP},
     {"FAULT_COUNT", YR_FAULT_COUNT},
     {"CMD_COUNT", YR_CMD_COUNT},
     {"ERROR_COUNT", YR_ERROR_COUNT},

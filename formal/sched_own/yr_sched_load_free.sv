@@ -18,9 +18,7 @@ module yr_sched_load
     input  addr_t                       par_i,
     input  addr_t                       q_i,
     input  addr_t                       save_base_i,
-    input  logic                        pause_i,
     output logic                        busy_o,
-    output logic                        setup_reading_o,
     output status_e                     status_o,
     output logic     [NUM_CONTEXTS-1:0] loading_o,
 

@@ -8,7 +8,6 @@ module yr_sched_own_fv
 
     input logic  [  QUANTUM_W-1:0]               quantum_i,
     input logic  [    STINT_W-1:0]               stint_i,
-    input logic  [SETUP_CAP_W-1:0]               setup_cap_i,
     input logic  [NUM_TENANTS-1:0][WEIGHT_W-1:0] weight_i,
     input addr_t [NUM_TENANTS-1:0]               save_base_i,
     input logic                                  cmd_valid_i,
@@ -101,8 +100,9 @@ module yr_sched_own_fv
   logic done_valid_o;
   done_t done_o;
   logic [NUM_CONTEXTS-1:0] loading_o;
-  logic [NUM_CONTEXTS-1:0][MAX_ROWS-1:0] release_stat_o;
-  logic [NUM_CONTEXTS-1:0][MAX_ROWS-1:0] release_acc_o;
+  ctx_t release_ctx_o;
+  logic [MAX_ROWS-1:0] release_stat_o;
+  logic [MAX_ROWS-1:0] release_acc_o;
   logic spill_event_o;
   logic fill_event_o;
 
@@ -258,28 +258,6 @@ module yr_sched_own_fv
     end
   end
 
-  // Let the free spill engine run only from a start taken from the queue, end only while it runs,
-  // and go idle right after its end, as the real one does
-  logic spill_busy_q;
-  logic spill_done_q;
-  logic spill_pop_q;
-
-  always_ff @(posedge clk_i) begin
-    spill_busy_q <= u_dut.u_ctx.spill_busy;
-    spill_done_q <= u_dut.u_ctx.spill_done_o;
-    spill_pop_q  <= u_dut.u_ctx.pop;
-  end
-
-  always_comb begin
-    if (!rst_ni || init_q) assume (!u_dut.u_ctx.spill_busy);
-    if (rst_ni && !init_q) begin
-      if (u_dut.u_ctx.spill_busy && !spill_busy_q) assume (spill_pop_q);
-      if (!u_dut.u_ctx.spill_busy && spill_busy_q) assume (spill_done_q);
-      if (spill_done_q) assume (!u_dut.u_ctx.spill_busy);
-      if (u_dut.u_ctx.spill_done_o) assume (u_dut.u_ctx.spill_busy);
-    end
-  end
-
   // Find each context's holders and the contexts given up in this cycle
   logic [NUM_CONTEXTS-1:0][NUM_TENANTS-1:0] holders;
   logic [NUM_CONTEXTS-1:0] given_up;
@@ -333,30 +311,12 @@ module yr_sched_own_fv
         claim_drained : assert (tickets[claim_ctx] == '0 && !active[claim_ctx]);
         if (busy[claim_ctx]) begin
           claim_takeover : assert (!claim_fill && state[owner[claim_ctx]] == JSpill &&
-                                   u_dut.u_ctx.takeable_q[claim_ctx]);
+                                   u_dut.u_ctx.freeing_q &&
+                                   u_dut.u_ctx.freeing_ctx_q == claim_ctx);
         end
       end
-
-      // Keep each queued spill on a victim still in its spill, one entry per victim, and the
-      // context with its victim until a new job takes it over
-      if (u_dut.u_ctx.spill_busy) begin
-        assert (state[u_dut.u_ctx.spill_owner_q] == JSpill);
-      end
-      for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        if (u_dut.u_ctx.queued_q[c] && u_dut.u_ctx.spill_busy) begin
-          assert (u_dut.u_ctx.queue_owner_q[c] != u_dut.u_ctx.spill_owner_q);
-        end
-        if (u_dut.u_ctx.queued_q[c]) begin
-          assert (state[u_dut.u_ctx.queue_owner_q[c]] == JSpill);
-          if (!u_dut.u_ctx.taken_q[c]) begin
-            assert (busy[c] && owner[c] == u_dut.u_ctx.queue_owner_q[c]);
-          end
-          for (int d = 0; d < NUM_CONTEXTS; d++) begin
-            if (d != c && u_dut.u_ctx.queued_q[d]) begin
-              assert (u_dut.u_ctx.queue_owner_q[d] != u_dut.u_ctx.queue_owner_q[c]);
-            end
-          end
-        end
+      if (u_dut.u_ctx.freeing_q && busy[u_dut.u_ctx.freeing_ctx_q]) begin
+        freeing_owner : assert (owner[u_dut.u_ctx.freeing_ctx_q] == u_dut.u_ctx.freeing_owner_q);
       end
       if (spill_start) begin
         spill_drained : assert (tickets[victim_ctx] == '0 && busy[victim_ctx] &&
@@ -391,9 +351,9 @@ module yr_sched_own_fv
         end
       end
 
-      // Complete, unlock and retire a job only once its context has no page out or due
+      // Unlock and retire a job only once its context has no page out or due
       for (int t = 0; t < NUM_TENANTS; t++) begin
-        if (state[t] inside {JDone, JUnlock, JRetire} && has_ctx[t]) begin
+        if (state[t] inside {JUnlock, JRetire} && has_ctx[t]) begin
           assert (tickets[ctx_of[t]] == '0 && !primed[ctx_of[t]]);
         end
       end
@@ -475,7 +435,7 @@ module yr_sched_own_fv
         if (state[t] == JFin || state[t] == JFinishing || state[t] == JWritten) begin
           assert (issued_all[ctx_of[t]]);
         end
-        if (state[t] inside {JFree, JCtx, JSpilled}) begin
+        if (state[t] inside {JFree, JCtx, JSpilled, JDone}) begin
           assert (!has_ctx[t]);
         end
       end

@@ -789,15 +789,15 @@ module yr_engine
   logic spill_event;
   logic fill_event;
   logic [NUM_CONTEXTS-1:0] ctx_loading;
-  logic [NUM_CONTEXTS-1:0][MAX_ROWS-1:0] release_stat;
-  logic [NUM_CONTEXTS-1:0][MAX_ROWS-1:0] release_acc;
+  ctx_t release_ctx;
+  logic [MAX_ROWS-1:0] release_stat;
+  logic [MAX_ROWS-1:0] release_acc;
 
   yr_sched u_sched (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_n),
       .quantum_i              (cfg.quantum),
       .stint_i                (cfg.stint),
-      .setup_cap_i            (cfg.setup_cap),
       .weight_i               (weight),
       .save_base_i            (save_base),
       .cmd_valid_i            (tree_cmd_valid),
@@ -889,6 +889,7 @@ module yr_engine
       .done_o                 (done[DONE_SCHED]),
       .done_ready_i           (done_ready[DONE_SCHED]),
       .loading_o              (ctx_loading),
+      .release_ctx_o          (release_ctx),
       .release_stat_o         (release_stat),
       .release_acc_o          (release_acc),
       .spill_event_o          (spill_event),
@@ -987,6 +988,7 @@ module yr_engine
       .ticket_i         (ticket),
       .ticket_ready_o   (ticket_ready),
       .loading_i        (ctx_loading),
+      .release_ctx_i    (release_ctx),
       .release_stat_i   (release_stat),
       .release_acc_i    (release_acc),
       .word_valid_i     (stream_word_valid),

@@ -17,8 +17,9 @@ module yr_qk_array
     output logic    ticket_ready_o,
 
     input logic [NUM_CONTEXTS-1:0] loading_i,
-    input logic [NUM_CONTEXTS-1:0][MAX_ROWS-1:0] release_stat_i,
-    input logic [NUM_CONTEXTS-1:0][MAX_ROWS-1:0] release_acc_i,
+    input ctx_t                    release_ctx_i,
+    input logic [    MAX_ROWS-1:0] release_stat_i,
+    input logic [    MAX_ROWS-1:0] release_acc_i,
 
     input  logic     word_valid_i,
     input  rd_word_t word_i,
@@ -113,6 +114,7 @@ module yr_qk_array
       .ticket_i         (ticket_i),
       .ticket_ready_o   (ticket_ready_o),
       .loading_i        (loading_i),
+      .release_ctx_i    (release_ctx_i),
       .release_stat_i   (release_stat_i),
       .release_acc_i    (release_acc_i),
       .word_valid_i     (word_valid_i),

@@ -14,8 +14,9 @@ module yr_qk_array_issue
     output logic    ticket_ready_o,
 
     input logic [NUM_CONTEXTS-1:0] loading_i,
-    input logic [NUM_CONTEXTS-1:0][MAX_ROWS-1:0] release_stat_i,
-    input logic [NUM_CONTEXTS-1:0][MAX_ROWS-1:0] release_acc_i,
+    input ctx_t                    release_ctx_i,
+    input logic [    MAX_ROWS-1:0] release_stat_i,
+    input logic [    MAX_ROWS-1:0] release_acc_i,
 
     input  logic     word_valid_i,
     input  rd_word_t word_i,
@@ -270,7 +271,8 @@ module yr_qk_array_issue
   logic row_held;
   logic held_q;
 
-  assign row_released = release_stat_i[cur.ctx][cur_row] && release_acc_i[cur.ctx][cur_row];
+  assign row_released = (cur.ctx != release_ctx_i) ||
+                        (release_stat_i[cur_row] && release_acc_i[cur_row]);
   assign row_held = (start || pass_active_q) && !cur_fin && cur.first &&
                     !(row_released && (phase_q == cur_row[0]));
 

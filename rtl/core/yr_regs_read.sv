@@ -157,7 +157,6 @@ module yr_regs_read
       REG_SOFTMAX_SCALE: rdata_d = cfg_i.softmax_scale;
       REG_QUANTUM: rdata_d = word_t'(cfg_i.quantum);
       REG_STINT: rdata_d = word_t'(cfg_i.stint);
-      REG_SETUP_CAP: rdata_d = word_t'(cfg_i.setup_cap);
       REG_ATTR_OPERAND: rdata_d = word_of_attr(cfg_i.attr.kind[ACCESS_OPERAND]);
       REG_ATTR_TABLE: rdata_d = word_of_attr(cfg_i.attr.kind[ACCESS_TABLE]);
       REG_ATTR_SAVE: rdata_d = word_of_attr(cfg_i.attr.kind[ACCESS_SAVE]);

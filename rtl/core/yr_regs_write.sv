@@ -207,7 +207,6 @@ module yr_regs_write
       REG_SOFTMAX_SCALE: wr_legal_d = value[SCALE_EXP_LSB+:SCALE_EXP_W] != '1;
       REG_QUANTUM: wr_legal_d = value[AXIL_DATA_W-1:QUANTUM_W] == '0 && value != '0;
       REG_STINT: wr_legal_d = value[AXIL_DATA_W-1:STINT_W] == '0;
-      REG_SETUP_CAP: wr_legal_d = value != '0 && value <= word_t'(SETUP_CAP_MAX);
       REG_ATTR_OPERAND, REG_ATTR_TABLE, REG_ATTR_SAVE, REG_ATTR_RING, REG_ATTR_CPL: begin
         wr_legal_d = (value & ~ATTR_MASK) == '0;
       end
@@ -312,7 +311,6 @@ module yr_regs_write
         REG_SOFTMAX_SCALE: cfg_d.softmax_scale = value;
         REG_QUANTUM: cfg_d.quantum = value[QUANTUM_W-1:0];
         REG_STINT: cfg_d.stint = value[STINT_W-1:0];
-        REG_SETUP_CAP: cfg_d.setup_cap = value[SETUP_CAP_W-1:0];
         REG_ATTR_OPERAND: cfg_d.attr.kind[ACCESS_OPERAND] = attr_of_word(value);
         REG_ATTR_TABLE: cfg_d.attr.kind[ACCESS_TABLE] = attr_of_word(value);
         REG_ATTR_SAVE: cfg_d.attr.kind[ACCESS_SAVE] = attr_of_word(value);

@@ -11,7 +11,6 @@ module yr_sched
     // Settings
     input logic  [  QUANTUM_W-1:0]               quantum_i,
     input logic  [    STINT_W-1:0]               stint_i,
-    input logic  [SETUP_CAP_W-1:0]               setup_cap_i,
     input logic  [NUM_TENANTS-1:0][WEIGHT_W-1:0] weight_i,
     input addr_t [NUM_TENANTS-1:0]               save_base_i,
 
@@ -131,9 +130,10 @@ module yr_sched
     input  logic    done_ready_i,
 
     // Context loads and spill reads for the QK array's holds
-    output logic [NUM_CONTEXTS-1:0]               loading_o,
-    output logic [NUM_CONTEXTS-1:0][MAX_ROWS-1:0] release_stat_o,
-    output logic [NUM_CONTEXTS-1:0][MAX_ROWS-1:0] release_acc_o,
+    output logic [NUM_CONTEXTS-1:0] loading_o,
+    output ctx_t                    release_ctx_o,
+    output logic [    MAX_ROWS-1:0] release_stat_o,
+    output logic [    MAX_ROWS-1:0] release_acc_o,
 
     // Counted events
     output logic spill_event_o,
@@ -281,9 +281,6 @@ module yr_sched
   logic [NUM_TENANTS-1:0] spilled;
   logic [NUM_TENANTS-1:0] streaming;
   logic [NUM_TENANTS-1:0] in_spill;
-  logic [NUM_TENANTS-1:0] spill_drop;
-  logic [NUM_TENANTS-1:0] stint_due;
-  logic setup_reading;
   logic [NUM_TENANTS-1:0][NODE_CNT_W-1:0] job_nodes;
   logic [NUM_TENANTS-1:0][NODE_CNT_W-1:0] job_grp;
   row_idx_t [NUM_TENANTS-1:0] job_rows_m1;
@@ -322,7 +319,6 @@ module yr_sched
       .spilled_i         (spilled),
       .streaming_i       (streaming),
       .in_spill_i        (in_spill),
-      .abort_i           (job_abort),
       .new_pending_i     ((tree_pending_i & ~has_job_o) != '0),
       .job_nodes_i       (job_nodes),
       .job_grp_i         (job_grp),
@@ -344,7 +340,6 @@ module yr_sched
       .next_tenant_i     (next_tenant),
       .serves_i          (serves),
       .fresh_i           (fresh),
-      .stint_due_i       (stint_due),
       .paged_i           (paged),
       .claim_o           (claim),
       .claim_fill_o      (claim_fill),
@@ -352,7 +347,6 @@ module yr_sched
       .claim_tenant_o    (claim_tenant),
       .claim_ctx_o       (claim_ctx),
       .load_done_o       (load_done),
-      .setup_reading_o   (setup_reading),
       .load_status_o     (load_status),
       .load_owner_o      (load_owner_q),
       .spill_start_o     (spill_start),
@@ -363,9 +357,9 @@ module yr_sched
       .spill_done_o      (spill_done),
       .spill_err_o       (spill_err),
       .spill_owner_o     (spill_owner_q),
-      .spill_drop_o      (spill_drop),
       .spill_rows_read_o (),
       .loading_o         (loading_o),
+      .release_ctx_o     (release_ctx_o),
       .release_stat_o    (release_stat_o),
       .release_acc_o     (release_acc_o),
       .rd_req_valid_o    (rd_req_valid_o),
@@ -439,25 +433,16 @@ module yr_sched
   // Let a primed context load its first page only while its new job sets up or waits to stream
   logic [NUM_CONTEXTS-1:0] ctx_prime_ok_q;
   logic reserve_q;
-  logic setup_reading_q;
-  logic cap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_prime_ok_q <= '0;
       reserve_q <= 1'b0;
-      setup_reading_q <= 1'b0;
-      cap_q <= 1'b0;
     end else begin
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
         ctx_prime_ok_q[c] <= ctx_busy_q[c] && prime_ok[ctx_owner_q[c]];
       end
       reserve_q <= ((tree_pending_i & ~has_job_o) != '0) || (claim_req != '0);
-
-      // Cap the stream from the decode of a new TREE until its setup reads are all issued
-      setup_reading_q <= setup_reading || (claim && !claim_fill);
-      cap_q <= ((tree_pending_i & ~has_job_o) != '0) || (claim_req != '0) || setup_reading ||
-               (claim && !claim_fill);
     end
   end
 
@@ -477,13 +462,10 @@ module yr_sched
       .backlogged_i       (has_job_o),
       .owed_i             (owed),
       .between_i          (between | (tree_pending_i & ~has_job_o)),
-      .claim_i            (claim),
-      .claim_tenant_i     (claim_tenant),
+      .fill_i             (claim && claim_fill),
+      .fill_tenant_i      (claim_tenant),
       .hold_i             (hold_o),
       .reserve_i          (reserve_q),
-      .cap_i              (cap_q),
-      .cap_pages_i        (setup_cap_i),
-      .setup_reading_i    (setup_reading_q),
       .start_i            (stream_start),
       .start_prime_i      (start_prime),
       .start_keep_i       (start_keep),
@@ -522,7 +504,6 @@ module yr_sched
       .next_tenant_o      (next_tenant),
       .serves_o           (serves),
       .fresh_o            (fresh),
-      .stint_due_o        (stint_due),
       .paged_o            (paged),
       .page_valid_o       (page_valid_o),
       .page_o             (page_o),
@@ -622,7 +603,6 @@ module yr_sched
       .victim_data_i          (victim_data),
       .spill_done_i           (spill_done),
       .spill_err_i            (spill_err),
-      .spill_drop_i           (spill_drop),
       .spill_owner_i          (spill_owner_q),
       .has_job_o              (has_job_o),
       .live_o                 (job_live_o),

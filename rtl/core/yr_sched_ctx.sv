@@ -5,8 +5,7 @@
 module yr_sched_ctx
   import yr_pkg::*;
 #(
-    parameter int unsigned TICKET_W = 3,
-    parameter int unsigned SPILL_BOUND = 16384
+    parameter int unsigned TICKET_W = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,7 +16,6 @@ module yr_sched_ctx
     input logic     [NUM_TENANTS-1:0]                 spilled_i,
     input logic     [NUM_TENANTS-1:0]                 streaming_i,
     input logic     [NUM_TENANTS-1:0]                 in_spill_i,
-    input logic     [NUM_TENANTS-1:0]                 abort_i,
     input logic                                       new_pending_i,
     input logic     [NUM_TENANTS-1:0][NODE_CNT_W-1:0] job_nodes_i,
     input logic     [NUM_TENANTS-1:0][NODE_CNT_W-1:0] job_grp_i,
@@ -41,7 +39,6 @@ module yr_sched_ctx
     input tenant_t                                  next_tenant_i,
     input logic    [ NUM_TENANTS-1:0]               serves_i,
     input logic    [ NUM_TENANTS-1:0]               fresh_i,
-    input logic    [ NUM_TENANTS-1:0]               stint_due_i,
     input logic    [NUM_CONTEXTS-1:0]               paged_i,
 
     // Claims and loads
@@ -51,7 +48,6 @@ module yr_sched_ctx
     output tenant_t                   claim_tenant_o,
     output ctx_t                      claim_ctx_o,
     output logic                      load_done_o,
-    output logic                      setup_reading_o,
     output status_e                   load_status_o,
     output tenant_t                   load_owner_o,
 
@@ -64,13 +60,13 @@ module yr_sched_ctx
     output logic    spill_done_o,
     output logic    spill_err_o,
     output tenant_t spill_owner_o,
-    output logic    [NUM_TENANTS-1:0] spill_drop_o,
     output logic    spill_rows_read_o,
 
     // Context loads and spill reads for the QK array's holds
-    output logic [NUM_CONTEXTS-1:0]               loading_o,
-    output logic [NUM_CONTEXTS-1:0][MAX_ROWS-1:0] release_stat_o,
-    output logic [NUM_CONTEXTS-1:0][MAX_ROWS-1:0] release_acc_o,
+    output logic    [NUM_CONTEXTS-1:0] loading_o,
+    output ctx_t                       release_ctx_o,
+    output logic    [    MAX_ROWS-1:0] release_stat_o,
+    output logic    [    MAX_ROWS-1:0] release_acc_o,
 
     // Setup and fill reads
     output logic     rd_req_valid_o,
@@ -145,7 +141,6 @@ module yr_sched_ctx
   ctx_t handover_ctx;
   logic spill_reading;
   logic [NUM_CONTEXTS-1:0] spill_rows_left;
-  logic [NUM_CONTEXTS-1:0] spill_pending;
   logic drain_valid_q;
   ctx_t drain_ctx_q;
   logic fill_next_found;
@@ -161,7 +156,7 @@ module yr_sched_ctx
     free_ctx = '0;
     free_found = 1'b0;
     for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
-      if (!ctx_busy_i[c] && !spill_pending[c]) begin
+      if (!ctx_busy_i[c] && !spill_rows_left[c]) begin
         free_ctx = ctx_t'(c);
         free_found = 1'b1;
       end
@@ -297,9 +292,7 @@ module yr_sched_ctx
       .par_i           (choice_par_q),
       .q_i             (choice_query_q),
       .save_base_i     (choice_base_q),
-      .pause_i         (new_pending_i),
       .busy_o          (load_busy),
-      .setup_reading_o (setup_reading_o),
       .status_o        (load_status_o),
       .loading_o       (loading_o),
       .rd_req_valid_o  (rd_req_valid_o),
@@ -337,7 +330,7 @@ module yr_sched_ctx
   assign load_owner_o = load_owner_q;
 
   // Spill a drained context when a job waits or a fill is due and no context is free. For a new
-  // tenant any drained context qualifies that no spill still has to read.
+  // tenant any drained context qualifies.
   logic spill_need;
   logic spill_ready;
   logic spill_busy;
@@ -346,7 +339,6 @@ module yr_sched_ctx
   ctx_t newcomer_ctx;
   tenant_t newcomer_owner;
   tenant_t spill_owner_q;
-  logic [NUM_CONTEXTS-1:0] takeable_q;
 
   assign newcomer = new_waiting || new_pending_i;
 
@@ -356,8 +348,7 @@ module yr_sched_ctx
     newcomer_owner = ctx_owner_i[0];
     for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
       victim_ok[c] = ctx_busy_i[c] && streaming_i[ctx_owner_i[c]] && tickets_i[c] == '0 &&
-                     !issued_all_i[c] && !(visit_ctx_valid_i && visit_ctx_i == ctx_t'(c)) &&
-                     !spill_pending[c];
+                     !issued_all_i[c] && !(visit_ctx_valid_i && visit_ctx_i == ctx_t'(c));
       if (victim_ok[c]) begin
         newcomer_ctx = ctx_t'(c);
         newcomer_owner = ctx_owner_i[c];
@@ -368,8 +359,8 @@ module yr_sched_ctx
   // Otherwise spill ahead the context whose tenant comes furthest in round order from the current
   // visit, never the current or the next visit, and only one that comes after the tenant to be
   // filled, since a fill that pushes out a tenant served before it gains nothing. A job that has
-  // loaded no page since it started or resumed, or whose first stint is still due, is kept unless
-  // the round waits for the fill, and so is a newly backlogged tenant that is about to jump.
+  // loaded no page since it started or resumed is kept, unless the round waits for the fill,
+  // and so is a newly backlogged tenant that is about to jump.
   logic ahead_found;
   ctx_t ahead_ctx;
   tenant_t ahead_owner;
@@ -394,8 +385,7 @@ module yr_sched_ctx
       candidate = ctx_busy_i[c] && streaming_i[owner] && !issued_all_i[c] &&
                   !(visit_ctx_valid_i && visit_ctx_i == ctx_t'(c)) && owner != visit_tenant_i &&
                   !(next_valid_i && owner == next_tenant_i) && distance > target_distance &&
-                  ((paged_i[c] && !stint_due_i[owner]) || visit_waiting_i) && !fresh_i[owner] &&
-                  !spill_pending[c];
+                  (paged_i[c] || visit_waiting_i) && !fresh_i[owner];
       if (candidate && (!ahead_found || distance > furthest)) begin
         ahead_found = 1'b1;
         ahead_ctx = ctx_t'(c);
@@ -424,19 +414,17 @@ module yr_sched_ctx
       victim_q <= '0;
       victim_owner_q <= '0;
     end else begin
-      victim_valid_q <= new_waiting ? (victim_ok != '0) : (fill_target && ahead_found);
-      victim_newcomer_q <= new_waiting;
-      victim_q <= new_waiting ? newcomer_ctx : ahead_ctx;
-      victim_owner_q <= new_waiting ? newcomer_owner : ahead_owner;
+      victim_valid_q <= newcomer ? (victim_ok != '0) : (fill_target && ahead_found);
+      victim_newcomer_q <= newcomer;
+      victim_q <= newcomer ? newcomer_ctx : ahead_ctx;
+      victim_owner_q <= newcomer ? newcomer_owner : ahead_owner;
     end
   end
 
   `YR_ASSERT(a_victim_owner,
              (victim_valid_q && ctx_busy_i[victim_q]) |-> victim_owner_q == ctx_owner_i[victim_q])
 
-  // Check the victim for both kinds of spill, so that the new-job hint only selects at the end. A
-  // victim chosen free of any spill cannot be queued a cycle later, because the give-up that would
-  // queue it also parks its job.
+  // Check the victim for both kinds of spill, so that the new-job hint only selects at the end
   assign victim_kept = victim_valid_q && ctx_busy_i[victim_q] && streaming_i[victim_owner_q] &&
                        tickets_i[victim_q] == '0 && !issued_all_i[victim_q] &&
                        !(visit_ctx_valid_i && visit_ctx_i == victim_q);
@@ -448,129 +436,52 @@ module yr_sched_ctx
   assign victim_ctx_o = victim_q;
   assign victim_tenant_o = victim_owner_q;
   assign victim_data_o = !ctx_first_i[victim_q];
-
-  // Give up a context for a new tenant only once its job has dispatched, even while earlier spills
-  // still run, as long as no context given up earlier waits for a new job. The front end's hint
-  // comes before the TREE's first decode and may fall again when the TREE waits on its sequence,
-  // so it only marks a victim to drain, and spills ahead for a fill go on under it.
-  // A spill ahead waits for the spill unit and its queue to be idle.
+  // Start freeing a context already at the doorbell of a new tenant, to save its dispatch time
   assign spill_need = (newcomer || fill_found_q) && !free_found;
   assign spill_ready = !free_found && !spill_busy && (in_spill_i == '0);
-  assign spill_start_o = new_waiting ? (!free_found && takeable_q == '0 && victim_for_new) :
-                                    (spill_ready && fill_found_q && victim_for_fill);
+  assign spill_start_o = spill_ready &&
+                         (newcomer ? victim_for_new : (fill_found_q && victim_for_fill));
 
-  // Hand a context given up to a new job before or while its spill runs. Setup writes only query
-  // and mask rows, which the spill never reads. The QK array holds the new job's first ticket
-  // until those rows are written, and each row's first update until the spill has read that row.
-  // A victim whose spill fails keeps the context to drain, so only a victim still in its spill
-  // hands over. Take a context over from the cycle after it is given up, to keep the give-up out
-  // of the claim.
-  logic [NUM_CONTEXTS-1:0] takeable_ok;
-
-  always_comb begin
-    handover_ctx = '0;
-    for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
-      takeable_ok[c] = takeable_q[c] && ctx_busy_i[c] && in_spill_i[ctx_owner_i[c]];
-      if (takeable_ok[c]) handover_ctx = ctx_t'(c);
-    end
-  end
-
-  assign handover = new_waiting && !free_found && (takeable_ok != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      takeable_q <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        if (spill_start_o && victim_ctx_o == ctx_t'(c)) begin
-          takeable_q[c] <= 1'b1;
-        end else if ((claim_o && handover && handover_ctx == ctx_t'(c)) || !takeable_ok[c]) begin
-          takeable_q[c] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Queue the contexts given up with rows to save, at most one entry for each, and spill them in
-  // the order they were given up. The age matrix keeps that order when an entry leaves from the
-  // middle.
-  logic [NUM_CONTEXTS-1:0] queued_q;
-  logic [NUM_CONTEXTS-1:0] taken_q;
-  tenant_t [NUM_CONTEXTS-1:0] queue_owner_q;
-  row_idx_t [NUM_CONTEXTS-1:0] queue_rows_m1_q;
-  logic [NUM_CONTEXTS-1:0][NUM_CONTEXTS-1:0] older_q;
-  logic [NUM_CONTEXTS-1:0] queue_live;
-  logic [NUM_CONTEXTS-1:0] queue_drop;
-  logic queue_push;
-  logic head_found;
-  ctx_t head_ctx;
-  logic pop;
+  // Hand the context being freed to a new job while its spill runs. Setup writes only query and
+  // mask rows, which the spill never reads. The QK array holds the new job's first ticket until
+  // those rows are written, and each row's first update until the spill has read that row.
+  logic freeing_q;
+  ctx_t freeing_ctx_q;
+  tenant_t freeing_owner_q;
   ctx_t spill_ctx_q;
 
-  assign queue_push = spill_start_o && victim_data_o;
+  // A victim whose spill fails keeps the context to drain, so only a running spill hands over
+  logic freeing_ok;
 
-  // Drop the entry of a victim that aborts before its spill starts, since nobody needs its rows
-  always_comb begin
-    for (int c = 0; c < NUM_CONTEXTS; c++) begin
-      queue_drop[c] = queued_q[c] && abort_i[queue_owner_q[c]];
-      queue_live[c] = queued_q[c] && !queue_drop[c];
-    end
-  end
-
-  always_comb begin
-    head_found = 1'b0;
-    head_ctx = '0;
-    for (int c = 0; c < NUM_CONTEXTS; c++) begin
-      if (queue_live[c] && (queue_live & older_q[c]) == '0) begin
-        head_found = 1'b1;
-        head_ctx = ctx_t'(c);
-      end
-    end
-  end
-
-  assign pop = head_found && !spill_busy;
+  assign freeing_ok = freeing_q && ctx_busy_i[freeing_ctx_q] && in_spill_i[freeing_owner_q];
+  // Take a context over from the cycle after its spill starts, to keep the spill start out of the
+  // claim
+  assign handover_ctx = freeing_ctx_q;
+  assign handover = new_waiting && !free_found && freeing_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queued_q <= '0;
-      taken_q <= '0;
-      older_q <= '0;
-      spill_drop_o <= '0;
-    end else begin
-      spill_drop_o <= '0;
-      for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        if (queue_drop[c]) spill_drop_o[queue_owner_q[c]] <= 1'b1;
-        if (queue_push && victim_ctx_o == ctx_t'(c)) begin
-          queued_q[c] <= 1'b1;
-          taken_q[c] <= 1'b0;
-          older_q[c] <= queued_q & ~queue_drop & ~((pop ? NUM_CONTEXTS'(1) : '0) << head_ctx);
-        end else begin
-          if ((pop && head_ctx == ctx_t'(c)) || queue_drop[c]) queued_q[c] <= 1'b0;
-          if (queue_push) older_q[c][victim_ctx_o] <= 1'b0;
-        end
-        if (claim_o && handover && handover_ctx == ctx_t'(c)) taken_q[c] <= 1'b1;
-      end
+      freeing_q <= 1'b0;
+      freeing_ctx_q <= '0;
+      freeing_owner_q <= '0;
+    end else if (spill_start_o) begin
+      freeing_q <= 1'b1;
+      freeing_ctx_q <= victim_ctx_o;
+      freeing_owner_q <= victim_tenant_o;
+    end else if ((claim_o && handover) || !freeing_ok) begin
+      freeing_q <= 1'b0;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (queue_push) begin
-      queue_owner_q[victim_ctx_o] <= victim_tenant_o;
-      queue_rows_m1_q[victim_ctx_o] <= job_rows_m1_i[victim_tenant_o];
-    end
-  end
+  `YR_ASSERT(a_freeing_owner, freeing_q |-> freeing_owner_q == ctx_owner_i[freeing_ctx_q])
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       spill_ctx_q <= '0;
-      spill_owner_q <= '0;
-    end else if (pop) begin
-      spill_ctx_q <= head_ctx;
-      spill_owner_q <= queue_owner_q[head_ctx];
+    end else if (spill_start_o) begin
+      spill_ctx_q <= victim_ctx_o;
     end
   end
-
-  assign spill_owner_o = spill_owner_q;
 
   // Count the spill's accumulator row reads, which go in ascending order after the statistics.
   // No claim but a takeover may meet the context before the last of them.
@@ -581,8 +492,8 @@ module yr_sched_ctx
     if (!rst_ni) begin
       spill_rows_q  <= '0;
       spill_reads_q <= '0;
-    end else if (pop) begin
-      spill_rows_q  <= (ROW_W + 1)'(queue_rows_m1_q[head_ctx]) + (ROW_W + 1)'(1);
+    end else if (spill_start_o) begin
+      spill_rows_q  <= (ROW_W + 1)'(job_rows_m1_i[victim_tenant_o]) + (ROW_W + 1)'(1);
       spill_reads_q <= '0;
     end else if (acc_rd_valid_o && acc_rd_ready_i) begin
       spill_reads_q <= spill_reads_q + (ROW_W + 1)'(1);
@@ -596,10 +507,8 @@ module yr_sched_ctx
     if (spill_reading) spill_rows_left[spill_ctx_q] = 1'b1;
   end
 
-  assign spill_pending = spill_rows_left | queued_q;
-
   // Mark a context to drain for a new tenant at its doorbell, also one whose visit has not ended
-  // and while other spills run. The context whose last page is oldest is taken, because pages
+  // and while another spill runs. The context whose last page is oldest is taken, because pages
   // retire in order and its tickets come back first.
   logic [NUM_CONTEXTS-1:0] drain_ok;
   logic drain_found;
@@ -617,7 +526,7 @@ module yr_sched_ctx
       tenant_t owner;
       owner = ctx_owner_i[c];
       drain_ok[c] = ctx_busy_i[c] && streaming_i[owner] && !issued_all_i[c] &&
-                    !(visit_ctx_valid_i && visit_ctx_i == ctx_t'(c)) && !spill_pending[c];
+                    !(visit_ctx_valid_i && visit_ctx_i == ctx_t'(c));
       if (drain_ok[c] && (!drain_found || age_i[c] > oldest)) begin
         drain_pick  = ctx_t'(c);
         drain_found = 1'b1;
@@ -626,8 +535,7 @@ module yr_sched_ctx
     end
   end
 
-  assign drain_start = drain_found && !spill_start_o && newcomer && spill_need &&
-                       takeable_q == '0;
+  assign drain_start = drain_found && !spill_start_o && newcomer && spill_need && !freeing_q;
   assign drain_keep = drain_valid_q && newcomer && spill_need && !spill_start_o &&
                       ctx_busy_i[drain_ctx_q] &&
                       streaming_i[ctx_owner_i[drain_ctx_q]] && !issued_all_i[drain_ctx_q];
@@ -649,43 +557,43 @@ module yr_sched_ctx
     if (drain_valid_q) drain_o[drain_ctx_q] = 1'b1;
   end
 
-  // Release the rows of each context. A queued context holds the victim's rows below its R, and
-  // the running spill releases its rows as it reads them.
-  ctx_t spill_release_ctx;
-  logic [MAX_ROWS-1:0] spill_release_stat;
-  logic [MAX_ROWS-1:0] spill_release_acc;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_owner_q <= '0;
+    end else if (spill_start_o) begin
+      spill_owner_q <= victim_tenant_o;
+    end
+  end
 
-  always_comb begin
-    for (int c = 0; c < NUM_CONTEXTS; c++) begin
-      release_stat_o[c] = '1;
-      release_acc_o[c]  = '1;
-      if (queue_live[c]) begin
-        for (int r = 0; r < MAX_ROWS; r++) begin
-          release_stat_o[c][r] = (r > int'(queue_rows_m1_q[c]));
-          release_acc_o[c][r]  = (r > int'(queue_rows_m1_q[c]));
-        end
-      end
-      if (spill_busy && spill_release_ctx == ctx_t'(c)) begin
-        release_stat_o[c] = spill_release_stat;
-        release_acc_o[c]  = spill_release_acc;
-      end
+  assign spill_owner_o = spill_owner_q;
+
+  // Note a takeover of the context being spilled
+  logic spill_shared_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_shared_q <= 1'b0;
+    end else if (claim_o && handover) begin
+      spill_shared_q <= 1'b1;
+    end else if (spill_start_o) begin
+      spill_shared_q <= 1'b0;
     end
   end
 
   yr_sched_spill u_spill (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .start_i         (pop),
-      .ctx_i           (head_ctx),
-      .rows_m1_i       (queue_rows_m1_q[head_ctx]),
-      .save_base_i     (save_base_i[queue_owner_q[head_ctx]]),
-      .shared_i        (taken_q[spill_ctx_q]),
+      .start_i         (spill_start_o && victim_data_o),
+      .ctx_i           (victim_ctx_o),
+      .rows_m1_i       (job_rows_m1_i[victim_tenant_o]),
+      .save_base_i     (save_base_i[victim_tenant_o]),
+      .shared_i        (spill_shared_q),
       .busy_o          (spill_busy),
       .done_o          (spill_done_o),
       .err_o           (spill_err_o),
-      .release_ctx_o   (spill_release_ctx),
-      .release_stat_o  (spill_release_stat),
-      .release_acc_o   (spill_release_acc),
+      .release_ctx_o   (release_ctx_o),
+      .release_stat_o  (release_stat_o),
+      .release_acc_o   (release_acc_o),
       .rows_read_o     (spill_rows_read_o),
       .stat_rd_valid_o (stat_rd_valid_o),
       .stat_rd_o       (stat_rd_o),
@@ -731,40 +639,8 @@ module yr_sched_ctx
                                       claim_ctx_o == victim_ctx_o)
   `YR_ASSERT(a_handover_new_job,
              (claim_o && ctx_busy_i[claim_ctx_o]) |-> (handover && !claim_fill_o))
-  `YR_ASSERT_NEVER(a_fill_in_spill, claim_o && claim_fill_o && spill_pending[claim_ctx_o])
+  `YR_ASSERT_NEVER(a_fill_in_spill, claim_o && claim_fill_o && spill_rows_left[claim_ctx_o])
   `YR_ASSERT_NEVER(a_claim_reading,
-                   claim_o && !ctx_busy_i[claim_ctx_o] && spill_pending[claim_ctx_o])
-  `YR_ASSERT_NEVER(a_push_queued, queue_push && spill_pending[victim_ctx_o])
-  `YR_ASSERT_NEVER(a_pop_start_busy, pop && spill_busy)
-
-`ifndef SYNTHESIS
-  // Bound the time a context holds rows for its spill: each spill queued ahead of it and its own
-  // take at most SPILL_BOUND cycles, so a new job's first update, and the tickets of other
-  // contexts behind it at the QK array, wait no longer than that
-  localparam int unsigned HoldBound = NUM_CONTEXTS * SPILL_BOUND;
-  localparam int unsigned HoldW = $clog2(HoldBound + 1);
-  logic [NUM_CONTEXTS-1:0][HoldW-1:0] held_for_q;
-
-  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_hold_bound
-    logic held;
-    assign held = !(&release_stat_o[c]) || !(&release_acc_o[c]);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        held_for_q[c] <= '0;
-      end else if (!spill_pending[c]) begin
-        held_for_q[c] <= '0;
-      end else if (held_for_q[c] != HoldW'(HoldBound)) begin
-        held_for_q[c] <= held_for_q[c] + HoldW'(1);
-      end
-    end
-
-    `YR_ASSERT(a_held_pending,
-               held |-> (spill_pending[c] || (spill_busy && spill_release_ctx == ctx_t'(c))))
-    `YR_ASSERT(a_hold_bound, held_for_q[c] != HoldW'(HoldBound))
-    `YR_ASSERT(a_free_when_both, (!ctx_busy_i[c] && !spill_pending[c]) |-> free_found)
-    `YR_ASSERT(a_queue_one_spill, queued_q[c] |-> !spill_rows_left[c])
-  end
-`endif
+                   claim_o && !ctx_busy_i[claim_ctx_o] && spill_rows_left[claim_ctx_o])
 
 endmodule

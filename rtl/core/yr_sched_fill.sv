@@ -14,7 +14,6 @@ module yr_sched_fill
     input  row_idx_t rows_m1_i,
     input  addr_t    save_base_i,
     input  logic     setup_reqs_done_i,
-    input  logic     pause_i,
     output logic     busy_o,
     output logic     err_o,
 
@@ -74,8 +73,7 @@ module yr_sched_fill
   end
 
   assign reqs_done = req_acc_q && (left_q == '0);
-  // Pause a fill while a tenant without a job has a TREE on its way
-  assign req_load = active_q && setup_reqs_done_i && !pause_i && !reqs_done && (left_q != '0) &&
+  assign req_load = active_q && setup_reqs_done_i && !reqs_done && (left_q != '0) &&
                     (!rd_req_valid_o || rd_req_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

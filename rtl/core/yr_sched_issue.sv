@@ -22,13 +22,10 @@ module yr_sched_issue
     input logic [NUM_TENANTS-1:0]               backlogged_i,
     input logic [NUM_TENANTS-1:0]               owed_i,
     input logic [NUM_TENANTS-1:0]               between_i,
-    input logic                                 claim_i,
-    input tenant_t                              claim_tenant_i,
+    input logic                                 fill_i,
+    input tenant_t                              fill_tenant_i,
     input logic                                 hold_i,
     input logic                                 reserve_i,
-    input logic                                 cap_i,
-    input logic [SETUP_CAP_W-1:0]               cap_pages_i,
-    input logic                                 setup_reading_i,
 
     // Stream of a job whose draft rows are reserved
     input logic                            start_i,
@@ -73,7 +70,6 @@ module yr_sched_issue
     output tenant_t next_tenant_o,
     output logic [NUM_TENANTS-1:0] serves_o,
     output logic [NUM_TENANTS-1:0] fresh_o,
-    output logic [NUM_TENANTS-1:0] stint_due_o,
     output logic [NUM_CONTEXTS-1:0] paged_o,
 
     // Pages to the KV fetch unit and their outcome
@@ -169,8 +165,7 @@ module yr_sched_issue
 
   // Load a primed context's first page ahead of the visits. The choice comes from flops only.
   // A tenant in debt waits for its visit instead, so that the pages charged outside the visits
-  // stay bounded and a tenant of one-page jobs cannot run ahead of its share. A first page also
-  // waits behind every setup read still to be issued, and the visits go on meanwhile.
+  // stay bounded and a tenant of one-page jobs cannot run ahead of its share.
   logic [NUM_CONTEXTS-1:0] primed_q;
   logic [NUM_CONTEXTS-1:0] prime_ready;
   logic prime_pending;
@@ -180,7 +175,7 @@ module yr_sched_issue
   always_comb begin
     prime_ctx = '0;
     for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
-      prime_ready[c] = primed_q[c] && !deficit_q[tenant_q[c]][DeficitW-1] && !setup_reading_i;
+      prime_ready[c] = primed_q[c] && !deficit_q[tenant_q[c]][DeficitW-1];
       if (prime_ready[c]) prime_ctx = ctx_t'(c);
     end
   end
@@ -251,16 +246,8 @@ module yr_sched_issue
   end
 
   // Keep one ticket for a new job's first page while one is on its way
-  // Cap the stream's tickets while a new job is decoded and its setup reads go out, so that the
-  // setup finds free tags
-  logic [TotalW-1:0] total_limit;
-
-  always_comb begin
-    total_limit = reserve_i ? TotalW'(MAX_PAGES - 1) : TotalW'(MAX_PAGES);
-    if (cap_i && TotalW'(cap_pages_i) < total_limit) total_limit = TotalW'(cap_pages_i);
-  end
-
-  assign issue_room = !page_valid_o && !prime_pending && (total_q < total_limit) &&
+  assign issue_room = !page_valid_o && !prime_pending &&
+                      (total_q < (reserve_i ? TotalW'(MAX_PAGES - 1) : TotalW'(MAX_PAGES))) &&
                       (!hold_i || tickets_q[cur_ctx_q] < TicketW'(HOLD_PAGES));
   assign visit_over = !tenant_ready[cur_q] || (!deficit_positive && !stint_more);
   assign interrupt = !jump_q && (jumpers != '0);
@@ -375,14 +362,13 @@ module yr_sched_issue
     end
   end
 
-  // Mark a tenant for a stint when a new job or a fill claims its context, and count what its
-  // stint has taken
+  // Mark a tenant for a stint when it is filled, and count what its stint has taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stint_due_q  <= '0;
       stint_used_q <= '0;
     end else begin
-      if (claim_i) stint_due_q[claim_tenant_i] <= 1'b1;
+      if (fill_i) stint_due_q[fill_tenant_i] <= 1'b1;
       if (visit_q == V_WAIT && tenant_ready[cur_q] && deficit_positive && in_round[cur_q] &&
           !interrupt) begin
         stint_due_q[cur_q] <= 1'b0;
@@ -600,7 +586,6 @@ module yr_sched_issue
 
   assign tickets_o = tickets_q;
   assign primed_o  = primed_q;
-  assign stint_due_o = stint_due_q;
 
   // Count the pages loaded since each context's last page. Pages retire in load order, so the
   // context with the largest count has its tickets back first. The count saturates past the
@@ -787,7 +772,7 @@ module yr_sched_issue
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         restarted_q <= 1'b0;
-      end else if (claim_i && claim_tenant_i == tenant_t'(t) && resume_valid_q &&
+      end else if (fill_i && fill_tenant_i == tenant_t'(t) && resume_valid_q &&
                    resume_q == tenant_t'(t)) begin
         restarted_q <= 1'b1;
       end else if (!deficit_q[t][DeficitW-1] && deficit_q[t] != '0) begin

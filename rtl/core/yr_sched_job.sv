@@ -41,7 +41,6 @@ module yr_sched_job
     input logic                      victim_data_i,
     input logic                      spill_done_i,
     input logic                      spill_err_i,
-    input logic    [NUM_TENANTS-1:0] spill_drop_i,
     input tenant_t                   spill_owner_i,
 
     // Job states
@@ -340,8 +339,7 @@ module yr_sched_job
           end
         end
         J_SPILL: begin
-          if (nodata_q[t] || spill_drop_i[t] ||
-              (spill_done_i && spill_owner_i == tenant_t'(t))) begin
+          if (nodata_q[t] || (spill_done_i && spill_owner_i == tenant_t'(t))) begin
             state_d[t] = (abort_q[t] || abort_event) ? J_DRAIN : J_SPILLED;
           end
         end
@@ -622,8 +620,8 @@ module yr_sched_job
       in_setup_o[t] = (state_q[t] == J_SETUP) || (state_q[t] == J_RESERVE) ||
                       (state_q[t] == J_RESERVING) || (state_q[t] == J_FILL);
       in_check[t] = (state_q[t] == J_CHECK);
-      spill_end_o[t] = in_spill_q[t] && (nodata_q[t] || spill_drop_i[t] ||
-                                         (spill_done_i && spill_owner_i == tenant_t'(t)));
+      spill_end_o[t] = in_spill_q[t] &&
+                       (nodata_q[t] || (spill_done_i && spill_owner_i == tenant_t'(t)));
       prime_ok_o[t] = (state_q[t] == J_SETUP) || (state_q[t] == J_RESERVE) ||
                       (state_q[t] == J_RESERVING) || (state_q[t] == J_START && !abort_q[t]);
 

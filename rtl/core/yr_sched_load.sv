@@ -4,9 +4,7 @@
 
 module yr_sched_load
   import yr_pkg::*;
-#(
-    parameter int unsigned PAUSE_CYCLES = 1024
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -22,9 +20,7 @@ module yr_sched_load
     input  addr_t                       par_i,
     input  addr_t                       q_i,
     input  addr_t                       save_base_i,
-    input  logic                        pause_i,
     output logic                        busy_o,
-    output logic                        setup_reading_o,
     output status_e                     status_o,
     output logic     [NUM_CONTEXTS-1:0] loading_o,
 
@@ -98,24 +94,6 @@ module yr_sched_load
     end
   end
 
-  // Bound the pause of each fill. The hint that pauses it comes from outside and is held up for as
-  // long as a TREE waits to dispatch, and the round can wait for this fill.
-  localparam int unsigned PauseW = $clog2(PAUSE_CYCLES + 1);
-  logic [PauseW-1:0] pause_left_q;
-  logic paused;
-
-  assign paused = pause_i && (pause_left_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pause_left_q <= '0;
-    end else if (start_i) begin
-      pause_left_q <= PauseW'(PAUSE_CYCLES);
-    end else if (paused && !new_job_q) begin
-      pause_left_q <= pause_left_q - PauseW'(1);
-    end
-  end
-
   assign rd_req_sel_o.kind   = setup_req_valid ? ACCESS_OPERAND : ACCESS_SAVE;
   assign rd_req_sel_o.urgent = setup_req_valid && new_job_q;
 
@@ -124,7 +102,6 @@ module yr_sched_load
       .rst_ni          (rst_ni),
       .start_i         (start_i),
       .resume_i        (resume_i),
-      .pause_i         (paused && !new_job_q),
       .job_i           (job_i),
       .ctx_i           (ctx_i),
       .nodes_i         (nodes_i),
@@ -170,7 +147,6 @@ module yr_sched_load
       .rows_m1_i        (rows_m1_i),
       .save_base_i      (save_base_i),
       .setup_reqs_done_i(setup_reqs_done),
-      .pause_i          (paused),
       .busy_o           (fill_busy),
       .err_o            (fill_err),
       .rd_req_valid_o   (fill_req_valid),
@@ -201,7 +177,6 @@ module yr_sched_load
   end
 
   assign busy_o   = setup_busy || fill_busy;
-  assign setup_reading_o = setup_busy && new_job_q && !setup_reqs_done;
   assign status_o = (setup_status == ST_OK && fill_err_q) ? ST_AXI_ERROR : setup_status;
 
   `YR_ASSERT_NEVER(a_two_requests, setup_req_valid && fill_req_valid)

@@ -11,7 +11,6 @@ module yr_sched_setup
     // Job to set up, or a spilled job to load again from its copy of the parent word
     input  logic                        start_i,
     input  logic                        resume_i,
-    input  logic                        pause_i,
     input  tenant_t                     job_i,
     input  ctx_t                        ctx_i,
     input  logic     [  NODE_CNT_W-1:0] nodes_i,
@@ -89,7 +88,7 @@ module yr_sched_setup
     if (burst_rows > RowCntW'(to_boundary)) burst_rows = RowCntW'(to_boundary);
   end
 
-  assign req_load = active_q && !pause_i && (!rd_req_valid_o || rd_req_ready_i) &&
+  assign req_load = active_q && (!rd_req_valid_o || rd_req_ready_i) &&
                     (par_pending_q || req_rows_left_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -503,8 +503,6 @@ package yr_pkg;
   localparam int unsigned WEIGHT_W = 8;
   localparam int unsigned QUANTUM_W = 16;
   localparam int unsigned STINT_W = 16;
-  localparam int unsigned SETUP_CAP_W = 3;
-  localparam int unsigned SETUP_CAP_MAX = 4;
 
   typedef logic [POOL_PAGES_W-1:0] page_count_t;
   typedef logic [RING_SIZE_W-1:0] ring_size_t;
@@ -518,7 +516,6 @@ package yr_pkg;
     logic [FP32_W-1:0]        softmax_scale;
     logic [QUANTUM_W-1:0]     quantum;
     logic [STINT_W-1:0]       stint;
-    logic [SETUP_CAP_W-1:0]   setup_cap;
     axi_attr_cfg_t            attr;
   } regs_cfg_t;
 

@@ -27,7 +27,6 @@ package yr_regs_pkg;
   localparam logic [PAGE_OFFSET_W-1:0] OFF_SOFTMAX_SCALE = 12'h030;
   localparam logic [PAGE_OFFSET_W-1:0] OFF_QUANTUM = 12'h034;
   localparam logic [PAGE_OFFSET_W-1:0] OFF_STINT = 12'h038;
-  localparam logic [PAGE_OFFSET_W-1:0] OFF_SETUP_CAP = 12'h03c;
   localparam logic [PAGE_OFFSET_W-1:0] OFF_FAULT_COUNT = 12'h040;
   localparam logic [PAGE_OFFSET_W-1:0] OFF_CMD_COUNT = 12'h044;
   localparam logic [PAGE_OFFSET_W-1:0] OFF_ERROR_COUNT = 12'h048;
@@ -80,7 +79,6 @@ package yr_regs_pkg;
   localparam word_t SOFTMAX_SCALE_RESET = 32'h3db5_04f3;
   localparam word_t QUANTUM_RESET = 32'd256;
   localparam word_t STINT_RESET = 32'd1536;
-  localparam word_t SETUP_CAP_RESET = 32'd1;
   localparam word_t WEIGHT_RESET = 32'd1;
 
   localparam int unsigned ADDR_LO_W = AXIL_DATA_W;
@@ -162,7 +160,6 @@ package yr_regs_pkg;
       softmax_scale: SOFTMAX_SCALE_RESET,
       quantum: QUANTUM_RESET[QUANTUM_W-1:0],
       stint: STINT_RESET[STINT_W-1:0],
-      setup_cap: SETUP_CAP_RESET[SETUP_CAP_W-1:0],
       attr: attr_cfg_reset()
   };
 
@@ -199,7 +196,6 @@ package yr_regs_pkg;
     REG_SOFTMAX_SCALE,
     REG_QUANTUM,
     REG_STINT,
-    REG_SETUP_CAP,
     REG_FAULT_COUNT,
     REG_CMD_COUNT,
     REG_ERROR_COUNT,
@@ -286,7 +282,6 @@ package yr_regs_pkg;
         OFF_SOFTMAX_SCALE: sel.id = REG_SOFTMAX_SCALE;
         OFF_QUANTUM: sel.id = REG_QUANTUM;
         OFF_STINT: sel.id = REG_STINT;
-        OFF_SETUP_CAP: sel.id = REG_SETUP_CAP;
         OFF_FAULT_COUNT: sel.id = REG_FAULT_COUNT;
         OFF_CMD_COUNT: sel.id = REG_CMD_COUNT;
         OFF_ERROR_COUNT: sel.id = REG_ERROR_COUNT;

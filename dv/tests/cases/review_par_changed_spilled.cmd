@@ -57,9 +57,6 @@ wait
 counters mark
 mem read=200..300 write=200..300
 TREE seq=141 nodes=16 grp=4 par=0x4030000000 q=0x4030001000 kn=0x4030008000 vn=0x403000c000 out=0x4030020000 expect=OK
-# Ring the other five once tenant 3 has streamed its first stint, which no spill may cut. Its
-# context is then the only one streaming when the two tenants that find no free context ring.
-wait cycles=6000
 TREE seq=144 nodes=16 grp=4 par=0x4050000000 q=0x4050001000 kn=0x4050008000 vn=0x405000c000 out=0x4050020000 expect=OK
 TREE seq=145 nodes=16 grp=4 par=0x4070000000 q=0x4070001000 kn=0x4070008000 vn=0x407000c000 out=0x4070020000 expect=OK
 TREE seq=146 nodes=16 grp=4 par=0x4090000000 q=0x4090001000 kn=0x4090008000 vn=0x409000c000 out=0x4090020000 expect=OK
@@ -77,8 +74,7 @@ wait
 # and the furthest-next-visit victim (dv/scripts/sched_model.py). Over both readings of a
 # tenant's next visit that the rule leaves open (round order alone, or skipping the picks that
 # leave the tenant in debt), stints counted in charged or in array cycles, and drawn setup, spill,
-# fill and finalize times, with the five later tenants ringing 6,000 cycles after tenant 3, the
-# model gives 25 to 45 spills and as many fills. At STINT 0 it gives 115 to 130, so a count in the
-# range shows the stints and the victim rule at work.
-counters expect spills=25..45 fills=25..45 unfilled=0
+# fill and finalize times, the model gives 24 to 42 spills and as many fills. At STINT 0
+# it gives 112 to 130, so a count in the range shows the stints and the victim rule at work.
+counters expect spills=24..42 fills=24..42 unfilled=0
 check

@@ -209,16 +209,6 @@ module tb_datapath;
   ctx_t release_ctx = '0;
   logic [MAX_ROWS-1:0] release_stat = '1;
   logic [MAX_ROWS-1:0] release_acc = '1;
-  logic [NUM_CONTEXTS-1:0][MAX_ROWS-1:0] release_stat_by_ctx;
-  logic [NUM_CONTEXTS-1:0][MAX_ROWS-1:0] release_acc_by_ctx;
-
-  // Hold rows of the one context being spilled
-  always_comb begin
-    for (int c = 0; c < NUM_CONTEXTS; c++) begin
-      release_stat_by_ctx[c] = (ctx_t'(c) == release_ctx) ? release_stat : '1;
-      release_acc_by_ctx[c]  = (ctx_t'(c) == release_ctx) ? release_acc : '1;
-    end
-  end
 
   yr_qk_array u_qk (
       .clk_i            (clk),
@@ -228,8 +218,9 @@ module tb_datapath;
       .ticket_i         (ticket),
       .ticket_ready_o   (ticket_ready),
       .loading_i        (ctx_loading),
-      .release_stat_i   (release_stat_by_ctx),
-      .release_acc_i    (release_acc_by_ctx),
+      .release_ctx_i    (release_ctx),
+      .release_stat_i   (release_stat),
+      .release_acc_i    (release_acc),
       .word_valid_i     (word_valid),
       .word_i           (word),
       .word_is_v_i      (word_is_v),

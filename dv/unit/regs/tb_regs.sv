@@ -233,7 +233,6 @@ module tb_regs;
       add("SOFTMAX_SCALE", SCOPE_GLOBAL, 'h030, 'h3db5_04f3, 'hffff_ffff, ACCESS_RW);
       add("QUANTUM", SCOPE_GLOBAL, 'h034, 256, 'hffff, ACCESS_RW);
       add("STINT", SCOPE_GLOBAL, 'h038, 1536, 'hffff, ACCESS_RW);
-      add("SETUP_CAP", SCOPE_GLOBAL, 'h03c, 1, 'h7, ACCESS_RW);
       add("FAULT_COUNT", SCOPE_GLOBAL, 'h040, 0, 'hffff_ffff, ACCESS_RO);
       add("CMD_COUNT", SCOPE_GLOBAL, 'h044, 0, 'hffff_ffff, ACCESS_RO);
       add("ERROR_COUNT", SCOPE_GLOBAL, 'h048, 0, 'hffff_ffff, ACCESS_RO);
@@ -401,7 +400,6 @@ module tb_regs;
         "SOFTMAX_SCALE": ok = ((data >> 23) & 'hff) != 'hff;
         "QUANTUM": ok = data >= 1 && data <= 65535;
         "STINT": ok = data <= 65535;
-        "SETUP_CAP": ok = data >= 1 && data <= 4;
         "ATTR_OPERAND", "ATTR_TABLE", "ATTR_SAVE", "ATTR_RING", "ATTR_CPL": begin
           ok = (data & ~32'h0000_0ff7) == 0;
         end
@@ -521,7 +519,6 @@ module tb_regs;
       c.softmax_scale = get("SOFTMAX_SCALE");
       c.quantum = QUANTUM_W'(get("QUANTUM"));
       c.stint = STINT_W'(get("STINT"));
-      c.setup_cap = SETUP_CAP_W'(get("SETUP_CAP"));
       c.attr.kind[ACCESS_OPERAND] = attr_fields(get("ATTR_OPERAND"));
       c.attr.kind[ACCESS_TABLE] = attr_fields(get("ATTR_TABLE"));
       c.attr.kind[ACCESS_SAVE] = attr_fields(get("ATTR_SAVE"));
@@ -611,7 +608,6 @@ module tb_regs;
         "SOFTMAX_SCALE": return ((data >> 23) & 'hff) == 'hff ? data & ~32'h4000_0000 : data;
         "QUANTUM": return pick(1, 65535);
         "STINT": return pick(0, 65535);
-        "SETUP_CAP": return pick(1, 4);
         "ATTR_OPERAND", "ATTR_TABLE", "ATTR_SAVE", "ATTR_RING", "ATTR_CPL": return data & 'hff7;
         "ATTR_URGENT": return data & 'hf00;
         "DBG_PAGE": return pick(0, get("POOL_PAGES") - 1);
@@ -1154,7 +1150,6 @@ module tb_regs;
             "WEIGHT_MAX",
             "QUANTUM_MAX",
             "STINT_MAX",
-            "SETUP_CAP_MAX",
             "LIMIT_MAX",
             "POOL_BASE_ALIGN",
             "TABLE_BASE_ALIGN",
@@ -1186,7 +1181,6 @@ module tb_regs;
             255,
             65535,
             65535,
-            4,
             65536,
             8192,
             4096,
@@ -1234,6 +1228,7 @@ module tb_regs;
       int unsigned holes[$] = '{
           'h01c,
           'h02c,
+          'h03c,
           'h058,
           'h05c,
           'h068,
@@ -1404,10 +1399,6 @@ module tb_regs;
       expect_write("STINT", 0, 65536, 1'b0);
       expect_write("STINT", 0, 0, 1'b1);
       expect_write("STINT", 0, 65535, 1'b1);
-      expect_write("SETUP_CAP", 0, 0, 1'b0);
-      expect_write("SETUP_CAP", 0, 5, 1'b0);
-      expect_write("SETUP_CAP", 0, 4, 1'b1);
-      expect_write("SETUP_CAP", 0, 1, 1'b1);
       expect_write("SOFTMAX_SCALE", 0, 32'h7f80_0000, 1'b0);
       expect_write("SOFTMAX_SCALE", 0, 32'h7fc0_0000, 1'b0);
       expect_write("SOFTMAX_SCALE", 0, 32'hff80_0001, 1'b0);

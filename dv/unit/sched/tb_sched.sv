@@ -195,7 +195,6 @@ module tb_sched;
   // Design under test and its tree-mask generator
   logic [QUANTUM_W-1:0] quantum;
   logic [STINT_W-1:0] stint;
-  logic [SETUP_CAP_W-1:0] setup_cap = SETUP_CAP_W'(1);
   logic [NUM_TENANTS-1:0][WEIGHT_W-1:0] weight;
   addr_t [NUM_TENANTS-1:0] save_base;
   logic cmd_valid;
@@ -299,15 +298,15 @@ module tb_sched;
   logic spill_event;
   logic fill_event;
   logic [NUM_CONTEXTS-1:0] ctx_loading;
-  logic [NUM_CONTEXTS-1:0][MAX_ROWS-1:0] release_stat;
-  logic [NUM_CONTEXTS-1:0][MAX_ROWS-1:0] release_acc;
+  ctx_t release_ctx;
+  logic [MAX_ROWS-1:0] release_stat;
+  logic [MAX_ROWS-1:0] release_acc;
 
   yr_sched u_dut (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .quantum_i              (quantum),
       .stint_i                (stint),
-      .setup_cap_i            (setup_cap),
       .weight_i               (weight),
       .save_base_i            (save_base),
       .cmd_valid_i            (cmd_valid),
@@ -397,6 +396,7 @@ module tb_sched;
       .done_o                 (done),
       .done_ready_i           (done_ready),
       .loading_o              (ctx_loading),
+      .release_ctx_o          (release_ctx),
       .release_stat_o         (release_stat),
       .release_acc_o          (release_acc),
       .spill_event_o          (spill_event),
@@ -1038,15 +1038,7 @@ module tb_sched;
       run_job = job;
       run_cost = 0;
       run_start = cycle;
-      // A first page loaded at the claim comes before the job's first visit, its stint
-      run_stint = (stint_job[p.tenant] == job) && stint != 0 && !(job.primed && job.pages_issued == 0);
-      if (run_stint) stint_job[p.tenant] = null;
-    end else if (!run_stint && stint_job[p.tenant] == job && stint != 0 && job.primed &&
-                 job.pages_issued == 1) begin
-      // The first visit goes on from the page loaded at the claim, which the stint counts as well
-      // when the visit is already the tenant's
-      run_stint = 1;
-      run_start = cycle;
+      run_stint = (stint_job[p.tenant] == job) && stint != 0;
       stint_job[p.tenant] = null;
     end
     run_cost += page_cost(p);
@@ -1428,10 +1420,6 @@ module tb_sched;
           setup_job = found;
           found.setup_started = 1;
           found.q_next = found.q;
-
-          // A new job's first visit is a stint, as a filled job's is
-          stint_job[found.tenant] = found;
-          visit_due[found.tenant] = 1;
           if (by_tenant[found.tenant] != found) fail("setup read for a job not dispatched");
           if (beats != (found.nodes + BEAT_BYTES - 1) / BEAT_BYTES) fail("parent read length");
         end
@@ -1518,10 +1506,7 @@ module tb_sched;
   // callers check.
   function automatic void take_ctx(job_c job, int ctx);
     if (!job.has_ctx) begin
-      if (spilling[ctx] != null && (spilling[ctx].pages_issued == 0 ||
-                                    spill_acc_reads[ctx] == spilling[ctx].rows)) begin
-        spilling[ctx] = null;
-      end
+      if (spilling[ctx] != null && spill_acc_reads[ctx] == spilling[ctx].rows) spilling[ctx] = null;
       if (ctx_owner[ctx] != null && ctx_owner[ctx] != job && ctx_owner[ctx].reserved &&
           !ctx_owner[ctx].retired) begin
         if (job.fills == 0 && spilling[ctx] == null) begin
@@ -1799,8 +1784,8 @@ module tb_sched;
     end
     // Hold a row of a page until the spill of its context has read that row
     if (walking && !walk.fin && walk_step % 3 == 0 && walk_step / 3 < walk_rows.size() &&
-        (!release_stat[walk.ctx][walk_rows[walk_step/3]] ||
-         !release_acc[walk.ctx][walk_rows[walk_step/3]])) begin
+        walk.ctx == int'(release_ctx) && (!release_stat[walk_rows[walk_step/3]] ||
+                                          !release_acc[walk_rows[walk_step/3]])) begin
       release_waits++;
     end else if (walking) begin
       int i = walk_step;
@@ -2080,10 +2065,7 @@ module tb_sched;
     // Count each spill's accumulator reads from its first statistics read, and forget a spill of
     // the same context that has read all its rows
     if (stat_rd_valid && stat_rd_ready && stat_rd.row == '0) begin
-      job_c taken = spilling[stat_rd.ctx];
-      // A context taken over while queued starts the spill of its own victim here
-      if (taken == null || taken.tenant != int'(u_dut.u_ctx.spill_owner_q))
-        spill_read(int'(stat_rd.ctx), "next spill", null);
+      spill_read(int'(stat_rd.ctx), "next spill", null);
       spill_acc_reads[stat_rd.ctx] = 0;
     end
     if (acc_rd_valid && acc_rd_ready) spill_acc_reads[acc_rd.ctx]++;
@@ -2104,23 +2086,12 @@ module tb_sched;
 
   endtask
 
-  int spill_rows[NUM_CONTEXTS];
-  int spill_left[NUM_CONTEXTS];
-  int spill_claims[NUM_CONTEXTS];
-  longint spill_taken_at[NUM_CONTEXTS];
-  job_c spill_victim[NUM_CONTEXTS];
-
   // Loading flags and the spill's release bitmap. A spill asks for its R statistics rows first,
   // so R is known once it asks for its first accumulator row.
   int release_ctx_seen = -1;
   int release_stat_reqs;
   int release_acc_reqs;
   int release_spills;
-  int queued_checks;
-  int queue_drops;
-  int dropped_takeovers;
-  int dropped_untaken;
-  int give_up_order[$];
 
   task automatic check_release();
     if (q_wr_valid && q_wr_ready && !ctx_loading[q_wr.ctx])
@@ -2128,38 +2099,23 @@ module tb_sched;
     if (mask_wr_valid && mask_wr_ready && !ctx_loading[mask_wr.ctx])
       fail($sformatf("mask row written into context %0d without its loading flag", mask_wr.ctx));
 
-    if (!u_dut.u_ctx.u_spill.busy_o) release_ctx_seen = -1;
-
-    // Check each context: the one being spilled against the reads so far, a queued one against
-    // its victim's rows, and every other one fully released
-    for (int c = 0; c < NUM_CONTEXTS; c++) begin
-      if (c == release_ctx_seen) begin
-        for (int r = 0; r < MAX_ROWS; r++) begin
-          if (release_acc_reqs == 0) begin
-            if (r < release_stat_reqs && release_acc[c][r])
-              fail($sformatf("accumulator row %0d released before the spill read it", r));
-          end else if (r >= release_stat_reqs) begin
-            if (!release_stat[c][r] || !release_acc[c][r])
-              fail($sformatf("row %0d above the victim's rows held", r));
-          end else begin
-            if (!release_stat[c][r])
-              fail($sformatf("statistics row %0d held after the spill read it", r));
-            if (release_acc[c][r] && r >= release_acc_reqs)
-              fail($sformatf("accumulator row %0d released before the spill read it", r));
-          end
+    if (!u_dut.u_ctx.u_spill.busy_o) begin
+      if (release_stat != '1 || release_acc != '1) fail("rows held with no spill running");
+      release_ctx_seen = -1;
+    end else if (release_ctx_seen >= 0) begin
+      if (int'(release_ctx) != release_ctx_seen) fail("release bitmap names another context");
+      for (int r = 0; r < MAX_ROWS; r++) begin
+        if (release_acc_reqs == 0) begin
+          if (r < release_stat_reqs && release_acc[r])
+            fail($sformatf("accumulator row %0d released before the spill read it", r));
+        end else if (r >= release_stat_reqs) begin
+          if (!release_stat[r] || !release_acc[r])
+            fail($sformatf("row %0d above the victim's rows held", r));
+        end else begin
+          if (!release_stat[r]) fail($sformatf("statistics row %0d held after the spill read it", r));
+          if (release_acc[r] && r >= release_acc_reqs)
+            fail($sformatf("accumulator row %0d released before the spill read it", r));
         end
-      end else if ((u_dut.u_ctx.queued_q[c] && !u_dut.u_ctx.queue_drop[c]) ||
-                   (u_dut.u_ctx.u_spill.busy_o && c == int'(u_dut.u_ctx.spill_ctx_q))) begin
-        job_c victim = spill_victim[c];
-        int rows = (victim == null) ? 0 : victim.rows;
-        for (int r = 0; r < MAX_ROWS; r++) begin
-          if (release_stat[c][r] != (r >= rows) || release_acc[c][r] != (r >= rows))
-            fail($sformatf("row %0d of queued context %0d released wrongly for a %0d-row victim",
-                           r, c, rows));
-        end
-        queued_checks++;
-      end else if (release_stat[c] != '1 || release_acc[c] != '1) begin
-        fail($sformatf("rows of context %0d held with no spill running or queued", c));
       end
     end
 
@@ -2180,9 +2136,12 @@ module tb_sched;
   // context before the spill has asked for its last accumulator row.
   localparam int unsigned AccRowBeats = ACC_ROW_BITS / AXI_DATA_W;
   localparam longint ClaimBound = 8;
+  int spill_rows[NUM_CONTEXTS];
+  int spill_left[NUM_CONTEXTS];
+  int spill_claims[NUM_CONTEXTS];
+  longint spill_taken_at[NUM_CONTEXTS];
+  job_c spill_victim[NUM_CONTEXTS];
   int spill_ctx_now;
-  bit running_regiven;
-  int regiven_bursts;
   logic [NUM_CONTEXTS-1:0] loading_prev;
   int claims_in_spill;
 
@@ -2203,69 +2162,19 @@ module tb_sched;
   task automatic check_claims();
     bit claimed = 0;
 
-    // Judge this cycle's spill request against the takeover seen before a give-up in the same
-    // cycle, which the design sees only from the next
-    longint taken_at_now = (spill_ctx_now >= 0) ? spill_taken_at[spill_ctx_now] : -1;
-
     // Note the victim's rows at the spill start and count them down as the spill asks for them
     if (u_dut.spill_start) begin
       int c = int'(u_dut.victim_ctx);
       spill_victim[c] = by_tenant[u_dut.victim_tenant];
       if (spill_victim[c] == null) fail($sformatf("spill of tenant %0d, which has no job", u_dut.victim_tenant));
       spill_rows[c] = (spill_victim[c] == null) ? 0 : spill_victim[c].rows;
-      spill_left[c] = u_dut.victim_data ? spill_rows[c] : 0;
-
-      // A victim with no rows to save is never queued, and its context's last spill may still
-      // write, taken over or not
-      if (u_dut.victim_data) begin
-        if (c == spill_ctx_now) running_regiven = 1;
-        spill_claims[c] = 0;
-        spill_taken_at[c] = -1;
-      end
+      spill_left[c] = 0;
+      spill_claims[c] = 0;
+      spill_taken_at[c] = -1;
     end
-
-    // A victim that aborts before its queued spill starts leaves no rows to read. Forget the
-    // spill of a context already taken over, and release a context not yet taken over, so that
-    // the next claim of the context is not judged as a reuse before a spill that never comes.
-    for (int c = 0; c < NUM_CONTEXTS; c++) begin
-      if (u_dut.u_ctx.queue_drop[c]) begin
-        job_c victim = by_tenant[u_dut.u_ctx.queue_owner_q[c]];
-        spill_left[c] = 0;
-        queue_drops++;
-        if (spilling[c] != null && spilling[c].tenant == int'(u_dut.u_ctx.queue_owner_q[c])) begin
-          spilling[c] = null;
-          dropped_takeovers++;
-        end else if (victim != null && ctx_owner[c] == victim) begin
-          ctx_owner[c] = null;
-          victim.has_ctx = 0;
-          victim.away = 1;
-          dropped_untaken++;
-        end
-        foreach (give_up_order[i]) begin
-          if (give_up_order[i] == c) begin
-            give_up_order.delete(i);
-            break;
-          end
-        end
-      end
-    end
-
-    // Spills start in the order their contexts were given up
-    if (stat_rd_valid && stat_rd_ready && stat_rd.row == '0) begin
-      if (give_up_order.size() == 0) begin
-        fail($sformatf("spill of context %0d, which was not given up", stat_rd.ctx));
-      end else begin
-        if (give_up_order[0] != int'(stat_rd.ctx))
-          fail($sformatf("spill of context %0d ahead of context %0d, given up earlier", stat_rd.ctx,
-                         give_up_order[0]));
-        give_up_order.delete(0);
-      end
-    end
-    if (u_dut.spill_start && u_dut.victim_data) give_up_order.push_back(int'(u_dut.victim_ctx));
     if (stat_rd_valid && stat_rd_ready && stat_rd.row == '0) begin
       spill_left[stat_rd.ctx] = spill_rows[stat_rd.ctx];
       spill_ctx_now = int'(stat_rd.ctx);
-      running_regiven = 0;
     end
     if (acc_rd_valid && acc_rd_ready && spill_left[acc_rd.ctx] > 0) spill_left[acc_rd.ctx]--;
 
@@ -2335,133 +2244,23 @@ module tb_sched;
         int want = MAX_BURST_BEATS;
         int left = int'((region_end - spill_req.addr) / BEAT_BYTES);
         int to_boundary = (4096 - int'(spill_req.addr[11:0])) / BEAT_BYTES;
-        bit taken = taken_at_now >= 0 && req_since > taken_at_now;
-        int in_row = AccRowBeats - (int'((spill_req.addr - base) / BEAT_BYTES) % AccRowBeats);
-        int want_short;
+        bit taken = spill_taken_at[spill_ctx_now] >= 0 && req_since > spill_taken_at[spill_ctx_now];
         if (left < want) want = left;
         if (to_boundary < want) want = to_boundary;
-        want_short = (in_row < want) ? in_row : want;
         if (in_acc && taken) begin
-          want = want_short;
+          int in_row = AccRowBeats - (int'((spill_req.addr - base) / BEAT_BYTES) % AccRowBeats);
+          if (in_row < want) want = in_row;
           bursts_short++;
         end else if (in_acc) begin
           bursts_long++;
         end
-        // The takeover flag is kept per context, so once the context of a spill that has read
-        // all its rows is given up again, the rest of its bursts may follow the new entry's flag.
-        // Either length is then right, since no row is left to read.
-        if (in_acc && running_regiven && beats == want_short) begin
-          regiven_bursts++;
-        end else if (beats != want) begin
+        if (beats != want) begin
           fail($sformatf("spill burst of %0d beats at %h, expected %0d (%s region, %s)", beats,
                          spill_req.addr, want, in_acc ? "accumulator" : "statistics",
                          taken ? "after a takeover" : "no takeover yet"));
         end
       end
     end
-  endtask
-
-  // Rules for a new tenant: the fill's pause, the stream's cap and the first page behind the
-  // setup reads. The conditions come from the ports and the testbench's own model, a few cycles
-  // deep, because the design registers them.
-  localparam int PauseCycles = 1024;
-  localparam int CapDepth = 4;
-  bit hint_hist[CapDepth];
-  bit cap_hist[CapDepth];
-  bit setup_hist[CapDepth];
-  int hint_in_fill;
-  bit rd_offer_prev;
-  bit force_hint;
-  int paused_offers_checked;
-  int fill_reads_paused;
-  int capped_loads;
-  int cap_refusals;
-  int primes_checked;
-  int queued_claims;
-  int takeover_claims;
-  int queue_depth_most;
-  bit cap_page_prev;
-
-  function automatic int inflight_total();
-    int total = 0;
-    foreach (inflight[c]) total += inflight[c];
-    return total;
-  endfunction
-
-  function automatic bit new_setup_reading();
-    if (setup_job == null || setup_job.fills != 0 || setup_job.retired) return 0;
-    return !setup_job.setup_started ||
-           setup_job.q_next != setup_job.q + addr_t'(ROW_BYTES * setup_job.rows);
-  endfunction
-
-  task automatic check_newcomer();
-    bit hint = (tree_pending & ~has_job) != '0;
-    bit waiting = 0;
-    bit offer;
-    bit in_fill;
-    bit cap_all = 1;
-    bit setup_any = 0;
-    int depth = 0;
-
-    foreach (by_tenant[t]) begin
-      if (by_tenant[t] != null && by_tenant[t].fills == 0 && !by_tenant[t].setup_started &&
-          !by_tenant[t].retired)
-        waiting = 1;
-    end
-
-    // A fill issues no read while the hint is up, until its pause budget is spent
-    if (fill_event) hint_in_fill = 0;
-    offer = rd_req_valid && !rd_offer_prev;
-    in_fill = save_tenant(rd_req.addr) >= 0 ||
-              (setup_job != null && setup_job.fills != 0 && rd_req.addr == setup_job.q_next);
-    if (offer && in_fill) begin
-      if (hint_hist[0] && hint_hist[1] && hint_in_fill < PauseCycles - CapDepth)
-        fail($sformatf("fill read at %h offered while a new tenant's TREE waited (%0d cycles of pause)",
-                       rd_req.addr, hint_in_fill));
-      paused_offers_checked++;
-    end
-    // The budget runs through the whole load of a spilled job, also one that only reloads its
-    // query rows
-    if (hint && u_dut.u_ctx.u_load.busy_o && !u_dut.u_ctx.u_load.new_job_q) begin
-      hint_in_fill++;
-      if (u_dut.u_ctx.u_load.paused) fill_reads_paused++;
-    end
-    rd_offer_prev = rd_req_valid && !rd_req_ready;
-
-    // The stream keeps at most SETUP_CAP tickets from the decode of a new TREE until its setup
-    // reads are out, and a first page waits behind those reads
-    for (int i = CapDepth - 1; i > 0; i--) begin
-      hint_hist[i] = hint_hist[i-1];
-      cap_hist[i] = cap_hist[i-1];
-      setup_hist[i] = setup_hist[i-1];
-    end
-    hint_hist[0] = hint;
-    cap_hist[0] = hint || waiting || new_setup_reading();
-    setup_hist[0] = new_setup_reading();
-    for (int i = 1; i < CapDepth; i++) begin
-      cap_all &= cap_hist[i];
-      setup_any |= setup_hist[i];
-    end
-    if (page_valid && !cap_page_prev) begin
-      int total = 0;
-      foreach (inflight_prev[c]) total += inflight_prev[c];
-      if (load_was_prime) begin
-        if (setup_hist[1] && setup_hist[2]) fail("first page loaded while setup reads were still to go");
-        primes_checked++;
-      end else if (cap_all) begin
-        if (total >= int'(setup_cap)) fail($sformatf("page loaded with %0d in flight over a cap of %0d",
-                                                     total, setup_cap));
-        capped_loads++;
-      end
-    end
-    if (cap_all && !page_valid && inflight_total() >= int'(setup_cap)) cap_refusals++;
-    cap_page_prev = page_valid;
-
-    // Count takeovers of queued contexts and the depth of the spill queue
-    if (u_dut.claim && u_dut.u_ctx.handover) takeover_claims++;
-    if (u_dut.claim && u_dut.u_ctx.handover && u_dut.u_ctx.queued_q[u_dut.claim_ctx]) queued_claims++;
-    foreach (u_dut.u_ctx.queued_q[c]) depth += int'(u_dut.u_ctx.queued_q[c]);
-    if (u_dut.u_ctx.u_spill.busy_o && depth > queue_depth_most) queue_depth_most = depth;
   endtask
 
   // While a job is live, some job must change state or issue a page within the bound. The
@@ -2540,7 +2339,7 @@ module tb_sched;
     mask_wr_ready <= n_mask_wr_ready;
     retire_ready <= n_retire_ready;
     done_ready <= n_done_ready;
-    tree_pending <= n_tree_pending | (force_hint ? NUM_TENANTS'(1) << 12 : '0);
+    tree_pending <= n_tree_pending;
     spill_req_ready <= n_spill_req_ready;
     spill_beat_ready <= n_spill_beat_ready;
     spill_rsp_valid <= n_spill_rsp_valid;
@@ -2571,7 +2370,6 @@ module tb_sched;
     check_cycle();
     check_release();
     check_claims();
-    check_newcomer();
     drive_dispatch();
     model_reads();
     model_loads();
@@ -2600,7 +2398,6 @@ module tb_sched;
   endtask
 
   task automatic clear_model();
-    give_up_order.delete();
     to_dispatch.delete();
     reads.delete();
     scratch_events.delete();
@@ -2887,10 +2684,6 @@ module tb_sched;
     job_c long_job;
     set_knobs(100, 100, 2, 6, 5, 20, 0);
     array_div = 64;
-
-    // A new job's first visit is a stint, whose debt makes its tenant sit out visits, so the turn
-    // bound holds only without stints
-    stint = '0;
     long_job = new_job(13, 16 * 900, 1, 1, ERR_NONE, 0);
     queue_job(long_job);
 
@@ -2931,7 +2724,6 @@ module tb_sched;
     if (turn_checked == 0) fail("no visit of the long job was checked");
     if (jumps_between == 0) fail("no jump came between two visits");
     run_until_done("jumps between visits beside a long job");
-    stint = 16'd1536;
   endtask
 
   // More tenants than contexts: jobs arrive at random, contexts are spilled and filled, and every
@@ -3042,7 +2834,6 @@ module tb_sched;
       int timed = claims_timed;
       int rows_left;
       bit left_running;
-      int takeovers_before;
       set_knobs(100, 100, 5, 20, 10, 40, 0);
       bresp_lo = bresp_low[i];
       bresp_hi = bresp_high[i];
@@ -3068,7 +2859,6 @@ module tb_sched;
       if (victim == null) fail("the new job took no context over");
       waiter = new_job(9, 100, 4, 1, ERR_NONE, 0);
       claim_waiter = waiter;
-      takeovers_before = takeover_claims;
       queue_job(waiter);
 
       // Note how far the spill had come when the first job left the context
@@ -3084,9 +2874,7 @@ module tb_sched;
       if (i == 0 && (rows_left != 0 || !left_running))
         fail("the first job did not leave between the spill's last read and its end");
       if (i == 1 && rows_left == 0) fail("the first job did not leave before the spill's last read");
-      // The waiting job may take over a context given up for it while the first spill runs
-      if (claims_timed == timed && takeover_claims == takeovers_before)
-        fail("the waiting job's claim was neither timed nor a takeover");
+      if (claims_timed == timed) fail("the waiting job's claim was not timed");
     end
     $display("freed takeover: %0d claims timed, longest wait %0d cycles, bound %0d", claims_timed,
              claim_wait_most, ClaimBound);
@@ -3278,91 +3066,6 @@ module tb_sched;
     run_until_done("reset in mid-traffic, then four jobs");
   endtask
 
-  // Four long 64-row jobs hold every context, then new tenants ring at once. Each gives up a
-  // context that queues behind the running spill and is taken over while it waits. With abandon
-  // set, a queued victim fails its draft rows before its spill starts, so its entry is dropped.
-  task automatic phase_queued_takeovers(int newcomers, bit abandon);
-    job_c residents[$];
-    job_c fresh[$];
-    longint since = cycle;
-    int claims_before = queued_claims;
-    int drops_before = queue_drops;
-    string name = $sformatf("%0d new tenants queued behind a spill%s", newcomers,
-                            abandon ? ", a queued victim aborting" : "");
-    set_knobs(100, 100, 5, 20, abandon ? 8000 : 10, abandon ? 9000 : 40, 0);
-    bresp_lo = 300;
-    bresp_hi = 500;
-    queue_depth_most = 0;
-    for (int t = 0; t < NUM_CONTEXTS; t++) begin
-      residents.push_back(new_job(t, 2000, 16, 4, ERR_NONE, 0));
-      queue_job(residents[t]);
-    end
-    foreach (residents[r]) begin
-      while (residents[r].pages_issued < 3 && cycle - since < 200_000) next_cycle();
-    end
-    for (int i = 0; i < newcomers; i++) begin
-      fresh.push_back(new_job(8 + i, 200, 16, 4, ERR_NONE, 0));
-      queue_job(fresh[i]);
-    end
-
-    // Fail the draft rows of a victim whose entry waits behind the running spill
-    if (abandon) begin
-      job_c victim = null;
-      while (victim == null && cycle - since < 300_000) begin
-        next_cycle();
-        for (int c = 0; c < NUM_CONTEXTS; c++) begin
-          if (u_dut.u_ctx.queued_q[c] && u_dut.u_ctx.u_spill.busy_o && spill_victim[c] != null &&
-              !spill_victim[c].written_ok && spill_victim[c].err == ERR_NONE)
-            victim = spill_victim[c];
-        end
-      end
-      if (victim == null) begin
-        fail("no victim waited in the spill queue");
-      end else begin
-        foreach (scratch_events[i]) begin
-          if (scratch_events[i].seq == victim.seq && scratch_events[i].kind == SCRATCH_WRITTEN) begin
-            scratch_events[i].due = cycle;
-            scratch_events[i].status = ST_AXI_ERROR;
-            victim.err = ERR_WRITTEN;
-            victim.want_status = ST_AXI_ERROR;
-          end
-        end
-        if (victim.err != ERR_WRITTEN) fail("the queued victim's draft rows were already written");
-      end
-    end
-    run_until_done(name);
-    $display("queue: %0d new tenants, %0d entries queued behind a spill at most, %0d takeovers of a queued context, %0d entries dropped",
-             newcomers, queue_depth_most, queued_claims - claims_before, queue_drops - drops_before);
-    // An entry dropped early may leave before the last one joins
-    if (queue_depth_most < newcomers - 1 - int'(abandon))
-      fail("the spill queue never held an entry for each later new tenant");
-    if (queued_claims - claims_before < newcomers - 1) fail("too few contexts were taken over while queued");
-    if (abandon && queue_drops == drops_before) fail("no queued entry was dropped");
-  endtask
-
-  // Six tenants on four contexts keep fills running, and a tenant without a job raises its hint
-  // while a fill runs, so that the fill pauses its reads and then goes on once its budget is spent
-  task automatic phase_fill_pause();
-    int paused_before = fill_reads_paused;
-    int offers_before = paused_offers_checked;
-    longint since = cycle;
-    set_knobs(90, 90, 100, 200, 50, 100, 0);
-    read_lo = 200;
-    read_hi = 300;
-    for (int t = 3; t < 9; t++) queue_job(new_job(t, 1024, 16, 4, ERR_NONE, 0));
-    for (int i = 0; i < 3; i++) begin
-      while (!u_dut.u_ctx.u_load.fill_busy && cycle - since < 400_000) next_cycle();
-      force_hint = 1;
-      repeat (1500) next_cycle();
-      force_hint = 0;
-      repeat (2000) next_cycle();
-    end
-    run_until_done("fills paused for a new tenant's TREE");
-    $display("pause: %0d cycles of fill reads paused, %0d fill requests checked",
-             fill_reads_paused - paused_before, paused_offers_checked - offers_before);
-    if (fill_reads_paused == paused_before) fail("no fill paused its reads");
-  endtask
-
   initial begin
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
@@ -3433,15 +3136,9 @@ module tb_sched;
     phase_reset_spill(1);
     phase_freed_takeover();
     phase_one_page_jobs();
-    phase_queued_takeovers(3, 0);
-    phase_queued_takeovers(4, 0);
-    phase_queued_takeovers(4, 1);
-    phase_fill_pause();
 
     $display("tb_sched: %0d claims met a spill with rows to read, %0d long and %0d short accumulator bursts checked",
              claims_in_spill, bursts_long, bursts_short);
-    $display("tb_sched: %0d short bursts taken after the context of a running spill was given up again",
-             regiven_bursts);
     if (bursts_long == 0 || bursts_short == 0) fail("no spill burst was checked before or after a takeover");
     $display("tb_sched: release bitmap checked over %0d spills", release_spills);
     if (release_spills == 0) fail("no spill ran, so the release bitmap was not checked");
@@ -3450,13 +3147,6 @@ module tb_sched;
     $display("tb_sched: %0d first pages loaded at the claim, %0d of them before the job's rows, %0d row waits for a spill read",
              seen_primed, seen_primed_early, release_waits);
     if (seen_primed_early == 0) fail("no first page went out before its job's rows, so the array holds were not used");
-    $display("tb_sched: %0d queued contexts checked against their victim's rows, %0d entries dropped (%0d taken over, %0d not)",
-             queued_checks, queue_drops, dropped_takeovers, dropped_untaken);
-    $display("tb_sched: %0d pages loaded under the cap, %0d cycles held at it, %0d first pages behind the setup reads",
-             capped_loads, cap_refusals, primes_checked);
-    if (queued_checks == 0) fail("no queued context was checked");
-    if (capped_loads == 0 || cap_refusals == 0) fail("the stream's cap was not exercised");
-    if (primes_checked == 0) fail("no first page was checked against the setup reads");
     $display("tb_sched: %0d completions held for %0d cycles", held_completions, HoldCycles);
     if (held_completions == 0) fail("no completion was held");
     if (errors == 0) begin
