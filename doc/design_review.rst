@@ -10,10 +10,11 @@ Interface specification, the Scheduler, Registers and Microarchitecture document
 top-level testbench, and not the RTL. Each row says whether its fix is built and its case
 passes.
 
-The S rows come from the review of the scheduler change (spills ahead of need, stints and the
-takeover of a context by a newcomer), which had the scheduler documents. Their cases were
-written from the Interface specification, without the RTL, and the known issues give their
-results on the design that carries the change.
+The S rows come from the reviews of the scheduler change, which had the scheduler documents.
+S-1 to S-5 cover spills ahead of need, stints and the takeover of a context by a newcomer, and
+S-6 to S-10 the start of new tenants (a queue of taken-over contexts, descriptor and setup reads
+ahead of the stream and of fills). Their cases were written from the Interface specification,
+without the RTL. The Outcome column gives each row's result in the last run of ``bash .ci/run``.
 
 A case named below is a top-level command file in ``dv/tests/cases`` and runs under
 ``make test-top``. A unit is a testbench in ``dv/unit`` and runs under ``make test-<unit>``. A
@@ -22,13 +23,14 @@ testbenches named here pass.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 34 7 30 23
+   :widths: 6 30 6 27 20 11
 
    * - Id
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Outcome
    * - DR-1
      - Tenant 3 submits a TREE whose ``kn`` or ``vn`` points at a page of tenant 5 (or an APPEND
        source, an ``out``, or a ``bt`` inside the pool or another table). The rows are read with
@@ -41,6 +43,7 @@ testbenches named here pass.
      - Case ``decode_malformed`` (operands just outside, straddling and just inside the window,
        ``bt`` outside the table window, SEQ_NEW and FORK on a slot in use), case
        ``decode_foreign``
+     - Passes
    * - DR-2
      - A TREE is READING when FREE takes its scratch page X to zero, deferred. A later prefix
        read returns SLVERR and the abort releases X again, so X is double-freed and later given
@@ -49,6 +52,7 @@ testbenches named here pass.
      - On a DRAINING sequence the abort frees only the context. FREE owns the pages.
      - Case ``dr2_free_tree_error`` (invariants checked after both complete), case
        ``free_during_tree``
+     - Passes
    * - DR-3
      - An APPEND on a shared partial page commits its copy-on-write (entry switched, old page
        count down to 1). FREE of the sibling takes the old page to zero and it is reallocated.
@@ -58,6 +62,7 @@ testbenches named here pass.
      - A copy-on-write is committed at its switch. A failed command keeps the private copy and
        returns only its unused reserved pages.
      - Case ``dr3_cow_error``
+     - Passes
    * - DR-4
      - A reset in the middle of an APPEND leaves the sequence's lock bit BUSY in a RAM that is not
        reset, so a later SEQ_NEW on that sequence waits forever.
@@ -68,6 +73,7 @@ testbenches named here pass.
      - Case ``reset_mid_traffic`` (a reset during every command type, register reads in the
        first cycles after it, then a full serving step on the same sequences), unit
        ``page_alloc`` (access in the first cycle after a reset in traffic)
+     - Passes
    * - DR-5
      - Tenant 1's slow weight-1 TREE lives for millions of cycles. Tenant 2 frees 500 pages,
        which wait behind tenant 1's job, and tenant 2's next APPEND within its reserve gets
@@ -78,6 +84,7 @@ testbenches named here pass.
        job retires. Weight 0 is refused.
      - Case ``dr5_deferral``, case ``weight_zero``, unit ``page_alloc`` (deferral while a job is
        live, splice at retire)
+     - Passes
    * - DR-6
      - With four contexts and a one-page quantum, the look-ahead spills the least recently served
        context while its last page is still in the arrays. The late PV updates land in the
@@ -89,6 +96,7 @@ testbenches named here pass.
        latency, every output checked) and ``spill_ten_tenants``, unit ``sched`` (random arrivals
        on 10 and 16 tenants, every finalized context compared with the same job run alone), and
        assertions that no spill, fill or finalize starts on a context with tickets in flight
+     - Passes
    * - DR-7
      - A weight-1 tenant sends short TREEs back to back. Each job makes it newly backlogged, so
        it jumps the round and takes a quantum every time, about half of the engine.
@@ -98,6 +106,7 @@ testbenches named here pass.
      - Case ``sched_short_jobs`` (a weight-1 tenant repeating 64-row trees over 16 tokens beside
        three tenants on 512-token trees, its share of array cycles checked against a quarter in
        every 100,000-cycle window)
+     - Passes
    * - DR-8
      - Interleaved decoding of four sequences puts every page of each in one count bank under a
        global allocation rotation, and a single-port bank cannot do a read-modify-write every
@@ -108,6 +117,7 @@ testbenches named here pass.
      - Case ``fork_timing`` (a 32,768-token sequence built by APPENDs interleaved with three
        other sequences, at most 1,500 cycles), unit ``page_alloc`` (walks of 2,048 updates on
        four banks a cycle)
+     - Passes. A FORK beside other tenants' traffic misses (``fork_latency_500``, listed)
    * - DR-9
      - Tenant 3 (reserve 8, holding 7) asks for 3 pages at once and gets them for being below its
        reserve. Tenant 5 (reserve 4, holding none) then gets POOL_EMPTY with 3 pages free.
@@ -115,6 +125,7 @@ testbenches named here pass.
      - n pages are granted only if used + n <= LIMIT and the free pages left still cover every
        tenant's unused reserve.
      - Case ``reserve_dr9``, unit ``page_alloc`` (the same reserve case)
+     - Passes
    * - DR-10
      - FORK waits for the B of a write-back of the parent's table (about 500 cycles) before it
        walks, and misses 1,500 cycles.
@@ -123,6 +134,7 @@ testbenches named here pass.
        it and never wait.
      - Partly: case ``fork_timing`` dirties table lines of three other sequences just before the
        FORK, but does not make sure that a line of the parent is in the write-back buffer then.
+     - Passes, covered in part
    * - DR-11
      - The reorder buffer (a write and a read per beat) and the accumulator (a read and a write
        per cycle) each need two accesses a cycle, which the single-port ASAP7 macros cannot give.
@@ -133,6 +145,7 @@ testbenches named here pass.
      - Case ``target_read_beats`` (64-row tree over 8,192 tokens, 500-cycle latency, 10% R
        stalls, at least 85%), unit ``rd_path`` (the stream alone at 500-cycle latency and 10% R
        stalls, at least 85% with bursts returned in order), both on the macro models
+     - Passes
    * - DR-12
      - A new tenant's ``par`` and Q reads queue behind the stream's 768 outstanding beats and the
        other tags, and its context waits for a spill. Its first array cycle comes about 2,500
@@ -148,6 +161,7 @@ testbenches named here pass.
        its first array cycle against 2,500 cycles, run by ``make perf``), which still fails at
        3,024 cycles for the first newcomer (see the known issues), and ``review_start_latency``
        (see R3-1), which passes
+     - Missed (``sched_start_latency``, listed)
    * - DR-13
      - The first architecture read "within 5% of its weight share" as 5 percentage points, which
        passes a weight-1 tenant that gets nothing in a window. Read as written, the target cannot
@@ -160,6 +174,7 @@ testbenches named here pass.
      - Case ``sched_fairness`` (16 tenants at weights 1 to 4 at 500-cycle latency and 10% R
        stalls, the worst relative deviation over every 200,000-cycle window stepped by 10,000
        cycles, and no window without service for any tenant), run by ``make perf``
+     - Missed as the row predicts (``sched_fairness``, listed)
    * - R2-1
      - A FORK or FREE walk reads the table from memory and merges each beat with the cache and
        the write-back buffer. A beat read before a write-back landed is stale. When that
@@ -171,6 +186,7 @@ testbenches named here pass.
      - ``make model`` (the block-table cache model passes with the rule and finds the stale merge
        without it), unit ``bt_cache`` (a directed walk with the B arriving mid-walk), case
        ``wb_walk_merge`` (the steps of the Protocol models document at the top level)
+     - Passes
    * - R2-2
      - After FREE, a write-back of the old sequence that is still buffered or waiting for its B
        lands in the table of a new sequence that took the same slot.
@@ -180,6 +196,7 @@ testbenches named here pass.
      - Case ``slot_reuse`` (write responses of 300 to 500 cycles hold the FREE open while a FORK
        names the same slot), unit ``bt_cache`` (the pending flag through the buffer and the B),
        ``make model`` (the rule off gives the counterexample)
+     - Passes
    * - R2-3
      - Dispatch checks only that the completion ring has a free entry. With one entry free,
        several commands of a tenant are dispatched, and their completions overwrite entries that
@@ -190,6 +207,7 @@ testbenches named here pass.
      - Partly: case ``cq_flow_control`` holds dispatch with 15 of 16 entries unread, but its
        commands share one sequence, so only one is ever in flight. No case has commands on several
        sequences in flight against the last free entries.
+     - Passes, covered in part
    * - R2-4
      - A tenant whose ring is halted, whose completion ring is full or whose TREE waits on a
        sequence lock counts as a tenant waiting to start. The stream stays at 9 tags for as long
@@ -200,6 +218,7 @@ testbenches named here pass.
      - Unit ``sched`` (the hold output against the rule in random traffic), case
        ``sched_blocked_rings`` (a halted ring, a full completion ring and a lock-waiting TREE
        beside the 8,192-token tree, which must still reach 85% of cycles with a read beat)
+     - Passes
    * - R2-5
      - A page is charged 4R array cycles, so a job with one query row pays 4 cycles for a page
        that takes 256 read beats. Jobs with few rows take more than their weighted share of the
@@ -211,6 +230,7 @@ testbenches named here pass.
        weight share in every 100,000-cycle window). The case passes at 3.0% against 5% on the
        design with spills ahead and stints (5.04% before). No page is undercharged and no
        context is spilled.
+     - Passes
    * - R2-6
      - A chain of FORKs, each child numbered one below its parent and adding one page, keeps
        i + q constant, so every block of the last sequence comes from one list and sits in one
@@ -220,6 +240,7 @@ testbenches named here pass.
        arbitrates the sub-bank collisions that remain.
      - Partly: unit ``page_alloc`` (collisions on one sub-bank from four lanes, a 2,048-page walk
        rotating from an offset). No case times a FORK of a sequence built by such a chain.
+     - Passes, covered in part
    * - R3-1
      - Tenants 3 to 6 each stream a 64-row TREE over a 1,024-token prefix at 500 cycles of
        latency, so all four contexts are busy, when tenant 7 rings its doorbell for a one-node
@@ -249,6 +270,7 @@ testbenches named here pass.
        500 cycles of read latency after the hold, so a 64-row newcomer still misses.
      - Case ``review_start_latency`` (the same one-node TREE alone passes the same check), which
        passes. Unit ``sched`` checks the hold and the claims of a context being spilled
+     - Passes
    * - R3-2
      - Six tenants each send one 64-row TREE (16 nodes, 4 heads) over a 512-token prefix at 200
        to 300 cycles of read and write latency, nothing else running. No TREE completes and the
@@ -280,6 +302,7 @@ testbenches named here pass.
      - Case ``review_spill_six``, which passes on the design with spills ahead and stints (see
        S-5). Phase "six jobs on
        four contexts" and the progress check of the scheduler testbench
+     - Passes
    * - R3-3
      - A TREE runs on a fork whose last page is partial and shared, so its draft rows first copy
        that page and switch the table entry. While the job is spilled, software writes a second
@@ -307,6 +330,7 @@ testbenches named here pass.
        Phase "spill and fill" of the scheduler testbench, which changes ``par`` of every job after
        its reservation and fails a read of a job's ``par`` after its setup and a mask row at a
        fill that differs from its own model
+     - Passes
    * - S-1
      - Newcomer N takes over the drained context of victim V and issues its first page at once.
        With no page ahead in the arrays, N's K data reaches the QK array at about 1,150 cycles
@@ -325,6 +349,7 @@ testbenches named here pass.
        with a second root, then another newcomer, the victim's outputs scored). Every output is
        scored against the golden values. The assertion that no QK of a job reads a query row it
        has not written belongs to the unit. All three pass on the design with the change.
+     - Passes
    * - S-2
      - A 16-row victim is taken over by a 64-row newcomer. The spill reads rows 0 to 15 and ends,
        and N's first softmax update and PV write of row 16 wait for a read that never comes.
@@ -341,6 +366,7 @@ testbenches named here pass.
        writes and during the newcomer's query reads). A stop shows as the progress watchdog. The
        bound on the release bits after a spill's end belongs to the unit. All four pass on the
        design with the change.
+     - Passes
    * - S-3
      - Tenant 3, with no TREE job, rings for an APPEND of 2,048 tokens and then a TREE on the same
        sequence. The sequence stays BUSY for about 88,000 cycles while the TREE waits at the ring
@@ -360,6 +386,7 @@ testbenches named here pass.
        only for a TREE at the ring head no spill or fill is counted while the TREEs wait and no
        window is starved, but the measured tree reads a beat in only 82.4% of its cycles against
        85%, so the case still fails (see the known issues).
+     - Fix built. ``review_blocked_newcomers`` misses its read-beat share (listed)
    * - S-4
      - Four 64-row jobs are resident and tenants 5 and 6 ring 100 cycles apart. One spill runs at a
        time, so tenant 6's query rows arrive at about 3,800 cycles and it misses 2,500. If it takes
@@ -377,6 +404,7 @@ testbenches named here pass.
        1,536 tokens resident, every output scored, run by ``make perf``. Both fail on the design
        that loads a new job's first page at its claim: 3,024, 2,116 and 2,036 cycles for three
        single newcomers, and 2,796 and 4,611 for two (see the known issues)
+     - Fix built. Both cases miss 2,500 cycles (listed)
    * - S-5
      - Six tenants, four contexts and one-page visits. With the contexts of the current and next
        visits kept and the fill one visit ahead, fills fall at visits 3, 4, 7, 8, 11 and 12,
@@ -398,3 +426,56 @@ testbenches named here pass.
        and 1,536 with ``QUANTUM`` of 256, 512, 1,024 and 2,048, run by ``make perf``, which
        prints the worst relative deviation, the worst deviation in percentage points, the
        no-starvation check and the share of cycles with the array busy for each.
+     - Passes. ``sched_fairness`` misses as DR-13 predicts
+   * - S-6
+     - A spill of one context runs while a new job takes over a second, whose spill queues
+       behind it. The second victim aborts before its spill starts, so that spill never reads a
+       row. If a taken-over context were freed only when its spill had read its last row, it
+       would stay busy after the new job retires, and four such events would leave no context.
+     - high
+     - A taken-over context is freed when its spill has read its last row or has been abandoned
+       (write error, the victim's abort or FREE, reset), and the job using it has ended.
+     - Cases ``review_takeover_victim_abort``, ``review_takeover_queued_spill_error`` and
+       ``review_takeover_victim_free``, each followed by two sets of four jobs that need every
+       context, with ``SPILL_COUNT`` and ``FILL_COUNT`` required not to move
+     - Passes on the design without the spill queue, whose takeover waits for the spill to
+       start. The queue is not built (known issues)
+   * - S-7
+     - Two new jobs decode 100 cycles apart. The first one's setup takes the loader's tags, and
+       the second one's setup reads get tags only as the first one's free, so its last query
+       bursts land about 2,780 cycles after its doorbell.
+     - high
+     - While a new job's setup is pending, first-page reads wait behind every pending setup read,
+       and a setup may use the tags that the capped stream leaves.
+     - Case ``sched_two_newcomers``
+     - Not built. The case misses 2,500 cycles (listed)
+   * - S-8
+     - A fill of 25 bursts starts just before a new tenant's doorbell. The descriptor fetch ranks
+       below the fill, so the new tenant's descriptor returns after about 3,900 cycles.
+     - high
+     - Descriptor fetches rank first and have a read tag kept for them. A running fill issues no
+       further read while a tenant without a job has a doorbell pending or a new job's
+       descriptor or setup reads are outstanding.
+     - Read path and KV fetch testbenches (a descriptor fetch gets tag 15 while every other client
+       holds all the tags it may, and is never passed over)
+     - The rank and the kept tag are built and pass. The fill's pause is not built, and no
+       top-level case arranges a new tenant ringing during a fill
+   * - S-9
+     - The hold leaves nine stream tags and the bursts of pages already loaded ahead of the setup,
+       and with a block-table miss for the first page the new job starts at about 2,630 cycles.
+     - medium
+     - The stream's tickets are capped from decode until the setup reads are issued, the setup
+       issues its bursts at once, and the new job's first block-table line is looked up at
+       decode.
+     - Case ``sched_start_cold_table`` (three newcomers whose first table line is not cached),
+       block-table cache testbench (touch on a miss, a hit, and racing a fill or a walk)
+     - The touch at decode is built and passes its testbench. The cap is not built. The case
+       misses 2,500 cycles (listed)
+   * - S-10
+     - Giving up a running fill for a new job costs the round a spill and a whole fill again,
+       about 2,900 idle array cycles, to save the new job at most the 300-cycle drain.
+     - medium
+     - A running fill is never given up, and the new job takes the marked drain victim.
+     - Cases ``sched_fairness`` and ``review_blocked_newcomers``, their array-busy shares
+     - Built, since the design never gives a fill up. Both cases miss their targets as before
+       (listed)
