@@ -188,10 +188,11 @@ KV write
   retire. ``free_walk_tree_abort`` shows this outcome.
 * An abort that meets the table write that switches in a shared page's copy keeps the copy, which
   then counts as committed before the failure. Only the failed first page read of
-  ``tree_abort_before_switch`` is seen at the ports to land between the copy and its switch. No
-  planted fault covers the abort input of the KV write unit, the exit of a granted reservation on
-  an error, or the rule that an aborted job keeps its first status over the AXI_ERROR of its
-  cancelled reservation, and no test makes a page owner mismatch meet that rule.
+  ``tree_abort_before_switch`` is seen at the ports to land between the copy and its switch.
+  Planted faults M100 and M101 cover the abort input of the KV write unit. No planted fault
+  covers the exit of a granted reservation on an error, or the rule that an aborted job keeps its
+  first status over the AXI_ERROR of its cancelled reservation, and no test makes a page owner
+  mismatch meet that rule.
 * A failed setup does not set the job's abort flag. The job keeps the status of its failed setup,
   but other logic that reads the abort flag as the first failure was not reviewed for this case.
 
@@ -217,9 +218,9 @@ Scheduler
 Synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~
 
-* ``make synth`` met with ideal clocks by 118.1 ps, but a small change of the RTL moves that
-  figure by more than 100 ps, and the design one change earlier met by only 7.5 ps. It has not
-  been run on the design as it stands. It needs about 12 GB of free memory.
+* ``make synth`` met with ideal clocks by 96.7 ps on the design as it stands, but a small change
+  of the RTL moves that figure by more than 100 ps, and one earlier design met by only 7.5 ps. It
+  needs about 11 GB of free memory.
 * Synthesis aims at 92% of the period. Without the aim a build that just meets the estimate misses
   by up to 90 ps with ideal clocks. Layout of the whole engine has not confirmed either figure.
 * The 65 deep macros (``fakeram7_2048x39``) use 12 or 16 of their 39 columns and cost 128,565

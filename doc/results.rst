@@ -221,8 +221,7 @@ than by the estimate of the layout. Every slack below is against 2.222 ns. The e
 layout counts the buffer trees, wire loads and clock tree that layout builds, and ``make synth``
 passes or fails on it. The timing with ideal clocks takes every net as the netlist drives it.
 
-``make synth`` was last run on the design with the kept descriptor tag, the table touch and the
-completion-first order, before the spill queue of the scheduler.
+``make synth`` was last run on the RTL as it stands.
 
 .. list-table::
    :header-rows: 1
