@@ -113,12 +113,23 @@ Start latency
    In a trace of the first newcomer of ``sched_start_latency`` its victim took 565 cycles to
    drain, the setup's 513 beats took 1,470 cycles behind the stream's issued bursts instead of the
    1,070 that the latency and the port allow, and the first page took 450 more cycles behind the
-   pages already in the KV fetch unit. Marking the victim at the TREE's decode, as design review
-   S-3 asks, costs about 530 cycles. A second newcomer waits for the first one's spill, because
-   one spill runs at a time, and a running fill is not stopped for a new job. The kept descriptor
-   tag leaves a 64-row setup (9 bursts) one tag fewer beside the held stream. The completion-first
-   order moved the figures to 3,096, 2,100 and 4,428 in one run without the kept tag, which was
-   not traced, and the design with both has not been measured.
+   pages already in the KV fetch unit. A second newcomer waits for the first one's spill, because
+   one spill runs at a time and the takeover waits for the spill to start, and a running fill
+   issues its reads while a new job waits. The kept descriptor tag leaves a 64-row setup (9
+   bursts) one tag fewer beside the held stream.
+
+   A scheduler with a queue of taken-over contexts, a cap on the stream's tickets while a new job
+   sets up, a pause of the running fill and a stint for a new job's first visit was built and
+   tested, and then taken off again because ``review_takeover_victim_abort`` failed with it:
+   ``SPILL_COUNT`` counted a queued spill that was dropped when its victim aborted. Reverting the
+   commit that took it off brings it back. On that design ``sched_start_latency`` measured 2,444,
+   2,096 and 4,380 cycles, ``sched_two_newcomers`` 2,760 and 6,355, ``sched_start_cold_table``
+   2,512, 2,124 and 1,992, and a new tenant ringing during a fill of six tenants 3,084, while the
+   worst relative deviation of ``sched_fairness`` rose to 94.1% and its array-busy share fell to
+   32.6%. Two causes remained there. A second newcomer's first group is held at the QK array until
+   its own spill, queued behind the first, has read its rows (about 5,000 cycles, one row a
+   burst), and one loader runs one setup or fill at a time, so a dispatched job waits for a whole
+   running fill.
 
 CI run time
    The last run of ``bash .ci/run`` from a clean clone took 43 minutes 39 seconds on eight cores,
