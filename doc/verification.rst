@@ -1174,7 +1174,8 @@ Proof            Kind         Depth  Properties
                                      inside a burst. No AW crosses 4 KiB. At most 8 writes are
                                      outstanding from grant to B, and no AW names a tag whose B is
                                      still due.
-``rd_path``      bounded      14     ``yr_rd_path`` with 4 tags, 2 clients, 8-bit beats, 32-bit
+``rd_path``      bounded      14     ``yr_rd_path`` with 4 tags, 3 clients (the stream, setup and
+                                     descriptor fetch, which keeps tag 3), 8-bit beats, 32-bit
                                      words and 64 words. Each client's words are delivered in issue
                                      order, the stream's K and V bursts in pair order. A chosen
                                      beat arrives exactly once, at its position. The last word of a

@@ -8,7 +8,7 @@ abc bmc3
 
 [sizes]
 NUM_RD_TAGS = 4
-NUM_RD_CLIENTS = 2
+NUM_RD_CLIENTS = 3
 STREAM_TAGS_MAX = 3
 STREAM_TAGS_HELD = 2
 AXI_DATA_W = 8

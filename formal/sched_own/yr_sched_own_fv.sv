@@ -351,9 +351,9 @@ module yr_sched_own_fv
         end
       end
 
-      // Unlock and retire a job only once its context has no page out or due
+      // Complete, unlock and retire a job only once its context has no page out or due
       for (int t = 0; t < NUM_TENANTS; t++) begin
-        if (state[t] inside {JUnlock, JRetire} && has_ctx[t]) begin
+        if (state[t] inside {JDone, JUnlock, JRetire} && has_ctx[t]) begin
           assert (tickets[ctx_of[t]] == '0 && !primed[ctx_of[t]]);
         end
       end
@@ -435,7 +435,7 @@ module yr_sched_own_fv
         if (state[t] == JFin || state[t] == JFinishing || state[t] == JWritten) begin
           assert (issued_all[ctx_of[t]]);
         end
-        if (state[t] inside {JFree, JCtx, JSpilled, JDone}) begin
+        if (state[t] inside {JFree, JCtx, JSpilled}) begin
           assert (!has_ctx[t]);
         end
       end
