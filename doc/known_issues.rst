@@ -46,30 +46,12 @@ Failing cases
    while they waited and no window was starved, so the shortfall is not the held stream. The
    share counts the APPEND's reads as well, and the shortfall was not traced (design review S-3).
 
-``sched_fairness_stint0_quantum1``
-   At ``STINT`` 0 the worst relative deviation is 44.4% against 5%, as DR-13 predicts.
-
-``sched_fairness_stint0_quantum2``
-   At ``STINT`` 0 and ``QUANTUM`` 512 the worst relative deviation is 48.5% against 5%, as DR-13
-   predicts.
-
-``sched_fairness_stint0_quantum4``
-   At ``STINT`` 0 and ``QUANTUM`` 1,024 the worst relative deviation is 78.9% against 5%, as
-   DR-13 predicts.
-
-``sched_fairness_stint0_quantum8``
-   At ``STINT`` 0 and ``QUANTUM`` 2,048 the worst relative deviation is 260.5% against 5%, and a
-   weight-1 tenant had no array cycle in one window, as DR-13 predicts.
-
-``sched_fairness_stint1536_quantum2``
-   At ``QUANTUM`` 512 the worst relative deviation is 81.0% against 5%, as DR-13 predicts.
-
-``sched_fairness_stint1536_quantum4``
-   At ``QUANTUM`` 1,024 the worst relative deviation is 100.0% against 5%, and a weight-1 tenant
-   had no array cycle in one window, as DR-13 predicts.
-
-``sched_fairness_stint1536_quantum8``
-   At ``QUANTUM`` 2,048 the worst relative deviation is 261.3% against 5%, as DR-13 predicts.
+``sched_fairness_stint0_quantum1`` to ``sched_fairness_stint1536_quantum8``
+   These seven cases run ``sched_fairness`` at other settings of ``STINT`` and ``QUANTUM``, only
+   in ``make perf``. Each misses 5% as DR-13 predicts. At ``STINT`` 0 the worst relative
+   deviation is 43.9%, 48.6%, 78.4% and 135.8% at ``QUANTUM`` 256, 512, 1,024 and 2,048, and at
+   the default ``STINT`` 85.3%, 100.0% and 135.8% at ``QUANTUM`` 512, 1,024 and 2,048. At the
+   default ``STINT`` and ``QUANTUM`` 1,024 a weight-1 tenant had no array cycle in one window.
 
 ``sched_start_cold_table``
    Three newcomers whose first block-table line is not cached start 2,852, 3,620 and 2,988

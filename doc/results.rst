@@ -136,15 +136,16 @@ must stay within 5% of its weight share over every 200,000-cycle window. ``sched
      - 87.5% (missed)
      - ``make perf``
    * - ``STINT`` 1,536, ``QUANTUM`` 512, 1,024 and 2,048
-     - 81.0%, 100.0% and 261.3% (missed)
+     - 85.3%, 100.0% and 135.8% (missed)
      - ``make perf``
    * - ``STINT`` 0, ``QUANTUM`` 256, 512, 1,024 and 2,048
-     - 44.4%, 48.5%, 78.9% and 260.5% (missed)
+     - 43.9%, 48.6%, 78.4% and 135.8% (missed)
      - ``make perf``
 
-At the default ``STINT`` a tenant had no array cycle in one window at ``QUANTUM`` 1,024, and at
-``STINT`` 0 in one window at ``QUANTUM`` 2,048. No tenant went without service in any window at
-the default settings.
+At the default ``STINT`` a tenant had no array cycle in one window at ``QUANTUM`` 1,024. No
+tenant went without service in any window at the other settings. The seven cases at other
+settings were run with ``make perf``'s runner on the RTL of this release, beside a run of
+``bash .ci/run``.
 
 The share cases below check a share against the weight share in every 100,000-cycle window,
 stepped by 10,000 cycles. For jobs of two query rows the share is of charged service (array
