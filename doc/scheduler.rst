@@ -641,9 +641,9 @@ Choosing STINT and QUANTUM
 
 ``STINT`` and ``QUANTUM`` trade the fairness within a window for the share of cycles in which the
 arrays are busy. The table gives the figures of the 16-tenant fairness case (weights 1 to 4,
-64-row jobs, 500 cycles of latency, 20 windows of 200,000 cycles), run in ``make test`` as the
-``sched_fairness`` cases that ``make perf`` lists, from the last run of ``bash .ci/run`` on the
-design as it stands. The last column counts the windows in which a tenant had no array cycle.
+64-row jobs, 500 cycles of latency, 20 windows of 200,000 cycles) on the design as it stands:
+``sched_fairness`` at the defaults from the last run of ``bash .ci/run``, and the seven
+``sched_fairness_stint*`` cases of ``make perf``. The last column counts the windows in which a tenant had no array cycle.
 
 .. list-table::
    :header-rows: 1
@@ -656,28 +656,28 @@ design as it stands. The last column counts the windows in which a tenant had no
      - Starved windows
    * - 0
      - 256
-     - 44.4%
-     - 3.45
-     - 18.0%
+     - 43.9%
+     - 3.05
+     - 18.2%
      - none
    * - 0
      - 512
-     - 48.5%
-     - 4.04
-     - 29.6%
+     - 48.6%
+     - 3.78
+     - 29.7%
      - none
    * - 0
      - 1,024
-     - 78.9%
-     - 5.92
-     - 40.9%
+     - 78.4%
+     - 5.88
+     - 40.8%
      - none
    * - 0
      - 2,048
-     - 260.5%
-     - 8.06
-     - 47.2%
-     - 1
+     - 135.8%
+     - 9.41
+     - 46.6%
+     - none
    * - 1,536
      - 256
      - 87.5%
@@ -686,21 +686,21 @@ design as it stands. The last column counts the windows in which a tenant had no
      - none
    * - 1,536
      - 512
-     - 81.0%
-     - 4.67
-     - 36.1%
+     - 85.3%
+     - 4.75
+     - 35.8%
      - none
    * - 1,536
      - 1,024
      - 100.0%
-     - 8.41
-     - 40.4%
+     - 8.49
+     - 42.3%
      - 1
    * - 1,536
      - 2,048
-     - 261.3%
-     - 9.81
-     - 47.0%
+     - 135.8%
+     - 9.41
+     - 46.6%
      - none
 
 Use ``STINT`` 0 with a ``QUANTUM`` of one page when the share of each tenant over short windows
