@@ -646,6 +646,10 @@ table, every count and every charge are as before the command.
      - No line is installed. APPEND, TREE and ACCEPT fail with no change, apart from a
        copy-on-write committed before the failure. A TREE that fails this way writes nothing
        to ``out``.
+   * - Table line read ahead of a TREE (at its decode, for its first block)
+     - none
+     - No line is installed and ``FAULT_COUNT`` rises. The TREE's own lookup reads the line
+       again, and only a failure of that read fails the TREE.
    * - Table walk read (FORK)
      - AXI_ERROR, to the FORK
      - The increments that were made are undone, the child is not live and its slot stays free.
