@@ -2,9 +2,10 @@ Known issues
 ============
 
 Every unit testbench in ``make test`` passes, and every planted fault of the table is killed,
-waived or proved equivalent (see the Mutation testing document). Fourteen top-level cases fail.
+waived or proved equivalent (see the Mutation testing document). Fifteen top-level cases fail.
 They are listed with their reasons in ``dv/tests/known_issues.txt``, and they do not fail CI.
-Each of them fails on a missed target of the specification.
+Fourteen of them fail on a missed target of the specification. ``tree_fail_order`` fails on a
+fault of the design, a TREE that can use a block-table line from a failed read.
 
 The random cases and the soak found three classes of fault, which are fixed and whose cases pass:
 a completion reported ahead of an earlier command on its sequence, the reference model's grant
@@ -14,34 +15,41 @@ with a failed FREE behind it.
 Failing cases
 -------------
 
+``tree_fail_order``
+   One TREE of this case has a failed read armed on its block-table line and completes OK where
+   the case expects AXI_ERROR. The case passed before the engine began to read a TREE's first
+   table line at decode, and with two failed reads armed the TREE still completes OK, so the job's
+   lookup is likely answered from the failed read made at decode instead of reading the line
+   again. The Interface specification requires that read to fail no command and the job's own read
+   to decide. A TREE can therefore use a table line from a failed read, which can name wrong
+   pages. The cause was not traced in the design, and the fault is not fixed.
+
 ``fork_latency_500``
-   FORK of a 32,768-token sequence at 500 cycles of latency takes 1,914 to 2,236 cycles at the
-   ports in the recorded runs beside TREE jobs and APPENDs of three other tenants, against 1,500.
-   Alone it takes 1,359 cycles. The cause is given under Missed targets.
+   FORK of a 32,768-token sequence at 500 cycles of latency takes 1,882 cycles at the ports
+   beside TREE jobs and APPENDs of three other tenants, against 1,500. Alone it takes 1,357 and
+   1,364 cycles (``fork_latency_quiet``). The cause is given under Missed targets.
 
 ``read_share_spread_beats``
-   The 64-row tree over an 8,192-token prefix reads a beat in 79.3% of its cycles at 300 to
+   The 64-row tree over an 8,192-token prefix reads a beat in 80.4% of its cycles at 300 to
    700 cycles of latency with the beats of due bursts interleaved, against 85%. The cause is given
    under Missed targets.
 
 ``sched_start_latency``
-   Three 64-row newcomers start 3,120, 2,020 and 4,324 cycles after their doorbells against
-   2,500, with read tag 15 kept for descriptor fetches. Without the kept tag they started 2,892,
-   2,040 and 2,044. The first newcomer's victim must drain before the takeover, and its setup
-   reads fall due behind the stream's bursts already issued.
+   Three 64-row newcomers start 2,860, 4,360 and 3,628 cycles after their doorbells against
+   2,500. The cause is given under Missed targets.
 
 ``sched_fairness``
    At the default ``STINT`` of 1,536 and ``QUANTUM`` of 256 the worst relative deviation over
-   200,000-cycle windows is 87.5% against 5%. This is the miss that design review DR-13 predicts,
-   as explained under Missed targets.
+   200,000-cycle windows is 94.2% against 5%, with the arrays busy in 33.4% of the cycles. This is
+   the miss that design review DR-13 predicts, as explained under Missed targets.
 
 ``sched_two_newcomers``
-   Two newcomers rung 100 cycles apart start 2,802 and 7,393 cycles after their doorbells
-   against 2,500 (2,766 and 7,569 without the kept descriptor tag). The second waits for the first
-   one's spill, which takes 5,044 cycles, before it can take a context over (design review S-4).
+   Two newcomers rung 100 cycles apart start 2,538 and 7,441 cycles after their doorbells
+   against 2,500. The second waits for the first one's spill before it can take a context over
+   (design review S-4).
 
 ``review_blocked_newcomers``
-   The measured tree reads a beat in 82.4% of its cycles against 85%, while TREEs of two other
+   The measured tree reads a beat in 80.6% of its cycles against 85%, while TREEs of two other
    tenants wait behind a long APPEND and a full completion ring. No spill or fill was counted
    while they waited and no window was starved, so the shortfall is not the held stream. The
    share counts the APPEND's reads as well, and the shortfall was not traced (design review S-3).
@@ -54,11 +62,9 @@ Failing cases
    default ``STINT`` and ``QUANTUM`` 1,024 a weight-1 tenant had no array cycle in one window.
 
 ``sched_start_cold_table``
-   Three newcomers whose first block-table line is not cached start 2,852, 3,620 and 2,988
-   cycles after their doorbells against 2,500 (design review S-9). Before the kept descriptor tag
-   and the table touch at decode the case gave 2,712, 2,072 and 2,108. The first page's reads
-   wait behind every pending setup read, so the table fill is not on the critical path, and the
-   later starts vary with the order of events.
+   Three newcomers whose first block-table line is not cached start 2,852, 3,412 and 2,916
+   cycles after their doorbells against 2,500 (design review S-9). The first page's reads wait
+   behind every pending setup read, so the table fill is not on the critical path.
 
 Missed targets
 --------------
@@ -71,7 +77,7 @@ Read-beat share with interleaved beats
    so the 12 stream tags no longer cover the latency and the memory is left with no due burst. A
    straight-line estimate needs about 22 stream tags for 85%, more than the 16 IDs of the port.
    Meeting the target needs the arrays to take groups of different pages in any order, which
-   changes the scheduler's page tickets. With whole bursts the same tree reaches 85.5%.
+   changes the scheduler's page tickets. With whole bursts the same tree reaches 85.3%.
 
 FORK beside other traffic
    The 128 beats of the parent table are read as two 64-beat bursts, and the memory interleaves

@@ -3,9 +3,9 @@ Measured results
 
 Every figure below was printed by the make target named beside it. Simulation figures are taken
 on the RTL with the macro simulation models, and targets are the specification's. A simulation
-figure comes from the last run of ``bash .ci/run`` unless its row names another run. Except for
-one run given under Start latency, every run below was made before the completion-first order
-was merged, which changed ``yr_fork_cow``, ``yr_kv_write_seq`` and ``yr_sched_job``. The Known
+figure comes from the last run of ``bash .ci/run`` unless its row names another run. A figure
+whose make target is ``make perf`` was printed by the same case in that run, since ``make test``
+runs every case of ``make perf`` except the seven fairness cases at other settings. The Known
 issues document lists every target that is missed.
 
 Read-beat share
@@ -24,20 +24,19 @@ a 64-row tree over an 8,192-token prefix with 10% random R-channel stalls. The t
      - Make target
    * - ``target_read_beats``
      - 500 cycles, beats of due bursts interleaved
-     - 87.4%, on the design with the kept descriptor tag and the table touch (87.3% in the last
-       CI run)
+     - 87.4%
      - ``make perf``
    * - ``read_share_fixed_500``
      - 500 cycles, whole bursts in order
-     - 88.1%, on the design with the kept descriptor tag and the table touch
+     - 88.1%
      - ``make perf``
    * - ``read_share_spread_bursts``
      - 300 to 700 cycles, whole bursts in the order they fall due
-     - 85.5%, on an earlier design
+     - 85.3%
      - ``make perf``
    * - ``read_share_spread_beats``
      - 300 to 700 cycles, beats of due bursts interleaved
-     - 79.3% to 80.1% in the recorded runs (missed)
+     - 80.4% (missed)
      - ``make perf``
 
 The read path testbench, with consumers that are always ready, gives these shares at 10% R
@@ -79,16 +78,16 @@ the completion's W beat. The target is at most 1,500 cycles.
    * - ``fork_latency_quiet``
      - 500-cycle latency, 10% R stalls, no other tenant, alone and after a FORK and FREE chain
        through 16 sequence numbers
-     - 1,359 and 1,366, in an earlier CI run on the design with the scheduler change
+     - 1,357 and 1,364
      - ``make perf``
    * - ``fork_latency_500``
      - The same, beside TREE jobs and APPENDs of three other tenants
-     - 1,914 to 2,236 in the recorded runs, 2,075 in the same earlier CI run (missed)
+     - 1,882 (missed)
      - ``make perf``
    * - ``fork_timing``
      - 20 to 60 cycles of latency, with table write-backs outstanding, and beside three APPENDs
        of the same tenant
-     - 709 and 816
+     - 711 and 822
      - ``make perf``
 
 Accuracy
@@ -104,7 +103,7 @@ golden values.
      - Measured
      - Make target
    * - Worst of the 94 top-level cases with scored outputs (``free_walk_tree_abort``)
-     - 99.9830%, in the earlier CI run on the design with the scheduler change
+     - 99.9830%
      - ``make test``
    * - Stream datapath, 64 query rows, 30 groups of 4 tokens with no bubble
      - at least 99.998%, 64 cycles per group
@@ -131,9 +130,9 @@ must stay within 5% of its weight share over every 200,000-cycle window. ``sched
    * - Setting
      - Worst relative deviation
      - Make target
-   * - ``STINT`` 1,536, ``QUANTUM`` 256 (tenant 8 at weight 1 took 4.69% of the array cycles
-       against 2.5%, worst deviation 2.57 percentage points)
-     - 87.5% (missed)
+   * - ``STINT`` 1,536, ``QUANTUM`` 256 (tenant 4 at weight 1 took 4.86% of the array cycles
+       against 2.5%, worst deviation 2.45 percentage points, arrays busy in 33.4% of the cycles)
+     - 94.2% (missed)
      - ``make perf``
    * - ``STINT`` 1,536, ``QUANTUM`` 512, 1,024 and 2,048
      - 85.3%, 100.0% and 135.8% (missed)
@@ -158,18 +157,18 @@ cycles times 64 / 2).
      - Measured
      - Make target
    * - ``sched_short_jobs``, four tenants at weight 1, one of them with short jobs
-     - The short-job tenant took 15.0% to 17.6% of the array cycles against a weight share of
-       25%, the others 26.8% to 28.6%. Run before a spill was started at a new tenant's doorbell
+     - worst relative excess over the weight share 0.0% against 5%. The short-job tenant took
+       18.3% of the array cycles in the window reported, against a weight share of 25%
      - ``make test-top``
    * - ``sched_few_rows``, two tenants with two query rows beside two with 64
-     - worst relative excess of the few-row tenants' charged service 3.0% against 5%
+     - worst relative excess of the few-row tenants' charged service 1.9% against 5%
      - ``make test-top``
    * - ``sched_blocked_rings``, 64-row tree over 8,192 tokens beside three blocked rings
-     - read beats in 86.5% of the cycles against 85%. Run before spill and fill were merged
+     - read beats in 87.9% of the cycles against 85%
      - ``make test-top``
    * - ``review_blocked_newcomers``, the same tree while TREEs wait behind a long APPEND and a
        full completion ring
-     - read beats in 82.4% of the cycles against 85% (missed)
+     - read beats in 80.6% of the cycles against 85% (missed)
      - ``make test-top``
    * - Scheduler testbench, weights 1, 2 and 3 on three contexts
      - shares of 0.162 to 0.165, 0.330 to 0.332 and 0.504 to 0.508
@@ -186,31 +185,23 @@ every 8 cycles or less, so each figure is an upper bound.
    :header-rows: 1
 
    * - Case
-     - Before the kept descriptor tag and table touch (cycles)
-     - With them (cycles)
+     - Measured (cycles)
      - Make target
    * - ``sched_start_latency``, three 64-row newcomers in turn
-     - 2,892, 2,040 and 2,044
-     - 3,120, 2,020 and 4,324
+     - 2,860, 4,360 and 3,628 (missed)
      - ``make perf``
    * - ``sched_two_newcomers``, two newcomers rung 100 cycles apart
-     - 2,766 and 7,569
-     - 2,802 and 7,393
+     - 2,538 and 7,441 (missed)
      - ``make perf``
    * - ``sched_start_cold_table``, three newcomers whose first table line is not cached
-     - 2,712, 2,072 and 2,108
-     - 2,852, 3,620 and 2,988
+     - 2,852, 3,412 and 2,916 (missed)
      - ``make perf``
    * - ``review_start_latency``, a one-node TREE, alone and with four 64-row jobs streaming
      - met in both parts
-     - not run
      - ``make test-top``
 
-The figures before the kept descriptor tag of ``sched_start_latency`` and ``sched_two_newcomers``
-are those of the last CI run. The others come from ``make perf``. On the completion-first order
-without the kept descriptor tag, one run of the top-level runner
-gave 3,096, 2,100 and 4,428 cycles for ``sched_start_latency`` and 2,994 and 7,417 for
-``sched_two_newcomers``. The design with both changes has not been measured.
+The Known issues document gives the causes and the figures of a scheduler with a queue of
+taken-over contexts, which was built and taken off again.
 
 Synthesis
 ---------
