@@ -144,13 +144,9 @@ def fairness(args, stint=None, quantum=None):
     return lines
 
 
-def start_latency(args):
-    busy = [Job(tenant, 220 + tenant, args.busy_prefix) for tenant in range(4)]
-    late = [Job(tenant, 220 + tenant, 64, nodes=16, grp=4) for tenant in range(4, 7)]
-    lines = ["# DR-12: a newly backlogged tenant starts within 2,500 cycles while all four contexts are busy",
-             "seed 71", "watchdog hang=1000000"]
-    lines += setup(busy + late)
-    lines += ["", "counters mark", "mem read=500..500 write=500..500 rstall=10"]
+def newcomers_in_turn(busy, late):
+    """Busy jobs in every context, then each newcomer measured from its doorbell in turn."""
+    lines = ["", "counters mark", "mem read=500..500 write=500..500 rstall=10"]
     lines += [job.tree("expect=OK") for job in busy]
     lines.append("wait cycles=20000")
     for job in late:
@@ -159,6 +155,15 @@ def start_latency(args):
                   "wait cycles=3000"]
     lines += ["wait", "counters expect spills=moved fills=moved unfilled=0", "check"]
     return lines
+
+
+def start_latency(args):
+    busy = [Job(tenant, 220 + tenant, args.busy_prefix) for tenant in range(4)]
+    late = [Job(tenant, 220 + tenant, 64, nodes=16, grp=4) for tenant in range(4, 7)]
+    lines = ["# DR-12: a newly backlogged tenant starts within 2,500 cycles while all four contexts are busy",
+             "seed 71", "watchdog hang=1000000"]
+    lines += setup(busy + late)
+    return lines + newcomers_in_turn(busy, late)
 
 
 def start_latency_cold_table(args):
@@ -183,15 +188,8 @@ def start_latency_cold_table(args):
                 continue
             lines += [f"SEQ_NEW ten={filler.tenant} seq={seq}",
                       f"APPEND seq={seq} tok=16 k={hex40(filler.k)} v={hex40(filler.v)}"]
-    lines += ["wait", "", "counters mark", "mem read=500..500 write=500..500 rstall=10"]
-    lines += [job.tree("expect=OK") for job in busy]
-    lines.append("wait cycles=20000")
-    for job in late:
-        lines += [f"# Tenant {job.tenant} has had no job, so it is newly backlogged",
-                  "measure start max_cycles=2500", job.tree("expect=OK"), f"wait ten={job.tenant}",
-                  "wait cycles=3000"]
-    lines += ["wait", "counters expect spills=moved fills=moved unfilled=0", "check"]
-    return lines
+    lines.append("wait")
+    return lines + newcomers_in_turn(busy, late)
 
 
 def short_jobs(args):
