@@ -461,7 +461,8 @@ The front end checks each descriptor in this order, and the first failing check 
    ``kn`` and ``vn`` to 4 KiB, ``par`` to 64 bytes, ``bt`` to 4 KiB); an operand range not wholly
    inside the tenant's window (APPEND ``k`` and ``v`` of ``256 tok`` bytes, TREE ``par`` of
    ``nodes`` bytes, ``kn`` and ``vn`` of ``256 nodes`` bytes, ``q`` and ``out`` of
-   ``256 nodes grp`` bytes); a ``bt`` outside the table window.
+   ``256 nodes grp`` bytes); an operand range that ends above 2^40, even in a window that reaches
+   past it; a ``bt`` outside the table window.
 2. FOREIGN_SEQUENCE: SEQ_NEW with ``ten`` not the ring's tenant; ``seq`` (the parent for FORK)
    not live or owned by another tenant, except for SEQ_NEW; SEQ_NEW ``seq`` or FORK ``new``
    live and owned by another tenant.

@@ -251,13 +251,14 @@ module yr_ring_fe
 
   assign win_limit = win_low_q + (RANGE_W + 1)'(win_size_q);
 
+  // Refuse a range that passes 2^40 as well, because a window may end above it and addresses wrap
   function automatic logic outside(input addr_t base, input logic [RANGE_W-1:0] bytes,
                                    input logic [RANGE_W:0] low, input logic [RANGE_W:0] limit);
     logic [RANGE_W:0] start;
     logic [RANGE_W:0] finish;
     start  = (RANGE_W + 1)'(base);
     finish = start + (RANGE_W + 1)'(bytes);
-    return (start < low) || (finish > limit);
+    return (start < low) || (finish > limit) || (finish > ((RANGE_W + 1)'(1) << AXI_ADDR_W));
   endfunction
 
   always_comb begin
