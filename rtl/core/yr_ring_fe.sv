@@ -396,10 +396,14 @@ module yr_ring_fe
   verdict_e verdict;
   status_e  fail_status;
 
+  // Look the sequence up again when it changed after its lookup, ahead of every check, so that a
+  // failed command reports the length of the decision cycle
   always_comb begin
     verdict = VERDICT_DISPATCH;
     fail_status = ST_OK;
-    if (format_bad_q) begin
+    if (seq_moved) begin
+      verdict = VERDICT_RELOOK;
+    end else if (format_bad_q) begin
       verdict = VERDICT_FAIL;
       fail_status = ST_MALFORMED_COMMAND;
     end else if (cmd_q.opcode == OP_SEQ_NEW) begin
@@ -417,8 +421,6 @@ module yr_ring_fe
     end else if (!own || (cmd_q.opcode == OP_FORK && seq_live_i[child] && !child_own)) begin
       verdict = VERDICT_FAIL;
       fail_status = ST_FOREIGN_SEQUENCE;
-    end else if (seq_moved) begin
-      verdict = VERDICT_RELOOK;
     end else if ((lock != LOCK_IDLE && !(cmd_q.opcode == OP_FREE && lock == LOCK_READING)) ||
                  (cmd_q.opcode == OP_FORK && child_own && seq_lock_i[child] != LOCK_IDLE) ||
                  (cmd_q.opcode == OP_TREE && has_job_i[tenant_q])) begin
@@ -507,7 +509,7 @@ module yr_ring_fe
       done_q.opcode <= opcode_e'(raw_opcode_q);
       done_q.seq <= raw_seq_q;
       done_q.status <= decide_fail ? fail_status : ST_OK;
-      done_q.length <= (decide_fail && own) ? entry_q.length : '0;
+      done_q.length <= (decide_fail && own && raw_seq_q[15:SEQ_W] == '0) ? entry_q.length : '0;
     end
   end
 
