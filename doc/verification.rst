@@ -1096,10 +1096,6 @@ Testbench      What it checks
                ticket, AR and word is checked, and one phase resets the unit in mid-traffic.
 =============  ====================================================================================
 
-A command that fails at decode does not wait for a command in flight on its sequence, so its
-completion may report the length read a few cycles before that command finished. The front end
-testbench therefore also accepts the length from before a change made within the last 12 cycles.
-
 Only the top-level suite covers descriptor fetch errors, halts and ``CLEAR_HALT``, completion
 rings whose head and tail differ, ring resizing, table-faulted sequences and ``tree_pending_o``
 in the front end, and full completion rings and ring-size changes with entries in flight in the

@@ -11,11 +11,15 @@ module tb_ring_fe;
   localparam int unsigned SlotsPerTenant = 16;
   localparam int unsigned TableSlots = Tenants * SlotsPerTenant;
   localparam int unsigned SqEntries = 16;
-  localparam int unsigned RecentCycles = 12;
   localparam addr_t SqRegion = 40'h10_0000_0000;
   localparam addr_t WinRegion = 40'h20_0000_0000;
   localparam addr_t WinBytes = 40'h0100_0000;
   localparam addr_t TableBase = 40'h00_8000_0000;
+  localparam longint unsigned AddrTop = 64'd1 << AXI_ADDR_W;
+  localparam longint unsigned TopWinBase = AddrTop - 64'h10_0000;
+  localparam longint unsigned TopWinBytes = 64'd1 << 39;
+  localparam int unsigned StepTenant = 2;
+  localparam int unsigned StepCycles = 2000;
 
   typedef enum int {
     V_WAIT,
@@ -47,6 +51,7 @@ module tb_ring_fe;
     logic [63:0] path;
     int unsigned due;
     int unsigned stage;
+    bit held;
   } job_t;
 
   logic clk_i = 1'b0;
@@ -123,14 +128,11 @@ module tb_ring_fe;
   int unsigned dispatched = 0;
   int unsigned failed = 0;
   int unsigned created = 0;
-  int unsigned stale_lengths = 0;
   int unsigned status_seen[8];
   job_t jobs[$];
   tenant_t retires[$];
   slot_t releases[$];
   bit drained[NUM_SEQS];
-  len_t prior_length[NUM_SEQS];
-  int unsigned changed_at[NUM_SEQS];
   rd_req_t reads[$];
   int unsigned read_due[$];
   bit done_valid_last = 1'b0;
@@ -144,6 +146,9 @@ module tb_ring_fe;
   int unsigned lookup_due = 0;
   bit lookup_open = 1'b0;
   seq_t lookup_at;
+  bit hold_armed = 1'b0;
+  bit hold_hit = 1'b0;
+  seq_t hold_seq;
 
   always #5 clk_i = ~clk_i;
 
@@ -370,6 +375,35 @@ module tb_ring_fe;
     end
   endfunction
 
+  // Tell whether an operand range leaves the tenant's window or passes the top of the address space
+  function automatic bit range_outside(int unsigned t, logic [63:0] base, longint unsigned bytes);
+    longint unsigned low;
+    longint unsigned limit;
+    longint unsigned finish;
+    low = longint'(win_base[t]);
+    limit = low + longint'(win_size[t]);
+    finish = longint'(base) + bytes;
+    return (longint'(base) < low) || (finish > limit) || (finish > AddrTop);
+  endfunction
+
+  function automatic bit window_bad(int unsigned t, desc_t d);
+    longint unsigned node_bytes;
+    longint unsigned row_bytes;
+    node_bytes = 256 * longint'(d.count);
+    row_bytes = node_bytes * longint'(d.grp);
+    unique case (opcode_e'(d.opcode))
+      OP_APPEND: begin
+        return range_outside(t, d.addr0, node_bytes) || range_outside(t, d.addr1, node_bytes);
+      end
+      OP_TREE: begin
+        return range_outside(t, d.addr0, longint'(d.count)) ||
+               range_outside(t, d.addr1, row_bytes) || range_outside(t, d.addr2, node_bytes) ||
+               range_outside(t, d.addr3, node_bytes) || range_outside(t, d.addr4, row_bytes);
+      end
+      default: return 1'b0;
+    endcase
+  endfunction
+
   // Decide a descriptor from the specification's checks, in their order
   function automatic verdict_e judge_desc(input world_t w, int unsigned t, desc_t d, bit bad,
                                           output status_e status, output int unsigned unit);
@@ -385,7 +419,7 @@ module tb_ring_fe;
     slot = slot_t'((d.addr0[AXI_ADDR_W-1:0] - TableBase) >> 12);
     own = w.live[seq] && (w.owner[seq] == tenant_t'(t));
     child_own = w.live[child] && (w.owner[child] == tenant_t'(t));
-    if (bad) begin
+    if (bad || window_bad(t, d)) begin
       status = ST_MALFORMED_COMMAND;
       return V_FAIL;
     end
@@ -469,7 +503,6 @@ module tb_ring_fe;
       $error("ring_fe: tenant %0d slot %0d opcode %0d dispatched to unit %0d, expected verdict %s status %0d unit %0d",
              cmd.cmd.tenant, cmd.cmd.index, d.opcode, unit, verdict.name(), status, want_unit);
       errors++;
-      return;
     end
     if ((cmd.cmd.opcode != opcode_e'(d.opcode)) || (cmd.cmd.seq != seq) ||
         (cmd.cmd.seq2 != d.arg[SEQ_W-1:0]) || (cmd.cmd.count != d.count) ||
@@ -494,7 +527,9 @@ module tb_ring_fe;
     end
     dispatched++;
     jobs.push_back('{unit, cmd.cmd.tenant, opcode_e'(d.opcode), seq, d.arg[SEQ_W-1:0], d.count, d.addr0,
-                     cycle + $urandom_range(40, 2), 0});
+                     cycle + $urandom_range(40, 2), 0,
+                     hold_armed && ((seq == hold_seq) ||
+                                    ((d.opcode == OP_FORK) && (d.arg[SEQ_W-1:0] == hold_seq)))});
     if (d.opcode == OP_FORK) begin
       child_due = 2;
       child_seq = d.arg[SEQ_W-1:0];
@@ -526,18 +561,11 @@ module tb_ring_fe;
              world_last.live[seq], world_last.owner[seq], world_last.lock[seq]);
       errors++;
     end
-    // Take the length from before a change of the last few cycles too, because a command that
-    // fails at decode does not wait for the command in flight on its sequence. A seq of 512 or
-    // more names no sequence, so its length is not judged.
-    want_length = (verdict == V_FAIL && world_last.live[seq] && world_last.owner[seq] == value.tenant) ?
-        world_last.length[seq] : '0;
-    if ((want_length != '0) && (value.length == prior_length[seq]) &&
-        (cycle - changed_at[seq] <= RecentCycles)) begin
-      want_length = prior_length[seq];
-      stale_lengths++;
-    end
+    // A seq of 512 or more names no sequence, so it is never live
+    want_length = ((d.seq < NUM_SEQS) && (verdict == V_FAIL) && world_last.live[seq] &&
+                   (world_last.owner[seq] == value.tenant)) ? world_last.length[seq] : '0;
     if ((value.opcode != opcode_e'(d.opcode)) || (value.seq != d.seq) ||
-        ((d.seq < NUM_SEQS) && (value.length != want_length))) begin
+        (value.length != want_length)) begin
       $error("ring_fe: tenant %0d slot %0d completion opcode %0d seq %0d length %0d, expected opcode %0d seq %0d length %0d (status %0d)",
              value.tenant, value.index, value.opcode, value.seq, value.length, d.opcode, d.seq,
              want_length, status);
@@ -568,31 +596,24 @@ module tb_ring_fe;
     if (value.write_fault) world.fault[value.seq] = value.entry.fault;
   endfunction
 
-  // Change a length, remembering the value it replaces
-  function automatic void set_length(seq_t seq, len_t value);
-    prior_length[seq] = world.length[seq];
-    changed_at[seq] = cycle;
-    world.length[seq] = value;
-  endfunction
-
   // Finish the jobs of the executing units that are due
   function automatic void run_jobs();
     for (int i = 0; i < jobs.size(); i++) begin
       job_t job;
       job = jobs[i];
-      if (job.due > cycle) continue;
+      if (job.held || (job.due > cycle)) continue;
       unique case (job.opcode)
         OP_APPEND: begin
-          set_length(job.seq, world.length[job.seq] + job.count);
+          world.length[job.seq] += job.count;
           world.lock[job.seq] = LOCK_IDLE;
         end
         OP_ACCEPT: begin
-          set_length(job.seq, world.length[job.seq] + len_t'($countones(job.path)));
+          world.length[job.seq] += len_t'($countones(job.path));
           world.draft[job.seq] = '0;
           world.lock[job.seq] = LOCK_IDLE;
         end
         OP_FORK: begin
-          set_length(job.seq2, world.length[job.seq]);
+          world.length[job.seq2] = world.length[job.seq];
           world.lock[job.seq2] = LOCK_IDLE;
           world.lock[job.seq] = LOCK_IDLE;
         end
@@ -614,7 +635,7 @@ module tb_ring_fe;
           world.live[job.seq] = 1'b0;
           world.lock[job.seq] = LOCK_IDLE;
           world.draft[job.seq] = '0;
-          set_length(job.seq, '0);
+          world.length[job.seq] = '0;
           releases.push_back(world.slot[job.seq]);
         end
       endcase
@@ -721,6 +742,11 @@ module tb_ring_fe;
         lookup_rsp_valid <= 1'b1;
         lookup_rsp <= entry;
         lookup_open = 1'b0;
+        // Release a held command once the lookup it waits for has answered
+        if (hold_armed && (lookup_at == hold_seq) && (world.lock[hold_seq] == LOCK_BUSY)) begin
+          release_hold();
+          hold_hit = 1'b1;
+        end
       end
       lookup_ready <= ($urandom_range(3) != 0);
 
@@ -794,8 +820,6 @@ module tb_ring_fe;
       world.slot[s] = '0;
       world.list_offset[s] = '0;
       drained[s] = 1'b0;
-      prior_length[s] = '0;
-      changed_at[s] = 0;
     end
     foreach (world.slot_held[s]) world.slot_held[s] = 1'b0;
     for (int t = 0; t < NUM_TENANTS; t++) begin
@@ -820,10 +844,245 @@ module tb_ring_fe;
       $display("tb_ring_fe: cycle %0d, %0d commands, %0d dispatched, %0d created, %0d failed", cycle,
                acted, dispatched, created, failed);
     end
-    wait ((jobs.size() == 0) && (retires.size() == 0) && (releases.size() == 0));
-    repeat (20) @(posedge clk_i);
+    wait_idle();
+    step_window_top();
+    step_stale_length();
     judge();
   end
+
+  // Directed steps, run on idle rings after the random commands
+
+  // Let the held command finish at the next edge
+  function automatic void release_hold();
+    foreach (jobs[i]) begin
+      if (jobs[i].held) begin
+        jobs[i].held = 1'b0;
+        jobs[i].due  = cycle + 1;
+      end
+    end
+    hold_armed = 1'b0;
+  endfunction
+
+  task automatic wait_idle();
+    wait ((jobs.size() == 0) && (retires.size() == 0) && (releases.size() == 0));
+    repeat (20) @(posedge clk_i);
+  endtask
+
+  // Write descriptors behind the tail of an idle ring, ring its doorbell once and wait for them
+  task automatic ring_doorbell(int unsigned t, desc_t list[$]);
+    ring_idx_t tail;
+    int unsigned target;
+    tail = sq_tail[t];
+    target = acted + list.size();
+    foreach (list[i]) begin
+      ring_mem[t][(tail+ring_idx_t'(i))&sq_mask[t]] = list[i];
+      ring_bad[t][(tail+ring_idx_t'(i))&sq_mask[t]] = 1'b0;
+    end
+    @(posedge clk_i);
+    sq_tail[t] <= (tail + ring_idx_t'(list.size())) & sq_mask[t];
+    for (int i = 0; (i < StepCycles) && (acted < target); i++) @(posedge clk_i);
+    if (acted < target) begin
+      $display("FAIL tb_ring_fe: tenant %0d acted on %0d of %0d step commands", t,
+               list.size() - (target - acted), list.size());
+      errors++;
+    end
+  endtask
+
+  // Choose a table slot that no sequence holds, skipping the first few such slots
+  function automatic logic [63:0] free_slot(int unsigned skip);
+    for (int s = 0; s < TableSlots; s++) begin
+      if (!world.slot_held[s]) begin
+        if (skip == 0) return 64'(TableBase + addr_t'(s) * 4096);
+        skip--;
+      end
+    end
+    $fatal(1, "tb_ring_fe: no free table slot for a step");
+    return '0;
+  endfunction
+
+  function automatic desc_t seq_new_desc(seq_t seq, int unsigned t, logic [63:0] slot);
+    desc_t d;
+    d = '0;
+    d.opcode = OP_SEQ_NEW;
+    d.seq = 16'(seq);
+    d.arg = 16'(t);
+    d.addr0 = slot;
+    return d;
+  endfunction
+
+  function automatic desc_t append_desc(seq_t seq, int unsigned tokens, logic [63:0] k,
+                                        logic [63:0] v);
+    desc_t d;
+    d = '0;
+    d.opcode = OP_APPEND;
+    d.seq = 16'(seq);
+    d.count = 16'(tokens);
+    d.addr0 = k;
+    d.addr1 = v;
+    return d;
+  endfunction
+
+  function automatic desc_t tree_desc(seq_t seq, int unsigned nodes, int unsigned heads,
+                                      logic [63:0] par, logic [63:0] q, logic [63:0] kn,
+                                      logic [63:0] vn, logic [63:0] out);
+    desc_t d;
+    d = '0;
+    d.opcode = OP_TREE;
+    d.seq = 16'(seq);
+    d.count = 16'(nodes);
+    d.grp = 8'(heads);
+    d.addr0 = par;
+    d.addr1 = q;
+    d.addr2 = kn;
+    d.addr3 = vn;
+    d.addr4 = out;
+    return d;
+  endfunction
+
+  function automatic desc_t fork_desc(seq_t parent, seq_t child, logic [63:0] slot);
+    desc_t d;
+    d = '0;
+    d.opcode = OP_FORK;
+    d.seq = 16'(parent);
+    d.arg = 16'(child);
+    d.addr0 = slot;
+    return d;
+  endfunction
+
+  // Accept no draft row, which also clears the draft of a TREE that ran
+  function automatic desc_t accept_desc(seq_t seq);
+    desc_t d;
+    d = '0;
+    d.opcode = OP_ACCEPT;
+    d.seq = 16'(seq);
+    return d;
+  endfunction
+
+  function automatic desc_t free_desc(seq_t seq);
+    desc_t d;
+    d = '0;
+    d.opcode = OP_FREE;
+    d.seq = 16'(seq);
+    return d;
+  endfunction
+
+  // A window that runs past 2^40 takes ranges that end at 2^40 and refuses every operand range
+  // that passes it. Each TREE is followed by an ACCEPT, so that a TREE that ran by mistake leaves
+  // no draft to fail the next one.
+  task automatic step_window_top();
+    localparam longint unsigned Base = TopWinBase;
+    localparam longint unsigned Top = AddrTop;
+    seq_t seq;
+    desc_t list[$];
+    int unsigned errors_before;
+    errors_before = errors;
+    seq = seq_t'(StepTenant * 32 + 16);
+    $display("tb_ring_fe: step window_top, tenant %0d window 0x%0h of 0x%0h bytes", StepTenant,
+             TopWinBase, TopWinBytes);
+    @(posedge clk_i);
+    win_base[StepTenant] = addr_t'(TopWinBase);
+    win_size[StepTenant] = (AXI_ADDR_W + 1)'(TopWinBytes);
+    list = '{
+        seq_new_desc(seq, StepTenant, free_slot(0)),
+        append_desc(seq, 2, Top - 256, Base),
+        append_desc(seq, 2, Base, Top - 256),
+        append_desc(seq, 2, Top - 512, Top - 1024),
+        tree_desc(seq, 2, 1, Base, Base + 'h1000, Base + 'h2000, Base + 'h3000, Top - 256),
+        accept_desc(seq),
+        tree_desc(seq, 2, 1, Base, Top - 256, Base + 'h2000, Base + 'h3000, Base + 'h1000),
+        accept_desc(seq),
+        tree_desc(seq, 17, 1, Base, Base + 'h8000, Top - 'h1000, Base + 'h3000, Base + 'h1000),
+        accept_desc(seq),
+        tree_desc(seq, 17, 1, Base, Base + 'h8000, Base + 'h2000, Top - 'h1000, Base + 'h1000),
+        accept_desc(seq),
+        tree_desc(seq, 2, 1, Top - 64, Top - 1024, Top - 'h2000, Top - 'h1000, Top - 512),
+        accept_desc(seq),
+        free_desc(seq)
+    };
+    ring_doorbell(StepTenant, list);
+    wait_idle();
+    @(posedge clk_i);
+    win_base[StepTenant] = WinRegion + addr_t'(StepTenant) * 40'h1000_0000;
+    win_size[StepTenant] = (AXI_ADDR_W + 1)'(WinBytes);
+    $display("tb_ring_fe: step window_top %s", (errors == errors_before) ? "passed" : "failed");
+  endtask
+
+  // Hold the command that locks a sequence until the next command's lookup of that sequence has
+  // answered, and let it finish in the cycle before that command's verdict
+  task automatic ring_held(int unsigned t, seq_t seq, desc_t list[$]);
+    hold_seq = seq;
+    hold_hit = 1'b0;
+    hold_armed = 1'b1;
+    ring_doorbell(t, list);
+    if (!hold_hit) begin
+      $display("FAIL tb_ring_fe: seq %0d was not looked up while its held command ran", seq);
+      errors++;
+      release_hold();
+    end
+    wait_idle();
+  endtask
+
+  // A command that fails at decode reports the length its sequence has at the verdict, also when
+  // the sequence changed after the lookup
+  task automatic step_stale_length();
+    int unsigned lengths[3] = '{9, 12, 20};
+    int unsigned foreign_tenant;
+    seq_t parent;
+    seq_t child;
+    seq_t foreign;
+    desc_t list[$];
+    desc_t bad_append;
+    int unsigned errors_before;
+    errors_before = errors;
+    foreign_tenant = (StepTenant + 1) % Tenants;
+    parent = seq_t'(StepTenant * 32 + 20);
+    child = seq_t'(StepTenant * 32 + 21);
+    foreign = seq_t'(foreign_tenant * 32 + 22);
+
+    // Show the report's case at three lengths
+    foreach (lengths[n]) begin
+      $display("tb_ring_fe: step stale_length, SEQ_NEW %0d after FORK of %0d at length %0d", child,
+               parent, lengths[n]);
+      list = '{
+          seq_new_desc(parent, StepTenant, free_slot(0)),
+          append_desc(parent, lengths[n], in_window(StepTenant, 256), in_window(StepTenant, 256))
+      };
+      ring_doorbell(StepTenant, list);
+      wait_idle();
+      ring_held(StepTenant, child, '{fork_desc(parent, child, free_slot(0)),
+                                     seq_new_desc(child, StepTenant, free_slot(1))});
+      ring_doorbell(StepTenant, '{free_desc(child), free_desc(parent)});
+      wait_idle();
+    end
+
+    // Fail other commands behind an APPEND of their sequence
+    list = '{
+        seq_new_desc(parent, StepTenant, free_slot(0)),
+        append_desc(parent, 12, in_window(StepTenant, 256), in_window(StepTenant, 256))
+    };
+    ring_doorbell(StepTenant, list);
+    ring_doorbell(foreign_tenant, '{seq_new_desc(foreign, foreign_tenant, free_slot(1))});
+    wait_idle();
+    bad_append = append_desc(parent, 3, 64'(win_base[StepTenant]) - 256,
+                             in_window(StepTenant, 256));
+    $display("tb_ring_fe: step stale_length, malformed APPEND behind an APPEND of %0d", parent);
+    ring_held(StepTenant, parent, '{append_desc(parent, 5, in_window(StepTenant, 256),
+                                                in_window(StepTenant, 256)), bad_append});
+    $display("tb_ring_fe: step stale_length, FORK to foreign %0d behind an APPEND of %0d", foreign,
+             parent);
+    ring_held(StepTenant, parent, '{append_desc(parent, 6, in_window(StepTenant, 256),
+                                                in_window(StepTenant, 256)),
+                                    fork_desc(parent, foreign, free_slot(0))});
+    $display("tb_ring_fe: step stale_length, SEQ_NEW of live %0d for tenant %0d behind an APPEND",
+             parent, foreign_tenant);
+    ring_held(StepTenant, parent, '{append_desc(parent, 7, in_window(StepTenant, 256),
+                                                in_window(StepTenant, 256)),
+                                    seq_new_desc(parent, foreign_tenant, free_slot(0))});
+    ring_doorbell(StepTenant, '{free_desc(parent)});
+    ring_doorbell(foreign_tenant, '{free_desc(foreign)});
+    wait_idle();
+    $display("tb_ring_fe: step stale_length %s", (errors == errors_before) ? "passed" : "failed");
+  endtask
 
   // The new-job hint is up only for a TREE at the ring head of a tenant without a job, and it drops
   // for such a TREE whose sequence has not been IDLE for HintDropCycles, by which time it has been
@@ -892,9 +1151,9 @@ module tb_ring_fe;
       $display("FAIL tb_ring_fe: completion ring 0 was never filled");
       errors++;
     end
-    $display("tb_ring_fe: statuses: %0d foreign, %0d malformed, %0d AXI, %0d lengths from before a change",
+    $display("tb_ring_fe: statuses: %0d foreign, %0d malformed, %0d AXI",
              status_seen[ST_FOREIGN_SEQUENCE], status_seen[ST_MALFORMED_COMMAND],
-             status_seen[ST_AXI_ERROR], stale_lengths);
+             status_seen[ST_AXI_ERROR]);
     if ((dispatched < Commands) || (created < 20) || (status_seen[ST_FOREIGN_SEQUENCE] == 0) ||
         (status_seen[ST_MALFORMED_COMMAND] == 0)) begin
       $display("FAIL tb_ring_fe: too few dispatches, creations or failures");
