@@ -251,13 +251,14 @@ module yr_ring_fe
 
   assign win_limit = win_low_q + (RANGE_W + 1)'(win_size_q);
 
+  // Refuse a range that passes 2^40 as well, because a window may end above it and addresses wrap
   function automatic logic outside(input addr_t base, input logic [RANGE_W-1:0] bytes,
                                    input logic [RANGE_W:0] low, input logic [RANGE_W:0] limit);
     logic [RANGE_W:0] start;
     logic [RANGE_W:0] finish;
     start  = (RANGE_W + 1)'(base);
     finish = start + (RANGE_W + 1)'(bytes);
-    return (start < low) || (finish > limit);
+    return (start < low) || (finish > limit) || (finish > ((RANGE_W + 1)'(1) << AXI_ADDR_W));
   endfunction
 
   always_comb begin
@@ -395,10 +396,14 @@ module yr_ring_fe
   verdict_e verdict;
   status_e  fail_status;
 
+  // Look the sequence up again when it changed after its lookup, ahead of every check, so that a
+  // failed command reports the length of the decision cycle
   always_comb begin
     verdict = VERDICT_DISPATCH;
     fail_status = ST_OK;
-    if (format_bad_q) begin
+    if (seq_moved) begin
+      verdict = VERDICT_RELOOK;
+    end else if (format_bad_q) begin
       verdict = VERDICT_FAIL;
       fail_status = ST_MALFORMED_COMMAND;
     end else if (cmd_q.opcode == OP_SEQ_NEW) begin
@@ -416,8 +421,6 @@ module yr_ring_fe
     end else if (!own || (cmd_q.opcode == OP_FORK && seq_live_i[child] && !child_own)) begin
       verdict = VERDICT_FAIL;
       fail_status = ST_FOREIGN_SEQUENCE;
-    end else if (seq_moved) begin
-      verdict = VERDICT_RELOOK;
     end else if ((lock != LOCK_IDLE && !(cmd_q.opcode == OP_FREE && lock == LOCK_READING)) ||
                  (cmd_q.opcode == OP_FORK && child_own && seq_lock_i[child] != LOCK_IDLE) ||
                  (cmd_q.opcode == OP_TREE && has_job_i[tenant_q])) begin
@@ -506,7 +509,7 @@ module yr_ring_fe
       done_q.opcode <= opcode_e'(raw_opcode_q);
       done_q.seq <= raw_seq_q;
       done_q.status <= decide_fail ? fail_status : ST_OK;
-      done_q.length <= (decide_fail && own) ? entry_q.length : '0;
+      done_q.length <= (decide_fail && own && raw_seq_q[15:SEQ_W] == '0) ? entry_q.length : '0;
     end
   end
 
