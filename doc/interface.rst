@@ -472,9 +472,9 @@ The front end checks each descriptor in this order, and the first failing check 
    leaves the wait is checked again from step 1, so a command queued behind FREE of its
    sequence fails with FOREIGN_SEQUENCE.
 4. MALFORMED_COMMAND: SEQ_NEW ``seq`` or FORK ``new`` live (for FORK also ``new`` equal to
-   ``seq``); a table slot already held by a live sequence or by one whose FREE has not
-   completed; S not 0 for APPEND, FORK and TREE; L + tok or L + nodes over 32,768; an ACCEPT
-   path bit at or above S.
+   ``seq``); a table slot already held by a live sequence, by one whose FREE has not completed
+   or by the new sequence of a FORK in flight; S not 0 for APPEND, FORK and TREE; L + tok or
+   L + nodes over 32,768; an ACCEPT path bit at or above S.
 5. AXI_ERROR: the sequence has its table-fault flag set, for every command except FREE.
 6. The unit's own checks, in the order in which it runs them:
 
@@ -593,9 +593,10 @@ follows and the reference model assumes.
 Failed commands
 ~~~~~~~~~~~~~~~
 
-A failed command leaves no change that software can see, with two exceptions. A copy-on-write
+A failed command leaves no change that software can see, with three exceptions. A copy-on-write
 committed before the failure stays. An AXI_ERROR during a data copy may leave page contents
-beyond the length undefined. L, S, counts and charges are otherwise restored.
+beyond the length undefined. A failed TREE may have added its first page's array-busy cycles to
+``ARRAY_CYCLES`` (Registers). L, S, counts and charges are otherwise restored.
 
 A TREE job aborted by an AXI error, a page owner mismatch or a failed scratch reservation frees
 its context and its scratch pages wholly beyond L, keeps a committed copy-on-write page, sets
@@ -701,8 +702,9 @@ table, every count and every charge are as before the command.
        undefined, and the rows below L are not written. An ACCEPT of the empty path then drops
        the draft rows, or FREE releases the sequence.
 
-A halted ring fetches and dispatches nothing. Its commands in flight complete. Writing
-``RING_CTRL.CLEAR_HALT`` resumes fetching at ``SQ_HEAD``. ``FAULT_COUNT`` counts every fault
+A halted ring fetches and dispatches nothing. Its commands in flight complete. Descriptor reads
+that the engine requested before the halt may still be issued on the port, and the descriptors
+they return are dropped. Writing ``RING_CTRL.CLEAR_HALT`` resumes fetching at ``SQ_HEAD``. ``FAULT_COUNT`` counts every fault
 that the table names, also several in one cycle. The engine and the other tenants go on after
 every failed transfer, and a failed transfer changes nothing of another command, another sequence
 or another tenant.
@@ -722,7 +724,8 @@ A TREE job computes one output row for every query row ``r = n grp + h``, where 
 and ``h`` the head (``h < grp``). Its query row is at ``q + 256 r`` and its output at
 ``out + 256 r``. Node ``n`` has its K row at ``kn + 256 n`` and V row at ``vn + 256 n``, and its
 parent ``par[n]`` (signed byte). Node 0 is the root with ``par[0] = -1`` and every other node has
-``0 <= par[n] < n``. Any other entry fails the job with MALFORMED_TREE before it has any effect: a
+``0 <= par[n] < n``. Any other entry fails the job with MALFORMED_TREE before it has any effect
+beyond ``ARRAY_CYCLES`` (see Failed commands): a
 negative entry of a node other than 0 is a second root, an entry of node 0 other than -1 means
 node 0 is not the root, and an entry at or above its own node is a parent not below its node.
 Only the first ``nodes`` bytes of ``par`` are read.
@@ -929,11 +932,14 @@ Performance targets
      - With 16 tenants backlogged at weights 1 to 4, each tenant's share of array-busy cycles stays
        within 5% of its weight share over every 200,000-cycle window
    * - Start latency
-     - A newly backlogged tenant starts within 2,500 cycles (doorbell to first array cycle)
+     - A newly backlogged tenant starts within 2,500 cycles, counted from the B response of its
+       doorbell write to the job's first array-busy cycle, which is seen as the first change of
+       the tenant's ``ARRAY_CYCLES``
    * - FORK
      - Forking a 32,768-token sequence completes in at most 1,500 cycles, counted at the ports
        from the R handshake of the last beat of the FORK's descriptor to the W handshake of the
-       beat that carries its completion entry
+       beat that carries its completion entry, with 500 cycles of latency on reads and on write
+       responses and 10% random R-channel stalls
    * - Accuracy
      - At least 99.9% of output elements within 2 BF16 ulps of a float64 result from the same
        inputs

@@ -97,7 +97,9 @@ address bits 39 to 32 in its bits 7 to 0.
      - ``CTRL``
      - RW
      - 0
-     - [0] ``ENABLE``. The engine fetches descriptors only while it is 1.
+     - [0] ``ENABLE``. The engine requests descriptor reads only while it is 1. Reads requested
+       before you clear it may still be issued on the port afterwards, and the descriptors they
+       return are dropped and fetched again once ``ENABLE`` is 1.
    * - ``0x00C``
      - ``STATUS``
      - RO
@@ -142,7 +144,8 @@ address bits 39 to 32 in its bits 7 to 0.
      - RW
      - ``0x3DB5_04F3``
      - FP32 factor applied to every score. The reset value is 1/sqrt(128). Infinity and NaN
-       (exponent field 0xFF) are refused.
+       (exponent field 0xFF) are refused. A TREE job that is live during the write may use either
+       value for each group of tokens, so write it only while no TREE job is live.
    * - ``0x034``
      - ``QUANTUM``
      - RW
@@ -240,9 +243,38 @@ The six counters are 32 bits wide, count up by one per event and wrap from ``0xF
 Events that meet in one cycle are all counted in that cycle, so two faults in one cycle raise
 ``FAULT_COUNT`` by 2, and a failed read burst and a failed write burst raise ``AXI_ERROR_COUNT``
 by 2.
-They are read-only and only a reset clears them, so take the difference of two readings. An
-event is seen by every read whose AR handshake comes at least one clock edge after the edge that
-sampled the event.
+They are read-only and only a reset clears them, so take the difference of two readings. Each
+counter counts its events where the unit that owns them sees them, so a read sees an event some
+edges after the port does. The table gives the first read that sees an event, as the number of
+clock edges from the edge that sampled it at the port to the AR handshake of the read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Event at the port
+     - First read that sees it
+   * - ``AXI_ERROR_COUNT``
+     - The failed read beat or write response
+     - 1 edge later
+   * - ``CMD_COUNT``, ``ERROR_COUNT``
+     - The B response of the completion write
+     - 4 edges later, and never before an earlier entry of the same ring
+   * - ``FAULT_COUNT``
+     - The failed B response of an MSI write
+     - 5 edges later
+   * - ``FAULT_COUNT``
+     - The failed B response of a completion write
+     - 6 edges later, and never before an earlier entry of the same ring
+   * - ``FAULT_COUNT``
+     - The failed beat of a descriptor read, or the failed B response of a table write-back
+     - Later than the rows above by the time the read path or write port takes to pass the beat or
+       response to the front end or the table cache, which grows with their load
+
+Completion entries are counted when ``CQ_TAIL`` passes them, so they are counted in the order of
+``CQ_TAIL``, and an entry whose B response comes first waits for the earlier ones.
+``SPILL_COUNT`` and ``FILL_COUNT`` count events inside the engine, which have no single event at
+the port.
 
 To read a page's count, write its ID to ``DBG_PAGE`` and poll ``DBG_PAGE_INFO`` until ``DONE`` is
 1. The write clears ``DBG_PAGE_INFO`` to 0, and ``COUNT`` and ``OWNER`` are valid once ``DONE`` is
@@ -422,10 +454,12 @@ An array-busy cycle is a clock cycle in which the QK array takes one query row o
 multipliers. The cycle is charged to the tenant named in the ticket of that page. Finalize passes,
 cycles in which the array waits for words and the PV array's cycles are not counted. A page of
 ``g`` groups for a job of ``r`` query rows therefore adds ``g r`` to the tenant's count, whether
-or not its reads failed. ``ARRAY_CYCLES`` is 32 bits wide, wraps from ``0xFFFF_FFFF`` to 0 and
-follows the read rule of the global counters. The scheduler's fairness target is stated in
-array-busy cycles, so you can measure each tenant's share by reading ``ARRAY_CYCLES`` of all
-tenants at the start and end of a window.
+or not its reads failed. A job's first page goes out with its setup reads, so a TREE that fails
+with MALFORMED_TREE, QUOTA_EXCEEDED or POOL_EMPTY can still add that page's cycles.
+``ARRAY_CYCLES`` is 32 bits wide, wraps from ``0xFFFF_FFFF`` to 0 and is seen by a read from the
+first edge after the busy cycle. The scheduler's fairness target is stated in array-busy cycles,
+so you can measure each tenant's share by reading ``ARRAY_CYCLES`` of all tenants at the start
+and end of a window.
 
 A write of ``RING_CTRL`` with ``CLEAR_HALT`` set clears ``HALTED`` and the three error bits, and
 the ring resumes fetching at ``SQ_HEAD``. Write ``0x3`` to clear a halt and keep the ring on.
@@ -482,9 +516,10 @@ To bring a ring up, program ``SQ_BASE``, ``SQ_SIZE``, ``CQ_BASE``, ``CQ_SIZE``, 
 ``MSI_DATA`` while ``RING_CTRL.ENABLE`` is 0, then set ``ENABLE``. A write that changes a ring's
 size starts that ring over. Your index (``SQ_TAIL`` or ``CQ_HEAD``) becomes 0, and so does the
 engine's index (``SQ_HEAD`` or ``CQ_TAIL``), with the phase flag back at 1 for the next pass. A
-write of the size the ring already has changes neither index. To move or resize a ring, clear
-``ENABLE`` and wait until ``SQ_HEAD`` equals ``SQ_TAIL`` and the completions of every command
-have arrived.
+write of the size the ring already has changes neither index. To move or resize a ring, stop
+ringing its doorbell, wait until ``SQ_HEAD`` equals ``SQ_TAIL`` and the completions of every
+command have arrived, and then clear ``ENABLE``. A ring whose ``ENABLE`` is 0 fetches nothing, so
+entries rung before you clear it would never be taken.
 
 To bring the engine up after reset, program the pool and table registers, then set
 ``CTRL.ENABLE``. To change them later, clear ``CTRL.ENABLE`` and wait for ``STATUS.IDLE``.
