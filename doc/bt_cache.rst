@@ -59,6 +59,10 @@ Ports
      - in
      - 1, ``bt_touch_t``
      - Fill a line ahead of its first read, with no ready and no answer (sequence, slot, line)
+   * - ``touch_fault_o``
+     - out
+     - 1
+     - One-cycle pulse for a touch whose fill got an error
    * - ``probe_valid_i``, ``probe_ready_o``, ``probe_i``
      - in, out, in
      - 1, 1, ``bt_probe_req_t``
@@ -210,8 +214,9 @@ while the miss register is free. At its lookup a present line ends the touch, an
 starts a miss, which is filled from the write-back buffer or memory and installed as a clean
 line as a read miss would be. No client is answered. A touch whose lookup meets a miss that
 started in the cycle before stays held and asks again once the miss register is free, so a touch
-never parks like a client. A failed fill installs nothing and reports nothing, and the line is
-read again by the next request.
+never parks like a client. A failed fill installs nothing and pulses ``touch_fault_o`` in the
+cycle after the word, also when the line was invalidated meanwhile. The sequence table passes the
+pulse to ``FAULT_COUNT`` and sets no table fault, and the line is read again by the next request.
 
 An invalidation probe of the touched sequence drops a held touch, whatever its line, so a touch
 held across the FREE of its sequence can never install a line of a freed table. A touch whose

@@ -469,9 +469,9 @@ testbenches named here pass.
        decode.
      - Case ``sched_start_cold_table`` (three newcomers whose first table line is not cached),
        block-table cache testbench (touch on a miss, a hit, and racing a fill or a walk)
-     - The touch at decode is built and passes its testbench, but ``tree_fail_order`` shows a
-       TREE answered from a failed read at decode (listed). The cap is not built. The case
-       misses 2,500 cycles (listed)
+     - The touch at decode is built and passes its testbench. ``tree_fail_order`` arms one failed
+       read of the line, which the touch takes, so its TREE completes OK where the case expects
+       AXI_ERROR (listed). The cap is not built. The case misses 2,500 cycles (listed)
    * - S-10
      - Giving up a running fill for a new job costs the round a spill and a whole fill again,
        about 2,900 idle array cycles, to save the new job at most the 300-cycle drain.

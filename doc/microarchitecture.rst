@@ -145,7 +145,7 @@ when the descriptor was read from the buffer, two cycles before the checks. The 
 is registered before the checks, so that they start from flops and not from the macro's output.
 At its first verdict on a TREE that can dispatch and has a prefix, the front end touches line 0
 of the sequence's block table in the cache, so that a miss of the line is filled while the new
-job's setup is read.
+job's setup is read. A failed read of the touched line raises ``FAULT_COUNT`` and fails no command.
 
 Sequence state
 --------------

@@ -161,7 +161,7 @@ address bits 39 to 32 in its bits 7 to 0.
      - RO
      - 0
      - Failed transfers that belong to no command: descriptor fetches, completion writes, MSI
-       writes and block-table write-backs.
+       writes, block-table write-backs and table lines read ahead of a TREE.
    * - ``0x044``
      - ``CMD_COUNT``
      - RO

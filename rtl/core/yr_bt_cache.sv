@@ -23,8 +23,9 @@ module yr_bt_cache
     input  logic    [NUM_CLIENTS-1:0] rsp_ready_i,
 
     // Line touches, dropped while one is held
-    input logic      touch_valid_i,
-    input bt_touch_t touch_i,
+    input  logic      touch_valid_i,
+    input  bt_touch_t touch_i,
+    output logic      touch_fault_o,
 
     // Table walks
     input  logic          probe_valid_i,
@@ -652,6 +653,19 @@ module yr_bt_cache
   logic unused_fill_bits;
   assign unused_fill_bits = ^{fill_word_i.data[ROB_WORD_W-1:BT_LINE_BITS], fill_word_i.last,
                               fill_word_i.beats_m1};
+
+  // Report a touch's failed fill, which no client answer carries
+  logic touch_fault_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      touch_fault_q <= 1'b0;
+    end else begin
+      touch_fault_q <= fill_word_valid_i && fill_word_ready_o && fill_word_i.err && miss_op_q.touch;
+    end
+  end
+
+  assign touch_fault_o = touch_fault_q;
 
   // Take a touch while none is held, and drop it when its sequence is invalidated
   assign touch_drop = probe_valid_i && probe_ready_o && probe_i.invalidate;

@@ -440,6 +440,7 @@ module yr_engine
   logic wb_pending;
   logic table_fault;
   seq_t table_fault_seq;
+  logic touch_fault;
 
   yr_seq_table #(
       .NUM_UPDATERS  (4),
@@ -462,6 +463,7 @@ module yr_engine
       .upd_ready_o       (upd_ready),
       .fault_event_o     (table_fault),
       .fault_seq_o       (table_fault_seq),
+      .touch_fault_o     (touch_fault),
       .bt_req_valid_i    (bt_req_valid),
       .bt_req_i          (bt_req),
       .bt_req_ready_o    (bt_req_ready),
@@ -1135,7 +1137,7 @@ module yr_engine
                        AXI_ERROR_COUNT_W'(write_burst_failed);
     events.cpl_error = cpl_written_error;
     events.cpl_written = cpl_written;
-    events.fault = fe_faults + fault_count_t'(table_fault);
+    events.fault = fe_faults + fault_count_t'(table_fault) + fault_count_t'(touch_fault);
   end
 
   assign idle = !(|has_job) && (sq_head == sq_tail) && !(|done_valid);

@@ -36,6 +36,9 @@ module yr_seq_table
     output logic fault_event_o,
     output seq_t fault_seq_o,
 
+    // Failed read of a touched line
+    output logic touch_fault_o,
+
     // Block-table cache clients
     input  logic    [NUM_BT_CLIENTS-1:0] bt_req_valid_i,
     input  bt_req_t [NUM_BT_CLIENTS-1:0] bt_req_i,
@@ -230,6 +233,7 @@ module yr_seq_table
       .rsp_ready_i      (bt_rsp_ready_i),
       .touch_valid_i    (bt_touch_valid_i),
       .touch_i          (bt_touch_i),
+      .touch_fault_o    (touch_fault_o),
       .probe_valid_i    (probe_valid_i),
       .probe_i          (probe_i),
       .probe_ready_o    (probe_ready_o),

@@ -38,6 +38,7 @@ module tb_seq_table;
   logic [Updaters-1:0] upd_ready;
   logic fault_event;
   seq_t fault_seq;
+  logic touch_fault;
   logic [1:0] bt_req_ready;
   logic [1:0] bt_rsp_valid;
   bt_rsp_t bt_rsp;
@@ -90,6 +91,7 @@ module tb_seq_table;
       .upd_ready_o(upd_ready),
       .fault_event_o(fault_event),
       .fault_seq_o(fault_seq),
+      .touch_fault_o(touch_fault),
       .bt_req_valid_i('0),
       .bt_req_i('0),
       .bt_req_ready_o(bt_req_ready),
@@ -150,7 +152,7 @@ module tb_seq_table;
   end
   a_cache_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(fault_event || fill_req_valid || wb_req_valid || wb_beat_valid || (|bt_rsp_valid) || probe_rsp_valid))
+    !(fault_event || touch_fault || fill_req_valid || wb_req_valid || wb_beat_valid || (|bt_rsp_valid) || probe_rsp_valid))
   else begin
     $error("seq_table: the cache moved with no client");
     errors++;
