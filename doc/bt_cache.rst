@@ -325,7 +325,8 @@ sequence of the writer's tenant has had a failed write-back and is not yet freed
 some snapshots at its start and some just before each probe, so write-backs landing in between are
 caught. A bus monitor checks that each write-back goes to a table slot that is held, that no two
 write-backs of one line are open at once, that ``wb_pending_o`` is high while a write-back of the
-queried sequence is open, and that each error B is followed by exactly one fault pulse.
+queried sequence is open, and that each error B and each failed fill of a touch is followed by
+exactly one pulse of its own fault output.
 
 .. list-table::
    :header-rows: 1
@@ -373,6 +374,16 @@ queried sequence is open, and that each error B is followed by exactly one fault
        An invalidation during a touch's fill keeps the line out, and an invalidation of the
        sequence drops a held touch. Touches during a walk of the same table leave every walked
        line equal to the model.
+   * - Failed touches
+     - A touch whose fill fails pulses ``touch_fault_o`` once and installs nothing, also when its
+       line is invalidated during the fill. With only the touch's read failed, a read of the line
+       waiting behind it reads memory again and gets the line. With that read failed as well, it
+       answers ``err``, and the touch still reports once.
+   * - Failed install with the next miss behind
+     - The answer of a read whose fill fails is not taken until the next miss has sent its read.
+       That miss comes from a new request of the other client, at each of eight offsets after the
+       failed word, or from a held touch. The answer still carries ``err``, and the next miss
+       returns its line.
    * - Second copy
      - A line written again while its first write awaits the B is not written before that B, is
        evicted after it, and memory ends with the newest copy.
@@ -404,23 +415,23 @@ gave these figures.
    * - Figure
      - Seed 1
    * - Client responses (reads checked against the model)
-     - 7,685 (3,017)
+     - 7,764 (3,038)
    * - Shortest client response
      - 4 cycles
    * - Probes (hits), longest probe answer
-     - 15,570 (1,410), 3 cycles
+     - 15,695 (1,302), 3 cycles
    * - Walks (of a table with a failed write-back), frees, lines dropped by invalidation
-     - 105 (7), 25, 291
+     - 93 (7), 29, 341
    * - Write-backs, faults, B responses during a walk of their sequence
-     - 532, 17, 20
+     - 560, 16, 22
    * - Installs that waited for their own tenant's entry, reads answered past a stuck victim
-     - 9, 80
+     - 15, 77
    * - Writes around the cache, writes refused for their own tenant's failed line
-     - 33, 3
+     - 42, 1
    * - Requests parked behind a miss, responses given while another client's miss was out
-     - 661, 2,402
-   * - Touches, touches that filled a line, touches that found it present
-     - 344, 14, 283
+     - 703, 2,512
+   * - Touches, touches that filled a line, touches that found it present, touch faults
+     - 350, 26, 284, 4
 
 To check that the testbench finds faults, 27 one-line changes of the RTL were each run on seeds
 1 and 2: no hold, ``wb_pending_o`` that ignores sent or held entries, probes or fills that ignore
@@ -433,6 +444,10 @@ them (a walk and a read of a faulted table returned the old line). After each te
 entry, four more changes were run on seed 1 in four states, and each failed the testbench: a
 write refused because another tenant's entry held a failed line, every tag naming tenant 0,
 failed lines not kept, and a write around the cache that buffers the RAM's data instead of the
-written line. No formal proof or coverage
+written line. The checks of failed touches fail on a cache whose ``touch_fault_o`` is tied low
+(nine errors on seed 1 in four states). The check of a failed install with the next miss behind
+passes on that cache as well, because the next miss starts at the earliest in the cycle after the
+failed install has loaded its answer, and it fails on a copy that clears the miss error as the
+next operation is accepted. No formal proof or coverage
 measurement has been run on the cache yet. The Murphi model of the cache, with failed lines, is
 described in the Protocol models document.

@@ -71,6 +71,7 @@ module tb_bt_cache;
   logic [NumClients-1:0] rsp_ready = '0;
   logic touch_valid = 1'b0;
   bt_touch_t touch = '0;
+  logic touch_fault;
   logic probe_valid = 1'b0;
   bt_probe_req_t probe = '0;
   logic probe_ready;
@@ -127,6 +128,7 @@ module tb_bt_cache;
       .rsp_ready_i      (rsp_ready),
       .touch_valid_i    (touch_valid),
       .touch_i          (touch),
+      .touch_fault_o    (touch_fault),
       .probe_valid_i    (probe_valid),
       .probe_i          (probe),
       .probe_ready_o    (probe_ready),
@@ -218,6 +220,7 @@ module tb_bt_cache;
   access_t directed_q[NumClients][$];
   int completed_tag[NumClients];
   bt_rsp_t last_rsp[NumClients];
+  bit hold_rsp[NumClients];
   int next_tag = 0;
   bit random_on = 1'b0;
   int unsigned client_rate = 40;
@@ -229,6 +232,7 @@ module tb_bt_cache;
   int aw_seen[int];
   int b_seen[int];
   fault_t expected_faults[$];
+  longint unsigned touch_fault_due[$];
   longint unsigned query_since = 0;
   int unsigned error_fills = 0;
   int unsigned err_responses = 0;
@@ -262,6 +266,7 @@ module tb_bt_cache;
   int unsigned touches_sent = 0;
   int unsigned touch_fills = 0;
   int unsigned touch_hits = 0;
+  int unsigned touch_faults = 0;
 
   function automatic int unsigned plusarg_seed();
     int unsigned value;
@@ -420,6 +425,7 @@ module tb_bt_cache;
     foreach (directed_q[c]) directed_q[c].delete();
     aw_open.delete();
     expected_faults.delete();
+    touch_fault_due.delete();
     failed_fills.delete();
     fill_keys.delete();
     fill_touch.delete();
@@ -572,7 +578,7 @@ module tb_bt_cache;
         end
         req_valid[c] <= inflight[c].valid && !inflight[c].accepted;
         req[c] <= to_req(inflight[c]);
-        rsp_ready[c] <= ($urandom_range(99) < rsp_ready_pct);
+        rsp_ready[c] <= ($urandom_range(99) < rsp_ready_pct) && !hold_rsp[c];
       end
     end
   end
@@ -626,10 +632,12 @@ module tb_bt_cache;
         if (u_dut.miss_op_q.touch) touch_fills++;
       end
       if (fill_word_valid && fill_word_ready) begin
-        // A touch's failed fill answers no client, so no error response is owed for it
+        // A touch's failed fill answers no client and owes a fault pulse instead
         if (fill_queue[0].err) begin
           error_fills++;
-          if (fill_keys[0] >= 0 && !fill_touch[0]) begin
+          if (fill_touch[0]) begin
+            touch_fault_due.push_back(cycle);
+          end else if (fill_keys[0] >= 0) begin
             if (!failed_fills.exists(fill_keys[0])) failed_fills[fill_keys[0]] = 0;
             failed_fills[fill_keys[0]]++;
           end
@@ -662,7 +670,8 @@ module tb_bt_cache;
       @(posedge clk_i);
       if (!rst_ni) begin
         if ((req_ready != '0) || probe_ready || fill_word_ready || (rsp_valid != '0) ||
-            probe_rsp_valid || fill_req_valid || wb_req_valid || wb_beat_valid || wb_fault) begin
+            probe_rsp_valid || fill_req_valid || wb_req_valid || wb_beat_valid || wb_fault ||
+            touch_fault) begin
           $error("cache handshake in reset");
           errors++;
         end
@@ -734,6 +743,21 @@ module tb_bt_cache;
         $error("no table fault for seq %0d after its failed write-back", expected_faults[0].seq);
         errors++;
         void'(expected_faults.pop_front());
+      end
+
+      if (touch_fault) begin
+        touch_faults++;
+        if (touch_fault_due.size() == 0) begin
+          $error("touch fault reported without a failed touch fill");
+          errors++;
+        end else begin
+          void'(touch_fault_due.pop_front());
+        end
+      end
+      if ((touch_fault_due.size() != 0) && (cycle > touch_fault_due[0] + 3)) begin
+        $error("no touch fault after a touch's failed fill at cycle %0d", touch_fault_due[0]);
+        errors++;
+        void'(touch_fault_due.pop_front());
       end
 
       if (cycle > query_since + 2) begin
@@ -1770,6 +1794,188 @@ module tb_bt_cache;
     $display("PASS tb_bt_cache: touches");
   endtask
 
+  task automatic expect_touch_faults(string what, int unsigned start, int unsigned count);
+    if (touch_faults - start != count) begin
+      $error("%s: %0d touch faults, expected %0d", what, touch_faults - start, count);
+      errors++;
+    end
+  endtask
+
+  task automatic wait_fill_word(string what);
+    int waited;
+    waited = 0;
+    do begin
+      @(posedge clk_i);
+      if (++waited > DirectedWait) begin
+        $error("%s: no fill word", what);
+        errors++;
+        return;
+      end
+    end while (!(fill_word_valid && fill_word_ready));
+  endtask
+
+  // Directed case: a touch whose fill fails reports a fault and installs nothing
+  task automatic test_touch_fault();
+    int seq;
+    int start;
+    int faults;
+    bit hit;
+    bit ok;
+    line_data_t data;
+    line_data_t expected;
+    int latency;
+    bt_rsp_t answer;
+    int unsigned errors_before;
+    seq = 19;
+    errors_before = errors;
+    $display("tb_bt_cache: touches whose fill fails");
+    adopt_seq(seq, 109, 1'b0);
+    u_mem.set_read_latency(40, 40);
+
+    // Fail every read of the table: the touch reports it, and a later read fails on its own fill
+    u_mem.add_error_range(line_addr(slot_of[seq], 0), line_addr(slot_of[seq], Lines) - 1,
+                          AXI_RESP_SLVERR, 1'b1, 1'b0);
+    start  = fill_reqs;
+    faults = touch_faults;
+    send_touch(seq, 5);
+    idle(80);
+    expect_fills("failed touch", start, 1);
+    expect_touch_faults("failed touch", faults, 1);
+    expect_present("failed touch", seq, 5, 1'b0);
+    access (0, 1'b0, 1'b0, seq, 5 * BT_LINE_ENTRIES + 2, '0, answer);
+    if (!answer.err) begin
+      $error("failed touch: a read of the line answered without error");
+      errors++;
+    end
+    expect_fills("read after a failed touch", start, 2);
+    expect_touch_faults("read after a failed touch", faults, 1);
+    u_mem.clear_errors();
+
+    // Fail only the touch's read while a read of its line waits behind it: the read fills again
+    expected = memory_line(seq, 6);
+    start = fill_reqs;
+    faults = touch_faults;
+    u_mem.add_read_error(u_mem.ar_number, -1, AXI_RESP_SLVERR);
+    send_touch(seq, 6);
+    idle(2);
+    access (1, 1'b0, 1'b0, seq, 6 * BT_LINE_ENTRIES + 4, '0, answer);
+    if (answer.err || (answer.page !== expected[4*PAGE_W+:PAGE_W])) begin
+      $error("one failed touch read: the read behind it gave %h, err %0d, memory holds %h",
+             answer.page, answer.err, expected[4*PAGE_W+:PAGE_W]);
+      errors++;
+    end
+    idle(10);
+    expect_fills("one failed touch read", start, 2);
+    expect_touch_faults("one failed touch read", faults, 1);
+    expect_present("one failed touch read", seq, 6, 1'b1);
+
+    // Fail both reads: the touch reports, the read behind it answers with the error
+    start = fill_reqs;
+    faults = touch_faults;
+    u_mem.add_read_error(u_mem.ar_number, -1, AXI_RESP_SLVERR);
+    u_mem.add_read_error(u_mem.ar_number + 1, -1, AXI_RESP_DECERR);
+    send_touch(seq, 7);
+    idle(2);
+    access (1, 1'b0, 1'b0, seq, 7 * BT_LINE_ENTRIES + 4, '0, answer);
+    if (!answer.err) begin
+      $error("two failed reads: the read behind the touch answered without error");
+      errors++;
+    end
+    idle(10);
+    expect_fills("two failed reads", start, 2);
+    expect_touch_faults("two failed reads", faults, 1);
+    expect_present("two failed reads", seq, 7, 1'b0);
+
+    // Invalidate the line while the touch's failed fill is out: the fault is still reported
+    start = fill_reqs;
+    faults = touch_faults;
+    u_mem.add_read_error(u_mem.ar_number, -1, AXI_RESP_SLVERR);
+    send_touch(seq, 8);
+    idle(10);
+    probe_line(1'b1, seq, 8, hit, data, latency, ok);
+    idle(80);
+    expect_fills("invalidation during a failed touch", start, 1);
+    expect_touch_faults("invalidation during a failed touch", faults, 1);
+    expect_present("invalidation during a failed touch", seq, 8, 1'b0);
+    u_mem.clear_errors();
+    $display("%s tb_bt_cache: touches whose fill fails", (errors == errors_before) ? "PASS" : "FAIL");
+  endtask
+
+  // Directed case: the answer of a failed install keeps its error while the next miss starts
+  // before the answer is taken, from a fresh request or a held touch, at every offset
+  task automatic test_failed_answer();
+    int seq;
+    int start;
+    int faults;
+    int tag;
+    int behind_tag;
+    int line;
+    int waited;
+    bt_rsp_t answer;
+    line_data_t expected;
+    int unsigned errors_before;
+    seq = 19;
+    errors_before = errors;
+    $display("tb_bt_cache: failed installs with the next miss close behind");
+    u_mem.set_read_latency(30, 30);
+    line = 10;
+    for (int offset = 0; offset < 8; offset++) begin
+      for (int by_touch = 0; by_touch < 2; by_touch++) begin
+        start = fill_reqs;
+        faults = touch_faults;
+        hold_rsp[0] = 1'b1;
+        u_mem.add_read_error(u_mem.ar_number, -1, AXI_RESP_SLVERR);
+        tag = queue_access(0, 1'b0, 1'b0, seq, line * BT_LINE_ENTRIES + 1, '0);
+        if (by_touch != 0) begin
+          idle(4);
+          send_touch(seq, line + 1);
+        end
+        wait_fill_word("failed install");
+        if (by_touch == 0) begin
+          idle(offset);
+          expected = memory_line(seq, line + 1);
+          behind_tag = queue_access(1, 1'b0, 1'b0, seq, (line + 1) * BT_LINE_ENTRIES + 3, '0);
+        end
+
+        // Take the failed answer only after the next miss has sent its read
+        waited = 0;
+        while ((fill_reqs - start < 2) && (waited < DirectedWait)) begin
+          idle(1);
+          waited++;
+        end
+        if ((fill_reqs - start < 2) || (completed_tag[0] == tag)) begin
+          $error("failed answer, offset %0d, touch %0d: %0d fills, answer taken %0d", offset,
+                 by_touch, fill_reqs - start, completed_tag[0] == tag);
+          errors++;
+        end
+        idle(offset);
+        hold_rsp[0] = 1'b0;
+        wait (completed_tag[0] == tag);
+        if (!last_rsp[0].err) begin
+          $error("failed answer, offset %0d, touch %0d: the read of a failed fill answered without error",
+                 offset, by_touch);
+          errors++;
+        end
+        if (by_touch == 0) begin
+          wait (completed_tag[1] == behind_tag);
+          if (last_rsp[1].err || (last_rsp[1].page !== expected[3*PAGE_W+:PAGE_W])) begin
+            $error("failed answer, offset %0d: the next miss gave %h, err %0d, memory holds %h",
+                   offset, last_rsp[1].page, last_rsp[1].err, expected[3*PAGE_W+:PAGE_W]);
+            errors++;
+          end
+        end else begin
+          idle(60);
+          expect_present("failed answer with a touch behind it", seq, line + 1, 1'b1);
+        end
+        expect_fills("failed answer", start, 2);
+        expect_touch_faults("failed answer", faults, 0);
+        line += 2;
+      end
+    end
+    $display("%s tb_bt_cache: failed installs with the next miss close behind",
+             (errors == errors_before) ? "PASS" : "FAIL");
+  endtask
+
   // Reset, with a request and a probe waiting at the ports for the first cycle after it
   task automatic reset_with_access(int low_cycles);
     bit hit;
@@ -1944,8 +2150,8 @@ module tb_bt_cache;
              arounds, refusals);
     $display("tb_bt_cache: %0d walks of a table with a failed write-back, %0d failed fills",
              faulted_walks, error_fills);
-    $display("tb_bt_cache: %0d touches, %0d filled a line, %0d found it present",
-             touches_sent, touch_fills, touch_hits);
+    $display("tb_bt_cache: %0d touches, %0d filled a line, %0d found it present, %0d faults",
+             touches_sent, touch_fills, touch_hits, touch_faults);
     if (u_mem.protocol_errors != 0) begin
       $display("FAIL tb_bt_cache: memory model saw %0d protocol errors", u_mem.protocol_errors);
       errors++;
@@ -1987,6 +2193,8 @@ module tb_bt_cache;
     test_invalidate_fill();
     test_second_copy();
     test_touch();
+    test_touch_fault();
+    test_failed_answer();
     idle(50);
     for (int k = 0; k < LiveTarget; k++) create_random_seq(-1);
     $display("tb_bt_cache: reset alone at cycle %0d", cycle);
