@@ -14,7 +14,7 @@ CXXFLAGS="-std=c++17 -O2 -Wall -Idv/top -Isw"
 HARNESS_CPP="dv/top/testbench.cpp dv/top/memory.cpp dv/top/lite_driver.cpp dv/top/ref_model.cpp
   dv/top/command_file.cpp dv/top/descriptor.cpp dv/top/operands.cpp dv/top/setup.cpp dv/top/random_case.cpp
   dv/top/error_checks.cpp dv/top/testbench_sched.cpp dv/top/service.cpp dv/top/testbench_port.cpp
-  dv/top/tenant_counters.cpp"
+  dv/top/tenant_counters.cpp dv/top/testbench_limits.cpp"
 mkdir -p "$BUILD/run"
 
 if [ $# -gt 0 ]; then

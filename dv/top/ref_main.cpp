@@ -29,6 +29,7 @@ int run(const std::string& path) {
   owner.fill(-1);
   std::set<uint16_t> kept;
   std::set<uint16_t> unsure;
+  bool engine_enabled = true;
 
   for (size_t index = 0; index < lines.size(); ++index) {
     if (lines[index].keyword == "random") {
@@ -73,8 +74,33 @@ int run(const std::string& path) {
       if (!expecting) throw ParseError(line.where() + ": unknown status");
       continue;
     }
+    // Follow CTRL.ENABLE, and take a POOL_PAGES or RESERVE write where the model's rule allows it
+    if (line.keyword == "engine") {
+      engine_enabled = !line.words.empty() && line.words[0] == "start";
+      continue;
+    }
+    if (line.keyword == "set" && !line.words.empty()) {
+      bool pool = line.words[0] == "POOL_PAGES";
+      uint8_t tenant = static_cast<uint8_t>(line.get("ten", 0));
+      uint32_t value = static_cast<uint32_t>(line.get("value"));
+      model.config = setup.model;
+      bool allowed = pool ? model.pool_pages_allowed(value, engine_enabled) : model.reserve_allowed(tenant, value);
+      const char* response = allowed ? "okay" : "slverr";
+      bool ok = !line.has("resp") || line.text("resp") == response;
+      std::printf("ref: line %d set %s = %u -> %s%s\n", line.number, line.words[0].c_str(), value, response,
+                  ok ? "" : "  MISMATCH");
+      if (!ok) {
+        std::printf("ref: FAIL line %d expected %s\n", line.number, line.text("resp").c_str());
+        ++failures;
+      }
+      if (allowed && pool) setup.model.pool_pages = value;
+      if (allowed && !pool) setup.model.tenant[tenant].reserve = value;
+      model.config = setup.model;
+      continue;
+    }
     if (line.keyword == "reset") {
       model.reset();
+      engine_enabled = true;
       owner.fill(-1);
       kept.clear();
       unsure.clear();

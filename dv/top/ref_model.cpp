@@ -8,7 +8,9 @@ namespace yr {
 
 namespace {
 
-constexpr uint64_t kHighAddressBits = ~((uint64_t{1} << 40) - 1);
+constexpr uint64_t kAddressSpace = uint64_t{1} << 40;
+constexpr uint64_t kHighAddressBits = ~(kAddressSpace - 1);
+constexpr uint32_t kMaxPoolPages = 65536;
 
 bool aligned(uint64_t address, uint64_t alignment) { return address % alignment == 0; }
 
@@ -69,10 +71,36 @@ bool RefModel::tree_valid(const std::vector<int8_t>& parents) {
   return true;
 }
 
+// A range that runs past the 40-bit address space lies outside every window, whatever WIN_SIZE says
 bool RefModel::in_window(uint8_t tenant, uint64_t address, uint64_t size) const {
   const TenantConfig& window = config.tenant[tenant];
+  if (address > kAddressSpace || size > kAddressSpace - address) return false;
   return address >= window.window_base && address - window.window_base <= window.window_size &&
          size <= window.window_size - (address - window.window_base);
+}
+
+bool RefModel::pool_pages_allowed(uint32_t pages, bool engine_enabled) const {
+  if (engine_enabled || pages < 1 || pages > kMaxPoolPages) return false;
+  uint64_t reserves = 0;
+  bool charged = false;
+  for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
+    reserves += config.tenant[tenant].reserve;
+    charged |= used_[tenant] != 0;
+  }
+  if (pages < reserves) return false;
+
+  // Lower the pool only while no page is charged, since a charged page may lie above the new end
+  return !charged || pages >= config.pool_pages;
+}
+
+bool RefModel::reserve_allowed(uint8_t tenant, uint32_t reserve) const {
+  if (reserve > config.tenant[tenant].limit) return false;
+  uint64_t promised = 0;
+  for (unsigned index = 0; index < kTenants; ++index) {
+    uint32_t held = index == tenant ? reserve : config.tenant[index].reserve;
+    promised += std::max(used_[index], held);
+  }
+  return promised <= config.pool_pages;
 }
 
 Status RefModel::static_check(uint8_t tenant, const Descriptor& descriptor) const {

@@ -133,6 +133,10 @@ class RefModel {
   const std::map<uint32_t, uint16_t>& slots() const { return slots_; }
   bool tree_live(uint8_t tenant) const { return tree_live_[tenant]; }
 
+  // Whether a write of POOL_PAGES or of a tenant's RESERVE is taken, from the charges as they stand
+  bool pool_pages_allowed(uint32_t pages, bool engine_enabled) const;
+  bool reserve_allowed(uint8_t tenant, uint32_t reserve) const;
+
   // Pages a command needs, and whether it copies the partial last page
   uint32_t pages_needed(uint16_t seq, uint32_t rows, bool& copy_on_write) const;
   const Row& key_at(uint16_t seq, uint32_t position) const;

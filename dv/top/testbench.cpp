@@ -151,6 +151,8 @@ void Testbench::start_reset(unsigned cycles) {
   physical_.clear();
   unsure_drafts_.clear();
   expected_faults_ = 0;
+  faults_maybe_ = 0;
+  limits_reset();
   error_statuses_ = 0;
   lost_errors_ = 0;
   page_reads_.clear();
@@ -310,6 +312,7 @@ bool Testbench::execute(const Line& line) {
   const std::string& keyword = line.keyword;
   if (sched_directive(line)) return true;
   if (port_directive(line)) return true;
+  if (limits_directive(line)) return true;
   if (line.is_command()) return submit(line);
 
   if (keyword == "seed") return true;
@@ -1108,6 +1111,7 @@ void Testbench::score(const Arrival& arrival, std::shared_ptr<Command> command, 
   if (entry.seq != seq) fail(name + ": completion seq " + std::to_string(entry.seq));
 
   // Judge the status
+  read_ahead_before_score(*command, entry.status);
   Uncertainty uncertainty = uncertainty_for(*command);
   attribute_errors(*command, uncertainty.axi_error_possible, uncertainty.axi_error_required);
   uncertainty.setup_error_required = setup_error(*command);
@@ -1845,7 +1849,7 @@ void Testbench::final_check() {
            std::to_string(ring.cq_written) + " completions");
     }
   }
-  expect_register(YR_FAULT_COUNT, 0xffffffffu, expected_faults_, "FAULT_COUNT");
+  expect_range(YR_FAULT_COUNT, expected_faults_, expected_faults_ + faults_maybe_, "FAULT_COUNT");
   poll_idle(cycle_ + kIdleCycles);
   uint32_t written = 0;
   uint32_t lost = 0;
@@ -2035,10 +2039,12 @@ void Testbench::on_read(const ReadEvent& event) {
     }
     check_attributes(where, event.attributes, kClassTable, event.beats == 1, event.beats > 1 || walking);
     if (!table_slot_allowed(slot)) fail(where + ": table slot " + std::to_string(slot) + " held by no sequence");
+    table_read_ahead(event, slot);
     return;
   }
 
   // Pages
+  if (pool_bound_check(address, bytes, where)) return;
   if (covers(config.pool_base, uint64_t{kPageBytes} * config.pool_pages, address, bytes)) {
     uint32_t page = static_cast<uint32_t>((address - config.pool_base) / kPageBytes);
     uint32_t offset = static_cast<uint32_t>((address - config.pool_base) % kPageBytes);
@@ -2063,6 +2069,7 @@ void Testbench::on_read(const ReadEvent& event) {
   operand_read_attributes(event, bytes, where);
   count_parent_reads(address, bytes, where);
   if (!operand_read_allowed(address, bytes)) fail(where + ": outside every running command's operands");
+  window_check(address, bytes, true, where);
 }
 
 // Entries in the order of their write data, which follows the write addresses
@@ -2206,6 +2213,7 @@ void Testbench::on_write(const WriteEvent& event) {
   }
 
   // Pages
+  if (pool_bound_check(address, bytes, where)) return;
   if (covers(config.pool_base, uint64_t{kPageBytes} * config.pool_pages, address, bytes)) {
     uint32_t page = static_cast<uint32_t>((address - config.pool_base) / kPageBytes);
     uint32_t offset = static_cast<uint32_t>((address - config.pool_base) % kPageBytes);
@@ -2231,6 +2239,7 @@ void Testbench::on_write(const WriteEvent& event) {
     fail(where + ": outside every running TREE's output");
     return;
   }
+  window_check(address, bytes, false, where);
   check_attributes(where, event.attributes, kClassOperand, true, false);
   if (failed) error_events_.push_back(ErrorEvent{event.cycle, false, address, static_cast<unsigned>(bytes)});
 }

@@ -25,6 +25,7 @@
 namespace yr {
 
 struct PortState;
+struct LimitState;
 
 // The engine as the testbench sees it, so that this file builds without the simulator
 class Dut {
@@ -249,6 +250,15 @@ class Testbench {
   void tally_save_data(const WriteEvent& event);
   void check_spill_burst(unsigned tenant, const WriteEvent& event);
 
+  // Engine stop and start, POOL_PAGES and RESERVE writes, pool and window bounds, and failed reads
+  // of a TREE's table line ahead of it (testbench_limits.cpp)
+  bool limits_directive(const Line& line);
+  void limits_reset();
+  bool pool_bound_check(uint64_t address, uint64_t bytes, const std::string& where);
+  void window_check(uint64_t address, uint64_t bytes, bool read, const std::string& where);
+  void table_read_ahead(const ReadEvent& event, uint32_t slot);
+  void read_ahead_before_score(const Command& command, uint8_t status);
+
   // AxPROT, AxCACHE and AxQOS of every burst against its class
   enum AttributeMatch { kMatchNone, kMatchNormal, kMatchUrgent };
   AttributeMatch check_attributes(const std::string& where, const AccessAttributes& seen, unsigned kind, bool normal,
@@ -311,6 +321,7 @@ class Testbench {
   std::set<uint16_t> unsure_drafts_;
 
   uint32_t expected_faults_ = 0;
+  uint32_t faults_maybe_ = 0;
   uint32_t error_statuses_ = 0;
   uint32_t lost_errors_ = 0;
   uint64_t error_responses_at_reset_ = 0;
@@ -330,6 +341,7 @@ class Testbench {
   bool assertion_reported_ = false;
 
   std::shared_ptr<PortState> port_;
+  std::shared_ptr<LimitState> limits_;
   SchedState sched_;
   TallyState tally_;
   std::array<SpillTrack, kTenants> spill_track_{};
