@@ -30,6 +30,8 @@ File                                  Contents
                                       the completed TREEs and the save-area traffic
 ``dv/top/testbench_port.cpp``         The ``port`` directives, with the ATTR registers as written
                                       in ``access_attributes.h``
+``dv/top/testbench_limits.cpp``       Engine stop and start, ``POOL_PAGES`` and ``RESERVE`` writes,
+                                      pool and window bounds, failed reads ahead of a TREE
 ``dv/top/yr_engine_checks.sv``        Concurrent handshake assertions, bound into ``yr_engine``
 ``dv/top/yr_order_checks.sv``         Ring order of completions on each sequence at the completion
                                       unit's inputs, bound into ``yr_engine`` built from RTL
@@ -281,6 +283,18 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
        that may or may not have been spilled when it failed
    * - ``expect errors=N``
      - Exactly N bursts have had an injected error response since the start of the run
+   * - ``engine stop [timeout=N]``, ``engine start``
+     - Clears ``CTRL.ENABLE`` and polls ``STATUS`` until ``IDLE`` is 1, failing after N cycles
+       (100,000 by default). When ``IDLE`` reads 1, every command whose descriptor was read must
+       have its completion entry and no burst may be open on the manager port. ``start`` sets
+       ``CTRL.ENABLE`` again
+   * - ``set POOL_PAGES value=N [resp=okay|slverr]``, ``set RESERVE ten=T value=N [resp=okay|slverr]``
+     - Waits for a quiet engine, writes the register and reads it back. The response and the value
+       read back follow the model's rule for the charges as they stand (see Reference model), and
+       ``resp`` must agree with it. An accepted write changes the model's pool or reserve
+   * - ``expect reads_ahead_failed=N``
+     - Exactly N failed reads of a TREE's table line have been taken as reads ahead since the start
+       of the run
    * - ``port read NAME|addr=A [ten=T] [prot=P] [expect=V] [mask=M] [resp=okay|slverr]``,
        ``port write NAME|addr=A value=V [ten=T] [strobe=S] [prot=P] [resp=okay|slverr]``
      - Register access by name or by any 17-bit address, with the strobes given (all four by
@@ -356,6 +370,20 @@ expected to fail in the same way, and drops the rows when a later expected statu
 An ACCEPT that fails with AXI_ERROR leaves L and S as they were and its draft rows undefined.
 The harness then takes those rows as memory holds them, so that a later ACCEPT, TREE or final
 check compares against the rows that the engine will use.
+
+An operand range that runs past the 40-bit address space lies outside every window, whatever
+``WIN_SIZE`` says. A write of ``POOL_PAGES`` is taken while ``CTRL.ENABLE`` is 0 when the value is
+at least the sum of the reserves and, while any page is charged, no lower than the pool. A write
+of ``RESERVE`` is taken when it is not above ``LIMIT`` and the sum over all tenants of
+max(``USED``, ``RESERVE``), with the new value, stays within the pool. Deferred pages count as
+used.
+
+A TREE's own reads of its table line cannot be told at the ports from the read ahead at its
+decode. A TREE that completes OK made no failed read, so each failed read of its table line while
+it ran was a read ahead, which raises the expected ``FAULT_COUNT`` and is charged to no command.
+After any other status each such read may or may not raise ``FAULT_COUNT``, and the final check
+takes the range. A read made while a FORK or FREE of the sequence runs is left out, and one made
+while another command on the sequence was fetched is judged as after a failure.
 
 Commands are applied in the order their completions arrive. Commands on one sequence complete in
 ring order, so their outcome is exact. A command that fails several checks gets the one status
@@ -447,6 +475,10 @@ Checks
        running TREE's ``out`` range or a pool page, and a pool write never touches a position
        below L or a page shared with another sequence
      - Every write response
+   * - No access to a page at or above ``POOL_PAGES`` after the pool was made smaller, and every
+       operand access named by a running command whose range lies inside its tenant's window,
+       which ends at the top of the 40-bit space
+     - Every AR handshake and every write response
    * - Rows written by APPEND, TREE and ACCEPT equal the model's rows
      - Every completion that wrote rows, and every row of every live sequence at the end
    * - No write to ``out`` by a TREE that completes with a status other than OK or AXI_ERROR
@@ -813,6 +845,26 @@ the Measured results document.
      - TREEs that fail as MALFORMED_TREE, QUOTA_EXCEEDED and POOL_EMPTY, and with AXI_ERROR on
        the parent, query, draft-row, prefix and table reads and on a draft-row write, each with an
        APPEND or a FREE of the same sequence right behind it, completions in ring order
+   * - ``tree_read_ahead_fail_once``, ``tree_read_ahead_fail_twice``
+     - A TREE on a FORK child whose table line is not cached, with the first read of that line
+       failed (OK, ``FAULT_COUNT`` one higher) or the first two (AXI_ERROR, one higher), at two
+       memory latencies
+   * - ``window_top_append``, ``window_top_tree``
+     - APPEND ``k`` and ``v`` and TREE ``out``, ``q`` and ``kn`` ranges that run past the 40-bit
+       address space in a window whose ``WIN_SIZE`` carries it past, refused with no access, and
+       ranges that end exactly at the top
+   * - ``pool_shrink_after_use``, ``pool_shrink_orders``
+     - ``POOL_PAGES`` lowered from 16 to 4, 15 to 1, 16 to 5 and 5 to 1 after every page was used
+       and freed in several orders, then pages given out only below the new value
+   * - ``pool_lower_charged``
+     - ``POOL_PAGES`` lowered while pages are charged (refused) and raised (taken and used up),
+       then lowered with nothing charged
+   * - ``reserve_raise_pool_held``
+     - ``RESERVE`` raised while another tenant holds the pool (refused, the reserve stays 0), and
+       raised once enough pages are free, after which the reserve is granted in full
+   * - ``seq_new_after_fork_length``
+     - FORK P to C and SEQ_NEW C behind one doorbell, the FORK's table write held until the
+       SEQ_NEW is fetched, for L of 12, 9 and 20: the refused SEQ_NEW reports the forked length
    * - ``order_free_seq_new``
      - FREE then SEQ_NEW of the same number and table slot, behind held completion and MSI
        responses, and again with FREE's table write-back held and every AW blocked when it is
