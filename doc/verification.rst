@@ -862,9 +862,14 @@ the Measured results document.
    * - ``reserve_raise_pool_held``
      - ``RESERVE`` raised while another tenant holds the pool (refused, the reserve stays 0), and
        raised once enough pages are free, after which the reserve is granted in full
+   * - ``idle_while_commands_wait``
+     - ``STATUS.IDLE`` read while a TREE output write, a FORK child-table write, an APPEND page
+       write or an APPEND source read is held, then the engine stopped and started with nothing
+       running
    * - ``seq_new_after_fork_length``
      - FORK P to C and SEQ_NEW C behind one doorbell, the FORK's table write held until the
-       SEQ_NEW is fetched, for L of 12, 9 and 20: the refused SEQ_NEW reports the forked length
+       SEQ_NEW is fetched, over twelve rounds of L (12, 9 and 20), memory latency and hold: the
+       refused SEQ_NEW reports the forked length
    * - ``order_free_seq_new``
      - FREE then SEQ_NEW of the same number and table slot, behind held completion and MSI
        responses, and again with FREE's table write-back held and every AW blocked when it is
