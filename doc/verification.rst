@@ -39,7 +39,7 @@ File                                  Contents
 ``dv/scripts/run_top.sh``             The runner
 ``dv/scripts/golden.py``              Golden values, scoring and the FP32 model
 ``dv/scripts/*_cases.py``             Generators of the scheduler, spill, speculative-decoding,
-                                      attribute and twin command files
+                                      attribute, ring and twin command files
 ``dv/scripts/sched_model.py``         Page-level model of the round that gives the expected spill
                                       and fill counts
 ``dv/scripts/coverage_report.py``     Coverage merge and report
@@ -296,6 +296,16 @@ Directives are lower-case lines. Numbers are decimal or hexadecimal with ``0x`` 
      - Reads ``STATUS`` and requires ``IDLE`` to be 0. The case fails when no command whose
        descriptor was read before the directive is still without its completion entry at the
        response, because the check then cannot be made
+   * - ``port idle [timeout=N] [quiet=N] [fetched=N] [untaken=N]``
+     - With ``CTRL.ENABLE`` cleared by the case, reads ``CTRL`` and then ``STATUS`` every 0 to 8
+       cycles until ``IDLE`` reads 1, and fails after N cycles (100,000 by default). At that
+       reading no manager-port read or write may be outstanding, and every command behind
+       ``SQ_HEAD`` of its ring must have its completion entry. From then on no read, write data or
+       write response may appear on the manager port for ``quiet`` cycles (2,000 by default), and
+       ``SQ_HEAD`` must not move, until the directive sets ``CTRL.ENABLE`` again. ``fetched``
+       requires at least N commands whose descriptor was read and whose completion is missing when
+       the directive starts, and ``untaken`` at least N commands still rung and not taken at the
+       reading, so that a case which does not reach its condition fails
    * - ``port doorbell ten=T``
      - Rings tenant T's submission doorbell again with the tail it holds, which must add no
        command

@@ -796,6 +796,9 @@ void Testbench::poll_completions() {
         note("tenant " + std::to_string(tenant) + " completion slot " + std::to_string(ring.cq_seen) +
              " left stale by the lost entry");
         ring.lost_slots.erase(ring.cq_seen);
+        // Mark the stale slot with this pass's phase, or the next pass would take it for a new entry
+        bytes[8] = static_cast<uint8_t>((bytes[8] & ~1u) | ring.phase);
+        memory_.write(layout.cq_base + uint64_t{kCompletionBytes} * ring.cq_seen, bytes, kCompletionBytes);
         ring.cq_seen = next;
         if (next == 0) ring.phase ^= 1u;
         continue;

@@ -240,6 +240,8 @@ class Testbench {
   bool port_directive(const Line& line);
   void port_ring(const Line& line);
   void port_pair(const Line& line);
+  void port_idle(const Line& line);
+  void port_idle_traffic(const std::string& what);
   bool port_holds_doorbell(unsigned tenant, const std::shared_ptr<Command>& command);
   // ARRAY_CYCLES, SPILL_COUNT and FILL_COUNT against completed TREEs (tenant_counters.cpp)
   bool tally_directive(const Line& line);

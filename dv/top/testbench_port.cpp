@@ -1,6 +1,7 @@
 // Register port under traffic
 #include <algorithm>
 #include <map>
+#include <random>
 #include <sstream>
 
 #include "testbench.h"
@@ -37,11 +38,16 @@ struct PortState {
   uint32_t last[3] = {};
   // Commands written to a ring whose doorbell is held, per tenant
   std::map<unsigned, std::vector<std::weak_ptr<void>>> held;
+  // Manager-port traffic is refused from the STATUS.IDLE reading until CTRL.ENABLE is set again
+  bool idle_quiet = false;
+  uint64_t idle_cycle = 0;
+  std::mt19937_64 random;
 };
 
 // Count completion entries as their write responses are issued, for the counter bounds
 void Testbench::port_attach() {
   port_ = std::make_shared<PortState>();
+  port_->random.seed(seed_ ^ 0x1d1e5ull);
   auto previous = axi_->on_write;
   axi_->on_write = [this, previous](const WriteEvent& event) {
     if (previous) previous(event);
@@ -61,12 +67,31 @@ void Testbench::port_attach() {
       return;
     }
   };
+
+  // Refuse every read, write and write response while the engine has reported itself idle
+  auto quiet_read = axi_->on_read;
+  axi_->on_read = [this, quiet_read](const ReadEvent& event) {
+    if (quiet_read) quiet_read(event);
+    if (port_->idle_quiet) port_idle_traffic("read of " + std::to_string(event.beats) + " beats at " + hex(event.address));
+  };
+  auto quiet_data = axi_->on_write_data;
+  axi_->on_write_data = [this, quiet_data](const WriteEvent& event) {
+    if (quiet_data) quiet_data(event);
+    if (port_->idle_quiet) {
+      port_idle_traffic("write data of " + std::to_string(event.beats) + " beats at " + hex(event.address));
+    }
+  };
+  auto quiet_response = axi_->on_write;
+  axi_->on_write = [this, quiet_response](const WriteEvent& event) {
+    if (quiet_response) quiet_response(event);
+    if (port_->idle_quiet) port_idle_traffic("write response of the burst at " + hex(event.address));
+  };
 }
 
 bool Testbench::port_directive(const Line& line) {
   if (line.keyword != "port") return false;
   if (line.words.empty()) {
-    throw ParseError(line.where() + ": port read, write, pair, counters, busy, doorbell, hold, release or ring");
+    throw ParseError(line.where() + ": port read, write, pair, counters, busy, idle, doorbell, hold, release or ring");
   }
   const std::string& action = line.words[0];
 
@@ -199,13 +224,18 @@ bool Testbench::port_directive(const Line& line) {
     return true;
   }
 
+  if (action == "idle") {
+    port_idle(line);
+    return true;
+  }
+
   if (action == "pair") {
     port_pair(line);
     return true;
   }
 
   if (action != "read" && action != "write") {
-    throw ParseError(line.where() + ": port read, write, pair, counters, busy, doorbell, hold, release or ring");
+    throw ParseError(line.where() + ": port read, write, pair, counters, busy, idle, doorbell, hold, release or ring");
   }
 
   // Raw access by address or by name, with strobes and protection of the case's choice
@@ -402,6 +432,217 @@ void Testbench::port_ring(const Line& line) {
   write(tenant_register(tenant, YR_RING_CTRL), YR_RING_CTRL_ENABLE, "RING_CTRL", [done]() { *done = true; });
   wait_reason_ = "ring change";
   wait_until_ = [done]() { return *done; };
+}
+
+// Poll STATUS with CTRL.ENABLE at 0 until IDLE reads 1. Every command that the engine took from a
+// ring must have its completion by then, and the manager port must stay quiet until the directive
+// sets CTRL.ENABLE again. SQ_HEAD tells taken commands from those still rung.
+void Testbench::port_idle(const Line& line) {
+  struct Poll {
+    enum Stage { kControl, kPolling, kHeads, kQuiet, kRecheck, kEnable, kEnabling, kDone };
+    Stage stage = kControl;
+    bool reading = false;
+    uint64_t deadline = 0;
+    uint64_t next = 0;
+    uint64_t quiet_until = 0;
+    unsigned polls = 0;
+    unsigned left = 0;
+    unsigned untaken = 0;
+    std::map<unsigned, uint32_t> heads;
+  };
+  const std::string where = line.where();
+  const uint64_t timeout = line.get("timeout", 100000);
+  const uint64_t quiet = line.get("quiet", 2000);
+  const unsigned want_fetched = static_cast<unsigned>(line.get("fetched", 0));
+  const unsigned want_untaken = static_cast<unsigned>(line.get("untaken", 0));
+  auto poll = std::make_shared<Poll>();
+  poll->deadline = cycle_ + timeout;
+
+  auto completed = [this](unsigned tenant, const Command& command) {
+    if (command.done_cycle != 0) return true;
+    for (const Arrival& arrival : arrivals_) {
+      if (arrival.tenant == tenant && arrival.entry.index == command.slot &&
+          arrival.entry.opcode == command.descriptor.opcode() && arrival.entry.seq == command.descriptor.seq()) {
+        return true;
+      }
+    }
+    return false;
+  };
+  auto name_of = [](const Command& command) {
+    return std::string(opcode_name(command.descriptor.opcode())) + " seq " + std::to_string(command.descriptor.seq()) +
+           " (line " + std::to_string(command.line) + ", slot " + std::to_string(command.slot) + ")";
+  };
+
+  // Count the fetched commands still without completion, which the case may require
+  unsigned fetched = 0;
+  unsigned rung = 0;
+  for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
+    for (const auto& entry : rings_[tenant].in_flight) {
+      if (completed(tenant, *entry.second)) continue;
+      ++(entry.second->descriptor_beat_cycle != 0 ? fetched : rung);
+    }
+  }
+  note("port idle: " + std::to_string(fetched) + " fetched commands without completion, " + std::to_string(rung) +
+       " not yet fetched");
+  if (fetched < want_fetched) {
+    fail(where + ": " + std::to_string(fetched) + " fetched commands without completion, the case needs " +
+         std::to_string(want_fetched) + ", so it cannot check IDLE");
+  }
+
+  // Take the SQ_HEAD readings at IDLE, then check the commands behind each head
+  auto check_heads = [this, poll, completed, name_of]() {
+    for (const auto& reading : poll->heads) {
+      unsigned tenant = reading.first;
+      uint32_t head = reading.second;
+      const Ring& ring = rings_[tenant];
+      uint32_t size = setup_.tenant[tenant].sq_size;
+      std::set<uint32_t> untaken_slots;
+      for (uint32_t slot = head % size; slot != ring.sq_tail; slot = (slot + 1) % size) untaken_slots.insert(slot);
+      std::map<uint16_t, uint64_t> newest;
+      for (const auto& entry : ring.in_flight) newest[entry.first] = std::max(newest[entry.first], entry.second->serial);
+      for (const auto& entry : ring.in_flight) {
+        const Command& command = *entry.second;
+        if (untaken_slots.count(command.slot) && newest[command.slot] == command.serial) {
+          ++poll->untaken;
+          continue;
+        }
+        if (!completed(tenant, command)) {
+          fail("STATUS.IDLE read 1 at cycle " + std::to_string(port_->idle_cycle) + " with CTRL.ENABLE 0 while " +
+               name_of(command) + " of tenant " + std::to_string(tenant) + ", taken from its ring (SQ_HEAD " +
+               std::to_string(head) + ", tail " + std::to_string(ring.sq_tail) + "), has no completion");
+        }
+      }
+    }
+  };
+  auto read_heads = [this, poll](bool again) {
+    poll->left = 0;
+    for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
+      if (again ? !poll->heads.count(tenant) : rings_[tenant].in_flight.empty()) continue;
+      ++poll->left;
+      lite_->read(tenant_register(tenant, YR_SQ_HEAD), [this, poll, tenant, again](uint32_t data, uint8_t response) {
+        --poll->left;
+        if (response != YR_RESP_OKAY) {
+          fail("SQ_HEAD read of tenant " + std::to_string(tenant) + " refused while the engine is idle");
+        } else if (!again) {
+          poll->heads[tenant] = data & YR_SQ_HEAD_MASK;
+        } else if ((data & YR_SQ_HEAD_MASK) != poll->heads[tenant]) {
+          fail("SQ_HEAD of tenant " + std::to_string(tenant) + " moved from " + std::to_string(poll->heads[tenant]) +
+               " to " + std::to_string(data & YR_SQ_HEAD_MASK) + " while STATUS.IDLE was 1 and CTRL.ENABLE 0");
+        }
+      });
+    }
+  };
+
+  poll->reading = true;
+  lite_->read(YR_CTRL, [this, poll, where](uint32_t data, uint8_t response) {
+    poll->reading = false;
+    poll->stage = Poll::kPolling;
+    if (response != YR_RESP_OKAY || (data & YR_CTRL_ENABLE)) {
+      fail(where + ": CTRL reads " + hex(data) + ", port idle needs CTRL.ENABLE at 0");
+    }
+  });
+
+  wait_reason_ = "STATUS.IDLE with CTRL.ENABLE 0";
+  wait_until_ = [this, poll, timeout, quiet, want_untaken, where, read_heads, check_heads, completed]() {
+    if (poll->reading) return false;
+    switch (poll->stage) {
+      case Poll::kControl:
+        return false;
+
+      case Poll::kPolling: {
+        // Read STATUS every 0 to 8 cycles, as a driver that polls would
+        if (cycle_ > poll->deadline) {
+          unsigned taken = 0;
+          unsigned rung = 0;
+          for (unsigned tenant = 0; tenant < kTenants; ++tenant) {
+            for (const auto& entry : rings_[tenant].in_flight) {
+              if (!completed(tenant, *entry.second)) ++(entry.second->descriptor_beat_cycle != 0 ? taken : rung);
+            }
+          }
+          fail(where + ": STATUS.IDLE still 0 after " + std::to_string(poll->polls) + " readings over " +
+               std::to_string(timeout) + " cycles with CTRL.ENABLE 0 (" +
+               std::to_string(taken) + " fetched commands and " + std::to_string(rung) +
+               " unfetched ones without completion, " + std::to_string(axi_->outstanding_reads()) + " reads and " +
+               std::to_string(axi_->outstanding_writes()) + " writes outstanding)");
+          poll->stage = Poll::kDone;
+          return true;
+        }
+        if (cycle_ < poll->next) return false;
+        poll->reading = true;
+        ++poll->polls;
+        lite_->read(YR_STATUS, [this, poll, read_heads](uint32_t data, uint8_t response) {
+          poll->reading = false;
+          if (response != YR_RESP_OKAY) fail("STATUS read refused");
+          if (!(data & YR_STATUS_IDLE)) {
+            poll->next = cycle_ + port_->random() % 9;
+            return;
+          }
+          port_->idle_cycle = cycle_;
+          port_->idle_quiet = true;
+          note("port idle: STATUS.IDLE reads 1 after " + std::to_string(poll->polls) + " readings");
+          if (axi_->outstanding_reads() != 0 || axi_->outstanding_writes() != 0) {
+            fail("STATUS.IDLE read 1 with CTRL.ENABLE 0 while " + std::to_string(axi_->outstanding_reads()) +
+                 " reads and " + std::to_string(axi_->outstanding_writes()) + " writes are outstanding");
+          }
+          read_heads(false);
+          poll->stage = Poll::kHeads;
+        });
+        return false;
+      }
+
+      case Poll::kHeads:
+        if (poll->left != 0) return false;
+        check_heads();
+        note("port idle: " + std::to_string(poll->untaken) + " commands rung and not taken while idle");
+        if (poll->untaken < want_untaken) {
+          fail(where + ": " + std::to_string(poll->untaken) + " commands were left rung and untaken, the case needs " +
+               std::to_string(want_untaken) + ", so it cannot check IDLE with commands in the rings");
+        }
+        poll->quiet_until = port_->idle_cycle + quiet;
+        poll->stage = Poll::kQuiet;
+        return false;
+
+      case Poll::kQuiet:
+        if (cycle_ < poll->quiet_until) return false;
+        read_heads(true);
+        poll->stage = Poll::kRecheck;
+        return false;
+
+      case Poll::kRecheck:
+        if (poll->left != 0) return false;
+        poll->stage = Poll::kEnable;
+        return false;
+
+      case Poll::kEnable:
+        // Stop watching as the write that sets ENABLE starts, since its effect follows the handshake
+        if (!lite_->idle()) return false;
+        port_->idle_quiet = false;
+        note("port idle: the manager port stayed quiet for " + std::to_string(cycle_ - port_->idle_cycle) +
+             " cycles, CTRL.ENABLE set again");
+        poll->stage = Poll::kEnabling;
+        poll->reading = true;
+        lite_->write(YR_CTRL, YR_CTRL_ENABLE, [this, poll](uint32_t, uint8_t response) {
+          poll->reading = false;
+          poll->stage = Poll::kDone;
+          if (response != YR_RESP_OKAY) fail("CTRL write of ENABLE after the idle check refused");
+        });
+        return false;
+
+      case Poll::kEnabling:
+        return false;
+
+      case Poll::kDone:
+        return true;
+    }
+    return true;
+  };
+}
+
+void Testbench::port_idle_traffic(const std::string& what) {
+  // Report the first transfer only
+  fail("manager port " + what + " after STATUS.IDLE read 1 at cycle " + std::to_string(port_->idle_cycle) +
+       " with CTRL.ENABLE 0");
+  port_->idle_quiet = false;
 }
 
 }  // namespace yr
