@@ -56,7 +56,9 @@ error read range=0x40_0031_0000..0x40_0031_1000 count=1 beat=first
 APPEND seq=21 tok=5 k=0x40_2000_0000 v=0x40_2100_0000 expect=AXI_ERROR
 wait
 error clear
-# Fail two reads of the line, since the engine may read it once ahead of the job at decode
+# Fail the first two reads of the line, since the engine may read it once ahead of the job at
+# decode
+error read range=0x40_0031_0000..0x40_0031_1000 count=1 beat=first resp=decerr
 error read range=0x40_0031_0000..0x40_0031_1000 count=2 beat=first resp=decerr
 TREE seq=21 nodes=23 grp=2 par=0x40_3000_0000 q=0x40_3000_1000 kn=0x40_3000_8000 vn=0x40_3000_c000 out=0x40_3002_0000 expect=AXI_ERROR
 wait

@@ -98,7 +98,10 @@ APPEND seq=164 tok=20 k=0x40_2000_0000 v=0x40_2100_0000
 APPEND seq=228 tok=20 k=0x40_2000_0000 v=0x40_2100_0000
 APPEND seq=292 tok=20 k=0x40_2000_0000 v=0x40_2100_0000
 wait
+# Fail the first two reads of the table line, the read ahead of the TREE at decode and the
+# job's own read
 error read range=0x40_0030_0000..0x40_0030_1000 count=1 beat=first
+error read range=0x40_0030_0000..0x40_0030_1000 count=2 beat=first
 TREE seq=36 nodes=20 grp=2 par=0x40_3000_0000 q=0x40_3001_0000 kn=0x40_3002_0000 vn=0x40_3003_0000 out=0x40_3004_0000 expect=AXI_ERROR
 APPEND seq=36 tok=4 k=0x40_2000_0000 v=0x40_2100_0000 expect=OK
 wait
@@ -109,7 +112,10 @@ APPEND seq=164 tok=20 k=0x40_2000_0000 v=0x40_2100_0000
 APPEND seq=228 tok=20 k=0x40_2000_0000 v=0x40_2100_0000
 APPEND seq=292 tok=20 k=0x40_2000_0000 v=0x40_2100_0000
 wait
+# Fail the first two reads of the table line, the read ahead of the TREE at decode and the
+# job's own read
 error read range=0x40_0030_0000..0x40_0030_1000 count=1 beat=first resp=decerr
+error read range=0x40_0030_0000..0x40_0030_1000 count=2 beat=first resp=decerr
 TREE seq=36 nodes=20 grp=2 par=0x40_3000_0000 q=0x40_3001_0000 kn=0x40_3002_0000 vn=0x40_3003_0000 out=0x40_3004_0000 expect=AXI_ERROR
 FREE seq=36 expect=OK
 wait
