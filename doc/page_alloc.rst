@@ -32,6 +32,14 @@ Ports
      - in
      - 17
      - ``POOL_PAGES`` register, 1 to 65,536
+   * - ``restart_i``
+     - in
+     - 1
+     - Start the pool over at ``pool_pages_i``
+   * - ``hold_i``, ``held_o``
+     - in, out
+     - 1, 1
+     - Hold the reservations, and no reservation being decided
    * - ``reserve_i``, ``limit_i``
      - in
      - 16 x 17
@@ -107,12 +115,20 @@ command did not take are handed back with a release request (``RSV_RELEASE``), w
 answered OK and must not name more pages than the tenant has reserved and not yet taken.
 
 The rule is evaluated as the sum of ``max(used, RESERVE)`` over all tenants against
-``POOL_PAGES``, which is the same condition. That sum is formed in a pipeline from the charges of
+``POOL_PAGES``, which is the same condition. The register block refuses a ``RESERVE`` write that
+would take that sum over ``POOL_PAGES``, so the sum stays within the pool and a request inside a
+tenant's unused reserve passes. That sum is formed in a pipeline from the charges of
 the cycle after the request is accepted, so one request is decided at a time. A reservation is
 answered 6 cycles after it is accepted and a release 2 cycles after, when nothing is held back.
 Pages freed while a decision is under way count for the next request, so the answer is the one
 the rule gives at some point between acceptance and answer. The settings are registered, and a
 change of ``RESERVE`` or ``LIMIT`` applies to requests accepted from the next cycle on.
+
+While ``hold_i`` is high no reservation or release is accepted. ``held_o`` rises in the cycle
+after one in which ``hold_i`` was high and no decision was under way, and it stays high as long
+as ``hold_i``. From then until ``hold_i`` falls, ``used_o`` can only fall. The register block
+holds the reservations this way while it checks a ``POOL_PAGES`` or ``RESERVE`` write against
+``used_o``, and keeps the hold until the cycle after the new value reaches the allocator.
 
 Takes and the choice of list
 ----------------------------
@@ -195,8 +211,8 @@ Debug reads
 -----------
 
 The debug port is served as a fifth lane that only reads. The arbiters rotate over all five
-requesters, so a debug read waits at most a few updates. A page never handed out since reset reads
-as count 0 and owner 0, and a freed page keeps its last owner.
+requesters, so a debug read waits at most a few updates. A page never handed out since reset or
+the last restart reads as count 0 and owner 0, and a freed page keeps its last owner.
 
 Reset
 -----
@@ -204,8 +220,20 @@ Reset
 Every list pointer, fresh counter, length, charge, deferred-list pointer and queue is a reset
 flop. The count and link RAMs are never cleared and are read only for pages handed out since
 reset. Every ready output is low while ``rst_ni`` is low and rises in the first cycle after it,
-when every page is fresh again. ``POOL_PAGES`` must be set before the first reservation and must
-not change while pages are held.
+when every page is fresh again.
+
+Restart
+-------
+
+``restart_i`` is registered together with ``pool_pages_i``. The cycle after, every list returns to
+its state after reset, with its fresh counter, free list, deferred lists, release queue and link
+RAM command cleared, so every page below the new ``pool_pages_i`` is fresh and no page at or above
+it is handed out. The register block sends a restart only for a ``POOL_PAGES`` write made while
+every ``used`` is 0 and the reservations are held. A page off the free lists is then either
+reserved, referenced or deferred, which are all charged, or freed and still waiting in a release
+queue, and the restart makes the waiting pages fresh with the others. No take, update or release
+may meet the restart, and assertions check this and that no charge is left. ``pool_pages_i`` may
+rise without a restart, which adds fresh pages above the old size, and falls only with one.
 
 Verification
 ------------
@@ -219,7 +247,11 @@ reserve 8 holding 7 asks for 3 and gets POOL_EMPTY, and tenant 5 with reserve 4 
 the limit, releases, random traffic with back-pressure and jobs starting and retiring, a retire
 during a release walk, splices while takes keep the link RAM busy and while takes wait for the
 spliced list, a count reaching 255 sharers with overflow, collisions of four lanes on one
-sub-bank, and a reset in the middle of traffic with requests in the first cycle after it.
+sub-bank, and a reset in the middle of traffic with requests in the first cycle after it. It
+holds the reservations with one decision under way and another waiting, shrinks a pool of 16
+freed pages to 4 and takes from lists above the new size, grows the pool to 64 with pages charged,
+and restarts 30 times at other sizes (16 to 15, 15 to 1, 16 to 5, 5 to 1, then random) as soon as
+the last page is freed.
 Assertions in each free list recompute the link RAM's command from the present state and check
 it against the command that was decided a cycle ahead, and check that the list never knows more
 entries than it holds.
@@ -243,4 +275,4 @@ test-page_alloc``.
    * - Splice of 2,048 deferred pages, from the retire request to ``free_pages_o``
      - 4
    * - 3,000 random updates from four lanes on six pages of one sub-bank
-     - 3,431
+     - 3,449

@@ -119,7 +119,9 @@ address bits 39 to 32 in its bits 7 to 0.
      - RW
      - ``0x1_0000``
      - [16:0] pages in the pool, from 1 to 65,536 and no less than the sum of ``RESERVE`` over all
-       tenants. Locked while ``CTRL.ENABLE`` is 1.
+       tenants. Locked while ``CTRL.ENABLE`` is 1. A write while ``USED`` is 0 for every tenant
+       starts the pool over with pages 0 to ``POOL_PAGES`` - 1 free. A write below the present
+       value is refused while any ``USED`` is nonzero.
    * - ``0x020``
      - ``TABLE_BASE_LO``
      - RW
@@ -343,8 +345,9 @@ Tenant ``t`` has the registers below at ``0x01000 + 0x100 t`` plus the offset. O
      - ``RESERVE``
      - RW
      - 0
-     - [16:0] pages held available for the tenant. It must not exceed ``LIMIT``, and the sum of
-       ``RESERVE`` over all tenants must not exceed ``POOL_PAGES``.
+     - [16:0] pages held available for the tenant. It must not exceed ``LIMIT``. With the new value
+       in place, the sum over all tenants of the larger of ``USED`` and ``RESERVE`` must not
+       exceed ``POOL_PAGES``.
    * - ``0x3C``
      - ``LIMIT``
      - RW
@@ -412,8 +415,11 @@ Tenant ``t`` has the registers below at ``0x01000 + 0x100 t`` plus the offset. O
 
 ``LIMIT`` and ``RESERVE`` both reset to 0, so a tenant can allocate no page until you raise its
 ``LIMIT``. Raise ``LIMIT`` before ``RESERVE`` and lower ``RESERVE`` before ``LIMIT``. Because the
-reserves can never add up to more than the pool, a request that fits in a tenant's unused reserve
-always finds its pages.
+reserves, together with the pages that tenants hold beyond their reserves, can never add up to
+more than the pool, a request that fits in a tenant's unused reserve always finds its pages.
+``USED`` counts the pages that a tenant holds, has reserved for a command in flight or has on its
+deferred lists. A ``RESERVE`` or ``POOL_PAGES`` write is checked against every reservation that
+the engine decided before it, and the reservations decided after it see the new value.
 
 Every operand range of a command must lie inside ``[WIN_BASE, WIN_BASE + WIN_SIZE)``. A window
 of size 0 lets the tenant name no operand.
@@ -487,7 +493,9 @@ write of the size the ring already has changes neither index. To move or resize 
 have arrived.
 
 To bring the engine up after reset, program the pool and table registers, then set
-``CTRL.ENABLE``. To change them later, clear ``CTRL.ENABLE`` and wait for ``STATUS.IDLE``.
+``CTRL.ENABLE``. To change them later, clear ``CTRL.ENABLE`` and wait for ``STATUS.IDLE``. To
+shrink the pool, free every sequence first, because a smaller ``POOL_PAGES`` is refused while any
+page is charged.
 
 Signals to the engine
 ~~~~~~~~~~~~~~~~~~~~~
@@ -526,7 +534,8 @@ cycle in which the new value first appears on the settings.
        ``fault_seq_i[16]``
      - in
      - Values shown in ``SQ_HEAD``, ``CQ_TAIL``, ``USED``, ``RING_STATUS`` and ``FAULT_SEQ``.
-       When a ring's size changes, its unit returns ``SQ_HEAD`` or ``CQ_TAIL`` to 0.
+       When a ring's size changes, its unit returns ``SQ_HEAD`` or ``CQ_TAIL`` to 0. ``used_i``
+       also enters the checks of ``POOL_PAGES`` and ``RESERVE`` writes.
    * - ``idle_i``
      - in
      - Shown in ``STATUS.IDLE``.
@@ -539,6 +548,15 @@ cycle in which the new value first appears on the settings.
      - in
      - One array-busy cycle of the tenant given, counted in its ``ARRAY_CYCLES``. The tenant is
        read only while the valid is high.
+   * - ``alloc_hold_o``, ``alloc_held_i``
+     - out, in
+     - Hold of the page allocator's reservations for a ``POOL_PAGES`` or ``RESERVE`` write that
+       meets its other rules. The allocator raises ``alloc_held_i`` once no reservation is being
+       decided, and ``used_i`` is sampled only then. The hold falls in the cycle after the new
+       value first appears on the settings.
+   * - ``pool_restart_o``
+     - out
+     - Pulse for an accepted ``POOL_PAGES`` write made while every ``used_i`` was 0.
    * - ``dbg_req_valid_o``, ``dbg_page_o``, ``dbg_req_ready_i``
      - out, in
      - Page count read started by ``DBG_PAGE``. The page is held until the request is taken.

@@ -1201,13 +1201,16 @@ Proof            Kind         Depth  Properties
 ``page_quota``   k-induction  3      ``yr_page_alloc_quota`` with 4 tenants and 5-bit page counts.
                                      Each tenant's charge equals its unused reserve plus its taken
                                      and deferred pages, no grant takes a tenant past its limit,
-                                     and no charge counter wraps.
+                                     and no charge counter wraps. No reservation is accepted while
+                                     held, and none is decided once the hold is answered.
 ``page_list``    bounded      12     ``yr_page_alloc_list`` with 2 tenants and 8 pages per list. No
                                      page is handed out while it is taken. The free list, the
                                      deferred lists, the release queue and the taken pages always
                                      hold exactly the pages handed out from the fresh range, and no
                                      length wraps. A chosen page is always in exactly one place,
-                                     and leaves from the head exactly when it reaches it.
+                                     and leaves from the head exactly when it reaches it. No page
+                                     handed out is at or above the pool size, also after a
+                                     restart to a smaller pool.
 ``bt_wb``        k-induction  10     ``yr_bt_cache_wb`` with 4 entries and 16 sequences. A line
                                      loaded into a chosen entry stays there unchanged, as the
                                      newest and only copy of its line, until a B without error or a
@@ -1219,7 +1222,8 @@ Proof            Kind         Depth  Properties
                                      released is held by its owner with a count of 0. Each list's
                                      pages are conserved. Every increment and decrement leaves the
                                      count, owner, overflow and release flag of the counting rule.
-                                     Each page freed by a lane reaches its list.
+                                     Each page freed by a lane reaches its list. No page taken is
+                                     at or above the pool size, also after a restart.
 ``page_charge``  bounded      18     The ``page_alloc`` design. Each tenant's charge equals its
                                      unused reserve plus its held and deferred pages and the pages
                                      freed in the cycle before, and never exceeds its limit. Its
@@ -1283,12 +1287,14 @@ the unit's own assertions:
 * The page allocator's other parts take pages only against a reservation and free only taken
   pages. For ``page_list``, a page is released only while taken and into a queue with room, a take
   waits for a ready list and never meets a splice, a splice follows its announcement by one cycle,
-  and the pool holds no more pages than the lists can name.
+  and the pool holds no more pages than the lists can name. The pool grows at any time and shrinks
+  only at a restart, which comes while no page is taken or deferred and meets no take or release.
 * For ``bt_wb``, the cache takes only a free entry for a line with no copy left in the buffer,
   loads the data one cycle after the tag and drops only the newest copy, and the write port
   answers each write once, after its beat.
 * For ``page_alloc`` and ``page_charge``, a count update names a taken page whose count covers
-  every decrement in flight. ``page_charge`` also assumes that a take spends a reservation and a
+  every decrement in flight. A restart comes while no page is taken or deferred and no take or
+  update waits, for ``page_charge`` also while every charge is 0 and the reservations are held. ``page_charge`` also assumes that a take spends a reservation and a
   release returns only unused reserve, as ``page_quota`` proves. ``page_alloc`` leaves takes
   unconstrained and reaches its first release at step 9. Reads are not compared, because they may
   race a take or release.
@@ -1339,7 +1345,8 @@ Unit                    Make target                Assertions
 ``yr_ring_fe``          ``test-ring_fe``           ``a_consume_within_room``
 ``yr_kv_write_move``    ``test-kv_write``          ``a_write_after_read``
 ``yr_page_alloc_list``  ``test-page_alloc``        ``held_over_fresh_a``, ``fresh_over_a``,
-                                                   ``pop_queued_a``
+                                                   ``pop_queued_a``, ``pop_outside_pool_a``
+``yr_page_alloc_quota`` ``test-page_alloc``        ``held_busy_a``, ``held_grant_a``
 ``yr_page_alloc``       ``test-page_alloc``        ``a_take_held``, ``a_release_held``,
                                                    ``a_release_per_list``, ``a_pages_conserved``,
                                                    ``a_over_limit``, ``a_count_wraps``
@@ -1396,11 +1403,13 @@ Proof            Fails at   Planted fault
 ``cpl``          induction  An entry published without waiting for its write response
 ``kv_move``      induction  A write burst started one word early
 ``page_quota``   induction  A grant allowed one page past the limit
+``page_quota``   induction  A hold answered while a decision is under way (``held_idle``)
 ``rd_path``      step 5     Tag 1 granted even while busy (``tag_not_reused``)
 ``ring_fe``      induction  Room check of ``>=`` in place of ``>``
 ``tree_mask``    step 5     A parent equal to its own node accepted (``malformed_refused``)
 ``page_list``    step 7     A splice that leaves the tenant's deferred length in place
                             (``pages_conserved``)
+``page_list``    step 6     A restart that leaves the fresh counter in place (``chosen_unborn``)
 ``bt_wb``        step 9     An entry freed by a B with an error (``line_kept``)
 ``page_alloc``   step 14    An increment at the largest count that adds one instead of reporting an
                             overflow (``count_exact``)

@@ -7,6 +7,8 @@ module yr_page_alloc_fv
     input logic rst_ni,
 
     input logic [POOL_PAGES_W-1:0]                  pool_pages_i,
+    input logic                                     restart_i,
+    input logic                                     hold_i,
     input logic [NUM_TENANTS-1:0][POOL_PAGES_W-1:0] reserve_i,
     input logic [NUM_TENANTS-1:0][POOL_PAGES_W-1:0] limit_i,
 
@@ -53,11 +55,15 @@ module yr_page_alloc_fv
   logic [NUM_TENANTS-1:0][PagesW-1:0] used;
   logic [NUM_TENANTS-1:0][PagesW-1:0] deferred;
   logic [PagesW-1:0] free_pages;
+  logic held;
 
   yr_page_alloc u_dut (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .pool_pages_i       (pool_pages_i),
+      .restart_i          (restart_i),
+      .hold_i             (hold_i),
+      .held_o             (held),
       .reserve_i          (reserve_i),
       .limit_i            (limit_i),
       .used_o             (used),
@@ -118,8 +124,8 @@ module yr_page_alloc_fv
   page_t debug_page_q;
 
   always_ff @(posedge clk_i) begin
+    pool_q <= pool_pages_i;
     if (!rst_ni) begin
-      pool_q <= pool_pages_i;
       reserve_q <= reserve_i;
       limit_q <= limit_i;
       reserve_wait_q <= 1'b0;
@@ -261,9 +267,42 @@ module yr_page_alloc_fv
   // count still covers every decrement in flight, and for the charges a take spends a reservation
   // and a release returns only unused reserve. The take path does not read the charges, so the
   // page proof leaves takes free and reaches its first release about eight cycles sooner.
+  // The pool grows at any time and shrinks only at a restart, which the register block sends while
+  // no page is charged and the reservations are held. Without the charges a restart comes while
+  // no page is taken or deferred and no take or update waits.
+  logic [NUM_FREE_LISTS-1:0] list_idle;
+  logic nothing_deferred;
+
+  for (genvar s = 0; s < NUM_FREE_LISTS; s++) begin : g_idle
+    always_comb begin
+      list_idle[s] = 1'b1;
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        list_idle[s] &= u_dut.g_list[s].u_list.defer_length_q[t] == '0;
+      end
+      for (int k = 0; k < 4; k++) begin
+        logic [1:0] offset;
+        offset = 2'(k) - u_dut.g_list[s].u_list.queue_read_q;
+        if (3'(offset) < 3'(u_dut.g_list[s].u_list.queue_count_q)
+            && u_dut.g_list[s].u_list.queue_q[k].defer) begin
+          list_idle[s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign nothing_deferred = &list_idle;
+
   always_comb begin
     if (rst_ni) begin
-      assume (pool_pages_i == pool_q && pool_pages_i <= PagesW'(NumPages));
+      assume ((pool_pages_i == pool_q || pool_pages_i > pool_q || restart_i)
+              && pool_pages_i <= PagesW'(NumPages));
+      if (restart_i || u_dut.restart_q) begin
+        assume (taken_q == '0 && nothing_deferred && !take_valid_i && !u_dut.u_take.slot_valid
+                && count_valid_i == '0);
+      end
+`ifdef YR_FV_CHARGES
+      if (restart_i) assume (used == '0 && hold_i && held);
+`endif
       assume (reserve_i == reserve_q && limit_i == limit_q);
       if (reserve_wait_q) assume (reserve_valid_i && reserve_req_i == reserve_req_q);
       if (take_wait_q) assume (take_valid_i && take_req_i == take_req_q);
@@ -392,6 +431,7 @@ module yr_page_alloc_fv
     if (rst_ni && !init_q) begin
       if (u_dut.taken) begin
         take_free : assert (!taken_q[u_dut.taken_page] && refs_q[u_dut.taken_page] == '0);
+        take_in_pool : assert (PagesW'(u_dut.taken_page) < u_dut.pool_pages_q);
       end
       release_per_list : assert (freed_lanes == released_lists);
     end

@@ -7,6 +7,7 @@ module yr_page_alloc_list_fv
     input logic rst_ni,
 
     input logic [POOL_PAGES_W-1:0] pool_pages_i,
+    input logic                    restart_i,
     input logic                    pop_linked_i,
     input logic                    pop_fresh_i,
 
@@ -38,6 +39,7 @@ module yr_page_alloc_list_fv
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .pool_pages_i(pool_pages_i),
+      .restart_i(restart_i),
       .pop_linked_i(pop_linked_i),
       .pop_fresh_i(pop_fresh_i),
       .head_o(head),
@@ -71,8 +73,8 @@ module yr_page_alloc_list_fv
   logic [POOL_PAGES_W-1:0] pool_pages_q;
 
   always_ff @(posedge clk_i) begin
+    pool_pages_q <= pool_pages_i;
     if (!rst_ni) begin
-      pool_pages_q <= pool_pages_i;
       splice_valid_q <= 1'b0;
       splice_tenant_q <= '0;
     end else begin
@@ -139,6 +141,8 @@ module yr_page_alloc_list_fv
       position_q <= '0;
       slot_q <= '0;
       tenant_q <= '0;
+    end else if (restart_i) begin
+      place_q <= AT_UNBORN;
     end else begin
       case (place_q)
         AT_UNBORN: begin
@@ -179,10 +183,30 @@ module yr_page_alloc_list_fv
     end
   end
 
-  // Constrain the take, the count unit and the retire as the allocator drives them
+  // Constrain the take, the count unit and the retire as the allocator drives them. The pool
+  // grows at any time and shrinks only at a restart, which comes while no page is taken or
+  // deferred.
+  logic nothing_deferred;
+
+  always_comb begin
+    nothing_deferred = 1'b1;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      nothing_deferred &= u_dut.defer_length_q[t] == '0;
+    end
+    for (int k = 0; k < 4; k++) begin
+      logic [1:0] offset;
+      offset = 2'(k) - u_dut.queue_read_q;
+      if (3'(offset) < 3'(u_dut.queue_count_q) && u_dut.queue_q[k].defer) nothing_deferred = 1'b0;
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
-      assume (pool_pages_i == pool_pages_q && pool_pages_i <= POOL_PAGES_W'(1 << PAGE_W));
+      assume ((pool_pages_i == pool_pages_q || pool_pages_i > pool_pages_q || restart_i)
+              && pool_pages_i <= POOL_PAGES_W'(1 << PAGE_W));
+      if (restart_i) begin
+        assume (taken_q == '0 && nothing_deferred && !pop && !release_valid_i);
+      end
       assume (!(pop_linked_i && pop_fresh_i));
       if (pop_linked_i) assume (linked_ready && !splice_valid_q);
       if (pop_fresh_i) assume (fresh_left);
@@ -205,6 +229,9 @@ module yr_page_alloc_list_fv
       end
       if (pop_fresh_i) begin
         fresh_not_taken : assert (!taken_q[fresh[EntryW-1:0]] && fresh < FreshW'(ListDepth));
+      end
+      if (pop) begin
+        popped_in_pool : assert (POOL_PAGES_W'({popped, LIST_W'(0)}) < pool_pages_i);
       end
       pages_conserved : assert (free_count + taken_count == WideW'(fresh));
       lengths_bounded : assert (u_dut.length_q <= FreshW'(ListDepth)

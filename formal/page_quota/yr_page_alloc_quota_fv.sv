@@ -6,6 +6,7 @@ module yr_page_alloc_quota_fv
     input logic clk_i,
     input logic rst_ni,
 
+    input logic         hold_i,
     input logic         reserve_valid_i,
     input reserve_req_t reserve_req_i,
     input logic         reserve_rsp_ready_i,
@@ -26,6 +27,7 @@ module yr_page_alloc_quota_fv
   localparam int unsigned WideW = PagesW + 3;
 
   logic reserve_ready;
+  logic held;
   logic reserve_rsp_valid;
   reserve_rsp_t reserve_rsp;
   logic [NUM_TENANTS-1:0][PagesW-1:0] used;
@@ -36,6 +38,8 @@ module yr_page_alloc_quota_fv
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .alive_i(1'b1),
+      .hold_i(hold_i),
+      .held_o(held),
       .reserve_valid_i(reserve_valid_i),
       .reserve_ready_o(reserve_ready),
       .reserve_req_i(reserve_req_i),
@@ -186,6 +190,12 @@ module yr_page_alloc_quota_fv
       end
       if (stage[4]) begin
         decision_status : assert (u_dut.status_q != ST_OK || u_dut.within_limit_q);
+      end
+      if (held) begin
+        held_idle : assert (!u_dut.busy_q && stage == '0 && !grant);
+      end
+      if (hold_i) begin
+        hold_closes : assert (!reserve_ready);
       end
       for (int t = 0; t < NUM_TENANTS; t++) begin
         assert (reserved_q[t] < WideW'(1 << PagesW) && taken_q[t] < WideW'(1 << PagesW)

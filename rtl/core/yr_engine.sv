@@ -115,6 +115,9 @@ module yr_engine
   logic dbg_req_ready;
   logic dbg_rsp_valid;
   count_rsp_t dbg_rsp;
+  logic alloc_hold;
+  logic alloc_held;
+  logic pool_restart;
 
   yr_regs u_regs (
       .clk_i           (clk_i),
@@ -152,6 +155,9 @@ module yr_engine
       .events_i        (events),
       .busy_valid_i    (array_busy_valid),
       .busy_tenant_i   (array_busy_tenant),
+      .alloc_hold_o    (alloc_hold),
+      .alloc_held_i    (alloc_held),
+      .pool_restart_o  (pool_restart),
       .dbg_req_valid_o (dbg_req_valid),
       .dbg_page_o      (dbg_page),
       .dbg_req_ready_i (dbg_req_ready),
@@ -540,6 +546,9 @@ module yr_engine
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
       .pool_pages_i       (cfg.pool_pages),
+      .restart_i          (pool_restart),
+      .hold_i             (alloc_hold),
+      .held_o             (alloc_held),
       .reserve_i          (reserve),
       .limit_i            (limit),
       .used_o             (used),

@@ -11,6 +11,9 @@ module yr_page_alloc
 
     // Registers
     input  logic [     PagesW-1:0]             pool_pages_i,
+    input  logic                               restart_i,
+    input  logic                               hold_i,
+    output logic                               held_o,
     input  logic [NUM_TENANTS-1:0][PagesW-1:0] reserve_i,
     input  logic [NUM_TENANTS-1:0][PagesW-1:0] limit_i,
     output logic [NUM_TENANTS-1:0][PagesW-1:0] used_o,
@@ -62,6 +65,7 @@ module yr_page_alloc
 
   logic alive_q;
   logic [PagesW-1:0] pool_pages_q;
+  logic restart_q;
   logic retire_q;
   tenant_t retire_tenant_q;
   logic retire_now;
@@ -92,11 +96,13 @@ module yr_page_alloc
     if (!rst_ni) begin
       alive_q         <= 1'b0;
       pool_pages_q    <= '0;
+      restart_q       <= 1'b0;
       retire_q        <= 1'b0;
       retire_tenant_q <= '0;
     end else begin
       alive_q         <= 1'b1;
       pool_pages_q    <= pool_pages_i;
+      restart_q       <= restart_i;
       retire_q        <= retire_now;
       retire_tenant_q <= retire_tenant_i;
     end
@@ -117,6 +123,8 @@ module yr_page_alloc
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .alive_i            (alive_q),
+      .hold_i             (hold_i),
+      .held_o             (held_o),
       .reserve_valid_i    (reserve_valid_i),
       .reserve_ready_o    (reserve_ready_o),
       .reserve_req_i      (reserve_req_i),
@@ -168,6 +176,7 @@ module yr_page_alloc
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .pool_pages_i     (pool_pages_q),
+        .restart_i        (restart_q),
         .pop_linked_i     (pop_linked[l]),
         .pop_fresh_i      (pop_fresh[l]),
         .head_o           (head[l]),
@@ -218,6 +227,8 @@ module yr_page_alloc
       .freed_defer_o    (freed_defer)
   );
 
+  `YR_ASSERT_NEVER(restart_charged_a, restart_q && (used_o != '0))
+  `YR_ASSERT_KNOWN(restart_known_a, {restart_i, hold_i})
   `YR_ASSERT_KNOWN(retire_valid_known_a, retire_valid_i)
   `YR_ASSERT_KNOWN(job_live_known_a, job_live_i)
   `YR_ASSERT_KNOWN(ready_known_a, {reserve_ready_o, take_ready_o, count_ready_o, debug_ready_o})

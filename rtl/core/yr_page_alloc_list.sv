@@ -11,6 +11,7 @@ module yr_page_alloc_list
     input logic rst_ni,
 
     input logic [POOL_PAGES_W-1:0] pool_pages_i,
+    input logic                    restart_i,
 
     // Take
     input  logic              pop_linked_i,
@@ -328,6 +329,18 @@ module yr_page_alloc_list
         defer_tail_q[t]   <= '0;
         defer_length_q[t] <= '0;
       end
+    end else if (restart_i) begin
+      length_q      <= '0;
+      next_valid_q  <= 1'b0;
+      after_valid_q <= 1'b0;
+      read_back_q   <= 1'b0;
+      nonempty_q    <= 1'b0;
+      ready_q       <= 1'b0;
+      fresh_q       <= '0;
+      fresh_left_q  <= {FreshW'(0), LIST} < pool_pages_i;
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        defer_length_q[t] <= '0;
+      end
     end else begin
       length_q <= length_d;
       head_q <= head_d;
@@ -379,6 +392,9 @@ module yr_page_alloc_list
       for (int k = 0; k < QueueDepth; k++) begin
         queue_q[k] <= '0;
       end
+    end else if (restart_i) begin
+      queue_read_q  <= queue_write_q;
+      queue_count_q <= '0;
     end else begin
       queue_write_q <= queue_write_d;
       queue_read_q  <= queue_read_d;
@@ -391,6 +407,11 @@ module yr_page_alloc_list
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      link_req_q   <= 1'b0;
+      link_write_q <= 1'b0;
+      link_chain_q <= 1'b0;
+      prefetch_q   <= 1'b0;
+    end else if (restart_i) begin
       link_req_q   <= 1'b0;
       link_write_q <= 1'b0;
       link_chain_q <= 1'b0;
@@ -443,7 +464,12 @@ module yr_page_alloc_list
   `YR_ASSERT_NEVER(
       splice_defer_a,
       splice_valid_i && release_valid_i && release_defer_i && (release_tenant_i == splice_tenant_i))
-  `YR_ASSERT_KNOWN(pop_known_a, {pop_linked_i, pop_fresh_i, release_valid_i, splice_valid_i})
+  `YR_ASSERT_NEVER(restart_busy_a, restart_i && (pop_linked_i || pop_fresh_i || release_valid_i))
+  `YR_ASSERT_NEVER(pop_outside_pool_a,
+                   (pop_linked_i && ({1'b0, head_q, LIST} >= pool_pages_i)) ||
+                       (pop_fresh_i && ({fresh_q, LIST} >= pool_pages_i)))
+  `YR_ASSERT_KNOWN(pop_known_a, {pop_linked_i, pop_fresh_i, release_valid_i, splice_valid_i,
+                                 restart_i})
 
 `ifndef SYNTHESIS
   // Count the pages held in the lists and the queue

@@ -10,6 +10,10 @@ module yr_page_alloc_quota
     input logic rst_ni,
     input logic alive_i,
 
+    // Reservations held for a register check
+    input  logic hold_i,
+    output logic held_o,
+
     input  logic         reserve_valid_i,
     output logic         reserve_ready_o,
     input  reserve_req_t reserve_req_i,
@@ -53,6 +57,7 @@ module yr_page_alloc_quota
   logic [NUM_TENANTS-1:0][PagesW-1:0] limit_q;
 
   // Decision pipeline
+  logic held_q;
   logic busy_q;
   logic [NumStages-1:0] stage_q;
   reserve_req_t req_q;
@@ -84,18 +89,21 @@ module yr_page_alloc_quota
   logic [FreedW-1:0] freed_total;
   logic [PagesW-1:0] splice_pages;
 
-  assign reserve_ready_o = alive_i && !busy_q && rsp_space;
+  assign reserve_ready_o = alive_i && !busy_q && rsp_space && !hold_i;
   assign release_now = stage_q[0] && (req_q.op == RSV_RELEASE);
   assign grant_now = stage_q[NumStages-1] && (status_q == ST_OK);
   assign splice_pages = deferred_q[splice_tenant_i];
 
-  // Walk a reservation through snapshot, sums, claim and decision
+  // Walk a reservation through snapshot, sums, claim and decision. Once the hold has met no
+  // decision under way, the charges can only fall until the hold ends.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      held_q  <= 1'b0;
       busy_q  <= 1'b0;
       stage_q <= '0;
       req_q   <= '0;
     end else begin
+      held_q  <= hold_i && !busy_q;
       stage_q <= {stage_q[NumStages-2:0], 1'b0};
       if (reserve_valid_i && reserve_ready_o) begin
         busy_q  <= 1'b1;
@@ -248,6 +256,7 @@ module yr_page_alloc_quota
       .count_o     ()
   );
 
+  assign held_o = held_q;
   assign used_o = used_q;
   assign deferred_o = deferred_q;
   assign free_pages_o = free_pages_q;
@@ -262,6 +271,8 @@ module yr_page_alloc_quota
   end
 
   `YR_ASSERT_STABLE(reserve_stable_a, reserve_valid_i, reserve_ready_o, reserve_req_i)
+  `YR_ASSERT_NEVER(held_busy_a, held_q && busy_q)
+  `YR_ASSERT_NEVER(held_grant_a, held_q && grant_now)
   `YR_ASSERT_NEVER(rsp_lost_a, rsp_push && !rsp_space)
   `YR_ASSERT_NEVER(out_over_pool_a, out_q > pool_pages_i)
   `YR_ASSERT_KNOWN(reserve_valid_known_a, reserve_valid_i)

@@ -47,6 +47,11 @@ module yr_regs
     input logic                           busy_valid_i,
     input tenant_t                        busy_tenant_i,
 
+    // Page allocator hold and restart
+    output logic alloc_hold_o,
+    input  logic alloc_held_i,
+    output logic pool_restart_o,
+
     // Page count read for DBG_PAGE
     output logic       dbg_req_valid_o,
     output page_t      dbg_page_o,
@@ -79,6 +84,10 @@ module yr_regs
       .sq_doorbell_o   (sq_doorbell_o),
       .cq_doorbell_o   (cq_doorbell_o),
       .clear_halt_o    (clear_halt_o),
+      .used_i          (used_i),
+      .alloc_hold_o    (alloc_hold_o),
+      .alloc_held_i    (alloc_held_i),
+      .pool_restart_o  (pool_restart_o),
       .dbg_req_valid_o (dbg_req_valid_o),
       .dbg_page_o      (dbg_page_o),
       .dbg_req_ready_i (dbg_req_ready_i),
@@ -128,6 +137,7 @@ module yr_regs
   `YR_ASSERT_STABLE(r_stable_a, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o, s_axil_rresp_o})
   `YR_ASSERT_STABLE(dbg_req_stable_a, dbg_req_valid_o, dbg_req_ready_i, dbg_page_o)
   `YR_ASSERT_KNOWN(valid_known_a, {s_axil_awready_o, s_axil_wready_o, s_axil_bvalid_o,
-                                   s_axil_arready_o, s_axil_rvalid_o, dbg_req_valid_o})
+                                   s_axil_arready_o, s_axil_rvalid_o, dbg_req_valid_o,
+                                   alloc_hold_o, pool_restart_o})
 
 endmodule

@@ -29,6 +29,12 @@ module yr_regs_write
     output logic        [NUM_TENANTS-1:0] cq_doorbell_o,
     output logic        [NUM_TENANTS-1:0] clear_halt_o,
 
+    // Page charges, the allocator's hold for a POOL_PAGES or RESERVE check, and its restart
+    input  page_count_t [NUM_TENANTS-1:0] used_i,
+    output logic                          alloc_hold_o,
+    input  logic                          alloc_held_i,
+    output logic                          pool_restart_o,
+
     // Page count read for DBG_PAGE, and its result for the read channel
     output logic       dbg_req_valid_o,
     output page_t      dbg_page_o,
@@ -44,9 +50,16 @@ module yr_regs_write
     WR_COLLECT,
     WR_DECODE,
     WR_CHECK,
+    WR_HOLD,
+    WR_CLAIM,
     WR_COMMIT,
     WR_RESP
   } wr_state_e;
+
+  localparam int unsigned ClaimStages = 3;
+  localparam int unsigned ClaimGroups = 4;
+  localparam int unsigned GroupSize = NUM_TENANTS / ClaimGroups;
+  localparam int unsigned GroupW = POOL_PAGES_W + $clog2(GroupSize);
 
   typedef enum logic [1:0] {
     DBG_IDLE,
@@ -61,6 +74,7 @@ module yr_regs_write
   logic [NUM_TENANTS-1:0] sq_doorbell_q, sq_doorbell_d;
   logic [NUM_TENANTS-1:0] cq_doorbell_q, cq_doorbell_d;
   logic [NUM_TENANTS-1:0] clear_halt_q, clear_halt_d;
+  logic pool_restart_q, pool_restart_d;
 
   dbg_state_e dbg_state_q, dbg_state_d;
   page_t dbg_page_q, dbg_page_d;
@@ -92,6 +106,15 @@ module yr_regs_write
   logic [RESERVE_SUM_W-1:0] reserve_room_q;
   logic [RESERVE_SUM_W-1:0] reserve_next_q;
 
+  // Charge check of POOL_PAGES and RESERVE
+  logic hold_q, hold_d;
+  logic claim_start;
+  logic [ClaimStages-1:0] claim_stage_q;
+  page_count_t [NUM_TENANTS-1:0] claim_q;
+  logic [ClaimGroups-1:0][GroupW-1:0] claim_group_q;
+  logic [RESERVE_SUM_W-1:0] claim_total_q;
+  logic charged_q;
+
   // Collect AW and W in either order. The readys are flops that reset low, so
   // no transfer is taken in reset or in the first cycle after it.
   always_comb begin
@@ -109,7 +132,23 @@ module yr_regs_write
         end
       end
       WR_DECODE: wr_state_d = WR_CHECK;
-      WR_CHECK:  wr_state_d = WR_COMMIT;
+      // Check a POOL_PAGES or RESERVE write that meets its other rules against the charges
+      WR_CHECK: begin
+        wr_state_d = WR_COMMIT;
+        if ((wr_sel_q.id == REG_POOL_PAGES || wr_sel_q.id == REG_RESERVE) && wr_legal_d) begin
+          wr_state_d = WR_HOLD;
+        end
+      end
+      WR_HOLD: begin
+        if (claim_start) begin
+          wr_state_d = WR_CLAIM;
+        end
+      end
+      WR_CLAIM: begin
+        if (claim_stage_q[ClaimStages-1]) begin
+          wr_state_d = WR_COMMIT;
+        end
+      end
       WR_COMMIT: begin
         wr_state_d = WR_RESP;
         bvalid_d   = 1'b1;
@@ -126,6 +165,12 @@ module yr_regs_write
     awready_d = (wr_state_d == WR_COLLECT) && !aw_full_d;
     wready_d  = (wr_state_d == WR_COLLECT) && !w_full_d;
   end
+
+  // Hold the allocator's reservations from the check until the cycle after the new value first
+  // appears on the settings, so that no grant is decided against the old value after the check
+  assign hold_d = (wr_state_d == WR_HOLD) || (wr_state_d == WR_CLAIM) ||
+      (hold_q && (wr_state_q == WR_CLAIM || wr_state_q == WR_COMMIT));
+  assign claim_start = (wr_state_q == WR_HOLD) && hold_q && alloc_held_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -145,6 +190,16 @@ module yr_regs_write
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q        <= 1'b0;
+      claim_stage_q <= '0;
+    end else begin
+      hold_q        <= hold_d;
+      claim_stage_q <= {claim_stage_q[ClaimStages-2:0], claim_start};
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (s_axil_awvalid_i && awready_q) begin
       aw_addr_q <= s_axil_awaddr_i;
@@ -156,8 +211,8 @@ module yr_regs_write
     end
   end
 
-  // Fetch the addressed tenant's operands. The running sum of the reserves lets
-  // a RESERVE write be checked against POOL_PAGES without adding all sixteen.
+  // Fetch the addressed tenant's operands. The running sum of the reserves checks
+  // POOL_PAGES and RESERVE against each other without adding all sixteen.
   reg_sel_t wr_sel;
   tenant_t  wr_tenant;
   tenant_t  quota_tenant;
@@ -249,11 +304,50 @@ module yr_regs_write
     end
   end
 
+  // Sum max(USED, RESERVE) over the tenants with the new reserve in place, from charges that
+  // can only fall while the allocator is held
+  always_ff @(posedge clk_i) begin
+    if (claim_start) begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        page_count_t kept;
+        kept = (tenant_t'(t) == quota_tenant) ? w_data_q[POOL_PAGES_W-1:0] : tenant_q[t].reserve;
+        claim_q[t] <= (used_i[t] > kept) ? used_i[t] : kept;
+      end
+      charged_q <= used_i != '0;
+    end
+    if (claim_stage_q[0]) begin
+      for (int g = 0; g < ClaimGroups; g++) begin
+        logic [GroupW-1:0] sum;
+        sum = '0;
+        for (int k = 0; k < GroupSize; k++) begin
+          sum = sum + GroupW'(claim_q[g*GroupSize+k]);
+        end
+        claim_group_q[g] <= sum;
+      end
+    end
+    if (claim_stage_q[1]) begin
+      logic [RESERVE_SUM_W-1:0] sum;
+      sum = '0;
+      for (int g = 0; g < ClaimGroups; g++) begin
+        sum = sum + RESERVE_SUM_W'(claim_group_q[g]);
+      end
+      claim_total_q <= sum;
+    end
+  end
+
+  // Refuse a reserve that the pool cannot hold beside the charges, and a smaller pool while any
+  // page is charged
   always_ff @(posedge clk_i) begin
     if (wr_state_q == WR_CHECK) begin
       wr_legal_q <= wr_legal_d;
       reserve_next_q <= reserve_sum_q - RESERVE_SUM_W'(op_reserve_q) +
           RESERVE_SUM_W'(w_data_q[POOL_PAGES_W-1:0]);
+    end else if (claim_stage_q[ClaimStages-1]) begin
+      if (wr_sel_q.id == REG_RESERVE) begin
+        wr_legal_q <= wr_legal_q && (claim_total_q <= RESERVE_SUM_W'(cfg_q.pool_pages));
+      end else begin
+        wr_legal_q <= wr_legal_q && (!charged_q || w_data_q >= word_t'(cfg_q.pool_pages));
+      end
     end
   end
 
@@ -270,6 +364,7 @@ module yr_regs_write
     sq_doorbell_d = '0;
     cq_doorbell_d = '0;
     clear_halt_d = '0;
+    pool_restart_d = 1'b0;
     dbg_state_d = dbg_state_q;
     dbg_page_d = dbg_page_q;
     dbg_count_d = dbg_count_q;
@@ -304,7 +399,11 @@ module yr_regs_write
         REG_CTRL: cfg_d.enable = value[CTRL_ENABLE];
         REG_POOL_BASE_LO: cfg_d.pool_base[ADDR_LO_W-1:0] = value & ('1 << POOL_ALIGN_W);
         REG_POOL_BASE_HI: cfg_d.pool_base[AXI_ADDR_W-1:ADDR_LO_W] = value[ADDR_HI_W-1:0];
-        REG_POOL_PAGES: cfg_d.pool_pages = value[POOL_PAGES_W-1:0];
+        // Restart the allocator on a pool written while no page is charged
+        REG_POOL_PAGES: begin
+          cfg_d.pool_pages = value[POOL_PAGES_W-1:0];
+          pool_restart_d   = !charged_q;
+        end
         REG_TABLE_BASE_LO: cfg_d.table_base[ADDR_LO_W-1:0] = value & ('1 << TABLE_ALIGN_W);
         REG_TABLE_BASE_HI: cfg_d.table_base[AXI_ADDR_W-1:ADDR_LO_W] = value[ADDR_HI_W-1:0];
         REG_TABLE_SLOTS: cfg_d.table_slots = value[TABLE_SLOTS_W-1:0];
@@ -381,6 +480,7 @@ module yr_regs_write
       sq_doorbell_q <= '0;
       cq_doorbell_q <= '0;
       clear_halt_q <= '0;
+      pool_restart_q <= 1'b0;
       dbg_state_q <= DBG_IDLE;
       dbg_page_q <= '0;
       dbg_count_q <= '0;
@@ -394,6 +494,7 @@ module yr_regs_write
       sq_doorbell_q <= sq_doorbell_d;
       cq_doorbell_q <= cq_doorbell_d;
       clear_halt_q <= clear_halt_d;
+      pool_restart_q <= pool_restart_d;
       dbg_state_q <= dbg_state_d;
       dbg_page_q <= dbg_page_d;
       dbg_count_q <= dbg_count_d;
@@ -413,6 +514,8 @@ module yr_regs_write
   assign sq_doorbell_o = sq_doorbell_q;
   assign cq_doorbell_o = cq_doorbell_q;
   assign clear_halt_o = clear_halt_q;
+  assign pool_restart_o = pool_restart_q;
+  assign alloc_hold_o = hold_q;
   assign dbg_req_valid_o = dbg_state_q == DBG_REQ;
   assign dbg_page_o = dbg_page_q;
   assign dbg_count_o = dbg_count_q;
@@ -429,6 +532,9 @@ module yr_regs_write
   `YR_ASSERT_NEVER(w_ready_full_a, s_axil_wready_o && w_full_q)
   `YR_ASSERT_NEVER(dbg_rsp_unexpected_a, dbg_rsp_valid_i && dbg_state_q != DBG_WAIT)
   `YR_ASSERT(dbg_rsp_page_a, dbg_rsp_valid_i |-> dbg_rsp_i.page == dbg_page_q)
+  `YR_ASSERT_NEVER(claim_unheld_a, (wr_state_q == WR_CLAIM) && !hold_q)
+  `YR_ASSERT(hold_through_commit_a,
+             (wr_state_q == WR_COMMIT && hold_q) |=> hold_q && wr_state_q != WR_COMMIT)
 
   // Register invariants
   `YR_ASSERT(quantum_legal_a, cfg_q.quantum != '0)

@@ -18,6 +18,9 @@ module tb_page_alloc;
   logic rst_n;
 
   logic [PagesW-1:0] pool_pages;
+  logic restart;
+  logic hold;
+  logic held;
   logic [Tenants-1:0][PagesW-1:0] reserve;
   logic [Tenants-1:0][PagesW-1:0] limit;
   logic [Tenants-1:0][PagesW-1:0] used;
@@ -56,6 +59,9 @@ module tb_page_alloc;
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .pool_pages_i       (pool_pages),
+      .restart_i          (restart),
+      .hold_i             (hold),
+      .held_o             (held),
       .reserve_i          (reserve),
       .limit_i            (limit),
       .used_o             (used),
@@ -216,6 +222,7 @@ module tb_page_alloc;
     end else begin
       on_answers();
       on_accepts();
+      check_hold();
       drive();
       if (check_claims) begin
         int used_now[Tenants];
@@ -355,12 +362,50 @@ module tb_page_alloc;
     end
   endtask
 
+  // While the reservations are held none is accepted, and once the allocator reports them held
+  // no charge grows
+  logic [Tenants-1:0][PagesW-1:0] used_last;
+  logic hold_last;
+  int held_cycles;
+  int reserve_accepts;
+  int restarts_queued;
+  int restarts_reading;
+  logic [Lists-1:0] list_queued;
+  logic [Lists-1:0] list_linking;
+
+  // Probe the lists for work left in them when the pool restarts
+  for (genvar l = 0; l < Lists; l++) begin : g_probe
+    assign list_queued[l]  = u_dut.g_list[l].u_list.queue_count_q != '0;
+    assign list_linking[l] = u_dut.g_list[l].u_list.link_req_q;
+  end
+
+  task automatic check_hold();
+    if (hold && reserve_valid && reserve_ready) begin
+      fail("a reservation was accepted while held");
+    end
+    if (held) begin
+      held_cycles++;
+      if (!hold_last) begin
+        fail("held without a hold in the cycle before");
+      end
+      for (int t = 0; t < Tenants; t++) begin
+        if (used[t] > used_last[t]) begin
+          fail($sformatf("tenant %0d charge grew from %0d to %0d while held", t, used_last[t],
+                         used[t]));
+        end
+      end
+    end
+    used_last <= used;
+    hold_last <= hold;
+  endtask
+
   // A reservation is judged with the model as it stands before a retire of the same cycle
   task automatic on_accepts();
     if (reserve_valid && reserve_ready) begin
       reserve_sent.push_back(
           '{req: reserve_req,
           at_accept: model.decide(int'(reserve_req.tenant), int'(reserve_req.pages))});
+      reserve_accepts++;
       note_accept();
     end
     if (take_valid && take_ready) begin
@@ -978,6 +1023,172 @@ module tb_page_alloc;
     report("deferral while the job is live, splice at retire, reallocation", errors_before);
   endtask
 
+  // Give the allocator a new pool size while no page is charged, as the register block does:
+  // hold the reservations, wait until they are held, then restart with the new size
+  task automatic restart_pool(int pages, bit prompt = 1'b0);
+    if (prompt) begin
+      while (busy() || (used != '0)) begin
+        @(posedge clk);
+      end
+    end else begin
+      wait_idle();
+    end
+    #1;
+    hold = 1'b1;
+    while (!held) begin
+      @(posedge clk);
+      #1;
+    end
+    pool_pages = PagesW'(pages);
+    restart = 1'b1;
+    model.clear(pages);
+    @(posedge clk);
+    #1;
+    restart = 1'b0;
+    if (u_dut.restart_q) begin
+      restarts_queued += (list_queued != '0);
+      restarts_reading += (list_linking != '0);
+    end
+    @(posedge clk);
+    #1;
+    hold = 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Resize the pool as soon as the last page is freed, while freed pages may still wait for their
+  // lists, and hand the new pool out on random lists
+  task automatic pool_resize_rounds(int rounds);
+    int errors_before;
+    int sizes[$] = '{16, 15, 1, 16, 5, 1, 64};
+    errors_before = errors;
+    configure_open();
+    exact_reserve = 1'b1;
+    strict_lists  = 1'b1;
+    foreach (taken_log[n]) begin
+      count_op(n % NumLanes, CNT_DEC, int'(taken_log[n]));
+    end
+    for (int k = 0; k < rounds; k++) begin
+      int size;
+      int taken;
+      size = (k < sizes.size()) ? sizes[k] : $urandom_range(64, 1);
+      restart_pool(size, 1'b1);
+      check_counters($sformatf("pool resized to %0d", size));
+      taken = (k % 3 == 2) ? $urandom_range(size, 1) : size;
+      reserve_pages(k % Tenants, taken, ST_OK);
+      taken_log.delete();
+      for (int n = 0; n < taken; n++) begin
+        take_page(k % Tenants, $urandom_range(Lists - 1));
+      end
+      wait_idle();
+      if (taken == size) begin
+        reserve_pages((k + 1) % Tenants, 1, ST_POOL_EMPTY);
+      end
+      check_counters($sformatf("pool of %0d, %0d pages taken", size, taken));
+      foreach (taken_log[n]) begin
+        count_op(n % NumLanes, CNT_DEC, int'(taken_log[n]));
+      end
+    end
+    wait_idle();
+    restart_pool(16, 1'b1);
+    $display("STATS: %0d restarts with freed pages queued, %0d with a link access pending",
+             restarts_queued, restarts_reading);
+    report($sformatf("POOL_PAGES resized %0d times right after the last page was freed", rounds),
+           errors_before);
+  endtask
+
+  // Hold the reservations with one decision under way and another waiting behind it
+  task automatic hold_case();
+    int errors_before;
+    int waited;
+    int accepts;
+    errors_before = errors;
+    configure_open();
+    exact_reserve = 1'b1;
+    wait_idle();
+    held_cycles = 0;
+    accepts = reserve_accepts;
+    reserve_queue.push_back('{op: RSV_RESERVE, tenant: 4'd2, pages: PagesW'(3)});
+    reserve_queue.push_back('{op: RSV_RESERVE, tenant: 4'd3, pages: PagesW'(2)});
+    while (reserve_accepts == accepts) begin
+      @(posedge clk);
+    end
+    #1;
+    hold = 1'b1;
+    waited = 0;
+    while (!held) begin
+      @(posedge clk);
+      #1;
+      waited++;
+      expect_true(waited < 20, "reservations not held within 20 cycles");
+      if (waited >= 20) break;
+    end
+    expect_true(int'(used[2]) == 3, "held before the decision under way was charged");
+    repeat (12) @(posedge clk);
+    expect_true(int'(used[3]) == 0 && reserve_queue.size() + int'(reserve_valid) == 1,
+                "the waiting reservation went ahead while held");
+    #1;
+    hold = 1'b0;
+    wait_idle();
+    expect_true(int'(used[2]) == 3 && int'(used[3]) == 2, "charges after the hold");
+    expect_true(held_cycles >= 12, $sformatf("held for %0d cycles", held_cycles));
+    return_pages(2, 3);
+    return_pages(3, 2);
+    wait_idle();
+    check_counters("after the hold");
+    report("reservations held, one decided before the hold and one after it", errors_before);
+  endtask
+
+  // Shrink a pool whose pages have all been handed out and freed, then grow it under charges
+  task automatic pool_resize_cases();
+    int errors_before;
+    page_t first[$];
+    errors_before = errors;
+    configure_open();
+    exact_reserve = 1'b1;
+    strict_lists  = 1'b1;
+    reserve_pages(0, 16, ST_OK);
+    for (int k = 0; k < 16; k++) begin
+      take_page(0, k % Lists);
+    end
+    wait_idle();
+    first = taken_log;
+    foreach (first[k]) begin
+      count_op(k % NumLanes, CNT_DEC, int'(first[k]));
+    end
+    wait_idle();
+    check_counters("pool 16 freed");
+
+    // Sequences whose offsets lie above the new size fall over to the lists below it
+    restart_pool(4);
+    check_counters("pool shrunk to 4");
+    reserve_pages(1, 4, ST_OK);
+    taken_log.delete();
+    for (int k = 0; k < 4; k++) begin
+      take_page(1, 4 + k);
+    end
+    wait_idle();
+    reserve_pages(2, 1, ST_POOL_EMPTY);
+    check_counters("pool of 4 handed out");
+    report("POOL_PAGES lowered from 16 to 4 after every page was freed", errors_before);
+
+    // Grow the pool while the four pages stay charged
+    errors_before = errors;
+    pool_pages = PagesW'(64);
+    model.pool = 64;
+    for (int p = 4; p < 64; p++) begin
+      model.free_in_list[p%Lists]++;
+    end
+    repeat (4) @(posedge clk);
+    check_counters("pool grown to 64");
+    first = taken_log;
+    foreach (first[k]) begin
+      count_op(k % NumLanes, CNT_DEC, int'(first[k]));
+    end
+    wait_idle();
+    check_counters("pool of 64 freed");
+    report("POOL_PAGES raised from 4 to 64 with pages charged", errors_before);
+  endtask
+
   // Retire a job while its tenant's pages are being released
   task automatic retire_race();
     int errors_before;
@@ -1111,6 +1322,8 @@ module tb_page_alloc;
     check_claims = 1'b0;
     job_live = '0;
     pool_pages = '0;
+    restart = 1'b0;
+    hold = 1'b0;
     reserve = '0;
     limit = '0;
     reserve_valid = 1'b0;
@@ -1139,6 +1352,14 @@ module tb_page_alloc;
     report("first access after reset, reads of pages never handed out", errors_before);
     dr9_case();
     check_partition("pool 64");
+
+    // Pool of 16: a hold of the reservations, the pool shrunk to 4 and grown to 64
+    reset_dut(16);
+    hold_case();
+    pool_resize_cases();
+    check_partition("pool 64 after a resize");
+    pool_resize_rounds(30);
+    check_partition("pool 16 after resizes");
 
     // Pool of 100: random traffic with back-pressure, jobs and retires
     reset_dut(100);

@@ -76,6 +76,9 @@ module tb_regs;
   reg_events_t events_i;
   logic busy_valid_i;
   tenant_t busy_tenant_i;
+  logic alloc_hold_o;
+  logic alloc_held_i;
+  logic pool_restart_o;
   logic dbg_req_valid_o;
   page_t dbg_page_o;
   logic dbg_req_ready_i;
@@ -130,6 +133,9 @@ module tb_regs;
       .events_i(events_i),
       .busy_valid_i(busy_valid_i),
       .busy_tenant_i(busy_tenant_i),
+      .alloc_hold_o(alloc_hold_o),
+      .alloc_held_i(alloc_held_i),
+      .pool_restart_o(pool_restart_o),
       .dbg_req_valid_o(dbg_req_valid_o),
       .dbg_page_o(dbg_page_o),
       .dbg_req_ready_i(dbg_req_ready_i),
@@ -210,6 +216,7 @@ module tb_regs;
     int sq_pulses[NUM_TENANTS];
     int cq_pulses[NUM_TENANTS];
     int halt_pulses[NUM_TENANTS];
+    int restart_pulses;
 
     // Inputs as the testbench drives them
     ring_idx_t sq_head[NUM_TENANTS];
@@ -367,6 +374,25 @@ module tb_regs;
       return sum;
     endfunction
 
+    // Pages the tenants hold or keep available, each its larger of USED and RESERVE, with
+    // tenant t's reserve taken as the value given
+    function longint claim_sum(int t, int unsigned reserve_value);
+      longint sum = 0;
+      for (int u = 0; u < NUM_TENANTS; u++) begin
+        longint held = used[u];
+        longint kept = u == t ? reserve_value : get("RESERVE", u);
+        sum += held > kept ? held : kept;
+      end
+      return sum;
+    endfunction
+
+    function bit pages_charged();
+      for (int u = 0; u < NUM_TENANTS; u++) begin
+        if (used[u] != 0) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     function bit is_ring_size(int unsigned size);
       return size == 0 || (size >= 2 && size <= 4096 && $onehot(size));
     endfunction
@@ -393,7 +419,10 @@ module tb_regs;
         "CTRL": ok = data <= 1;
         "POOL_BASE_LO": ok = !enabled && data % 8192 == 0;
         "POOL_BASE_HI": ok = !enabled && data <= 255;
-        "POOL_PAGES": ok = !enabled && data >= 1 && data <= 65536 && data >= reserve_sum();
+        "POOL_PAGES": begin
+          ok = !enabled && data >= 1 && data <= 65536 && data >= reserve_sum() &&
+              (data >= get("POOL_PAGES") || !pages_charged());
+        end
         "TABLE_BASE_LO": ok = !enabled && data % 4096 == 0;
         "TABLE_BASE_HI": ok = !enabled && data <= 255;
         "TABLE_SLOTS": ok = !enabled && data <= 1024;
@@ -417,7 +446,8 @@ module tb_regs;
         "WEIGHT": ok = data >= 1 && data <= 255;
         "RESERVE": begin
           ok = data <= get("LIMIT", t) &&
-              reserve_sum() - get("RESERVE", t) + data <= get("POOL_PAGES");
+              reserve_sum() - get("RESERVE", t) + data <= get("POOL_PAGES") &&
+              claim_sum(t, data) <= longint'(get("POOL_PAGES"));
         end
         "LIMIT": ok = data >= get("RESERVE", t) && data <= 65536;
         "SAVE_BASE_LO": ok = data % 256 == 0;
@@ -459,6 +489,10 @@ module tb_regs;
           set("DBG_PAGE", 0, data);
           dbg_pending = 1'b1;
           dbg_info = 0;
+        end
+        "POOL_PAGES": begin
+          set("POOL_PAGES", 0, data);
+          if (!pages_charged()) restart_pulses++;
         end
         default: set(name, t, data);
       endcase
@@ -603,7 +637,11 @@ module tb_regs;
         "POOL_BASE_HI", "TABLE_BASE_HI", "SQ_BASE_HI", "CQ_BASE_HI", "MSI_ADDR_HI",
             "SAVE_BASE_HI", "WIN_BASE_HI", "WIN_SIZE_HI":
         return data & 'hff;
-        "POOL_PAGES": return pick(reserve_sum() > 1 ? reserve_sum() : 1, 65536);
+        "POOL_PAGES": begin
+          int unsigned least = reserve_sum() > 1 ? reserve_sum() : 1;
+          if (pages_charged() && get("POOL_PAGES") > least) least = get("POOL_PAGES");
+          return pick(least, 65536);
+        end
         "TABLE_SLOTS": return pick(0, 1024);
         "SOFTMAX_SCALE": return ((data >> 23) & 'hff) == 'hff ? data & ~32'h4000_0000 : data;
         "QUANTUM": return pick(1, 65535);
@@ -616,6 +654,11 @@ module tb_regs;
         "RESERVE": begin
           int unsigned room = get("POOL_PAGES") - (reserve_sum() - get("RESERVE", t));
           int unsigned limit = get("LIMIT", t);
+          longint others = claim_sum(t, 0) - (used[t] > 0 ? used[t] : 0);
+          longint free_room = longint'(get("POOL_PAGES")) - others;
+          // No value is legal while the tenant's own pages leave no room
+          if (free_room < longint'(used[t])) return get("RESERVE", t);
+          if (free_room < longint'(room)) room = int'(free_room);
           return pick(0, room < limit ? room : limit);
         end
         "LIMIT": return pick(get("RESERVE", t), 65536);
@@ -689,6 +732,47 @@ module tb_regs;
              ));
       end
     end
+  end
+
+  // Page allocator stand-in for the hold of a POOL_PAGES or RESERVE check. It answers after a
+  // few cycles, as a reservation decision under way would delay it, and checks that a new pool
+  // size or reserve appears only once it has answered, and while the hold is still up.
+  int held_delay = 0;
+  int held_max = 5;
+  bit held_seen = 1'b0;
+  int holds_answered = 0;
+  int restart_pulses = 0;
+  page_count_t pool_seen;
+  page_count_t reserve_seen[NUM_TENANTS];
+
+  always @(negedge clk_i) begin
+    bit changed;
+    if (!regs_rst_n) begin
+      alloc_held_i = 1'b0;
+      held_seen = 1'b0;
+    end else begin
+      if (!alloc_hold_o) begin
+        alloc_held_i = 1'b0;
+        held_seen = 1'b0;
+        held_delay = $urandom_range(0, held_max);
+      end else if (held_delay == 0) begin
+        if (!alloc_held_i) holds_answered++;
+        alloc_held_i = 1'b1;
+      end else begin
+        held_delay--;
+      end
+      changed = cfg_o.pool_pages != pool_seen;
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        changed |= tenant_cfg_o[t].reserve != reserve_seen[t];
+      end
+      if ((changed || pool_restart_o) && !(alloc_hold_o && held_seen)) begin
+        fail("POOL_PAGES or RESERVE changed, or a restart pulsed, without the allocator held");
+      end
+      if (pool_restart_o) restart_pulses++;
+      held_seen = held_seen || (alloc_hold_o && alloc_held_i);
+    end
+    pool_seen = cfg_o.pool_pages;
+    for (int t = 0; t < NUM_TENANTS; t++) reserve_seen[t] = tenant_cfg_o[t].reserve;
   end
 
   // Page allocator stand-in for DBG_PAGE reads
@@ -895,6 +979,10 @@ module tb_regs;
     function automatic void check_outputs(string what);
       string msg = model.compare(cfg_o, tenant_cfg_o, sq_pulses, cq_pulses, halt_pulses);
       if (msg != "") fail($sformatf("%s: %s", what, msg));
+      if (restart_pulses != model.restart_pulses) begin
+        fail($sformatf("%s: %0d allocator restarts, expected %0d", what, restart_pulses,
+                       model.restart_pulses));
+      end
     endfunction
 
     int writes_ok = 0;
@@ -1765,6 +1853,73 @@ module tb_regs;
       end_test();
     endtask
 
+    // Charge pages to one tenant, as the allocator reports them
+    task automatic set_used(int t, int pages);
+      used_i[t] = page_count_t'(pages);
+      mirror_inputs();
+      idle_cycles(2);
+    endtask
+
+    // The reserves must stay available beside the pages charged, and the pool cannot shrink
+    // below a charged page
+    task automatic test_pool_charges();
+      begin_test("POOL_PAGES and RESERVE against the charges");
+      apply_reset(3);
+      set_inputs_reset();
+      expect_write("POOL_PAGES", 0, 10, 1'b1);
+      expect_write("LIMIT", 0, 10, 1'b1);
+      expect_write("LIMIT", 1, 10, 1'b1);
+
+      // Tenant 0 holds the whole pool, then half of it
+      set_used(0, 10);
+      expect_write("RESERVE", 1, 5, 1'b0);
+      expect_write("RESERVE", 1, 0, 1'b1);
+      set_used(0, 5);
+      expect_write("RESERVE", 1, 6, 1'b0);
+      expect_write("RESERVE", 1, 5, 1'b1);
+      expect_write("RESERVE", 0, 6, 1'b0);
+      expect_write("RESERVE", 0, 5, 1'b1);
+      expect_write("RESERVE", 1, 4, 1'b1);
+      expect_write("RESERVE", 0, 6, 1'b1);
+
+      // A charged page blocks a smaller pool but not a larger one
+      expect_write("POOL_PAGES", 0, 12, 1'b1);
+      expect_write("POOL_PAGES", 0, 12, 1'b1);
+      expect_write("POOL_PAGES", 0, 11, 1'b0);
+      set_used(0, 0);
+      set_used(15, 1);
+      expect_write("POOL_PAGES", 0, 11, 1'b0);
+      set_used(15, 0);
+      expect_write("POOL_PAGES", 0, 9, 1'b0);
+      expect_write("POOL_PAGES", 0, 10, 1'b1);
+      expect_write("RESERVE", 0, 0, 1'b1);
+      expect_write("POOL_PAGES", 0, 4, 1'b1);
+      expect_write("RESERVE", 1, 0, 1'b1);
+
+      // A reservation decision under way delays the check, never the rule
+      held_max = 60;
+      set_used(2, 3);
+      expect_write("POOL_PAGES", 0, 3, 1'b0);
+      expect_write("LIMIT", 2, 8, 1'b1);
+      expect_write("RESERVE", 2, 2, 1'b1);
+      expect_write("RESERVE", 2, 2, 1'b1);
+      set_used(3, 1);
+      expect_write("RESERVE", 2, 4, 1'b0);
+      expect_write("RESERVE", 2, 3, 1'b1);
+      set_used(2, 0);
+      set_used(3, 0);
+      expect_write("POOL_PAGES", 0, 65536, 1'b1);
+      expect_write("POOL_PAGES", 0, 65536, 1'b1);
+      held_max = 5;
+      expect_write("RESERVE", 2, 0, 1'b1);
+      $display("INFO: %0d holds answered, %0d allocator restarts", holds_answered,
+               restart_pulses);
+      if (holds_answered == 0 || restart_pulses == 0) fail("no hold answered or no restart");
+      set_inputs_reset();
+      idle_cycles(2);
+      end_test();
+    endtask
+
     // Drive a channel without waiting for it, for the reset cases
     task automatic raise_aw(int unsigned addr);
       s_axil_awvalid_i = 1'b1;
@@ -2153,6 +2308,7 @@ module tb_regs;
     bench.test_array_cycles();
     bench.test_protection();
     bench.test_status_inputs();
+    bench.test_pool_charges();
     bench.test_reset_mid_write();
     bench.test_access_after_reset();
     bench.test_concurrent();
