@@ -44,7 +44,7 @@ reg read USED ten=3 expect=model
 tenant 3 limit=7
 TREE seq=60 nodes=23 grp=2 par=0x40_3001_0000 q=0x40_3000_4000 kn=0x40_3000_8000 vn=0x40_3000_c000 out=0x40_3002_0000 expect=MALFORMED_TREE
 wait
-tenant 5 reserve=4090
+tenant 5 reserve=4089
 TREE seq=60 nodes=23 grp=2 par=0x40_3000_0000 q=0x40_3000_4000 kn=0x40_3000_8000 vn=0x40_3000_c000 out=0x40_3002_0000 expect=QUOTA_EXCEEDED
 wait
 tenant 3 limit=4096

@@ -180,12 +180,17 @@ port counters
 wait
 error clear
 port counters
-# Reserves may add up to the pool and no more, tried with nothing in flight
+# Reserves may add up to the pool less the 64 pages that tenants 3, 4 and 5 hold and no more,
+# tried with nothing in flight
+reg read USED ten=3 expect=29
+reg read USED ten=4 expect=20
+reg read USED ten=5 expect=15
 tenant 6 reserve=10
 port write LIMIT ten=6 value=9 resp=slverr
 port write RESERVE ten=7 value=503 resp=slverr
-port write RESERVE ten=7 value=502
-reg read RESERVE ten=7 expect=502
+port write RESERVE ten=7 value=439 resp=slverr
+port write RESERVE ten=7 value=438
+reg read RESERVE ten=7 expect=438
 port write RESERVE ten=7 value=0
 reg read LIMIT ten=6 expect=512
 
