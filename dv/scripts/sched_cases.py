@@ -144,16 +144,22 @@ def fairness(args, stint=None, quantum=None):
     return lines
 
 
-def newcomers_in_turn(busy, late):
-    """Busy jobs in every context, then each newcomer measured from its doorbell in turn."""
-    lines = ["", "counters mark", "mem read=500..500 write=500..500 rstall=10"]
+def newcomers_in_turn(busy, late, ring_after=(), tally=False):
+    """Busy jobs in every context, then each newcomer measured from its doorbell in turn.
+
+    The lines of ring_after come ahead of each newcomer's doorbell, and tally adds the per-tenant
+    counter check over the whole run.
+    """
+    lines = ["", "tally mark"] if tally else [""]
+    lines += ["counters mark", "mem read=500..500 write=500..500 rstall=10"]
     lines += [job.tree("expect=OK") for job in busy]
     lines.append("wait cycles=20000")
     for job in late:
-        lines += [f"# Tenant {job.tenant} has had no job, so it is newly backlogged",
+        lines += [f"# Tenant {job.tenant} has had no job, so it is newly backlogged", *ring_after,
                   "measure start max_cycles=2500", job.tree("expect=OK"), f"wait ten={job.tenant}",
                   "wait cycles=3000"]
-    lines += ["wait", "counters expect spills=moved fills=moved unfilled=0", "check"]
+    lines += ["wait"] + (["tally expect"] if tally else [])
+    lines += ["counters expect spills=moved fills=moved unfilled=0", "check"]
     return lines
 
 
@@ -489,6 +495,16 @@ def two_newcomers(args):
     return lines
 
 
+def fill_newcomer(args):
+    busy = [Job(tenant, 500 + tenant, args.busy_prefix // 2) for tenant in range(6)]
+    late = Job(6, 506, 64, nodes=16, grp=4)
+    lines = ["# S-8: a new tenant rings while a fill runs, with six tenants backlogged on the four contexts",
+             "seed 103", "watchdog hang=1000000"]
+    lines += setup(busy + [late])
+    ring_after = ["# Ring as soon as a fill reads a save area", f"wait read range={SAVE_ALL} timeout=400000"]
+    return lines + newcomers_in_turn(busy, [late], ring_after=ring_after, tally=True)
+
+
 def out_range(job):
     return f"{hex40(job.out)}..{hex40(job.out + 256 * job.nodes * job.grp)}"
 
@@ -727,6 +743,7 @@ CASES = {
     "review_takeover_rows_down": takeover_rows_down,
     "review_blocked_newcomers": blocked_newcomers,
     "sched_two_newcomers": two_newcomers,
+    "sched_fill_newcomer": fill_newcomer,
     "sched_victim_ends": victim_ends,
     "spill_fill_abort_free": fill_abort_free,
     "spill_errors_stint": spill_errors_stint,
