@@ -173,7 +173,7 @@ fi
 run_one() {
   local file=$1 name=$2 out=$3 seed start=$SECONDS twin twin_args=()
   seed=$(awk '$1 == "seed" { print $2; exit }' "$file")
-  seed=${seed:-1}
+  seed=${SEED:-${seed:-1}}
   if ! timed "$out/time.txt" "$HARNESS" +case="$file" +out="$out" +seed="$seed" +verilator+seed+"$seed" \
        +verilator+rand+reset+2 +verilator+coverage+file+"$out/coverage.dat" > "$out/sim.log" 2>&1; then
     echo "$name FAIL $((SECONDS - start)) $(grep -m1 'FAIL' "$out/sim.log" || tail -1 "$out/sim.log")"
@@ -211,6 +211,8 @@ export BUILD
 
 if [ "$built" = 1 ]; then
   echo "run_top: running ${#cases[@]} cases on $JOBS jobs"
+  # Take the seed of every case from SEED where it is set, to measure a case over several seeds
+  [ -n "${SEED:-}" ] && echo "run_top: seed $SEED in place of each case's seed line"
   run_start=$SECONDS
   case_seconds=0
   while read -r name result took detail; do
