@@ -457,9 +457,12 @@ testbenches named here pass.
        further read while a tenant without a job has a doorbell pending or a new job's
        descriptor or setup reads are outstanding.
      - Read path and KV fetch testbenches (a descriptor fetch gets tag 15 while every other client
-       holds all the tags it may, and is never passed over)
-     - The rank and the kept tag are built and pass. The fill's pause is not built, and no
-       top-level case arranges a new tenant ringing during a fill
+       holds all the tags it may, and is never passed over). Case ``sched_fill_newcomer``: six
+       tenants with 64-row jobs on the four contexts at 500 cycles of latency and 10% R stalls,
+       and a new tenant rung as soon as a fill reads a save area, its start measured against
+       2,500 cycles, run by ``make perf``
+     - The rank and the kept tag are built and pass. The fill's pause is not built, and
+       ``sched_fill_newcomer`` misses 2,500 cycles at 4,784 (listed)
    * - S-9
      - The hold leaves nine stream tags and the bursts of pages already loaded ahead of the setup,
        and with a block-table miss for the first page the new job starts at about 2,630 cycles.

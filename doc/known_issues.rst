@@ -2,9 +2,9 @@ Known issues
 ============
 
 Every unit testbench in ``make test`` passes, and every planted fault of the table is killed,
-waived or proved equivalent (see the Mutation testing document). Fifteen top-level cases fail.
+waived or proved equivalent (see the Mutation testing document). Sixteen top-level cases fail.
 They are listed with their reasons in ``dv/tests/known_issues.txt``, and they do not fail CI.
-Fourteen of them fail on a missed target of the specification. ``tree_fail_order`` fails on a
+Fifteen of them fail on a missed target of the specification. ``tree_fail_order`` fails on a
 fault of the design, a TREE that can use a block-table line from a failed read.
 
 The random cases and the soak found three classes of fault, which are fixed and whose cases pass:
@@ -25,14 +25,15 @@ Failing cases
    pages. The cause was not traced in the design, and the fault is not fixed.
 
 ``fork_latency_500``
-   FORK of a 32,768-token sequence at 500 cycles of latency takes 1,882 cycles at the ports
-   beside TREE jobs and APPENDs of three other tenants, against 1,500. Alone it takes 1,357 and
-   1,364 cycles (``fork_latency_quiet``). The cause is given under Missed targets.
+   FORK of a 32,768-token sequence at 500 cycles of latency takes 1,860 to 2,225 cycles at the
+   ports over seeds 1 to 8 (1,882 at the case's own seed) beside 64-row TREEs and APPENDs of three
+   other tenants, against 1,500. Alone it takes 1,357 and 1,364 cycles (``fork_latency_quiet``).
+   The cause is given under Missed targets.
 
 ``read_share_spread_beats``
-   The 64-row tree over an 8,192-token prefix reads a beat in 80.4% of its cycles at 300 to
-   700 cycles of latency with the beats of due bursts interleaved, against 85%. The cause is given
-   under Missed targets.
+   The 64-row tree over an 8,192-token prefix reads a beat in 79.0% to 80.8% of its cycles over
+   seeds 1 to 8 (80.4% at the case's own seed) at 300 to 700 cycles of latency with the beats of
+   due bursts interleaved, against 85%. The cause is given under Missed targets.
 
 ``sched_start_latency``
    Three 64-row newcomers start 2,860, 4,360 and 3,628 cycles after their doorbells against
@@ -66,6 +67,11 @@ Failing cases
    cycles after their doorbells against 2,500 (design review S-9). The first page's reads wait
    behind every pending setup read, so the table fill is not on the critical path.
 
+``sched_fill_newcomer``
+   A 64-row newcomer rung as soon as a fill reads a save area, with six tenants backlogged on the
+   four contexts, starts 4,784 cycles after its doorbell against 2,500 (design review S-8). The
+   cause is given under Missed targets.
+
 Missed targets
 --------------
 
@@ -83,8 +89,8 @@ FORK beside other traffic
    The 128 beats of the parent table are read as two 64-beat bursts, and the memory interleaves
    their beats with those of up to 12 stream bursts, so the table arrives over several hundred
    cycles instead of about 140. The count updates need the lines in table order at one line every
-   four cycles, so a late table delays the whole walk. The figure moves by about 200 cycles
-   between runs, and a slowdown from the page allocator's count responses, which now leave a cycle
+   four cycles, so a late table delays the whole walk. The figure ranges over 365 cycles between
+   seeds, and a slowdown from the page allocator's count responses, which now leave a cycle
    later, is not ruled out. A read priority for walk bursts, or probing the cache before the table
    arrives, has not been tried.
 
@@ -106,18 +112,24 @@ Start latency
    issues its reads while a new job waits. The kept descriptor tag leaves a 64-row setup (9
    bursts) one tag fewer beside the held stream.
 
+   A running fill is never given up, and the one loader runs one setup or fill at a time, so a
+   newcomer that rings as a fill starts can wait for the whole fill. In a copy of
+   ``sched_fill_newcomer`` with read triggers added, which measured the same 4,784 cycles, the
+   newcomer's descriptor was read 10 cycles after its doorbell, its first query row 2,944 cycles
+   after it and its first page 2,959 cycles after it. Which part of that wait was the fill and
+   which the victim's drain was not traced.
+
    A scheduler with a queue of taken-over contexts, a cap on the stream's tickets while a new job
    sets up, a pause of the running fill and a stint for a new job's first visit was built and
    tested, and then taken off again because ``review_takeover_victim_abort`` failed with it:
    ``SPILL_COUNT`` counted a queued spill that was dropped when its victim aborted. Reverting the
    commit that took it off brings it back. On that design ``sched_start_latency`` measured 2,444,
    2,096 and 4,380 cycles, ``sched_two_newcomers`` 2,760 and 6,355, ``sched_start_cold_table``
-   2,512, 2,124 and 1,992, and a new tenant ringing during a fill of six tenants 3,084, while the
-   worst relative deviation of ``sched_fairness`` rose to 94.1% and its array-busy share fell to
-   32.6%. Two causes remained there. A second newcomer's first group is held at the QK array until
-   its own spill, queued behind the first, has read its rows (about 5,000 cycles, one row a
-   burst), and one loader runs one setup or fill at a time, so a dispatched job waits for a whole
-   running fill.
+   2,512, 2,124 and 1,992, and ``sched_fill_newcomer`` 3,084, while the worst relative deviation
+   of ``sched_fairness`` rose to 94.1% and its array-busy share fell to 32.6%. Two causes remained
+   there. A second newcomer's first group is held at the QK array until its own spill, queued
+   behind the first, has read its rows (about 5,000 cycles, one row a burst), and one loader runs
+   one setup or fill at a time, so a dispatched job waits for a whole running fill.
 
 CI run time
    The last run of ``bash .ci/run`` from a clean clone took 43 minutes 39 seconds on eight cores,
@@ -347,6 +359,9 @@ Verification not done yet
 * No directed case reproduces the reordering that ``random_errors`` found.
 * The read path testbench prints, and does not check, its shares with whole bursts in random
   order and at 300 to 700 cycles of latency.
-* No case arranges the failing case of design review S-8, a new tenant ringing while a fill runs.
+* No case times the start of a one-node newcomer beside four streaming 64-row jobs with 10% R
+  stalls. ``review_start_latency`` comes closest, without R stalls, and reads ``ARRAY_CYCLES``
+  once, 2,500 cycles after the doorbell.
+* No case times a FORK while every context streams a 64-row job. ``fork_latency_500`` has three
+  streams beside it.
 * The run time of ``fork_latency_quiet`` has not been measured.
-* The rows of design review S-8 and S-9 are not yet in the Design review document.

@@ -8,6 +8,16 @@ whose make target is ``make perf`` was printed by the same case in that run, sin
 runs every case of ``make perf`` except the seven fairness cases at other settings. The Known
 issues document lists every target that is missed.
 
+The memory's R stalls, latencies and order of interleaved beats are drawn from the case's seed,
+so a missed read-beat share or FORK latency is also given over seeds 1 to 8. Those runs were made
+on the RTL of this release, one seed at a time, with the command below for each seed ``n``, and
+in the same way for ``fork_latency_500``. ``SEED`` replaces the seed line of the case, and the
+harness log prints the seed it ran.
+
+.. code-block:: text
+
+   SEED=n COVERAGE=0 bash dv/scripts/run_top.sh dv/tests/cases/read_share_spread_beats.cmd
+
 Read-beat share
 ---------------
 
@@ -36,8 +46,8 @@ a 64-row tree over an 8,192-token prefix with 10% random R-channel stalls. The t
      - ``make perf``
    * - ``read_share_spread_beats``
      - 300 to 700 cycles, beats of due bursts interleaved
-     - 80.4% (missed)
-     - ``make perf``
+     - 79.0% to 80.8% over seeds 1 to 8, and 80.4% at the case's own seed (missed)
+     - ``make perf``, and ``SEED=n`` as above
 
 The read path testbench, with consumers that are always ready, gives these shares at 10% R
 stalls. Only the figures at a fixed 500-cycle latency with bursts in order or interleaved are
@@ -81,14 +91,19 @@ the completion's W beat. The target is at most 1,500 cycles.
      - 1,357 and 1,364
      - ``make perf``
    * - ``fork_latency_500``
-     - The same, beside TREE jobs and APPENDs of three other tenants
-     - 1,882 (missed)
-     - ``make perf``
+     - The same, beside 64-row TREEs over 2,048-token prefixes of three other tenants, whose
+       256-token APPENDs are rung 4,000 cycles after the TREEs and 600 cycles ahead of the FORK
+     - 1,860 to 2,225 over seeds 1 to 8, and 1,882 at the case's own seed (missed)
+     - ``make perf``, and ``SEED=n`` as above
    * - ``fork_timing``
      - 20 to 60 cycles of latency, with table write-backs outstanding, and beside three APPENDs
        of the same tenant
      - 711 and 822
      - ``make perf``
+
+The FORKs of ``fork_latency_500`` alone and after the chain took 1,357 to 1,376 cycles over seeds
+1 to 8. The range beside traffic holds only for three streaming jobs, the fourth context being
+free. No case times a FORK while every context streams a 64-row job.
 
 Accuracy
 --------
@@ -178,8 +193,10 @@ Start latency
 -------------
 
 A newly backlogged tenant must have its first array cycle within 2,500 cycles of its doorbell.
-The cases run at 500 cycles of latency with 10% R stalls and all four contexts busy, and poll
-every 8 cycles or less, so each figure is an upper bound.
+The measured cases run at 500 cycles of latency with 10% R stalls and poll every 8 cycles or
+less, so each figure is an upper bound. In the first three, four 64-row jobs over 1,536 tokens
+hold the four contexts. In ``sched_fill_newcomer`` six 64-row jobs over 768 tokens share them,
+and the newcomer rings as soon as a fill reads a save area.
 
 .. list-table::
    :header-rows: 1
@@ -196,9 +213,20 @@ every 8 cycles or less, so each figure is an upper bound.
    * - ``sched_start_cold_table``, three newcomers whose first table line is not cached
      - 2,852, 3,412 and 2,916 (missed)
      - ``make perf``
-   * - ``review_start_latency``, a one-node TREE, alone and with four 64-row jobs streaming
-     - met in both parts
+   * - ``sched_fill_newcomer``, a 64-row newcomer rung as a fill starts
+     - 4,784 (missed)
+     - ``make perf``
+   * - ``review_start_latency``, a one-node TREE at 500 cycles of latency without R stalls, first
+       with no context busy and then with four 64-row jobs over 1,024 tokens streaming
+     - ``ARRAY_CYCLES`` reads 1 when it is read 2,500 cycles after the doorbell, in both parts.
+       The start is not timed
      - ``make test-top``
+
+No case times a one-node newcomer beside four streaming 64-row jobs with 10% R stalls, so that
+start is not measured. ``review_start_latency`` comes closest, without R stalls.
+``sched_fill_newcomer`` was run on the RTL of this release with ``COVERAGE=0 bash
+dv/scripts/run_top.sh dv/tests/cases/sched_fill_newcomer.cmd``, since it has not yet been in a run
+of ``bash .ci/run``.
 
 The Known issues document gives the causes and the figures of a scheduler with a queue of
 taken-over contexts, which was built and taken off again.

@@ -723,7 +723,9 @@ takeover. In ``sched_start_latency`` (``bash dv/scripts/run_top.sh``) the first 
 about 536 cycles until its TREE was at the ring head, 565 in the drain, 1,470 in the setup and
 450 more until its first array cycle, 3,024 in all against 2,500 (see the Known issues document).
 A new job's setup goes ahead of any fill that has not started, but a fill that is already
-running is not stopped, so the new job can wait up to one fill for the loader.
+running is not stopped, so the new job can wait up to one fill for the loader. A newcomer of
+``sched_fill_newcomer`` rings as a fill starts and misses 2,500 cycles (see the Known issues
+document, Start latency).
 
 Reset
 -----
