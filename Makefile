@@ -108,6 +108,7 @@ coverage:
 PERF_CASES := target_read_beats read_share_fixed_500 read_share_spread_bursts \
   read_share_spread_beats fork_timing fork_latency_500 fork_latency_quiet sched_fairness \
   sched_start_latency sched_start_cold_table sched_two_newcomers sched_fill_newcomer \
+  sched_one_node_newcomer \
   sched_fairness_stint0_quantum1 sched_fairness_stint0_quantum2 sched_fairness_stint0_quantum4 \
   sched_fairness_stint0_quantum8 \
   sched_fairness_stint1536_quantum2 sched_fairness_stint1536_quantum4 \

@@ -974,6 +974,9 @@ the Measured results document.
    * - ``sched_two_newcomers``
      - S-4: the resident jobs of ``sched_start_latency`` and two newcomers 100 cycles apart, each
        measured from its own doorbell against 2,500 cycles
+   * - ``sched_one_node_newcomer``
+     - The four 64-row jobs of ``sched_start_latency`` at 500 cycles of latency with 10% R stalls,
+       and a newcomer whose TREE has one node of one head, its start measured against 2,500 cycles
    * - ``sched_fairness``
      - DR-13: 16 tenants at weights 1 to 4 repeating 64-row TREEs at 500 cycles of latency, shares
        measured over 400,000 cycles, every repeat equal to its first run bit for bit

@@ -198,6 +198,15 @@ def start_latency_cold_table(args):
     return lines + newcomers_in_turn(busy, late)
 
 
+def one_node_newcomer(args):
+    busy = busy_jobs(args, 244)
+    late = Job(4, 248, 64, nodes=1, grp=1)
+    lines = ["# A newly backlogged tenant with a one-node TREE of one head starts within 2,500 cycles "
+             "while all four contexts are busy", "seed 106", "watchdog hang=1000000"]
+    lines += setup(busy + [late])
+    return lines + newcomers_in_turn(busy, [late])
+
+
 def short_jobs(args):
     jobs = [Job(tenant, 230 + tenant, 512) for tenant in range(3)]
     short = Job(3, 233, 16)
@@ -728,6 +737,7 @@ CASES = {
     "sched_fairness": fairness,
     "sched_start_latency": start_latency,
     "sched_start_cold_table": start_latency_cold_table,
+    "sched_one_node_newcomer": one_node_newcomer,
     "sched_short_jobs": short_jobs,
     "sched_few_rows": few_rows,
     "sched_blocked_rings": blocked_rings,
