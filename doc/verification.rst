@@ -59,16 +59,17 @@ Running the tests
 
 ``make test-top`` runs ``dv/scripts/run_top.sh``, which you can also run by hand with a list of
 command files. It builds the engine with the testbench once under ``build/dv/top/obj``, runs every
-case with the seed given in its file, and scores the TREE outputs of each run. The memory
-self-test and the stand-alone reference model are built with the host compiler and run beside the
-engine build.
+case with the seed given in its file, or with ``SEED`` in its place where that is set, and scores
+the TREE outputs of each run. The memory self-test and the stand-alone reference model are built
+with the host compiler and run beside the engine build.
 
 .. code-block:: sh
 
-   bash dv/scripts/run_top.sh                                   # every case
-   bash dv/scripts/run_top.sh dv/tests/cases/serving_step.cmd   # one case
-   JOBS=4 bash dv/scripts/run_top.sh                            # four cases at a time
-   HARNESS=build/dv/top/obj/Vharness bash dv/scripts/run_top.sh # reuse a build
+   bash dv/scripts/run_top.sh                                          # every case
+   bash dv/scripts/run_top.sh dv/tests/cases/serving_step.cmd          # one case
+   JOBS=4 bash dv/scripts/run_top.sh                                   # four cases at a time
+   HARNESS=build/dv/top/obj/Vharness bash dv/scripts/run_top.sh        # reuse a build
+   SEED=3 bash dv/scripts/run_top.sh dv/tests/cases/serving_step.cmd   # seed 3 in place of the case's
 
 Each case prints one line with its wall time. A case listed in ``dv/tests/known_issues.txt`` that
 fails is reported as XFAIL and does not fail the run, and a listed case that passes is reported
