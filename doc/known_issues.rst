@@ -2,10 +2,9 @@ Known issues
 ============
 
 Every unit testbench in ``make test`` passes, and every planted fault of the table is killed,
-waived or proved equivalent (see the Mutation testing document). Sixteen top-level cases fail.
-They are listed with their reasons in ``dv/tests/known_issues.txt``, and they do not fail CI.
-Fifteen of them fail on a missed target of the specification. ``tree_fail_order`` fails on a
-fault of the design, a TREE that can use a block-table line from a failed read.
+waived or proved equivalent (see the Mutation testing document). Fifteen top-level cases fail,
+each on a missed target of the specification. They are listed with their reasons in
+``dv/tests/known_issues.txt``, and they do not fail CI.
 
 The random cases and the soak found three classes of fault, which are fixed and whose cases pass:
 a completion reported ahead of an earlier command on its sequence, the reference model's grant
@@ -14,15 +13,6 @@ with a failed FREE behind it.
 
 Failing cases
 -------------
-
-``tree_fail_order``
-   One TREE of this case has a failed read armed on its block-table line and completes OK where
-   the case expects AXI_ERROR. The case passed before the engine began to read a TREE's first
-   table line at decode, and with two failed reads armed the TREE still completes OK, so the job's
-   lookup is likely answered from the failed read made at decode instead of reading the line
-   again. The Interface specification requires that read to fail no command and the job's own read
-   to decide. A TREE can therefore use a table line from a failed read, which can name wrong
-   pages. The cause was not traced in the design, and the fault is not fixed.
 
 ``fork_latency_500``
    FORK of a 32,768-token sequence at 500 cycles of latency takes 1,860 to 2,225 cycles at the
@@ -152,8 +142,9 @@ Ring front end and completions
   completion as the moment its pages came back.
 * A FORK refused at decode because ``new`` belongs to another tenant does not wait for earlier
   commands on its parent and may complete ahead of them, as the Interface specification allows.
-* A command that fails at decode while another command on its sequence is finishing can report
-  the sequence length from a few cycles before that command finished.
+* A TREE's ``par`` is read in whole 32-byte beats, so a parent array that ends less than 32 bytes
+  before the end of the tenant's window is read up to 31 bytes past that end. The bytes beyond
+  ``nodes`` are not used, but the read reaches memory outside the window.
 * The front end touches a TREE's first table line at its first verdict on a TREE that can
   dispatch. A TREE that then waits has touched its line for nothing, and one decided again
   touches it again.
@@ -174,7 +165,7 @@ Sequence table and block-table cache
   but no top-level case arranges it.
 * A touch whose fill is out holds the cache's single miss register, so another tenant's stream
   lookup that misses waits for at most one fill. A touch that arrives while another is held is
-  dropped, a touch's failed fill is not reported, and no case counts how often either happens.
+  dropped, and no case counts how often that happens.
 
 Page allocator and walk engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
