@@ -208,6 +208,14 @@ module yr_ring_fe_fv
           assert (InFlightW'(used[t]) + in_flight_q[t] < InFlightW'(mask_q[t]));
         end
       end
+
+      // Read, consume and lock only for a head that the fetch unit still holds, so that a
+      // flushed command is fetched again and never lost or run twice
+      read_held : assert (!u_dut.buffer_read || u_dut.head_valid[u_dut.tenant_q]);
+      consume_held : assert (!u_dut.consume || u_dut.head_valid[u_dut.tenant_q]);
+      if (!u_dut.head_valid[u_dut.tenant_q] && u_dut.state_q != 4'd7) begin
+        nothing_offered : assert (!kvw_valid && !fork_valid && !tree_valid && !upd_valid);
+      end
     end
   end
 

@@ -204,7 +204,25 @@ module yr_ring_fe
       .gnt_idx_o(pick_tenant)
   );
 
-  assign buffer_read = (state_q == READ);
+  assign buffer_read = (state_q == READ) && head_valid[tenant_q];
+
+  // Abandon a command whose head was flushed after the pick (a halt, a ring turned off, a
+  // resize). The fetch unit has dropped it and fetches it again from SQ_HEAD, so it must leave
+  // no trace here.
+  logic head_lost_q;
+  logic abandon;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_lost_q <= 1'b0;
+    end else if (pick) begin
+      head_lost_q <= 1'b0;
+    end else if (!head_valid[tenant_q]) begin
+      head_lost_q <= 1'b1;
+    end
+  end
+
+  assign abandon = head_lost_q || !head_valid[tenant_q];
 
   // Decode the descriptor fields
   opcode_e opcode;
@@ -471,14 +489,16 @@ module yr_ring_fe
     endcase
   end
 
+  logic decide;
   logic decide_fail;
   logic decide_seq_new;
   logic decide_dispatch;
 
   // The front end owns the first update port, so its updates are always taken
-  assign decide_fail = (state_q == DECIDE) && (verdict == VERDICT_FAIL);
-  assign decide_seq_new = (state_q == DECIDE) && (verdict == VERDICT_SEQ_NEW);
-  assign decide_dispatch = (state_q == DECIDE) && (verdict == VERDICT_DISPATCH) && unit_ready;
+  assign decide = (state_q == DECIDE) && !abandon;
+  assign decide_fail = decide && (verdict == VERDICT_FAIL);
+  assign decide_seq_new = decide && (verdict == VERDICT_SEQ_NEW);
+  assign decide_dispatch = decide && (verdict == VERDICT_DISPATCH) && unit_ready;
   assign consume = decide_fail || decide_seq_new || decide_dispatch;
 
   dispatch_t dispatch;
@@ -522,7 +542,7 @@ module yr_ring_fe
     upd_o.seq = seq;
     upd_o.entry.tenant = tenant_q;
     upd_valid_o = 1'b0;
-    if (state_q == DECIDE && verdict == VERDICT_SEQ_NEW) begin
+    if (decide && verdict == VERDICT_SEQ_NEW) begin
       upd_valid_o = 1'b1;
       upd_o.write_fields = 1'b1;
       upd_o.write_lock = 1'b1;
@@ -532,7 +552,7 @@ module yr_ring_fe
       upd_o.entry.lock = LOCK_IDLE;
       upd_o.entry.slot = cmd_q.slot;
       upd_o.entry.list_offset = seq[LIST_W-1:0];
-    end else if (state_q == DECIDE && verdict == VERDICT_DISPATCH && unit_ready) begin
+    end else if (decide && verdict == VERDICT_DISPATCH && unit_ready) begin
       upd_valid_o = 1'b1;
       upd_o.write_lock = 1'b1;
       upd_o.entry.lock = (lock == LOCK_READING) ? LOCK_DRAINING : LOCK_BUSY;
@@ -569,7 +589,7 @@ module yr_ring_fe
             state_q  <= READ;
           end
         end
-        READ: state_q <= TAKE;
+        READ: state_q <= head_valid[tenant_q] ? TAKE : PICK;
         TAKE: state_q <= CHECK;
         CHECK: state_q <= LOOKUP;
         LOOKUP: begin
@@ -581,7 +601,7 @@ module yr_ring_fe
         end
         WAIT_LOOKUP: if (lookup_rsp_valid_i) state_q <= DECIDE;
         DECIDE: begin
-          if (halted[tenant_q] || !ring_enable_i[tenant_q] || !head_valid[tenant_q]) begin
+          if (abandon) begin
             state_q <= PICK;
           end else if (verdict == VERDICT_WAIT) begin
             state_q <= PICK;
@@ -684,7 +704,7 @@ module yr_ring_fe
 
   always_comb begin
     tree_blocked_d = tree_blocked_q & head_valid;
-    if (state_q == DECIDE && verdict != VERDICT_RELOOK) begin
+    if (decide && verdict != VERDICT_RELOOK) begin
       tree_blocked_d[tenant_q] = (cmd_q.opcode == OP_TREE) && (verdict == VERDICT_WAIT) && !consume;
     end
   end
@@ -717,7 +737,7 @@ module yr_ring_fe
   end
 
   assign bt_touch_valid_o = (state_q == DECIDE) && !decide_seen_q && (cmd_q.opcode == OP_TREE) &&
-                            (verdict == VERDICT_DISPATCH) && (entry_q.length != '0);
+                            (verdict == VERDICT_DISPATCH) && (entry_q.length != '0) && !abandon;
   assign bt_touch_o = '{seq: seq, slot: entry_q.slot, line: '0};
 
   // Checks

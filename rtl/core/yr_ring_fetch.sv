@@ -49,11 +49,15 @@ module yr_ring_fetch
   localparam int unsigned BUF_ADDR_W = $clog2(BUF_WORDS);
   localparam int unsigned DESC_W = DESC_BYTES * 8;
   localparam int unsigned PENDING_DEPTH = 16;
+  // A ring steps its epoch only at a flush that drops a read issued since its last step, so an
+  // outstanding read is at most PENDING_DEPTH steps old. One bit more than that keeps an old read
+  // from matching again after several flushes.
+  localparam int unsigned EPOCH_W = $clog2(PENDING_DEPTH) + 1;
 
   typedef struct packed {
-    tenant_t          tenant;
-    logic [BUF_W-1:0] slot;
-    logic             epoch;
+    tenant_t            tenant;
+    logic [BUF_W-1:0]   slot;
+    logic [EPOCH_W-1:0] epoch;
   } pending_t;
 
   ring_idx_t [NUM_TENANTS-1:0] head_q;
@@ -61,9 +65,10 @@ module yr_ring_fetch
   ring_idx_t [NUM_TENANTS-1:0] mask_q;
   logic [NUM_TENANTS-1:0][BUF_DEPTH-1:0] valid_q;
   logic [NUM_TENANTS-1:0][BUF_DEPTH-1:0] tree_q;
-  logic [NUM_TENANTS-1:0] epoch_q;
+  logic [NUM_TENANTS-1:0][EPOCH_W-1:0] epoch_q;
   logic [NUM_TENANTS-1:0] active;
   logic [NUM_TENANTS-1:0] flush;
+  logic [NUM_TENANTS-1:0] drop;
   logic [NUM_TENANTS-1:0] want;
 
   // Decide which rings may fetch
@@ -71,6 +76,7 @@ module yr_ring_fetch
     for (int t = 0; t < NUM_TENANTS; t++) begin
       active[t] = enable_i && ring_enable_i[t] && !halted_i[t] && (sq_mask_i[t] != '0);
       flush[t] = !ring_enable_i[t] || halted_i[t] || (sq_mask_i[t] != mask_q[t]);
+      drop[t] = flush[t] && (fetch_q[t] != head_q[t]);
       want[t] = active[t] && !flush[t] && (fetch_q[t] != (sq_tail_i[t] & sq_mask_i[t])) &&
                 (((fetch_q[t] - head_q[t]) & sq_mask_i[t]) < ring_idx_t'(BUF_DEPTH));
     end
@@ -194,16 +200,19 @@ module yr_ring_fetch
       for (int t = 0; t < NUM_TENANTS; t++) begin
         mask_q[t] <= sq_mask_i[t];
 
+        // Disown the reads in flight of a flushed ring
+        if (drop[t]) begin
+          epoch_q[t] <= epoch_q[t] + EPOCH_W'(1);
+        end
+
         // Restart the ring at entry 0 when its size changes
         if (sq_mask_i[t] != mask_q[t]) begin
           head_q[t]  <= '0;
           fetch_q[t] <= '0;
           valid_q[t] <= '0;
-          epoch_q[t] <= ~epoch_q[t];
-        end else if (flush[t] && (fetch_q[t] != head_q[t])) begin
+        end else if (drop[t]) begin
           fetch_q[t] <= head_q[t];
           valid_q[t] <= '0;
-          epoch_q[t] <= ~epoch_q[t];
         end else begin
           if (issue && grant_tenant == tenant_t'(t)) begin
             fetch_q[t] <= (fetch_q[t] + ring_idx_t'(1)) & sq_mask_i[t];
@@ -234,5 +243,20 @@ module yr_ring_fetch
   `YR_ASSERT(a_word_expected, word_valid_i |-> pending_valid)
   `YR_ASSERT(a_consume_valid, consume_i |-> head_valid_o[consume_tenant_i])
   `YR_ASSERT(a_read_valid, read_i |-> head_valid_o[read_tenant_i])
+
+`ifndef SYNTHESIS
+  // A stored word fills an empty slot between the head and the fetch pointer
+  logic [BUF_W-1:0] store_ahead;
+  ring_idx_t store_span;
+  logic store_in_window;
+
+  assign store_ahead = pending_out.slot - head_q[pending_out.tenant][BUF_W-1:0];
+  assign store_span = (fetch_q[pending_out.tenant] - head_q[pending_out.tenant]) &
+                      mask_q[pending_out.tenant];
+  assign store_in_window = (ring_idx_t'(store_ahead) < store_span) &&
+                           !valid_q[pending_out.tenant][pending_out.slot];
+
+  `YR_ASSERT(a_store_in_window, word_store |-> store_in_window)
+`endif
 
 endmodule
