@@ -37,6 +37,7 @@ module yr_cpl_fv
   wr_req_t wr_req;
   logic wr_beat_valid;
   wr_beat_t wr_beat;
+  logic busy;
 
   yr_cpl #(
       .NUM_SOURCES(NUM_SOURCES)
@@ -64,7 +65,8 @@ module yr_cpl_fv
       .wr_beat_o(wr_beat),
       .wr_beat_ready_i(wr_beat_ready_i),
       .wr_rsp_valid_i(wr_rsp_valid_i),
-      .wr_rsp_i(wr_rsp_i)
+      .wr_rsp_i(wr_rsp_i),
+      .busy_o(busy)
   );
 
   // Hold reset in the first cycle only
@@ -149,15 +151,11 @@ module yr_cpl_fv
       if (retire_valid) begin
         published_q[retire_tenant] <= published_q[retire_tenant] + 1'b1;
       end
-      if (beat_done) begin
-        if (req_is_msi) begin
-          msi_sent_q <= msi_sent_q + 1'b1 - 4'(wr_rsp_valid_i && wr_rsp_i.cookie[MsiFlag]);
-        end else begin
-          slot_sent_q[wr_req.cookie[SlotW-1:0]] <= 1'b1;
-        end
-      end else if (wr_rsp_valid_i && wr_rsp_i.cookie[MsiFlag]) begin
-        msi_sent_q <= msi_sent_q - 1'b1;
+      if (beat_done && !req_is_msi) begin
+        slot_sent_q[wr_req.cookie[SlotW-1:0]] <= 1'b1;
       end
+      msi_sent_q <= msi_sent_q + 4'(beat_done && req_is_msi) -
+                    4'(wr_rsp_valid_i && wr_rsp_i.cookie[MsiFlag]);
       if (wr_rsp_valid_i && !wr_rsp_i.cookie[MsiFlag]) begin
         slot_sent_q[wr_rsp_i.cookie[SlotW-1:0]] <= 1'b0;
         slot_acked_q[wr_rsp_i.cookie[SlotW-1:0]] <= 1'b1;
@@ -291,6 +289,13 @@ module yr_cpl_fv
         assert (cq_tail[t] == (ring_idx_t'(published_q[t]) & mask_q[t]));
         assert (OrdinalW'(allocated_q[t] - published_q[t]) <= OrdinalW'(8));
         assert (u_dut.alloc_phase_q[t] == ((allocated_q[t] & size[t]) != '0));
+      end
+      // The unit is idle only with no entry in flight and no MSI queued, staged or unanswered
+      msi_in_flight : assert (u_dut.msi_open_q
+                              == 4'(msi_sent_q + 4'((wr_req_valid || wr_beat_valid) && req_is_msi)));
+      if (!busy) begin
+        idle_empty : assert (occupancy == '0 && slot_sent_q == '0 && msi_sent_q == '0
+                             && !u_dut.msi_valid && !wr_req_valid && !wr_beat_valid);
       end
       if (chosen_live && retire_valid && retire_tenant == chosen_tenant_q
           && published_q[chosen_tenant_q] == chosen_ordinal_q) begin

@@ -63,6 +63,7 @@ module yr_ring_fe_fv
   dispatch_t tree;
   logic done_valid;
   done_t done;
+  logic busy;
   ring_idx_t [NUM_TENANTS-1:0] cq_head_i;
   ring_idx_t [NUM_TENANTS-1:0] cq_tail_i;
 
@@ -122,7 +123,8 @@ module yr_ring_fe_fv
       .done_o(done),
       .done_ready_i(done_ready_i),
       .slot_release_valid_i(slot_release_valid_i),
-      .slot_release_i(slot_release_i)
+      .slot_release_i(slot_release_i),
+      .busy_o(busy)
   );
 
   // Hold reset in the first cycle only
@@ -206,6 +208,9 @@ module yr_ring_fe_fv
         assert (InFlightW'(used[t]) + in_flight_q[t] <= InFlightW'(mask_q[t]));
         if (reserved && u_dut.tenant_q == tenant_t'(t)) begin
           assert (InFlightW'(used[t]) + in_flight_q[t] < InFlightW'(mask_q[t]));
+        end
+        if (!busy) begin
+          assert (in_flight_q[t] == '0);
         end
       end
 

@@ -38,12 +38,16 @@ module yr_cpl
     output wr_beat_t wr_beat_o,
     input  logic     wr_beat_ready_i,
     input  logic     wr_rsp_valid_i,
-    input  wr_rsp_t  wr_rsp_i
+    input  wr_rsp_t  wr_rsp_i,
+
+    // Entries or MSIs not yet written
+    output logic busy_o
 );
 
   localparam int unsigned SLOTS = 8;
   localparam int unsigned INFLIGHT_W = $clog2(SLOTS);
   localparam int unsigned MSI_FLAG = WR_COOKIE_W - 1;
+  localparam int unsigned MSI_OPEN_W = INFLIGHT_W + 1;
 
   typedef struct packed {
     tenant_t tenant;
@@ -280,12 +284,33 @@ module yr_cpl
   assign written_error_o = retire_now && !retire_slot.failed && retire_slot.error_status;
   assign cq_tail_o = pub_tail_q;
 
+  // Count MSI writes from the output stage to their response
+  logic [MSI_OPEN_W-1:0] msi_open_q;
+  logic msi_acked;
+
+  assign msi_acked = wr_rsp_valid_i && rsp_is_msi;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msi_open_q <= '0;
+    end else if (take_msi && !msi_acked) begin
+      msi_open_q <= msi_open_q + MSI_OPEN_W'(1);
+    end else if (msi_acked && !take_msi) begin
+      msi_open_q <= msi_open_q - MSI_OPEN_W'(1);
+    end
+  end
+
+  assign busy_o = (slot_busy_q != '0) || msi_valid || (out_state_q != OUT_IDLE) ||
+                  (msi_open_q != '0);
+
   // Checks
   `YR_ASSERT_STABLE(a_req_stable, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `YR_ASSERT_STABLE(a_beat_stable, wr_beat_valid_o, wr_beat_ready_i, wr_beat_o)
   `YR_ASSERT(a_rsp_names_busy_slot, (wr_rsp_valid_i && !rsp_is_msi) |-> slot_busy_q[rsp_slot])
   `YR_ASSERT(a_rsp_once, (wr_rsp_valid_i && !rsp_is_msi) |-> !slots_q[rsp_slot].acked)
   `YR_ASSERT(a_entry_only_when_msi_empty, take_entry |-> !msi_valid)
+  `YR_ASSERT(a_msi_ack_open, msi_acked |-> (msi_open_q != '0))
+  `YR_ASSERT(a_msi_open_bounded, (take_msi && !msi_acked) |-> (msi_open_q != '1))
 
 `ifndef SYNTHESIS
   // Count each ring's taken and published entries, and note the write responses per slot

@@ -300,6 +300,8 @@ module yr_engine
   fault_count_t fe_faults;
   logic bt_touch_valid;
   bt_touch_t bt_touch;
+  logic fe_busy;
+  logic cpl_busy;
 
   yr_ring_fe u_ring_fe (
       .clk_i               (clk_i),
@@ -359,7 +361,8 @@ module yr_engine
       .done_o              (done[DONE_FE]),
       .done_ready_i        (done_ready[DONE_FE]),
       .slot_release_valid_i(slot_release_valid),
-      .slot_release_i      (slot_release)
+      .slot_release_i      (slot_release),
+      .busy_o              (fe_busy)
   );
 
   // Queue commands per unit so that one busy unit does not hold a ring's later commands
@@ -419,7 +422,8 @@ module yr_engine
       .wr_beat_o      (wr_beat[WR_CPL]),
       .wr_beat_ready_i(wr_beat_ready[WR_CPL]),
       .wr_rsp_valid_i (wr_rsp_valid[WR_CPL]),
-      .wr_rsp_i       (wr_rsp)
+      .wr_rsp_i       (wr_rsp),
+      .busy_o         (cpl_busy)
   );
 
   // Sequence table and block-table cache
@@ -1140,7 +1144,9 @@ module yr_engine
     events.fault = fe_faults + fault_count_t'(table_fault) + fault_count_t'(touch_fault);
   end
 
-  assign idle = !(|has_job) && (sq_head == sq_tail) && !(|done_valid);
+  // Show the engine idle when no command taken from a ring is unfinished. Every term is a flop or
+  // an OR of flops, and the register block registers the result.
+  assign idle = !fe_busy && !cpl_busy && !(|has_job);
 
   // Checks
   `YR_ASSERT_KNOWN(a_arvalid_known, m_axi_arvalid_o)

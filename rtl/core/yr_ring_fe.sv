@@ -78,7 +78,10 @@ module yr_ring_fe
 
     // Table slots freed by FREE or a failed FORK
     input logic  slot_release_valid_i,
-    input slot_t slot_release_i
+    input slot_t slot_release_i,
+
+    // Commands fetched and not yet completed
+    output logic busy_o
 );
 
   localparam int unsigned PENDING_W = RING_IDX_W + 1;
@@ -134,6 +137,7 @@ module yr_ring_fe
   logic buffer_read;
   desc_t buffer_desc;
   logic consume;
+  logic fetch_busy;
 
   yr_ring_fetch u_fetch (
       .clk_i               (clk_i),
@@ -159,7 +163,8 @@ module yr_ring_fe
       .read_tenant_i       (tenant_q),
       .desc_o              (buffer_desc),
       .consume_i           (consume),
-      .consume_tenant_i    (tenant_q)
+      .consume_tenant_i    (tenant_q),
+      .busy_o              (fetch_busy)
   );
 
   assign sq_head_o = head;
@@ -206,9 +211,9 @@ module yr_ring_fe
 
   assign buffer_read = (state_q == READ) && head_valid[tenant_q];
 
-  // Abandon a command whose head was flushed after the pick (a halt, a ring turned off, a
-  // resize). The fetch unit has dropped it and fetches it again from SQ_HEAD, so it must leave
-  // no trace here.
+  // Abandon a command whose head was flushed after the pick (a halt, a ring or the engine turned
+  // off, a resize). The fetch unit has dropped it and fetches it again from SQ_HEAD, so it must
+  // leave no trace here.
   logic head_lost_q;
   logic abandon;
 
@@ -657,6 +662,9 @@ module yr_ring_fe
       end
     end
   end
+
+  // Hold the engine busy from the descriptor read to the retire of the completion
+  assign busy_o = fetch_busy || (state_q != PICK) || consume_q || (pending_q != '0);
 
   // Count the faults of this cycle, one per failed transfer. The completion unit retires one
   // entry and takes one MSI response per cycle, so each error vector has at most one bit set.

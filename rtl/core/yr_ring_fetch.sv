@@ -41,7 +41,10 @@ module yr_ring_fetch
     input  tenant_t                     read_tenant_i,
     output desc_t                       desc_o,
     input  logic                        consume_i,
-    input  tenant_t                     consume_tenant_i
+    input  tenant_t                     consume_tenant_i,
+
+    // Reads outstanding or descriptors held
+    output logic busy_o
 );
 
   localparam int unsigned BUF_W = $clog2(BUF_DEPTH);
@@ -75,7 +78,7 @@ module yr_ring_fetch
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
       active[t] = enable_i && ring_enable_i[t] && !halted_i[t] && (sq_mask_i[t] != '0);
-      flush[t] = !ring_enable_i[t] || halted_i[t] || (sq_mask_i[t] != mask_q[t]);
+      flush[t] = !enable_i || !ring_enable_i[t] || halted_i[t] || (sq_mask_i[t] != mask_q[t]);
       drop[t] = flush[t] && (fetch_q[t] != head_q[t]);
       want[t] = active[t] && !flush[t] && (fetch_q[t] != (sq_tail_i[t] & sq_mask_i[t])) &&
                 (((fetch_q[t] - head_q[t]) & sq_mask_i[t]) < ring_idx_t'(BUF_DEPTH));
@@ -237,6 +240,8 @@ module yr_ring_fetch
       head_is_tree_o[t] = tree_q[t][head_q[t][BUF_W-1:0]];
     end
   end
+
+  assign busy_o = pending_valid || (valid_q != '0);
 
   // Checks
   `YR_ASSERT_STABLE(a_req_stable, req_valid_o, req_ready_i, req_o)

@@ -69,6 +69,7 @@ module tb_cpl;
   logic wr_beat_ready = 1'b0;
   logic wr_rsp_valid = 1'b0;
   wr_rsp_t wr_rsp = '0;
+  logic busy;
 
   // Model state
   int unsigned to_send[Sources];
@@ -95,6 +96,11 @@ module tb_cpl;
   int unsigned req_rate = 70;
   int unsigned beat_rate = 70;
   int unsigned send_rate = 50;
+  bit work_last = 1'b0;
+  int unsigned quiet_for = 0;
+  int unsigned busy_checks = 0;
+  int unsigned idle_checks = 0;
+  int unsigned pause_until = 0;
 
   always #5 clk_i = ~clk_i;
 
@@ -124,7 +130,8 @@ module tb_cpl;
       .wr_beat_o(wr_beat),
       .wr_beat_ready_i(wr_beat_ready),
       .wr_rsp_valid_i(wr_rsp_valid),
-      .wr_rsp_i(wr_rsp)
+      .wr_rsp_i(wr_rsp),
+      .busy_o(busy)
   );
 
   // Handshake checks
@@ -332,6 +339,22 @@ module tb_cpl;
       want_msi_error = '0;
       if (settle != 0) settle--;
 
+      // The unit is busy from taking an outcome to the response of its entry and of its MSI,
+      // and idle two cycles after the last of them
+      if (work_last) begin
+        busy_checks++;
+        if (busy !== 1'b1) begin
+          $error("cpl: busy low with an entry or an MSI not yet written");
+          errors++;
+        end
+      end else if (quiet_for >= 2) begin
+        idle_checks++;
+        if (busy !== 1'b0) begin
+          $error("cpl: busy high with no entry or MSI left to write");
+          errors++;
+        end
+      end
+
       // Retire in issue order once the head's response is in
       if (retire_valid === 1'b1) begin
         issued_t head;
@@ -439,10 +462,12 @@ module tb_cpl;
         req_rate = $urandom_range(100, 20);
         beat_rate = $urandom_range(100, 20);
         send_rate = $urandom_range(100, 10);
+        // Pause the sources now and then, so that the unit drains and must show idle
+        if ($urandom_range(3) == 0) pause_until = cycle + $urandom_range(300, 100);
       end
       for (int s = 0; s < Sources; s++) begin
         if (!done_valid[s] || done_ready[s]) begin
-          if ((to_send[s] != 0) && ($urandom_range(99) < send_rate)) begin
+          if ((to_send[s] != 0) && (cycle >= pause_until) && ($urandom_range(99) < send_rate)) begin
             done_valid[s] <= 1'b1;
             done[s] <= random_done(s);
           end else begin
@@ -452,6 +477,10 @@ module tb_cpl;
       end
       wr_req_ready <= ($urandom_range(99) < req_rate);
       wr_beat_ready <= ($urandom_range(99) < beat_rate);
+
+      work_last = (issued.size() != 0) || (msi_expected.size() != 0) || (owed.size() != 0) ||
+                  (requests.size() != 0);
+      quiet_for = work_last ? 0 : quiet_for + 1;
     end
   end
 
@@ -487,6 +516,11 @@ module tb_cpl;
     end
     if ((failed_writes == 0) || (msi_failures == 0) || (wraps < 100)) begin
       $display("FAIL tb_cpl: no failed writes, no failed MSIs or too few ring wraps");
+      errors++;
+    end
+    $display("tb_cpl: busy checked high in %0d cycles and low in %0d", busy_checks, idle_checks);
+    if ((busy_checks == 0) || (idle_checks == 0)) begin
+      $display("FAIL tb_cpl: busy was not checked both ways");
       errors++;
     end
     if (errors == 0) begin
