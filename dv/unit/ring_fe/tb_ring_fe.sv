@@ -116,6 +116,10 @@ module tb_ring_fe;
   logic done_ready = 1'b0;
   logic slot_release_valid = 1'b0;
   slot_t slot_release = '0;
+  logic engine_enable = 1'b1;
+  logic [NUM_TENANTS-1:0] clear_halt = '0;
+  logic [NUM_TENANTS-1:0] cpl_error = '0;
+  logic busy;
 
   // Model state
   world_t world;
@@ -178,7 +182,7 @@ module tb_ring_fe;
   yr_ring_fe u_dut (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .enable_i(1'b1),
+      .enable_i(engine_enable),
       .table_base_i(TableBase),
       .table_slots_i((SLOT_W + 1)'(TableSlots)),
       .ring_enable_i(ring_enable),
@@ -189,14 +193,14 @@ module tb_ring_fe;
       .cq_head_i(cq_head),
       .win_base_i(win_base),
       .win_size_i(win_size),
-      .clear_halt_i('0),
+      .clear_halt_i(clear_halt),
       .sq_head_o(sq_head),
       .ring_status_o(ring_status),
       .fault_count_o(fault_count),
       .cq_tail_i(cq_tail),
       .cpl_retire_valid_i(retire_valid),
       .cpl_retire_tenant_i(retire_tenant),
-      .cpl_error_i('0),
+      .cpl_error_i(cpl_error),
       .msi_error_i('0),
       .desc_req_valid_o(desc_req_valid),
       .desc_req_o(desc_req),
@@ -233,7 +237,8 @@ module tb_ring_fe;
       .done_o(done),
       .done_ready_i(done_ready),
       .slot_release_valid_i(slot_release_valid),
-      .slot_release_i(slot_release)
+      .slot_release_i(slot_release),
+      .busy_o(busy)
   );
 
   // Handshake checks
@@ -257,13 +262,6 @@ module tb_ring_fe;
     $error("ring_fe: descriptor read dropped or changed before it was taken");
     errors++;
   end
-  a_no_halt :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (ring_status == '0) && (fault_count == '0))
-  else begin
-    $error("ring_fe: ring status or fault raised with no failed transfer");
-    errors++;
-  end
-
   function automatic int unsigned plusarg_seed();
     int unsigned value;
     if (!$value$plusargs("seed=%d", value)) begin
@@ -645,6 +643,456 @@ module tb_ring_fe;
     end
   endfunction
 
+  // Halts, ring and engine switches and slow reads. A flush (a halt, RING_CTRL.ENABLE or
+  // CTRL.ENABLE at 0) must leave the command in decode unconsumed, drop the fetched descriptors
+  // so that they are fetched again from SQ_HEAD, and never let a read from before it be used.
+  typedef enum int {
+    PHASE_CALM,
+    PHASE_HALTS,
+    PHASE_EPOCH,
+    PHASE_SETTLE
+  } phase_e;
+
+  localparam int unsigned HaltCommands = 200;
+  localparam int unsigned EpochCommands = 60;
+  localparam int unsigned QuietCycles = 40;
+  localparam int unsigned SettleCycles = 3;
+  localparam logic [3:0] HaltFetch = 4'b0011;
+  localparam logic [3:0] HaltCpl = 4'b0101;
+
+  phase_e phase = PHASE_CALM;
+  string phases_run;
+  int unsigned commands_due = Commands;
+  bit engine_on = 1'b1;
+  int unsigned engine_off_until = 0;
+  bit ring_on[NUM_TENANTS];
+  int unsigned ring_off_until[NUM_TENANTS];
+  bit halted_model[NUM_TENANTS];
+  int unsigned halt_until[NUM_TENANTS];
+  logic [3:0] status_want[NUM_TENANTS];
+  int unsigned status_changed[NUM_TENANTS];
+  bit blocked[NUM_TENANTS];
+  int unsigned blocked_from[NUM_TENANTS];
+  int unsigned flush_count[NUM_TENANTS];
+  int unsigned last_change[NUM_TENANTS];
+  bit head_check[NUM_TENANTS];
+  int unsigned head_check_from[NUM_TENANTS];
+  ring_idx_t head_check_index[NUM_TENANTS];
+  desc_t read_data[$];
+  tenant_t read_tenant[$];
+  int unsigned read_seen[$];
+  int unsigned read_flush[$];
+  bit req_open = 1'b0;
+  int unsigned req_seen_at = 0;
+  int unsigned req_flush_at = 0;
+  bit done_first = 1'b0;
+  bit done_first_last = 1'b0;
+  bit seq_new_due = 1'b0;
+  seq_t seq_new_seq;
+  bit work_last = 1'b0;
+  int unsigned quiet_for = 0;
+  int unsigned faults_want = 0;
+  int unsigned faults_seen = 0;
+  int unsigned fetch_errors = 0;
+  int unsigned cpl_errors = 0;
+  int unsigned ring_offs = 0;
+  int unsigned engine_offs = 0;
+  int unsigned flushed_decodes = 0;
+  int unsigned heads_checked = 0;
+  int unsigned idle_checks = 0;
+  int unsigned idle_rung_checks = 0;
+  int epoch_step[NUM_TENANTS];
+  int unsigned epoch_until[NUM_TENANTS];
+  int unsigned epoch_flush_at[NUM_TENANTS];
+  int unsigned epoch_on_at[NUM_TENANTS];
+  bit epoch_new_read[NUM_TENANTS];
+  int unsigned stale_answers[NUM_TENANTS];
+  int unsigned double_flushes = 0;
+  int unsigned stale_total = 0;
+  int unsigned lookup_taken_at = 0;
+  seq_t lookup_taken_seq;
+
+  function automatic bit phase_wanted(string name);
+    for (int i = 0; i + name.len() <= phases_run.len(); i++) begin
+      if (phases_run.substr(i, i + name.len() - 1) == name) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Follow whether a ring may fetch and dispatch. A command consumed in cycle blocked_from or
+  // later is an error until the ring is free again, and the first read after that must be of
+  // SQ_HEAD.
+  function automatic void update_block(int unsigned t, int unsigned lag);
+    bit now;
+    now = !engine_on || !ring_on[t] || halted_model[t];
+    if (now == blocked[t]) return;
+    flush_count[t]++;
+    last_change[t] = cycle;
+    if (now) begin
+      blocked_from[t] = cycle + lag;
+      // Count a flush soon after the lookup of the ring's head command as one that met its decode
+      if ((int'(t) < Tenants) && (sq_head[t] != sq_tail[t]) && (cycle <= lookup_taken_at + 8) &&
+          (seq_t'(ring_mem[t][next_index[t]].seq) == lookup_taken_seq)) begin
+        flushed_decodes++;
+      end
+    end else begin
+      head_check[t] = 1'b1;
+      head_check_from[t] = cycle + 2;
+      head_check_index[t] = next_index[t];
+    end
+    blocked[t] = now;
+  endfunction
+
+  function automatic void start_halt(int unsigned t, logic [3:0] bits);
+    halted_model[t] = 1'b1;
+    halt_until[t] = cycle + (($urandom_range(3) == 0) ? $urandom_range(400, 100) :
+                                                        $urandom_range(60, 8));
+    status_want[t] = bits;
+    status_changed[t] = cycle;
+    faults_want++;
+    update_block(t, 2);
+  endfunction
+
+  function automatic bit steady(int unsigned t);
+    return !blocked[t] && (cycle >= last_change[t] + SettleCycles);
+  endfunction
+
+  function automatic void check_not_blocked(tenant_t t, int unsigned consumed_at, string what);
+    if (blocked[t] && (consumed_at >= blocked_from[t])) begin
+      $error("ring_fe: tenant %0d %s of slot %0d while its ring is halted or off (since cycle %0d, consumed in %0d)",
+             t, what, next_index[t], blocked_from[t], consumed_at);
+      errors++;
+    end
+  endfunction
+
+  // Check that halted and switched-off rings act on nothing, and the status and fault outputs
+  task automatic check_flushes();
+    done_first = done_valid && !done_first_last;
+    done_first_last = done_valid && !done_ready;
+    if (kvw_valid && kvw_ready) check_not_blocked(kvw.cmd.tenant, cycle, "dispatch");
+    if (fork_valid && fork_ready) check_not_blocked(fork_cmd.cmd.tenant, cycle, "dispatch");
+    if (tree_valid && tree_ready) check_not_blocked(tree_cmd.cmd.tenant, cycle, "dispatch");
+    if (done_first) check_not_blocked(done.tenant, cycle - 1, "completion");
+    if (lookup_valid && lookup_ready) begin
+      lookup_taken_at  = cycle;
+      lookup_taken_seq = lookup_seq;
+    end
+    faults_seen += int'(fault_count);
+    if (faults_seen > faults_want) begin
+      $error("ring_fe: %0d faults counted for %0d failed transfers", faults_seen, faults_want);
+      errors++;
+      faults_want = faults_seen;
+    end
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if ((cycle >= status_changed[t] + SettleCycles) && (ring_status[t] !== status_want[t])) begin
+        $error("ring_fe: tenant %0d ring status %b, expected %b", t, ring_status[t], status_want[t]);
+        errors++;
+        status_want[t] = ring_status[t];
+      end
+    end
+  endtask
+
+  // A SEQ_NEW makes its sequence live only with its completion, and a lock comes only with a
+  // dispatch
+  task automatic check_update();
+    if (seq_new_due) begin
+      seq_new_due = 1'b0;
+      if (!done_first || (done.opcode != OP_SEQ_NEW) || (done.seq != 16'(seq_new_seq)) ||
+          (done.status != ST_OK)) begin
+        $error("ring_fe: SEQ_NEW made seq %0d live without its completion", seq_new_seq);
+        errors++;
+      end
+    end
+    if (upd_valid && upd.write_live && (upd.entry.lock == LOCK_IDLE)) begin
+      seq_new_due = 1'b1;
+      seq_new_seq = upd.seq;
+    end else if (upd_valid && upd.write_lock && !upd.write_live &&
+                 !((kvw_valid && kvw_ready) || (fork_valid && fork_ready) ||
+                   (tree_valid && tree_ready))) begin
+      $error("ring_fe: seq %0d locked with no dispatch", upd.seq);
+      errors++;
+    end
+  endtask
+
+  // The front end is busy while a read or a command it has taken is in flight, and idle once
+  // it holds nothing, whatever is still rung on rings that cannot fetch
+  task automatic check_busy();
+    if (work_last && !busy) begin
+      $error("ring_fe: busy low with a descriptor read or a command in flight");
+      errors++;
+    end
+    if (quiet_for >= QuietCycles) begin
+      idle_checks++;
+      for (int t = 0; t < Tenants; t++) begin
+        if (sq_head[t] != sq_tail[t]) begin
+          idle_rung_checks++;
+          break;
+        end
+      end
+      if (busy) begin
+        $error("ring_fe: busy high %0d cycles after the last read and completion, with every ring empty or unable to fetch",
+               quiet_for);
+        errors++;
+        quiet_for = 0;
+      end
+    end
+  endtask
+
+  function automatic void note_work();
+    bit settled;
+    work_last = desc_req_valid || (reads.size() != 0) || (in_flight.sum() != 0);
+    settled = 1'b1;
+    for (int t = 0; t < Tenants; t++) begin
+      settled &= blocked[t] || (sq_head[t] == sq_tail[t]);
+    end
+    quiet_for = (work_last || !settled) ? 0 : quiet_for + 1;
+  endfunction
+
+  // Note a descriptor read when it is first offered, and check the first read after a flush
+  function automatic void note_request(rd_req_t req);
+    int unsigned t;
+    ring_idx_t index;
+    t = int'((req.addr - SqRegion) >> 16) % Tenants;
+    index = ring_idx_t'(req.addr[15:6]);
+    req_open = 1'b1;
+    req_seen_at = cycle;
+    req_flush_at = flush_count[t];
+    if (head_check[t] && (cycle >= head_check_from[t])) begin
+      head_check[t] = 1'b0;
+      heads_checked++;
+      if (index != head_check_index[t]) begin
+        $error("ring_fe: tenant %0d fetched slot %0d first after a flush, expected SQ_HEAD %0d", t,
+               index, head_check_index[t]);
+        errors++;
+      end
+    end
+  endfunction
+
+  // Take a read with the descriptor that memory holds when it is taken
+  function automatic void take_read(rd_req_t req);
+    int unsigned t;
+    int unsigned index;
+    int unsigned latency;
+    t = int'((req.addr - SqRegion) >> 16);
+    index = int'(req.addr[15:6]);
+    if ((t >= Tenants) || (index >= SqEntries) || (req.addr[5:0] != '0) ||
+        (req.beats_m1 != 1)) begin
+      $error("ring_fe: descriptor read at 0x%0h of %0d beats", req.addr, req.beats_m1 + 1);
+      errors++;
+    end
+    unique case (phase)
+      PHASE_EPOCH: latency = $urandom_range(360, 120);
+      PHASE_HALTS, PHASE_SETTLE:
+      latency = ($urandom_range(9) == 0) ? $urandom_range(120, 40) : $urandom_range(30, 2);
+      default: latency = $urandom_range(12, 2);
+    endcase
+    reads.push_back(req);
+    read_due.push_back(cycle + latency);
+    read_data.push_back(ring_mem[t%Tenants][index%SqEntries]);
+    read_tenant.push_back(tenant_t'(t % Tenants));
+    read_seen.push_back(req_seen_at);
+    read_flush.push_back(req_flush_at);
+    if ((epoch_step[t%Tenants] == 2) && (req_seen_at >= epoch_on_at[t%Tenants] + 2)) begin
+      epoch_new_read[t%Tenants] = 1'b1;
+    end
+    req_open = 1'b0;
+  endfunction
+
+  // Answer the oldest read, failing a few that no flush has overtaken
+  task automatic answer_read();
+    rd_word_t word;
+    tenant_t t;
+    int unsigned seen;
+    int unsigned flushes;
+    void'(reads.pop_front());
+    void'(read_due.pop_front());
+    t = read_tenant.pop_front();
+    seen = read_seen.pop_front();
+    flushes = read_flush.pop_front();
+    word = '0;
+    word.data[DESC_BYTES*8-1:0] = read_data.pop_front();
+    word.beats_m1 = 2'd1;
+    word.last = 1'b1;
+    if ((phase == PHASE_HALTS) && steady(t) && (flushes == flush_count[t]) &&
+        (seen >= last_change[t] + SettleCycles) && ($urandom_range(99) < 4)) begin
+      word.err = 1'b1;
+      fetch_errors++;
+      start_halt(t, HaltFetch);
+    end
+    if ((epoch_step[t] == 3) && (seen <= epoch_flush_at[t] + 1)) begin
+      stale_answers[t]++;
+      stale_total++;
+    end
+    desc_word_valid <= 1'b1;
+    desc_word <= word;
+  endtask
+
+  // Fail the completion write of a few retires, which halts the ring
+  task automatic fail_completion(tenant_t t);
+    if ((phase == PHASE_HALTS) && (int'(t) < Tenants) && steady(t) &&
+        ($urandom_range(99) < 3)) begin
+      cpl_error[t] <= 1'b1;
+      cpl_errors++;
+      start_halt(t, HaltCpl);
+    end
+  endtask
+
+  function automatic bit stale_left(int unsigned t);
+    foreach (read_tenant[i]) begin
+      if ((read_tenant[i] == tenant_t'(t)) && (read_seen[i] <= epoch_flush_at[t] + 1)) return 1'b1;
+    end
+    return req_open && (req_seen_at <= epoch_flush_at[t] + 1) &&
+           (((desc_req.addr - SqRegion) >> 16) == addr_t'(t));
+  endfunction
+
+  function automatic bit current_read(int unsigned t);
+    foreach (read_tenant[i]) begin
+      if ((read_tenant[i] == tenant_t'(t)) && (read_seen[i] >= last_change[t] + SettleCycles)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void set_ring(int unsigned t, bit on);
+    ring_on[t] = on;
+    ring_enable[t] <= on;
+    update_block(t, 1);
+  endfunction
+
+  // Switch rings and the engine, clear halts, and flush rings twice over their slow reads
+  task automatic disturb();
+    bit engine_free;
+    clear_halt <= '0;
+    engine_free = 1'b1;
+    for (int t = 0; t < Tenants; t++) begin
+      bit free;
+      free = (cycle >= last_change[t] + SettleCycles);
+      engine_free &= free;
+      if (!free) continue;
+      if (halted_model[t] && ((cycle >= halt_until[t]) || (phase == PHASE_SETTLE))) begin
+        clear_halt[t] <= 1'b1;
+        halted_model[t] = 1'b0;
+        status_want[t] = '0;
+        status_changed[t] = cycle;
+        update_block(t, 0);
+      end else if (phase == PHASE_EPOCH) begin
+        unique case (epoch_step[t])
+          0: begin
+            if (ring_on[t] && (cycle >= epoch_until[t]) && current_read(t)) begin
+              set_ring(t, 1'b0);
+              epoch_flush_at[t] = cycle;
+              epoch_until[t] = cycle + $urandom_range(6, 2);
+              epoch_step[t] = 1;
+            end
+          end
+          1: begin
+            if (cycle >= epoch_until[t]) begin
+              set_ring(t, 1'b1);
+              epoch_on_at[t] = cycle;
+              epoch_new_read[t] = 1'b0;
+              epoch_until[t] = cycle + 300;
+              epoch_step[t] = 2;
+            end
+          end
+          2: begin
+            if (epoch_new_read[t]) begin
+              set_ring(t, 1'b0);
+              stale_answers[t] = 0;
+              epoch_until[t] = 0;
+              epoch_step[t] = 3;
+            end else if (cycle >= epoch_until[t]) begin
+              epoch_until[t] = cycle + 50;
+              epoch_step[t] = 0;
+            end
+          end
+          default: begin
+            if (stale_left(t)) begin
+              epoch_until[t] = 0;
+            end else if (epoch_until[t] == 0) begin
+              epoch_until[t] = cycle + $urandom_range(20, 2);
+            end else if (cycle >= epoch_until[t]) begin
+              set_ring(t, 1'b1);
+              if (stale_answers[t] != 0) double_flushes++;
+              epoch_until[t] = cycle + $urandom_range(900, 400);
+              epoch_step[t] = 0;
+            end
+          end
+        endcase
+      end else if (!ring_on[t] && ((cycle >= ring_off_until[t]) || (phase != PHASE_HALTS))) begin
+        set_ring(t, 1'b1);
+      end else if (ring_on[t] && (phase == PHASE_HALTS) && ($urandom_range(399) == 0)) begin
+        ring_off_until[t] = cycle + (($urandom_range(3) == 0) ? $urandom_range(500, 300) :
+                                     $urandom_range(50, 1));
+        ring_offs++;
+        set_ring(t, 1'b0);
+      end
+    end
+    if (!engine_free) return;
+    if (!engine_on && ((cycle >= engine_off_until) || (phase != PHASE_HALTS))) begin
+      engine_on = 1'b1;
+      engine_enable <= 1'b1;
+      for (int t = 0; t < Tenants; t++) update_block(t, 1);
+    end else if (engine_on && (phase == PHASE_HALTS) && ($urandom_range(1499) == 0)) begin
+      engine_on = 1'b0;
+      engine_enable <= 1'b0;
+      engine_off_until = cycle + $urandom_range(900, 20);
+      engine_offs++;
+      for (int t = 0; t < Tenants; t++) update_block(t, 1);
+    end
+  endtask
+
+  function automatic bit all_free();
+    for (int t = 0; t < Tenants; t++) begin
+      if (blocked[t] || (epoch_step[t] != 0)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Run one disturbed phase, then free every ring
+  task automatic run_disturbed(phase_e which, int unsigned per_tenant);
+    phase = which;
+    commands_due += per_tenant;
+    $display("tb_ring_fe: cycle %0d, phase %s starts", cycle, which.name());
+    wait (acted >= commands_due * Tenants);
+    phase = PHASE_SETTLE;
+    while (!all_free()) @(posedge clk_i);
+    $display("tb_ring_fe: cycle %0d, phase %s done, %0d commands, %0d descriptor and %0d completion write failures, %0d ring and %0d engine switch-offs, %0d double flushes",
+             cycle, which.name(), acted, fetch_errors, cpl_errors, ring_offs, engine_offs,
+             double_flushes);
+  endtask
+
+  task automatic run_flush_phases();
+    if (phase_wanted("halts")) run_disturbed(PHASE_HALTS, HaltCommands);
+    if (phase_wanted("epoch")) run_disturbed(PHASE_EPOCH, EpochCommands);
+  endtask
+
+  task automatic judge_flushes();
+    repeat (QuietCycles + 4) @(posedge clk_i);
+    $display("tb_ring_fe: %0d decodes met a flush of their ring, %0d first reads after a flush checked, %0d idle checks (%0d with commands rung), %0d stale reads answered in %0d double flushes",
+             flushed_decodes, heads_checked, idle_checks, idle_rung_checks, stale_total,
+             double_flushes);
+    if (busy || (quiet_for < QuietCycles)) begin
+      $display("FAIL tb_ring_fe: busy %0b after the drain, quiet for %0d cycles", busy, quiet_for);
+      errors++;
+    end
+    if (faults_seen != faults_want) begin
+      $display("FAIL tb_ring_fe: %0d faults counted for %0d failed transfers", faults_seen,
+               faults_want);
+      errors++;
+    end
+    if (phase_wanted("halts") && ((fetch_errors < 5) || (cpl_errors < 5) || (ring_offs < 5) ||
+                                  (engine_offs < 2) || (flushed_decodes < 10) ||
+                                  (heads_checked < 10) || (idle_rung_checks == 0))) begin
+      $display("FAIL tb_ring_fe: too few halts, switch-offs, flushed decodes or idle checks");
+      errors++;
+    end
+    if (phase_wanted("epoch") && (double_flushes < 5)) begin
+      $display("FAIL tb_ring_fe: too few double flushes over reads in flight");
+      errors++;
+    end
+  endtask
+
   // Check actions against the model, then update the model and drive the next cycle
   initial begin
     void'($urandom(plusarg_seed()));
@@ -653,6 +1101,9 @@ module tb_ring_fe;
       if (!rst_ni) continue;
 
       check_hint();
+      check_flushes();
+      check_update();
+      check_busy();
 
       // Match every TREE with a prefix to a touch of line 0 of its table, seen at or before its
       // dispatch, and an empty one to no touch
@@ -751,38 +1202,21 @@ module tb_ring_fe;
       lookup_ready <= ($urandom_range(3) != 0);
 
       // Descriptor reads answer in order
-      if (desc_req_valid && desc_req_ready) begin
-        reads.push_back(desc_req);
-        read_due.push_back(cycle + $urandom_range(12, 2));
-      end
+      if (desc_req_valid && !req_open) note_request(desc_req);
+      if (desc_req_valid && desc_req_ready) take_read(desc_req);
       desc_word_valid <= 1'b0;
-      if ((reads.size() != 0) && (read_due[0] <= cycle)) begin
-        rd_req_t req;
-        int unsigned t;
-        int unsigned index;
-        rd_word_t word;
-        req = reads.pop_front();
-        void'(read_due.pop_front());
-        t = int'((req.addr - SqRegion) >> 16);
-        index = int'(req.addr[15:6]);
-        if ((t >= Tenants) || (index >= SqEntries) || (req.addr[5:0] != '0) || (req.beats_m1 != 1)) begin
-          $error("ring_fe: descriptor read at 0x%0h of %0d beats", req.addr, req.beats_m1 + 1);
-          errors++;
-        end
-        word = '0;
-        word.data[DESC_BYTES*8-1:0] = ring_mem[t%Tenants][index%SqEntries];
-        word.beats_m1 = 2'd1;
-        word.last = 1'b1;
-        desc_word_valid <= 1'b1;
-        desc_word <= word;
-      end
+      if ((reads.size() != 0) && (read_due[0] <= cycle)) answer_read();
       desc_req_ready <= ($urandom_range(3) != 0);
 
       // Completions, retires and slot releases
       retire_valid <= 1'b0;
+      cpl_error <= '0;
       if (retires.size() != 0) begin
+        tenant_t t;
+        t = retires.pop_front();
         retire_valid  <= 1'b1;
-        retire_tenant <= retires.pop_front();
+        retire_tenant <= t;
+        fail_completion(t);
       end
       slot_release_valid <= 1'b0;
       if (releases.size() != 0) begin
@@ -798,12 +1232,15 @@ module tb_ring_fe;
       for (int t = 0; t < Tenants; t++) begin
         ring_idx_t after;
         after = (sq_tail[t] + 1'b1) & sq_mask[t];
-        if ((issued[t] < Commands) && (after != sq_head[t]) && ($urandom_range(3) == 0)) begin
+        if ((issued[t] < commands_due) && (after != sq_head[t]) && ($urandom_range(3) == 0)) begin
           make_desc(t, ring_mem[t][sq_tail[t]], ring_bad[t][sq_tail[t]]);
           issued[t]++;
           sq_tail[t] <= after;
         end
       end
+
+      disturb();
+      note_work();
     end
   end
 
@@ -834,7 +1271,22 @@ module tb_ring_fe;
       ring_enable[t] = (t < Tenants);
       next_index[t] = '0;
       issued[t] = 0;
+      ring_on[t] = (t < Tenants);
+      blocked[t] = (t >= Tenants);
+      ring_off_until[t] = 0;
+      halted_model[t] = 1'b0;
+      halt_until[t] = 0;
+      status_want[t] = '0;
+      status_changed[t] = 0;
+      flush_count[t] = 0;
+      last_change[t] = 0;
+      head_check[t] = 1'b0;
+      epoch_step[t] = 0;
+      epoch_until[t] = 0;
+      epoch_new_read[t] = 1'b0;
+      stale_answers[t] = 0;
     end
+    if (!$value$plusargs("phases=%s", phases_run)) phases_run = "halts,epoch";
     world_last = world;
     show_table();
     repeat (4) @(posedge clk_i);
@@ -843,6 +1295,7 @@ module tb_ring_fe;
       wait (acted >= p * Commands * Tenants / 4);
       $display("tb_ring_fe: cycle %0d, %0d commands, %0d dispatched, %0d created, %0d failed", cycle,
                acted, dispatched, created, failed);
+      if (p == 4) run_flush_phases();
     end
     wait_idle();
     step_window_top();
@@ -1127,6 +1580,7 @@ module tb_ring_fe;
   endtask
 
   task automatic judge();
+    judge_flushes();
     $display("tb_ring_fe: the new-job hint was up in %0d tenant cycles and down in %0d with a waiting TREE (longest wait %0d)",
              hint_cycles, hint_dropped, busy_head_most);
     $display("tb_ring_fe: %0d TREE dispatches matched to a touch, %0d with an empty prefix and none",
