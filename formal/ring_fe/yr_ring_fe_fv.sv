@@ -63,6 +63,7 @@ module yr_ring_fe_fv
   dispatch_t tree;
   logic done_valid;
   done_t done;
+  logic busy;
   ring_idx_t [NUM_TENANTS-1:0] cq_head_i;
   ring_idx_t [NUM_TENANTS-1:0] cq_tail_i;
 
@@ -122,7 +123,8 @@ module yr_ring_fe_fv
       .done_o(done),
       .done_ready_i(done_ready_i),
       .slot_release_valid_i(slot_release_valid_i),
-      .slot_release_i(slot_release_i)
+      .slot_release_i(slot_release_i),
+      .busy_o(busy)
   );
 
   // Hold reset in the first cycle only
@@ -207,6 +209,17 @@ module yr_ring_fe_fv
         if (reserved && u_dut.tenant_q == tenant_t'(t)) begin
           assert (InFlightW'(used[t]) + in_flight_q[t] < InFlightW'(mask_q[t]));
         end
+        if (!busy) begin
+          assert (in_flight_q[t] == '0);
+        end
+      end
+
+      // Read, consume and lock only for a head that the fetch unit still holds, so that a
+      // flushed command is fetched again and never lost or run twice
+      read_held : assert (!u_dut.buffer_read || u_dut.head_valid[u_dut.tenant_q]);
+      consume_held : assert (!u_dut.consume || u_dut.head_valid[u_dut.tenant_q]);
+      if (!u_dut.head_valid[u_dut.tenant_q] && u_dut.state_q != 4'd7) begin
+        nothing_offered : assert (!kvw_valid && !fork_valid && !tree_valid && !upd_valid);
       end
     end
   end
