@@ -418,14 +418,14 @@ and event output is known during reset and for 32 cycles after it.
      - ``make pnr-unit PNR_TOP=yr_ring_fe``
    * - ``yr_regs``
      - full
-     - 28,211
-     - 38,640
-     - 5,403.1
+     - 30,392
+     - 43,137
+     - 5,901.8
      - 0
-     - +534.9
-     - +51.3
-     - +1286.8
-     - +30.7
+     - +517.6
+     - +24.1
+     - +1216.0
+     - +27.7
      - 0
      - proved
      - passed
@@ -488,28 +488,28 @@ and event output is known during reset and for 32 cycles after it.
      - ``make pnr-unit PNR_TOP=yr_seq_table``
    * - ``yr_page_alloc``
      - reduced
-     - 72,061
-     - 85,623
-     - 120,852.1
+     - 84,021
+     - 98,006
+     - 121,903.4
      - 32
-     - +476.6
+     - +387.8
      - +60.8
-     - +946.4
-     - +14.0
+     - +916.8
+     - +15.1
      - 0
      - proved
      - passed
      - ``make pnr-unit PNR_TOP=yr_page_alloc``
    * - ``yr_sched``
      - reduced
-     - 120,298
-     - 256,184
-     - 29,744.9
+     - 121,930
+     - 234,356
+     - 28,342.0
      - 12
-     - +243.0
-     - +40.4
-     - +762.5
-     - +4.4
+     - +352.2
+     - +4.9
+     - +812.5
+     - +7.2
      - 0
      - proved
      - passed
