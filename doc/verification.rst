@@ -1148,7 +1148,11 @@ Testbench      What it checks
 ``ring_fe``    ``yr_ring_fe`` with ``yr_ring_fetch``. Four tenants' commands, one in twelve
                malformed, must be acted on in ring order, each as the ordered decode checks give
                for the table of the decision cycle. The commands between dispatch and retire never
-               exceed the completion room.
+               exceed the completion room. Two more phases fail descriptor reads and completion
+               writes, which halt their rings until a ``CLEAR_HALT``, switch rings and the engine
+               off for 1 to 900 cycles, and flush a ring twice while slow descriptor reads from
+               before the flushes are still out. Every command must then be acted on exactly once,
+               and the busy output must follow the reads and commands the unit has taken.
 ``fork_cow``   ``yr_fork_cow`` with ``yr_count_share``. FORK and FREE walks of 0 to 32,768 tokens
                with cache-only lines, stalls, read and write errors, counts at 255 and FREE of
                READING sequences. Child tables, counts, slot releases and the cycle of an empty
@@ -1163,8 +1167,7 @@ Testbench      What it checks
                ticket, AR and word is checked, and one phase resets the unit in mid-traffic.
 =============  ====================================================================================
 
-Only the top-level suite covers descriptor fetch errors, halts and ``CLEAR_HALT``, completion
-rings whose head and tail differ, ring resizing, table-faulted sequences and ``tree_pending_o``
+Only the top-level suite covers completion rings whose head and tail differ, ring resizing, table-faulted sequences and ``tree_pending_o``
 in the front end, and full completion rings and ring-size changes with entries in flight in the
 completion unit. The sequence table's cache has its own testbench. The stream's tag limit under
 ``hold_i`` is left to the read path testbench.
@@ -1252,11 +1255,13 @@ Proof            Kind         Depth  Properties
 ``cpl``          k-induction  4      ``yr_cpl`` with 2 tenants, 8-entry rings and 2 sources. Each
                                      ring's entries are written at consecutive positions with the
                                      right phase. The published tail counts the retired entries,
-                                     and an entry is published only after its write response.
+                                     and an entry is published only after its write response. The
+                                     unit reports itself idle only with no entry or MSI left.
 ``ring_fe``      k-induction  6      ``yr_ring_fe`` with 2 tenants, 8-entry rings, 16 sequences and
                                      4 table slots. The used entries of a completion ring plus the
                                      commands in flight never exceed the ring's room, and a picked
-                                     command keeps its room until it is consumed.
+                                     command keeps its room until it is consumed. The unit reports
+                                     itself idle only with no command in flight.
 ``kv_move``      k-induction  2      ``yr_kv_write_move`` with 2 sources and a queue of 4 chunks. A
                                      chunk's write burst is requested only after every word of that
                                      chunk and every earlier chunk has arrived, and it has the
