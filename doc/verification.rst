@@ -69,7 +69,7 @@ with the host compiler and run beside the engine build.
    bash dv/scripts/run_top.sh dv/tests/cases/serving_step.cmd          # one case
    JOBS=4 bash dv/scripts/run_top.sh                                   # four cases at a time
    HARNESS=build/dv/top/obj/Vharness bash dv/scripts/run_top.sh        # reuse a build
-   SEED=3 bash dv/scripts/run_top.sh dv/tests/cases/serving_step.cmd   # seed 3 in place of the case's
+   SEED=3 bash dv/scripts/run_top.sh dv/tests/cases/serving_step.cmd   # at seed 3
 
 Each case prints one line with its wall time. A case listed in ``dv/tests/known_issues.txt`` that
 fails is reported as XFAIL and does not fail the run, and a listed case that passes is reported
