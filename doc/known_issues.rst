@@ -15,14 +15,14 @@ Failing cases
 -------------
 
 ``fork_latency_500``
-   FORK of a 32,768-token sequence at 500 cycles of latency takes 1,860 to 2,225 cycles at the
-   ports over seeds 1 to 8 (1,882 at the case's own seed) beside 64-row TREEs and APPENDs of three
+   FORK of a 32,768-token sequence at 500 cycles of latency takes 1,944 to 2,094 cycles at the
+   ports over seeds 1 to 8 (1,963 at the case's own seed) beside 64-row TREEs and APPENDs of three
    other tenants, against 1,500. Alone it takes 1,357 and 1,364 cycles (``fork_latency_quiet``).
    The cause is given under Missed targets.
 
 ``read_share_spread_beats``
-   The 64-row tree over an 8,192-token prefix reads a beat in 79.0% to 80.8% of its cycles over
-   seeds 1 to 8 (80.4% at the case's own seed) at 300 to 700 cycles of latency with the beats of
+   The 64-row tree over an 8,192-token prefix reads a beat in 79.4% to 80.6% of its cycles over
+   seeds 1 to 8 (79.8% at the case's own seed) at 300 to 700 cycles of latency with the beats of
    due bursts interleaved, against 85%. The cause is given under Missed targets.
 
 ``sched_start_latency``
@@ -59,8 +59,8 @@ Failing cases
 
 ``sched_fill_newcomer``
    A 64-row newcomer rung as soon as a fill reads a save area, with six tenants backlogged on the
-   four contexts, starts 4,784 cycles after its doorbell against 2,500 (design review S-8). The
-   cause is given under Missed targets.
+   four contexts, starts 4,560 to 4,892 cycles after its doorbell over seeds 1 to 8 (4,652 at the
+   case's own seed) against 2,500 (design review S-8). The cause is given under Missed targets.
 
 Missed targets
 --------------
@@ -79,7 +79,7 @@ FORK beside other traffic
    The 128 beats of the parent table are read as two 64-beat bursts, and the memory interleaves
    their beats with those of up to 12 stream bursts, so the table arrives over several hundred
    cycles instead of about 140. The count updates need the lines in table order at one line every
-   four cycles, so a late table delays the whole walk. The figure ranges over 365 cycles between
+   four cycles, so a late table delays the whole walk. The figure ranges over 150 cycles between
    seeds, and a slowdown from the page allocator's count responses, which now leave a cycle
    later, is not ruled out. A read priority for walk bursts, or probing the cache before the table
    arrives, has not been tried.
@@ -100,14 +100,15 @@ Start latency
    pages already in the KV fetch unit. A second newcomer waits for the first one's spill, because
    one spill runs at a time and the takeover waits for the spill to start, and a running fill
    issues its reads while a new job waits. The kept descriptor tag leaves a 64-row setup (9
-   bursts) one tag fewer beside the held stream.
+   bursts) one tag fewer beside the held stream. Beside the same four streams a one-node newcomer
+   starts within the target (``sched_one_node_newcomer``).
 
    A running fill is never given up, and the one loader runs one setup or fill at a time, so a
    newcomer that rings as a fill starts can wait for the whole fill. In a copy of
-   ``sched_fill_newcomer`` with read triggers added, which measured the same 4,784 cycles, the
-   newcomer's descriptor was read 10 cycles after its doorbell, its first query row 2,944 cycles
-   after it and its first page 2,959 cycles after it. Which part of that wait was the fill and
-   which the victim's drain was not traced.
+   ``sched_fill_newcomer`` with read triggers added, run on an earlier RTL on which the case
+   measured the same 4,784 cycles, the newcomer's descriptor was read 10 cycles after its
+   doorbell, its first query row 2,944 cycles after it and its first page 2,959 cycles after it.
+   Which part of that wait was the fill and which the victim's drain was not traced.
 
    A scheduler with a queue of taken-over contexts, a cap on the stream's tickets while a new job
    sets up, a pause of the running fill and a stint for a new job's first visit was built and
@@ -350,9 +351,10 @@ Verification not done yet
 * No directed case reproduces the reordering that ``random_errors`` found.
 * The read path testbench prints, and does not check, its shares with whole bursts in random
   order and at 300 to 700 cycles of latency.
-* No case times the start of a one-node newcomer beside four streaming 64-row jobs with 10% R
-  stalls. ``review_start_latency`` comes closest, without R stalls, and reads ``ARRAY_CYCLES``
-  once, 2,500 cycles after the doorbell.
+* ``sched_one_node_newcomer`` times a single one-node newcomer beside four streaming 64-row
+  jobs with 10% R stalls, at 1,980 to 2,260 cycles over seeds 1 to 8 (2,116 at the case's own
+  seed). It is rung once, 20,000 cycles after the streams start, so a one-node newcomer rung
+  during a spill or a fill is not timed.
 * No case times a FORK while every context streams a 64-row job. ``fork_latency_500`` has three
   streams beside it.
 * The run time of ``fork_latency_quiet`` has not been measured.

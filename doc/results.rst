@@ -9,14 +9,16 @@ runs every case of ``make perf`` except the seven fairness cases at other settin
 issues document lists every target that is missed.
 
 The memory's R stalls, latencies and order of interleaved beats are drawn from the case's seed,
-so a missed read-beat share or FORK latency is also given over seeds 1 to 8. Those runs were made
-on the RTL of this release, one seed at a time, with the command below for each seed ``n``, and
-in the same way for ``fork_latency_500``. ``SEED`` replaces the seed line of the case, and the
-harness log prints the seed it ran.
+so a missed read-beat share or FORK latency and the starts of ``sched_fill_newcomer`` and
+``sched_one_node_newcomer`` are also given over seeds 1 to 8. Those four cases were run on the RTL
+of this release, one case and seed at a time, with the command below for each seed ``n`` and
+without ``SEED`` for the figure at the case's own seed. ``SEED`` replaces the seed line of the
+case, and the harness log prints the seed it ran. Each run had a build folder of its own
+(``TOP_BUILD``) and reused one build of the engine (``HARNESS``).
 
 .. code-block:: text
 
-   SEED=n COVERAGE=0 bash dv/scripts/run_top.sh dv/tests/cases/read_share_spread_beats.cmd
+   SEED=n COVERAGE=0 JOBS=2 bash dv/scripts/run_top.sh dv/tests/cases/read_share_spread_beats.cmd
 
 Read-beat share
 ---------------
@@ -46,7 +48,7 @@ a 64-row tree over an 8,192-token prefix with 10% random R-channel stalls. The t
      - ``make perf``
    * - ``read_share_spread_beats``
      - 300 to 700 cycles, beats of due bursts interleaved
-     - 79.0% to 80.8% over seeds 1 to 8, and 80.4% at the case's own seed (missed)
+     - 79.4% to 80.6% over seeds 1 to 8, and 79.8% at the case's own seed (missed)
      - ``make perf``, and ``SEED=n`` as above
 
 The read path testbench, with consumers that are always ready, gives these shares at 10% R
@@ -93,7 +95,7 @@ the completion's W beat. The target is at most 1,500 cycles.
    * - ``fork_latency_500``
      - The same, beside 64-row TREEs over 2,048-token prefixes of three other tenants, whose
        256-token APPENDs are rung 4,000 cycles after the TREEs and 600 cycles ahead of the FORK
-     - 1,860 to 2,225 over seeds 1 to 8, and 1,882 at the case's own seed (missed)
+     - 1,944 to 2,094 over seeds 1 to 8, and 1,963 at the case's own seed (missed)
      - ``make perf``, and ``SEED=n`` as above
    * - ``fork_timing``
      - 20 to 60 cycles of latency, with table write-backs outstanding, and beside three APPENDs
@@ -101,9 +103,10 @@ the completion's W beat. The target is at most 1,500 cycles.
      - 711 and 822
      - ``make perf``
 
-The FORKs of ``fork_latency_500`` alone and after the chain took 1,357 to 1,376 cycles over seeds
-1 to 8. The range beside traffic holds only for three streaming jobs, the fourth context being
-free. No case times a FORK while every context streams a 64-row job.
+The FORKs of ``fork_latency_500`` alone and after the chain took 1,356 to 1,366 cycles over seeds
+1 to 8, and 1,360 and 1,367 at the case's own seed. The range beside traffic holds only for three
+streaming jobs, the fourth context being free. No case times a FORK while every context streams a
+64-row job.
 
 Accuracy
 --------
@@ -194,9 +197,9 @@ Start latency
 
 A newly backlogged tenant must have its first array cycle within 2,500 cycles of its doorbell.
 The measured cases run at 500 cycles of latency with 10% R stalls and poll every 8 cycles or
-less, so each figure is an upper bound. In the first three, four 64-row jobs over 1,536 tokens
-hold the four contexts. In ``sched_fill_newcomer`` six 64-row jobs over 768 tokens share them,
-and the newcomer rings as soon as a fill reads a save area.
+less, so each figure is an upper bound. In the first three and in ``sched_one_node_newcomer``,
+four 64-row jobs over 1,536 tokens hold the four contexts. In ``sched_fill_newcomer`` six 64-row
+jobs over 768 tokens share them, and the newcomer rings as soon as a fill reads a save area.
 
 .. list-table::
    :header-rows: 1
@@ -214,19 +217,21 @@ and the newcomer rings as soon as a fill reads a save area.
      - 2,852, 3,412 and 2,916 (missed)
      - ``make perf``
    * - ``sched_fill_newcomer``, a 64-row newcomer rung as a fill starts
-     - 4,784 (missed)
-     - ``make perf``
+     - 4,560 to 4,892 over seeds 1 to 8, and 4,652 at the case's own seed (missed)
+     - ``make perf``, and ``SEED=n`` as above
+   * - ``sched_one_node_newcomer``, a newcomer of one node and one head
+     - 1,980 to 2,260 over seeds 1 to 8, and 2,116 at the case's own seed
+     - ``make perf``, and ``SEED=n`` as above
    * - ``review_start_latency``, a one-node TREE at 500 cycles of latency without R stalls, first
        with no context busy and then with four 64-row jobs over 1,024 tokens streaming
      - ``ARRAY_CYCLES`` reads 1 when it is read 2,500 cycles after the doorbell, in both parts.
        The start is not timed
      - ``make test-top``
 
-No case times a one-node newcomer beside four streaming 64-row jobs with 10% R stalls, so that
-start is not measured. ``review_start_latency`` comes closest, without R stalls.
-``sched_fill_newcomer`` was run on the RTL of this release with ``COVERAGE=0 bash
-dv/scripts/run_top.sh dv/tests/cases/sched_fill_newcomer.cmd``, since it has not yet been in a run
-of ``bash .ci/run``.
+A one-node newcomer beside four streaming 64-row jobs with 10% R stalls is timed by
+``sched_one_node_newcomer``, and it starts within 2,500 cycles at every seed run. The figures of
+``sched_fill_newcomer`` and ``sched_one_node_newcomer`` come from the runs over seeds described at
+the top of this document.
 
 The Known issues document gives the causes and the figures of a scheduler with a queue of
 taken-over contexts, which was built and taken off again.
