@@ -172,6 +172,29 @@ module yr_ring_fetch
   assign fetch_error_o = word_current && word_i.err;
   assign fetch_error_tenant_o = pending_out.tenant;
 
+  // Set a stored word's valid bit one cycle after its write, because the decode of its ring and
+  // slot behind the epoch compare missed the clock. A flush of its ring in either cycle drops it.
+  logic store_q;
+  tenant_t store_tenant_q;
+  logic [BUF_W-1:0] store_slot_q;
+  logic store_tree_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_q <= 1'b0;
+    end else begin
+      store_q <= word_store && !flush[pending_out.tenant];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (word_store) begin
+      store_tenant_q <= pending_out.tenant;
+      store_slot_q   <= pending_out.slot;
+      store_tree_q   <= (word_opcode == OP_TREE);
+    end
+  end
+
   // Descriptor buffer, four entries per ring
   // The read data is registered, because the front end's checks missed the clock when they
   // started at the macro's output.
@@ -220,9 +243,9 @@ module yr_ring_fetch
           if (issue && grant_tenant == tenant_t'(t)) begin
             fetch_q[t] <= (fetch_q[t] + ring_idx_t'(1)) & sq_mask_i[t];
           end
-          if (word_store && pending_out.tenant == tenant_t'(t)) begin
-            valid_q[t][pending_out.slot] <= 1'b1;
-            tree_q[t][pending_out.slot]  <= (word_opcode == OP_TREE);
+          if (store_q && store_tenant_q == tenant_t'(t)) begin
+            valid_q[t][store_slot_q] <= 1'b1;
+            tree_q[t][store_slot_q]  <= store_tree_q;
           end
           if (consume_i && consume_tenant_i == tenant_t'(t)) begin
             valid_q[t][head_q[t][BUF_W-1:0]] <= 1'b0;
@@ -241,7 +264,7 @@ module yr_ring_fetch
     end
   end
 
-  assign busy_o = pending_valid || (valid_q != '0);
+  assign busy_o = pending_valid || store_q || (valid_q != '0);
 
   // Checks
   `YR_ASSERT_STABLE(a_req_stable, req_valid_o, req_ready_i, req_o)
@@ -255,13 +278,12 @@ module yr_ring_fetch
   ring_idx_t store_span;
   logic store_in_window;
 
-  assign store_ahead = pending_out.slot - head_q[pending_out.tenant][BUF_W-1:0];
-  assign store_span = (fetch_q[pending_out.tenant] - head_q[pending_out.tenant]) &
-                      mask_q[pending_out.tenant];
+  assign store_ahead = store_slot_q - head_q[store_tenant_q][BUF_W-1:0];
+  assign store_span = (fetch_q[store_tenant_q] - head_q[store_tenant_q]) & mask_q[store_tenant_q];
   assign store_in_window = (ring_idx_t'(store_ahead) < store_span) &&
-                           !valid_q[pending_out.tenant][pending_out.slot];
+                           !valid_q[store_tenant_q][store_slot_q];
 
-  `YR_ASSERT(a_store_in_window, word_store |-> store_in_window)
+  `YR_ASSERT(a_store_in_window, (store_q && !flush[store_tenant_q]) |-> store_in_window)
 `endif
 
 endmodule
