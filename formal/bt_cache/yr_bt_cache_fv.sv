@@ -56,6 +56,7 @@ module yr_bt_cache_fv
   logic wb_pending;
   logic wb_fault;
   seq_t wb_fault_seq;
+  logic busy;
   logic fill_req_valid;
   rd_req_t fill_req;
   logic fill_word_ready;
@@ -92,6 +93,7 @@ module yr_bt_cache_fv
       .wb_pending_o     (wb_pending),
       .wb_fault_o       (wb_fault),
       .wb_fault_seq_o   (wb_fault_seq),
+      .busy_o           (busy),
       .fill_req_valid_o (fill_req_valid),
       .fill_req_o       (fill_req),
       .fill_req_ready_i (fill_req_ready_i),

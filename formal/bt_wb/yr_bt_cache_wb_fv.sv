@@ -48,6 +48,7 @@ module yr_bt_cache_wb_fv
   logic [BT_LINE_BITS-1:0] copy_data;
   logic [Depth-1:0] busy;
   logic [Depth-1:0] failed;
+  logic writing;
   logic pending;
   logic fault;
   seq_t fault_seq;
@@ -70,6 +71,7 @@ module yr_bt_cache_wb_fv
       .copy_data_o(copy_data),
       .busy_o(busy),
       .failed_o(failed),
+      .writing_o(writing),
       .alloc_valid_i(alloc_valid_i),
       .alloc_index_i(alloc_index_i),
       .alloc_seq_i(alloc_seq_i),

@@ -40,6 +40,9 @@ module yr_bt_cache
     output logic          wb_fault_o,
     output seq_t          wb_fault_seq_o,
 
+    // Table-line reads and write-backs in flight
+    output logic busy_o,
+
     // Fills
     output logic     fill_req_valid_o,
     output rd_req_t  fill_req_o,
@@ -373,6 +376,7 @@ module yr_bt_cache
   line_data_t buffer_copy_data;
   logic [WbDepth-1:0] buffer_busy;
   logic [WbDepth-1:0] buffer_failed;
+  logic buffer_writing;
   line_data_t ram_rdata;
   line_data_t line_new;
 
@@ -392,6 +396,7 @@ module yr_bt_cache
       .copy_data_o    (buffer_copy_data),
       .busy_o         (buffer_busy),
       .failed_o       (buffer_failed),
+      .writing_o      (buffer_writing),
       .alloc_valid_i  (c_valid_q && (c_q.evict || c_q.around)),
       .alloc_index_i  (c_q.evict_index),
       .alloc_seq_i    (alloc_seq),
@@ -692,6 +697,9 @@ module yr_bt_cache
   always_ff @(posedge clk_i) begin
     if (!touch_pending_q && touch_valid_i) touch_q <= touch_i;
   end
+
+  // Report traffic that no client waits for
+  assign busy_o = buffer_writing || touch_pending_q || (miss_state_q != MISS_IDLE);
 
   // Mark clients accepted, parked behind the miss, or answered
   always_ff @(posedge clk_i or negedge rst_ni) begin

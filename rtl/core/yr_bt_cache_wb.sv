@@ -28,6 +28,7 @@ module yr_bt_cache_wb
     // Entry of each tenant, taken by its evicted lines, tag first and data one cycle later
     output logic  [        DEPTH-1:0] busy_o,
     output logic  [        DEPTH-1:0] failed_o,
+    output logic                      writing_o,
     input  logic                      alloc_valid_i,
     input  logic  [       IndexW-1:0] alloc_index_i,
     input  seq_t                      alloc_seq_i,
@@ -146,8 +147,29 @@ module yr_bt_cache_wb
     end
   end
 
+  // Count a line from its allocation until its B, but not one held or kept after a failed write
+  logic [DEPTH-1:0] in_flight;
+  logic writing_q;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      in_flight[i] = (state_q[i] == ENTRY_LOAD) || (state_q[i] == ENTRY_WAIT) ||
+                     (state_q[i] == ENTRY_SEND);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writing_q <= 1'b0;
+    end else begin
+      writing_q <= alloc_valid_i || (|in_flight);
+    end
+  end
+
+  assign writing_o = writing_q;
+
   assign probe_data_o = data_q[probe_index_i];
-  assign copy_data_o  = data_q[copy_index_i];
+  assign copy_data_o = data_q[copy_index_i];
 
   logic send_start;
   assign send_start = (send_state_q == SEND_IDLE) && send_any;
@@ -289,6 +311,8 @@ module yr_bt_cache_wb
   `YR_ASSERT_STABLE(a_req_stable, wb_req_valid_o, wb_req_ready_i, wb_req_o)
   `YR_ASSERT_STABLE(a_beat_stable, wb_beat_valid_o, wb_beat_ready_i, wb_beat_o)
   `YR_ASSERT_KNOWN(a_rsp_known, wb_rsp_valid_i)
+  `YR_ASSERT_NEVER(a_writing_shown,
+                   (wb_req_valid_o || wb_beat_valid_o || wb_rsp_valid_i) && !writing_q)
 
 `ifndef SYNTHESIS
   // Keep every line that memory does not yet hold until its B or a newer copy

@@ -308,6 +308,7 @@ module yr_engine
   bt_touch_t bt_touch;
   logic fe_busy;
   logic cpl_busy;
+  logic table_busy;
 
   yr_ring_fe u_ring_fe (
       .clk_i               (clk_i),
@@ -491,6 +492,7 @@ module yr_engine
       .walk_seq_i        (walk_seq),
       .wb_query_seq_i    (wb_query_seq),
       .wb_pending_o      (wb_pending),
+      .cache_busy_o      (table_busy),
       .fill_req_valid_o  (rd_req_valid[RD_CFILL]),
       .fill_req_o        (rd_req[RD_CFILL]),
       .fill_req_ready_i  (rd_req_ready[RD_CFILL]),
@@ -1153,9 +1155,10 @@ module yr_engine
     events.fault = fe_faults + fault_count_t'(table_fault) + fault_count_t'(touch_fault);
   end
 
-  // Show the engine idle when no command taken from a ring is unfinished. Every term is a flop or
-  // an OR of flops, and the register block registers the result.
-  assign idle = !fe_busy && !cpl_busy && !(|has_job);
+  // Show the engine idle when no command taken from a ring is unfinished and the table cache has
+  // no read ahead or write-back out. Every term is a flop or an OR of flops, and the register block
+  // registers the result.
+  assign idle = !fe_busy && !cpl_busy && !(|has_job) && !table_busy;
 
   // Checks
   `YR_ASSERT_KNOWN(a_arvalid_known, m_axi_arvalid_o)

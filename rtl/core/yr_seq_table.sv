@@ -59,6 +59,7 @@ module yr_seq_table
     input  seq_t          walk_seq_i,
     input  seq_t          wb_query_seq_i,
     output logic          wb_pending_o,
+    output logic          cache_busy_o,
 
     // Cache fills
     output logic     fill_req_valid_o,
@@ -245,6 +246,7 @@ module yr_seq_table
       .wb_pending_o     (wb_pending_o),
       .wb_fault_o       (wb_fault),
       .wb_fault_seq_o   (wb_fault_seq),
+      .busy_o           (cache_busy_o),
       .fill_req_valid_o (fill_req_valid_o),
       .fill_req_o       (fill_req_o),
       .fill_req_ready_i (fill_req_ready_i),

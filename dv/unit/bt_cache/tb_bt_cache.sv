@@ -28,6 +28,7 @@ module tb_bt_cache;
   localparam int unsigned FailedSlotBase = 140;
   localparam int HealthySeq = 48;
   localparam int SecondFailedSeq = 49;
+  localparam int unsigned BusyFallLimit = 12;
 
   typedef logic [BT_LINE_BITS-1:0] line_data_t;
 
@@ -83,6 +84,7 @@ module tb_bt_cache;
   logic wb_pending;
   logic wb_fault;
   seq_t wb_fault_seq;
+  logic busy;
   logic fill_req_valid;
   rd_req_t fill_req;
   logic fill_req_ready;
@@ -140,6 +142,7 @@ module tb_bt_cache;
       .wb_pending_o     (wb_pending),
       .wb_fault_o       (wb_fault),
       .wb_fault_seq_o   (wb_fault_seq),
+      .busy_o           (busy),
       .fill_req_valid_o (fill_req_valid),
       .fill_req_o       (fill_req),
       .fill_req_ready_i (fill_req_ready),
@@ -267,6 +270,10 @@ module tb_bt_cache;
   int unsigned touch_fills = 0;
   int unsigned touch_hits = 0;
   int unsigned touch_faults = 0;
+  int unsigned busy_cycles = 0;
+  int unsigned busy_falls = 0;
+  int unsigned busy_misses = 0;
+  int unsigned busy_stuck = 0;
 
   function automatic int unsigned plusarg_seed();
     int unsigned value;
@@ -779,6 +786,75 @@ module tb_bt_cache;
       if (u_dut.b_valid_q && (u_dut.b_op_q.kind == u_dut.KIND_INSTALL) && !u_dut.b_op_q.write &&
           !u_dut.miss_err_q && !u_dut.miss_cancel_q && u_dut.victim_stuck)
         stuck_reads++;
+    end
+  end
+
+  // Hold busy high while a fill or write-back is out at the ports, and drop it soon after the last
+  // one ends. Touches, client accesses and walks restart the count, because a held touch, a client
+  // miss without a fill or an install blocked behind a walk keeps busy high with the ports quiet.
+  initial begin
+    int unsigned fills_out;
+    int unsigned writes_out;
+    int unsigned quiet;
+    bit outstanding;
+    bit watching;
+    bit reported;
+    fills_out = 0;
+    reported = 1'b0;
+    watching = 1'b0;
+    writes_out = 0;
+    quiet = 0;
+    forever begin
+      @(posedge clk_i);
+      if (!rst_ni) begin
+        fills_out = 0;
+        writes_out = 0;
+        quiet = 0;
+        watching = 1'b0;
+        continue;
+      end
+
+      // Check against the traffic seen before this edge's handshakes
+      outstanding = fill_req_valid || (fills_out != 0) || wb_req_valid || wb_beat_valid ||
+                    (writes_out != 0) || wb_rsp_valid;
+      if (quiet == 0) reported = 1'b0;
+      if (outstanding) begin
+        busy_cycles++;
+        if (!busy) begin
+          busy_misses++;
+          if (busy_misses <= 10) begin
+            $error("busy low at cycle %0d with %0d fills and %0d write-backs out", cycle,
+                   fills_out + int'(fill_req_valid), writes_out + int'(wb_req_valid));
+          end
+          errors++;
+        end
+        quiet = 0;
+        watching = 1'b1;
+      end else if (touch_valid || walk_active || (req_valid != '0) || inflight[0].valid ||
+                   inflight[1].valid) begin
+        quiet = 0;
+      end else begin
+        quiet++;
+        if (busy && (quiet > BusyFallLimit) && !reported) begin
+          reported = 1'b1;
+          busy_stuck++;
+          if (busy_stuck <= 10) begin
+            $error("busy still high at cycle %0d, %0d cycles after the ports went quiet", cycle,
+                   BusyFallLimit);
+          end
+          errors++;
+        end
+        if (watching && !busy) begin
+          busy_falls++;
+          watching = 1'b0;
+        end
+      end
+
+      // Count the handshakes
+      if (fill_req_valid && fill_req_ready) fills_out++;
+      if (fill_word_valid && fill_word_ready) fills_out--;
+      if (wb_req_valid && wb_req_ready) writes_out++;
+      if (wb_rsp_valid) writes_out--;
     end
   end
 
@@ -2152,6 +2228,15 @@ module tb_bt_cache;
              faulted_walks, error_fills);
     $display("tb_bt_cache: %0d touches, %0d filled a line, %0d found it present, %0d faults",
              touches_sent, touch_fills, touch_hits, touch_faults);
+    $display("tb_bt_cache: busy checked in %0d cycles with traffic out, low in %0d of them, %0d times high past %0d quiet cycles, %0d falls",
+             busy_cycles, busy_misses, busy_stuck, BusyFallLimit, busy_falls);
+    if ((busy_misses != 0) || (busy_stuck != 0)) begin
+      $display("FAIL tb_bt_cache: busy does not follow the fills and write-backs");
+    end
+    if ((busy_cycles < 1000) || (busy_falls < 10)) begin
+      $display("FAIL tb_bt_cache: too little traffic to check busy");
+      errors++;
+    end
     if (u_mem.protocol_errors != 0) begin
       $display("FAIL tb_bt_cache: memory model saw %0d protocol errors", u_mem.protocol_errors);
       errors++;

@@ -46,6 +46,7 @@ module tb_seq_table;
   logic probe_rsp_valid;
   bt_probe_rsp_t probe_rsp;
   logic wb_pending;
+  logic cache_busy;
   logic fill_req_valid;
   rd_req_t fill_req;
   logic fill_word_ready;
@@ -109,6 +110,7 @@ module tb_seq_table;
       .walk_seq_i('0),
       .wb_query_seq_i('0),
       .wb_pending_o(wb_pending),
+      .cache_busy_o(cache_busy),
       .fill_req_valid_o(fill_req_valid),
       .fill_req_o(fill_req),
       .fill_req_ready_i(1'b0),
