@@ -876,6 +876,10 @@ the Measured results document.
      - ``STATUS.IDLE`` read while a TREE output write, a FORK child-table write, an APPEND page
        write or an APPEND source read is held, then the engine stopped and started with nothing
        running
+   * - ``idle_table_traffic``
+     - A TREE's table line read ahead held until the TREE's own lookup waits on it, then the B of
+       the modified line its fill evicts held past the TREE's completion with the engine off:
+       ``STATUS.IDLE`` reads 0 until the release, and no traffic follows the reading of 1
    * - ``seq_new_after_fork_length``
      - FORK P to C and SEQ_NEW C behind one doorbell, the FORK's table write held until the
        SEQ_NEW is fetched, over twelve rounds of L (12, 9 and 20), memory latency and hold: the
