@@ -83,6 +83,12 @@ Ports
      - out
      - 1, 9
      - One-cycle pulse for a write-back that got an error B
+   * - ``busy_o``
+     - out
+     - 1
+     - A touch is held, a miss is open, or a buffer entry is loading, waiting or awaiting its B.
+       A line held for a walk or kept after a failed write does not count. The engine adds it to
+       ``STATUS.IDLE``
    * - ``fill_req_valid_o``, ``fill_req_ready_i``, ``fill_req_o``
      - out, in, out
      - 1, 1, ``rd_req_t``
@@ -310,6 +316,7 @@ The modules check these rules.
   issued only while the miss register is free.
 * An entry that is present while ``walk_active_i`` names its sequence is still present in the next
   cycle.
+* ``busy_o`` is high while a write-back request, beat or B is out.
 
 Verification
 ------------
@@ -326,7 +333,9 @@ some snapshots at its start and some just before each probe, so write-backs land
 caught. A bus monitor checks that each write-back goes to a table slot that is held, that no two
 write-backs of one line are open at once, that ``wb_pending_o`` is high while a write-back of the
 queried sequence is open, and that each error B and each failed fill of a touch is followed by
-exactly one pulse of its own fault output.
+exactly one pulse of its own fault output. In every phase the monitor also checks that
+``busy_o`` is high in every cycle with a fill or a write-back out at the ports, and that it falls
+within 12 cycles after the last one ends, unless a touch, a client access or a walk is under way.
 
 .. list-table::
    :header-rows: 1

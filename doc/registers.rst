@@ -106,9 +106,11 @@ address bits 39 to 32 in its bits 7 to 0.
      - 1
      - [0] ``IDLE``. It is 0 while a descriptor read is in flight or a fetched descriptor is
        held, while a command is in decode or dispatched and its completion entry or its MSI has
-       not had its write response, and while a TREE job has not retired. Commands rung but not
-       yet fetched do not count, whether their ring is off or halted, ``CTRL.ENABLE`` is 0 or
-       their completion ring is full. No descriptor is held for a ring that is off or halted, or
+       not had its write response, while a TREE job has not retired, and while the block-table
+       cache has a table line read or a write-back of an evicted line on the port, even a read
+       ahead for a TREE that no longer needs it. Commands rung but not yet fetched do not count,
+       whether their ring is off or halted, ``CTRL.ENABLE`` is 0 or their completion ring is
+       full. No descriptor is held for a ring that is off or halted, or
        while ``CTRL.ENABLE`` is 0, but a full completion ring does not stop fetching.
    * - ``0x010``
      - ``POOL_BASE_LO``
