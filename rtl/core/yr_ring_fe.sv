@@ -261,7 +261,8 @@ module yr_ring_fe
   // the checks start from flops
   logic [RANGE_W:0] win_low_q;
   logic [AXI_ADDR_W:0] win_size_q;
-  logic [RANGE_W:0] win_limit;
+  logic [RANGE_W:0] win_end;
+  logic [RANGE_W:0] win_limit_q;
 
   always_ff @(posedge clk_i) begin
     if (state_q == READ) begin
@@ -272,16 +273,24 @@ module yr_ring_fe
     end
   end
 
-  assign win_limit = win_low_q + (RANGE_W + 1)'(win_size_q);
+  // Clip the window's end at 2^40 one cycle ahead of the checks, because a window may end above
+  // it and addresses past it would wrap to 0
+  assign win_end = win_low_q + (RANGE_W + 1)'(win_size_q);
 
-  // Refuse a range that passes 2^40 as well, because a window may end above it and addresses wrap
+  always_ff @(posedge clk_i) begin
+    if (state_q == TAKE) begin
+      win_limit_q <= (win_end > ((RANGE_W + 1)'(1) << AXI_ADDR_W)) ?
+          ((RANGE_W + 1)'(1) << AXI_ADDR_W) : win_end;
+    end
+  end
+
   function automatic logic outside(input addr_t base, input logic [RANGE_W-1:0] bytes,
                                    input logic [RANGE_W:0] low, input logic [RANGE_W:0] limit);
     logic [RANGE_W:0] start;
     logic [RANGE_W:0] finish;
     start  = (RANGE_W + 1)'(base);
     finish = start + (RANGE_W + 1)'(bytes);
-    return (start < low) || (finish > limit) || (finish > ((RANGE_W + 1)'(1) << AXI_ADDR_W));
+    return (start < low) || (finish > limit);
   endfunction
 
   always_comb begin
@@ -312,8 +321,8 @@ module yr_ring_fe
                    (buffer_desc.addr1[63:AXI_ADDR_W] != '0);
         align_bad = (buffer_desc.addr0[7:0] != '0) || (buffer_desc.addr1[7:0] != '0);
         window_bad =
-            outside(buffer_desc.addr0[AXI_ADDR_W-1:0], key_bytes, win_low_q, win_limit) ||
-            outside(buffer_desc.addr1[AXI_ADDR_W-1:0], key_bytes, win_low_q, win_limit);
+            outside(buffer_desc.addr0[AXI_ADDR_W-1:0], key_bytes, win_low_q, win_limit_q) ||
+            outside(buffer_desc.addr1[AXI_ADDR_W-1:0], key_bytes, win_low_q, win_limit_q);
       end
       OP_FORK: begin
         fields_bad |= (buffer_desc.grp != '0) || (buffer_desc.count != '0) ||
@@ -340,11 +349,11 @@ module yr_ring_fe
                     (buffer_desc.addr4[7:0] != '0);
         window_bad =
             outside(buffer_desc.addr0[AXI_ADDR_W-1:0], RANGE_W'(buffer_desc.count[NODE_CNT_W-1:0]),
-                    win_low_q, win_limit) ||
-            outside(buffer_desc.addr1[AXI_ADDR_W-1:0], row_bytes, win_low_q, win_limit) ||
-            outside(buffer_desc.addr2[AXI_ADDR_W-1:0], node_bytes, win_low_q, win_limit) ||
-            outside(buffer_desc.addr3[AXI_ADDR_W-1:0], node_bytes, win_low_q, win_limit) ||
-            outside(buffer_desc.addr4[AXI_ADDR_W-1:0], row_bytes, win_low_q, win_limit);
+                    win_low_q, win_limit_q) ||
+            outside(buffer_desc.addr1[AXI_ADDR_W-1:0], row_bytes, win_low_q, win_limit_q) ||
+            outside(buffer_desc.addr2[AXI_ADDR_W-1:0], node_bytes, win_low_q, win_limit_q) ||
+            outside(buffer_desc.addr3[AXI_ADDR_W-1:0], node_bytes, win_low_q, win_limit_q) ||
+            outside(buffer_desc.addr4[AXI_ADDR_W-1:0], row_bytes, win_low_q, win_limit_q);
       end
       OP_ACCEPT: begin
         fields_bad |= (buffer_desc.grp != '0) || (buffer_desc.arg != '0) ||
