@@ -334,14 +334,14 @@ and event output is known during reset and for 32 cycles after it.
      - Make target
    * - ``yr_cpl``
      - full
-     - 4,800
-     - 7,589
-     - 945.1
+     - 4,803
+     - 7,733
+     - 955.3
      - 0
-     - +490.8
-     - +45.9
-     - +940.6
-     - +37.5
+     - +590.2
+     - +38.6
+     - +960.9
+     - +37.8
      - 0
      - proved
      - passed
@@ -404,14 +404,14 @@ and event output is known during reset and for 32 cycles after it.
      - ``make pnr-unit PNR_TOP=yr_kv_write``
    * - ``yr_ring_fe``
      - full
-     - 25,226
-     - 39,780
-     - 6,526.0
+     - 25,541
+     - 41,448
+     - 6,727.4
      - 8
-     - +182.8
-     - +26.8
-     - +714.4
-     - +23.5
+     - +173.0
+     - +43.1
+     - +703.1
+     - +33.6
      - 0
      - proved
      - passed
