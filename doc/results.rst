@@ -404,14 +404,14 @@ and event output is known during reset and for 32 cycles after it.
      - ``make pnr-unit PNR_TOP=yr_kv_write``
    * - ``yr_ring_fe``
      - full
-     - 25,541
-     - 41,448
-     - 6,727.4
+     - 25,697
+     - 43,004
+     - 6,862.0
      - 8
-     - +173.0
-     - +43.1
-     - +703.1
-     - +33.6
+     - +127.7
+     - +15.9
+     - +642.6
+     - +26.8
      - 0
      - proved
      - passed
@@ -474,14 +474,14 @@ and event output is known during reset and for 32 cycles after it.
      - ``make pnr-unit PNR_TOP=yr_kv_fetch``
    * - ``yr_seq_table``
      - reduced
-     - 57,506
-     - 63,186
-     - 11,698.9
+     - 57,528
+     - 63,043
+     - 11,692.0
      - 1
-     - +692.6
-     - +53.7
-     - +1000.5
-     - +17.7
+     - +578.8
+     - +59.0
+     - +985.1
+     - +30.2
      - 0
      - proved
      - passed
