@@ -250,26 +250,26 @@ passes or fails on it. The timing with ideal clocks takes every net as the netli
      - Measured
      - Make target
    * - Worst setup slack, estimate of the layout
-     - +182 ps, met
+     - +118 ps, met
      - ``make synth``
    * - Worst setup slack, ideal clocks and unbuffered nets
-     - +96.7 ps in ``u_pv_array`` (``acc_old_q`` to a lane's rescale multiplier), 30 cells. No
-       endpoint misses
+     - +91.6 ps in ``u_softmax`` (between two stages of an exp2 pipeline), 27 cells. No endpoint
+       misses
      - ``make synth``
    * - Worst slack in ``u_sched``, ideal clocks
-     - +148.5 ps (``u_regs`` tenant registers to ``u_ctx.victim_owner_q``), 43 cells
+     - +140.1 ps (``u_regs`` tenant registers to ``u_ctx.drain_ctx_q``), 51 cells
      - ``make synth``
    * - Cells
-     - 3,167,436, of them 543,614 flops
+     - 3,174,591, of them 544,175 flops
      - ``make synth``
    * - RAM macros
      - 302
      - ``make synth``
    * - Area
-     - 934,089 um\ :sup:`2`
+     - 935,136 um\ :sup:`2`
      - ``make synth``
    * - Wall time and peak memory, three threads
-     - 317 s, 10.9 GB
+     - 304 s, 10.7 GB
      - ``make synth``
 
 The RAM wrappers map every array over 4,096 bits to the macro that needs the fewest tiles, and
