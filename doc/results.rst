@@ -312,8 +312,10 @@ those cells and the macros. DRC gives the router's violations after detailed rou
 Equivalence the check of the routed netlist against its RTL at the same sizes.
 
 Reset from X simulates the routed netlist from unknown values with the cell models, every data
-input at 0 and the reset held for eight cycles. It passes where every valid, ready, doorbell, halt
-and event output is known during reset and for 32 cycles after it.
+input at 0 and the reset held for eight cycles. It passes where every valid, ready, doorbell, halt,
+event, busy, hold, restart and fault output is known during reset and for 32 cycles after it. The
+runs on units that were not laid out again for this release checked the valid, ready, doorbell,
+halt and event outputs alone.
 
 .. list-table::
    :header-rows: 1
@@ -599,13 +601,11 @@ and event output is known during reset and for 32 cycles after it.
      - passed
      - ``make pnr-unit PNR_TOP=yr_pv_array_8``
 
-Every unit passed ``make pnr-unit`` in its last run. ``yr_kv_write``, ``yr_fork_cow``,
-``yr_ring_fe``, ``yr_kv_fetch`` and ``yr_seq_table`` were laid out again on the RTL with the kept
-descriptor tag, the table touch and the completion-first order. The other rows come from runs on
-the RTL before those changes, which did not touch those units, except ``yr_sched``, whose job
-table changed with the completion-first order and whose row comes from an earlier RTL, as does
-the row of ``yr_adder_tree_128``. The testbenches of the three reduced units pass at the reduced
-sizes with ``make test-reduced``.
+Every unit passed ``make pnr-unit`` in its last run. ``yr_ring_fe``, ``yr_cpl``, ``yr_regs``,
+``yr_page_alloc``, ``yr_seq_table``, ``yr_sched`` and ``yr_adder_tree_128`` were laid out on the
+RTL of this release. The other rows come from runs on earlier RTL of units that have not changed
+since. The testbenches of the three reduced units pass at the reduced sizes with ``make
+test-reduced``.
 
 Five settings of ``syn/config.mk`` differ from the stock flow. The ports are timed against a
 virtual clock that follows the arrival of the clock tree, because against the clock port itself

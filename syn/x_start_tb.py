@@ -5,7 +5,7 @@ import re
 import sys
 from pathlib import Path
 
-CONTROL = re.compile(r"(valid|ready|irq|intr|interrupt|doorbell|halt|event)[a-z_]*_o$")
+CONTROL = re.compile(r"(valid|ready|irq|intr|interrupt|doorbell|halt|event|busy|hold|held|restart)[a-z_]*_o$|fault_o$")
 RESET_CYCLES = 8
 
 
