@@ -255,26 +255,26 @@ passes or fails on it. The timing with ideal clocks takes every net as the netli
      - Measured
      - Make target
    * - Worst setup slack, estimate of the layout
-     - +182 ps, met
+     - +118 ps, met
      - ``make synth``
    * - Worst setup slack, ideal clocks and unbuffered nets
-     - +96.7 ps in ``u_pv_array`` (``acc_old_q`` to a lane's rescale multiplier), 30 cells. No
-       endpoint misses
+     - +91.6 ps in ``u_softmax`` (between two stages of an exp2 pipeline), 27 cells. No endpoint
+       misses
      - ``make synth``
    * - Worst slack in ``u_sched``, ideal clocks
-     - +148.5 ps (``u_regs`` tenant registers to ``u_ctx.victim_owner_q``), 43 cells
+     - +140.1 ps (``u_regs`` tenant registers to ``u_ctx.drain_ctx_q``), 51 cells
      - ``make synth``
    * - Cells
-     - 3,167,436, of them 543,614 flops
+     - 3,174,591, of them 544,175 flops
      - ``make synth``
    * - RAM macros
      - 302
      - ``make synth``
    * - Area
-     - 934,089 um\ :sup:`2`
+     - 935,136 um\ :sup:`2`
      - ``make synth``
    * - Wall time and peak memory, three threads
-     - 317 s, 10.9 GB
+     - 304 s, 10.7 GB
      - ``make synth``
 
 The RAM wrappers map every array over 4,096 bits to the macro that needs the fewest tiles, and
@@ -317,8 +317,10 @@ those cells and the macros. DRC gives the router's violations after detailed rou
 Equivalence the check of the routed netlist against its RTL at the same sizes.
 
 Reset from X simulates the routed netlist from unknown values with the cell models, every data
-input at 0 and the reset held for eight cycles. It passes where every valid, ready, doorbell, halt
-and event output is known during reset and for 32 cycles after it.
+input at 0 and the reset held for eight cycles. It passes where every valid, ready, doorbell, halt,
+event, busy, hold, restart and fault output is known during reset and for 32 cycles after it. The
+runs on units that were not laid out again for this release checked the valid, ready, doorbell,
+halt and event outputs alone.
 
 .. list-table::
    :header-rows: 1
@@ -339,14 +341,14 @@ and event output is known during reset and for 32 cycles after it.
      - Make target
    * - ``yr_cpl``
      - full
-     - 4,800
-     - 7,589
-     - 945.1
+     - 4,803
+     - 7,733
+     - 955.3
      - 0
-     - +490.8
-     - +45.9
-     - +940.6
-     - +37.5
+     - +590.2
+     - +38.6
+     - +960.9
+     - +37.8
      - 0
      - proved
      - passed
@@ -409,14 +411,14 @@ and event output is known during reset and for 32 cycles after it.
      - ``make pnr-unit PNR_TOP=yr_kv_write``
    * - ``yr_ring_fe``
      - full
-     - 25,226
-     - 39,780
-     - 6,526.0
+     - 25,697
+     - 43,004
+     - 6,862.0
      - 8
-     - +182.8
+     - +127.7
+     - +15.9
+     - +642.6
      - +26.8
-     - +714.4
-     - +23.5
      - 0
      - proved
      - passed
@@ -479,14 +481,14 @@ and event output is known during reset and for 32 cycles after it.
      - ``make pnr-unit PNR_TOP=yr_kv_fetch``
    * - ``yr_seq_table``
      - reduced
-     - 57,506
-     - 63,186
-     - 11,698.9
+     - 57,528
+     - 63,043
+     - 11,692.0
      - 1
-     - +692.6
-     - +53.7
-     - +1000.5
-     - +17.7
+     - +578.8
+     - +59.0
+     - +985.1
+     - +30.2
      - 0
      - proved
      - passed
@@ -604,13 +606,11 @@ and event output is known during reset and for 32 cycles after it.
      - passed
      - ``make pnr-unit PNR_TOP=yr_pv_array_8``
 
-Every unit passed ``make pnr-unit`` in its last run. ``yr_kv_write``, ``yr_fork_cow``,
-``yr_ring_fe``, ``yr_kv_fetch`` and ``yr_seq_table`` were laid out again on the RTL with the kept
-descriptor tag, the table touch and the completion-first order. The other rows come from runs on
-the RTL before those changes, which did not touch those units, except ``yr_sched``, whose job
-table changed with the completion-first order and whose row comes from an earlier RTL, as does
-the row of ``yr_adder_tree_128``. The testbenches of the three reduced units pass at the reduced
-sizes with ``make test-reduced``.
+Every unit passed ``make pnr-unit`` in its last run. ``yr_ring_fe``, ``yr_cpl``, ``yr_regs``,
+``yr_page_alloc``, ``yr_seq_table``, ``yr_sched`` and ``yr_adder_tree_128`` were laid out on the
+RTL of this release. The other rows come from runs on earlier RTL of units that have not changed
+since. The testbenches of the three reduced units pass at the reduced sizes with ``make
+test-reduced``.
 
 Five settings of ``syn/config.mk`` differ from the stock flow. The ports are timed against a
 virtual clock that follows the arrival of the clock tree, because against the clock port itself
