@@ -59,16 +59,17 @@ Running the tests
 
 ``make test-top`` runs ``dv/scripts/run_top.sh``, which you can also run by hand with a list of
 command files. It builds the engine with the testbench once under ``build/dv/top/obj``, runs every
-case with the seed given in its file, and scores the TREE outputs of each run. The memory
-self-test and the stand-alone reference model are built with the host compiler and run beside the
-engine build.
+case with the seed given in its file, or with ``SEED`` in its place where that is set, and scores
+the TREE outputs of each run. The memory self-test and the stand-alone reference model are built
+with the host compiler and run beside the engine build.
 
 .. code-block:: sh
 
-   bash dv/scripts/run_top.sh                                   # every case
-   bash dv/scripts/run_top.sh dv/tests/cases/serving_step.cmd   # one case
-   JOBS=4 bash dv/scripts/run_top.sh                            # four cases at a time
-   HARNESS=build/dv/top/obj/Vharness bash dv/scripts/run_top.sh # reuse a build
+   bash dv/scripts/run_top.sh                                          # every case
+   bash dv/scripts/run_top.sh dv/tests/cases/serving_step.cmd          # one case
+   JOBS=4 bash dv/scripts/run_top.sh                                   # four cases at a time
+   HARNESS=build/dv/top/obj/Vharness bash dv/scripts/run_top.sh        # reuse a build
+   SEED=3 bash dv/scripts/run_top.sh dv/tests/cases/serving_step.cmd   # at seed 3
 
 Each case prints one line with its wall time. A case listed in ``dv/tests/known_issues.txt`` that
 fails is reported as XFAIL and does not fail the run, and a listed case that passes is reported
@@ -978,6 +979,9 @@ the Measured results document.
    * - ``sched_two_newcomers``
      - S-4: the resident jobs of ``sched_start_latency`` and two newcomers 100 cycles apart, each
        measured from its own doorbell against 2,500 cycles
+   * - ``sched_one_node_newcomer``
+     - The four 64-row jobs of ``sched_start_latency`` at 500 cycles of latency with 10% R stalls,
+       and a newcomer whose TREE has one node of one head, its start measured against 2,500 cycles
    * - ``sched_fairness``
      - DR-13: 16 tenants at weights 1 to 4 repeating 64-row TREEs at 500 cycles of latency, shares
        measured over 400,000 cycles, every repeat equal to its first run bit for bit
