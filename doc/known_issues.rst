@@ -15,8 +15,8 @@ Failing cases
 -------------
 
 ``fork_latency_500``
-   FORK of a 32,768-token sequence at 500 cycles of latency takes 1,944 to 2,094 cycles at the
-   ports over seeds 1 to 8 (1,963 at the case's own seed) beside 64-row TREEs and APPENDs of three
+   FORK of a 32,768-token sequence at 500 cycles of latency takes 1,917 to 2,194 cycles at the
+   ports over seeds 1 to 8 (1,974 at the case's own seed) beside 64-row TREEs and APPENDs of three
    other tenants, against 1,500. Alone it takes 1,357 and 1,364 cycles (``fork_latency_quiet``).
    The cause is given under Missed targets.
 
@@ -59,7 +59,7 @@ Failing cases
 
 ``sched_fill_newcomer``
    A 64-row newcomer rung as soon as a fill reads a save area, with six tenants backlogged on the
-   four contexts, starts 4,560 to 4,892 cycles after its doorbell over seeds 1 to 8 (4,652 at the
+   four contexts, starts 4,644 to 4,892 cycles after its doorbell over seeds 1 to 8 (4,652 at the
    case's own seed) against 2,500 (design review S-8). The cause is given under Missed targets.
 
 Missed targets
@@ -79,7 +79,7 @@ FORK beside other traffic
    The 128 beats of the parent table are read as two 64-beat bursts, and the memory interleaves
    their beats with those of up to 12 stream bursts, so the table arrives over several hundred
    cycles instead of about 140. The count updates need the lines in table order at one line every
-   four cycles, so a late table delays the whole walk. The figure ranges over 150 cycles between
+   four cycles, so a late table delays the whole walk. The figure ranges over 277 cycles between
    seeds, and a slowdown from the page allocator's count responses, which now leave a cycle
    later, is not ruled out. A read priority for walk bursts, or probing the cache before the table
    arrives, has not been tried.
@@ -352,7 +352,7 @@ Verification not done yet
 * The read path testbench prints, and does not check, its shares with whole bursts in random
   order and at 300 to 700 cycles of latency.
 * ``sched_one_node_newcomer`` times a single one-node newcomer beside four streaming 64-row
-  jobs with 10% R stalls, at 1,980 to 2,260 cycles over seeds 1 to 8 (2,116 at the case's own
+  jobs with 10% R stalls, at 1,972 to 2,264 cycles over seeds 1 to 8 (2,120 at the case's own
   seed). It is rung once, 20,000 cycles after the streams start, so a one-node newcomer rung
   during a spill or a fill is not timed.
 * No case times a FORK while every context streams a 64-row job. ``fork_latency_500`` has three

@@ -95,7 +95,7 @@ the completion's W beat. The target is at most 1,500 cycles.
    * - ``fork_latency_500``
      - The same, beside 64-row TREEs over 2,048-token prefixes of three other tenants, whose
        256-token APPENDs are rung 4,000 cycles after the TREEs and 600 cycles ahead of the FORK
-     - 1,944 to 2,094 over seeds 1 to 8, and 1,963 at the case's own seed (missed)
+     - 1,917 to 2,194 over seeds 1 to 8, and 1,974 at the case's own seed (missed)
      - ``make perf``, and ``SEED=n`` as above
    * - ``fork_timing``
      - 20 to 60 cycles of latency, with table write-backs outstanding, and beside three APPENDs
@@ -103,8 +103,8 @@ the completion's W beat. The target is at most 1,500 cycles.
      - 711 and 822
      - ``make perf``
 
-The FORKs of ``fork_latency_500`` alone and after the chain took 1,356 to 1,366 cycles over seeds
-1 to 8, and 1,360 and 1,367 at the case's own seed. The range beside traffic holds only for three
+The FORKs of ``fork_latency_500`` alone and after the chain took 1,358 to 1,370 cycles over seeds
+1 to 8, and 1,361 and 1,364 at the case's own seed. The range beside traffic holds only for three
 streaming jobs, the fourth context being free. No case times a FORK while every context streams a
 64-row job.
 
@@ -217,10 +217,10 @@ jobs over 768 tokens share them, and the newcomer rings as soon as a fill reads 
      - 2,852, 3,412 and 2,916 (missed)
      - ``make perf``
    * - ``sched_fill_newcomer``, a 64-row newcomer rung as a fill starts
-     - 4,560 to 4,892 over seeds 1 to 8, and 4,652 at the case's own seed (missed)
+     - 4,644 to 4,892 over seeds 1 to 8, and 4,652 at the case's own seed (missed)
      - ``make perf``, and ``SEED=n`` as above
    * - ``sched_one_node_newcomer``, a newcomer of one node and one head
-     - 1,980 to 2,260 over seeds 1 to 8, and 2,116 at the case's own seed
+     - 1,972 to 2,264 over seeds 1 to 8, and 2,120 at the case's own seed
      - ``make perf``, and ``SEED=n`` as above
    * - ``review_start_latency``, a one-node TREE at 500 cycles of latency without R stalls, first
        with no context busy and then with four 64-row jobs over 1,024 tokens streaming
