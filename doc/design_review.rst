@@ -462,7 +462,7 @@ testbenches named here pass.
        and a new tenant rung as soon as a fill reads a save area, its start measured against
        2,500 cycles, run by ``make perf``
      - The rank and the kept tag are built and pass. The fill's pause is not built, and
-       ``sched_fill_newcomer`` misses 2,500 cycles at 4,784 (listed)
+       ``sched_fill_newcomer`` misses 2,500 cycles at 4,644 to 4,892 over seeds 1 to 8 and 4,652 at its own seed (listed)
    * - S-9
      - The hold leaves nine stream tags and the bursts of pages already loaded ahead of the setup,
        and with a block-table miss for the first page the new job starts at about 2,630 cycles.

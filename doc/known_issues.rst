@@ -2,7 +2,7 @@ Known issues
 ============
 
 Every unit testbench in ``make test`` passes, and every planted fault of the table is killed,
-waived or proved equivalent (see the Mutation testing document). Fifteen top-level cases fail,
+waived or proved equivalent (see the Mutation testing document). Sixteen top-level cases fail,
 each on a missed target of the specification. They are listed with their reasons in
 ``dv/tests/known_issues.txt``, and they do not fail CI.
 
@@ -24,6 +24,12 @@ Failing cases
    The 64-row tree over an 8,192-token prefix reads a beat in 79.4% to 80.6% of its cycles over
    seeds 1 to 8 (79.8% at the case's own seed) at 300 to 700 cycles of latency with the beats of
    due bursts interleaved, against 85%. The cause is given under Missed targets.
+
+``read_share_spread_bursts``
+   The same tree with whole bursts returned in the order they fall due reads a beat in 84.9% of
+   its cycles against 85%. It read 85.3% on the RTL before the front end's halt, idle and window
+   repairs, which set a fetched descriptor's valid bit a cycle later and hold the allocator during
+   POOL_PAGES and RESERVE writes. The cause of the drop was not traced.
 
 ``sched_start_latency``
    Three 64-row newcomers start 2,860, 4,360 and 3,628 cycles after their doorbells against
@@ -73,7 +79,8 @@ Read-beat share with interleaved beats
    so the 12 stream tags no longer cover the latency and the memory is left with no due burst. A
    straight-line estimate needs about 22 stream tags for 85%, more than the 16 IDs of the port.
    Meeting the target needs the arrays to take groups of different pages in any order, which
-   changes the scheduler's page tickets. With whole bursts the same tree reaches 85.3%.
+   changes the scheduler's page tickets. With whole bursts the same tree reaches 84.9%
+   (``read_share_spread_bursts``, listed below).
 
 FORK beside other traffic
    The 128 beats of the parent table are read as two 64-beat bursts, and the memory interleaves

@@ -44,7 +44,7 @@ a 64-row tree over an 8,192-token prefix with 10% random R-channel stalls. The t
      - ``make perf``
    * - ``read_share_spread_bursts``
      - 300 to 700 cycles, whole bursts in the order they fall due
-     - 85.3%
+     - 84.9% (missed)
      - ``make perf``
    * - ``read_share_spread_beats``
      - 300 to 700 cycles, beats of due bursts interleaved
