@@ -17,7 +17,7 @@ Failing cases
 ``fork_latency_500``
    FORK of a 32,768-token sequence at 500 cycles of latency takes 1,917 to 2,194 cycles at the
    ports over seeds 1 to 8 (1,974 at the case's own seed) beside 64-row TREEs and APPENDs of three
-   other tenants, against 1,500. Alone it takes 1,357 and 1,364 cycles (``fork_latency_quiet``).
+   other tenants, against 1,500. Alone it takes 1,358 and 1,365 cycles (``fork_latency_quiet``).
    The cause is given under Missed targets.
 
 ``read_share_spread_beats``
@@ -32,21 +32,21 @@ Failing cases
    POOL_PAGES and RESERVE writes. The cause of the drop was not traced.
 
 ``sched_start_latency``
-   Three 64-row newcomers start 2,860, 4,360 and 3,628 cycles after their doorbells against
+   Three 64-row newcomers start 2,832, 4,132 and 3,732 cycles after their doorbells against
    2,500. The cause is given under Missed targets.
 
 ``sched_fairness``
    At the default ``STINT`` of 1,536 and ``QUANTUM`` of 256 the worst relative deviation over
-   200,000-cycle windows is 94.2% against 5%, with the arrays busy in 33.4% of the cycles. This is
+   200,000-cycle windows is 92.7% against 5%, with the arrays busy in 33.5% of the cycles. This is
    the miss that design review DR-13 predicts, as explained under Missed targets.
 
 ``sched_two_newcomers``
-   Two newcomers rung 100 cycles apart start 2,538 and 7,441 cycles after their doorbells
+   Two newcomers rung 100 cycles apart start 2,802 and 7,397 cycles after their doorbells
    against 2,500. The second waits for the first one's spill before it can take a context over
    (design review S-4).
 
 ``review_blocked_newcomers``
-   The measured tree reads a beat in 80.6% of its cycles against 85%, while TREEs of two other
+   The measured tree reads a beat in 82.3% of its cycles against 85%, while TREEs of two other
    tenants wait behind a long APPEND and a full completion ring. No spill or fill was counted
    while they waited and no window was starved, so the shortfall is not the held stream. The
    share counts the APPEND's reads as well, and the shortfall was not traced (design review S-3).
@@ -59,7 +59,7 @@ Failing cases
    default ``STINT`` and ``QUANTUM`` 1,024 a weight-1 tenant had no array cycle in one window.
 
 ``sched_start_cold_table``
-   Three newcomers whose first block-table line is not cached start 2,852, 3,412 and 2,916
+   Three newcomers whose first block-table line is not cached start 2,856, 3,392 and 2,860
    cycles after their doorbells against 2,500 (design review S-9). The first page's reads wait
    behind every pending setup read, so the table fill is not on the critical path.
 

@@ -90,7 +90,7 @@ the completion's W beat. The target is at most 1,500 cycles.
    * - ``fork_latency_quiet``
      - 500-cycle latency, 10% R stalls, no other tenant, alone and after a FORK and FREE chain
        through 16 sequence numbers
-     - 1,357 and 1,364
+     - 1,358 and 1,365
      - ``make perf``
    * - ``fork_latency_500``
      - The same, beside 64-row TREEs over 2,048-token prefixes of three other tenants, whose
@@ -149,8 +149,8 @@ must stay within 5% of its weight share over every 200,000-cycle window. ``sched
      - Worst relative deviation
      - Make target
    * - ``STINT`` 1,536, ``QUANTUM`` 256 (tenant 4 at weight 1 took 4.86% of the array cycles
-       against 2.5%, worst deviation 2.45 percentage points, arrays busy in 33.4% of the cycles)
-     - 94.2% (missed)
+       against 2.5%, worst deviation 2.45 percentage points, arrays busy in 33.5% of the cycles)
+     - 92.7% (missed)
      - ``make perf``
    * - ``STINT`` 1,536, ``QUANTUM`` 512, 1,024 and 2,048
      - 85.3%, 100.0% and 135.8% (missed)
@@ -186,7 +186,7 @@ cycles times 64 / 2).
      - ``make test-top``
    * - ``review_blocked_newcomers``, the same tree while TREEs wait behind a long APPEND and a
        full completion ring
-     - read beats in 80.6% of the cycles against 85% (missed)
+     - read beats in 82.3% of the cycles against 85% (missed)
      - ``make test-top``
    * - Scheduler testbench, weights 1, 2 and 3 on three contexts
      - shares of 0.162 to 0.165, 0.330 to 0.332 and 0.504 to 0.508
@@ -208,13 +208,13 @@ jobs over 768 tokens share them, and the newcomer rings as soon as a fill reads 
      - Measured (cycles)
      - Make target
    * - ``sched_start_latency``, three 64-row newcomers in turn
-     - 2,860, 4,360 and 3,628 (missed)
+     - 2,832, 4,132 and 3,732 (missed)
      - ``make perf``
    * - ``sched_two_newcomers``, two newcomers rung 100 cycles apart
-     - 2,538 and 7,441 (missed)
+     - 2,802 and 7,397 (missed)
      - ``make perf``
    * - ``sched_start_cold_table``, three newcomers whose first table line is not cached
-     - 2,852, 3,412 and 2,916 (missed)
+     - 2,856, 3,392 and 2,860 (missed)
      - ``make perf``
    * - ``sched_fill_newcomer``, a 64-row newcomer rung as a fill starts
      - 4,644 to 4,892 over seeds 1 to 8, and 4,652 at the case's own seed (missed)
@@ -725,11 +725,11 @@ Coverage
      - Make target
    * - Lines
      - at least 90%
-     - 99.18% (1,565 of 1,578 points)
+     - 99.26% (1,612 of 1,624 points)
      - ``make coverage``
    * - Branches
      - at least 90%
-     - 99.40% (1,996 of 2,008 points)
+     - 99.37% (2,047 of 2,060 points)
      - ``make coverage``
    * - Cover points
      - every point hit or listed
