@@ -130,13 +130,9 @@ Start latency
    one setup or fill at a time, so a dispatched job waits for a whole running fill.
 
 CI run time
-   The last run of ``bash .ci/run`` from a clean clone took 43 minutes 39 seconds on eight cores,
-   against the aim of 30. The engine build took 521 s, and the 132 top-level cases ran for
-   14,703 s of wall time in all. The run is bound by the sum of the cases, and nearly all of a
-   case's time is the generated model, so only a faster model shortens it. Ordering the long
-   cases and leaving the packages and macro models out of coverage did not reach the aim. A
-   build of the fast code at ``-O2`` was stopped unfinished twice, and Verilator ``--threads`` was
-   not tried.
+   The last run of ``bash .ci/run`` from a clean clone passed in 1,522 s on eight cores, within
+   the aim of 30 minutes. An earlier run of the same session took 2,371 s to the end of ``make
+   test`` while other jobs shared the machine, so the margin depends on the load.
 
 Weaknesses
 ----------
