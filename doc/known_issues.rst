@@ -131,7 +131,7 @@ Start latency
 
 CI run time
    The last run of ``bash .ci/run`` from a clean clone passed in 1,522 s on eight cores, within
-   the aim of 30 minutes. An earlier run of the same session took 2,371 s to the end of ``make
+   the aim of 30 minutes. An earlier run took 2,371 s to the end of ``make
    test`` while other jobs shared the machine, so the margin depends on the load.
 
 Weaknesses
