@@ -556,7 +556,7 @@ module yr_ring_fe
     upd_o.seq = seq;
     upd_o.entry.tenant = tenant_q;
     upd_valid_o = 1'b0;
-    if (decide && verdict == VERDICT_SEQ_NEW) begin
+    if (decide_seq_new) begin
       upd_valid_o = 1'b1;
       upd_o.write_fields = 1'b1;
       upd_o.write_lock = 1'b1;
@@ -566,7 +566,7 @@ module yr_ring_fe
       upd_o.entry.lock = LOCK_IDLE;
       upd_o.entry.slot = cmd_q.slot;
       upd_o.entry.list_offset = seq[LIST_W-1:0];
-    end else if (decide && verdict == VERDICT_DISPATCH && unit_ready) begin
+    end else if (decide_dispatch) begin
       upd_valid_o = 1'b1;
       upd_o.write_lock = 1'b1;
       upd_o.entry.lock = (lock == LOCK_READING) ? LOCK_DRAINING : LOCK_BUSY;
