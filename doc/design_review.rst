@@ -158,8 +158,8 @@ testbenches named here pass.
        context is free. A fill already running is not stopped (see the known issues).
      - Cases ``sched_start_latency`` (three newly backlogged tenants, one after the other, with all
        four contexts busy at 500-cycle latency and 10% R stalls, each timed from its doorbell to
-       its first array cycle against 2,500 cycles, run by ``make perf``), which still fails at
-       3,024 cycles for the first newcomer (see the known issues), and ``review_start_latency``
+       its first array cycle against 2,500 cycles, run by ``make perf``), which still fails (see
+       the Measured results and Known issues documents), and ``review_start_latency``
        (see R3-1), which passes
      - Missed (``sched_start_latency``, listed)
    * - DR-13
@@ -402,8 +402,8 @@ testbenches named here pass.
        newcomers 100 cycles apart, each start measured from its own doorbell against 2,500
        cycles), both at 500 cycles of latency and 10% R stalls with four 64-row jobs over
        1,536 tokens resident, every output scored, run by ``make perf``. Both fail on the design
-       that loads a new job's first page at its claim: 3,024, 2,116 and 2,036 cycles for three
-       single newcomers, and 2,796 and 4,611 for two (see the known issues)
+       that loads a new job's first page at its claim (figures in the Measured results
+       document)
      - Fix built. Both cases miss 2,500 cycles (listed)
    * - S-5
      - Six tenants, four contexts and one-page visits. With the contexts of the current and next

@@ -32,8 +32,9 @@ Failing cases
    POOL_PAGES and RESERVE writes. The cause of the drop was not traced.
 
 ``sched_start_latency``
-   Three 64-row newcomers start 2,832, 4,132 and 3,732 cycles after their doorbells against
-   2,500. The cause is given under Missed targets.
+   Three 64-row newcomers start 1,988 to 5,476 cycles after their doorbells over seeds 1 to 16
+   (2,832, 4,132 and 3,732 at the case's own seed) against 2,500. The cause is given under
+   Missed targets.
 
 ``sched_fairness``
    At the default ``STINT`` of 1,536 and ``QUANTUM`` of 256 the worst relative deviation over
@@ -41,9 +42,10 @@ Failing cases
    the miss that design review DR-13 predicts, as explained under Missed targets.
 
 ``sched_two_newcomers``
-   Two newcomers rung 100 cycles apart start 2,802 and 7,397 cycles after their doorbells
-   against 2,500. The second waits for the first one's spill before it can take a context over
-   (design review S-4).
+   Two newcomers rung 100 cycles apart start 2,592 to 3,048 and 7,281 to 8,019 cycles after
+   their doorbells over seeds 1 to 16 (2,802 and 7,397 at the case's own seed) against 2,500.
+   The second waits for the first one's spill before it can take a context over (design review
+   S-4).
 
 ``review_blocked_newcomers``
    The measured tree reads a beat in 82.3% of its cycles against 85%, while TREEs of two other
@@ -59,9 +61,10 @@ Failing cases
    default ``STINT`` and ``QUANTUM`` 1,024 a weight-1 tenant had no array cycle in one window.
 
 ``sched_start_cold_table``
-   Three newcomers whose first block-table line is not cached start 2,856, 3,392 and 2,860
-   cycles after their doorbells against 2,500 (design review S-9). The first page's reads wait
-   behind every pending setup read, so the table fill is not on the critical path.
+   Three newcomers whose first block-table line is not cached start 2,064 to 5,720 cycles after
+   their doorbells over seeds 1 to 16 (2,856, 3,392 and 2,860 at the case's own seed) against
+   2,500 (design review S-9). The first page's reads wait behind every pending setup read, so the
+   table fill is not on the critical path.
 
 ``sched_fill_newcomer``
    A 64-row newcomer rung as soon as a fill reads a save area, with six tenants backlogged on the
@@ -108,7 +111,7 @@ Start latency
    one spill runs at a time and the takeover waits for the spill to start, and a running fill
    issues its reads while a new job waits. The kept descriptor tag leaves a 64-row setup (9
    bursts) one tag fewer beside the held stream. Beside the same four streams a one-node newcomer
-   starts within the target (``sched_one_node_newcomer``).
+   rung 20,000 cycles after they start begins within the target (``sched_one_node_newcomer``).
 
    A running fill is never given up, and the one loader runs one setup or fill at a time, so a
    newcomer that rings as a fill starts can wait for the whole fill. In a copy of
@@ -224,7 +227,7 @@ Scheduler
 Synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~
 
-* ``make synth`` met with ideal clocks by 96.7 ps on the design as it stands, but a small change
+* ``make synth`` met with ideal clocks by 91.6 ps on the design as it stands, but a small change
   of the RTL moves that figure by more than 100 ps, and one earlier design met by only 7.5 ps. It
   needs about 11 GB of free memory.
 * Synthesis aims at 92% of the period. Without the aim a build that just meets the estimate misses
@@ -236,8 +239,9 @@ Synthesis and layout
   testbenches and was not kept.
 * ``yr_kv_write`` passes its layout only with a hold margin of 20 ps. Without it, hold at BC
   missed by 1.2 ps into a ``fakeram7_64x256`` write-data pin. With it, hold at BC is +18.8 ps.
-* ``yr_sched`` passes its layout only with about 109,000 hold buffers (120,298 cells by synthesis,
-  256,184 after layout). The port clock takes its early latency from BC and its late latency
+* ``yr_sched`` passes its layout only with many hold buffers: 121,930 cells by synthesis and
+  234,356 after layout. The buffer count of that run was not kept; an earlier layout of the unit
+  inserted 108,974. The port clock takes its early latency from BC and its late latency
   from WC, which makes port paths about 250 ps pessimistic. The stock flow keeps both corners in
   one timing mode, so they cannot be given latencies of their own. How many of the buffers pad
   port paths was not counted.
@@ -355,9 +359,10 @@ Verification not done yet
 * The read path testbench prints, and does not check, its shares with whole bursts in random
   order and at 300 to 700 cycles of latency.
 * ``sched_one_node_newcomer`` times a single one-node newcomer beside four streaming 64-row
-  jobs with 10% R stalls, at 1,972 to 2,264 cycles over seeds 1 to 8 (2,120 at the case's own
+  jobs with 10% R stalls, at 1,848 to 2,284 cycles over seeds 1 to 32 (2,120 at the case's own
   seed). It is rung once, 20,000 cycles after the streams start, so a one-node newcomer rung
-  during a spill or a fill is not timed.
+  soon after the streams start, during a spill or during a fill is not timed, and the target is
+  not shown met for it.
 * No case times a FORK while every context streams a 64-row job. ``fork_latency_500`` has three
   streams beside it.
 * The run time of ``fork_latency_quiet`` has not been measured.

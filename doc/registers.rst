@@ -268,20 +268,21 @@ clock edges from the edge that sampled it at the port to the AR handshake of the
      - 1 edge later
    * - ``CMD_COUNT``, ``ERROR_COUNT``
      - The B response of the completion write
-     - 4 edges later, and never before an earlier entry of the same ring
+     - 4 edges later, and never before an entry written earlier, of any ring
    * - ``FAULT_COUNT``
      - The failed B response of an MSI write
      - 5 edges later
    * - ``FAULT_COUNT``
      - The failed B response of a completion write
-     - 6 edges later, and never before an earlier entry of the same ring
+     - 6 edges later, and never before an entry written earlier, of any ring
    * - ``FAULT_COUNT``
      - The failed beat of a descriptor read, or the failed B response of a table write-back
      - Later than the rows above by the time the read path or write port takes to pass the beat or
        response to the front end or the table cache, which grows with their load
 
-Completion entries are counted when ``CQ_TAIL`` passes them, so they are counted in the order of
-``CQ_TAIL``, and an entry whose B response comes first waits for the earlier ones.
+Completion entries of all rings are counted, and pass ``CQ_TAIL``, in the order in which the
+engine wrote them, so an entry waits for the B response of every entry written before it,
+whichever ring that entry belongs to.
 ``SPILL_COUNT`` and ``FILL_COUNT`` count events inside the engine, which have no single event at
 the port.
 
@@ -532,7 +533,9 @@ engine's index (``SQ_HEAD`` or ``CQ_TAIL``), with the phase flag back at 1 for t
 write of the size the ring already has changes neither index. To move or resize a ring, stop
 ringing its doorbell, wait until ``SQ_HEAD`` equals ``SQ_TAIL`` and the completions of every
 command have arrived, and then clear ``ENABLE``. A ring whose ``ENABLE`` is 0 fetches nothing, so
-entries rung before you clear it would never be taken.
+entries rung before you clear it would never be taken. Descriptor reads requested before you
+clear ``ENABLE`` (also by a write of ``CLEAR_HALT`` alone) may still be issued on the port
+afterwards; the descriptors they return are dropped and fetched again once the ring is on.
 
 To bring the engine up after reset, program the pool and table registers, then set
 ``CTRL.ENABLE``. To change them later, clear ``CTRL.ENABLE`` and wait for ``STATUS.IDLE``. To

@@ -9,16 +9,22 @@ runs every case of ``make perf`` except the seven fairness cases at other settin
 issues document lists every target that is missed.
 
 The memory's R stalls, latencies and order of interleaved beats are drawn from the case's seed,
-so a missed read-beat share or FORK latency and the starts of ``sched_fill_newcomer`` and
-``sched_one_node_newcomer`` are also given over seeds 1 to 8. Those four cases were run on the RTL
-of this release, one case and seed at a time, with the command below for each seed ``n`` and
-without ``SEED`` for the figure at the case's own seed. ``SEED`` replaces the seed line of the
-case, and the harness log prints the seed it ran. Each run had a build folder of its own
-(``TOP_BUILD``) and reused one build of the engine (``HARNESS``).
+so a missed read-beat share or FORK latency and every start latency are also given over several
+seeds. ``read_share_spread_beats``, ``fork_latency_500`` and ``sched_fill_newcomer`` were run over
+seeds 1 to 8 on the RTL of this release, one case and seed at a time, with the command below for
+each seed ``n`` and without ``SEED`` for the figure at the case's own seed. ``SEED`` replaces the
+seed line of the case, and the harness log prints the seed it ran. Each run had a build folder
+of its own (``TOP_BUILD``) and reused one build of the engine (``HARNESS``).
 
 .. code-block:: text
 
    SEED=n COVERAGE=0 JOBS=2 bash dv/scripts/run_top.sh dv/tests/cases/read_share_spread_beats.cmd
+
+``sched_start_latency``, ``sched_two_newcomers`` and ``sched_start_cold_table`` were run over
+seeds 1 to 16 and ``sched_one_node_newcomer`` over seeds 1 to 32, on the same RTL and with the
+engine built as by that command, by running its harness as ``run_top.sh`` does with
+``+seed=n``. Their start latencies were read from the harness logs, and their outputs were not
+scored.
 
 Read-beat share
 ---------------
@@ -208,30 +214,35 @@ jobs over 768 tokens share them, and the newcomer rings as soon as a fill reads 
      - Measured (cycles)
      - Make target
    * - ``sched_start_latency``, three 64-row newcomers in turn
-     - 2,832, 4,132 and 3,732 (missed)
-     - ``make perf``
+     - 1,988 to 5,476 over seeds 1 to 16, 33 of the 48 starts above 2,500 (the first newcomer
+       2,332 to 3,312), and 2,832, 4,132 and 3,732 at the case's own seed (missed)
+     - ``make perf``, and seeds as above
    * - ``sched_two_newcomers``, two newcomers rung 100 cycles apart
-     - 2,802 and 7,397 (missed)
-     - ``make perf``
+     - 2,592 to 3,048 for the first and 7,281 to 8,019 for the second over seeds 1 to 16, and
+       2,802 and 7,397 at the case's own seed (missed)
+     - ``make perf``, and seeds as above
    * - ``sched_start_cold_table``, three newcomers whose first table line is not cached
-     - 2,856, 3,392 and 2,860 (missed)
-     - ``make perf``
+     - 2,064 to 5,720 over seeds 1 to 16, 37 of the 48 starts above 2,500 (the first newcomer
+       2,532 to 3,488), and 2,856, 3,392 and 2,860 at the case's own seed (missed)
+     - ``make perf``, and seeds as above
    * - ``sched_fill_newcomer``, a 64-row newcomer rung as a fill starts
      - 4,644 to 4,892 over seeds 1 to 8, and 4,652 at the case's own seed (missed)
      - ``make perf``, and ``SEED=n`` as above
-   * - ``sched_one_node_newcomer``, a newcomer of one node and one head
-     - 1,972 to 2,264 over seeds 1 to 8, and 2,120 at the case's own seed
-     - ``make perf``, and ``SEED=n`` as above
+   * - ``sched_one_node_newcomer``, a newcomer of one node and one head, rung once 20,000 cycles
+       after the four streams start
+     - 1,848 to 2,284 over seeds 1 to 32, and 2,120 at the case's own seed
+     - ``make perf``, and seeds as above
    * - ``review_start_latency``, a one-node TREE at 500 cycles of latency without R stalls, first
        with no context busy and then with four 64-row jobs over 1,024 tokens streaming
      - ``ARRAY_CYCLES`` reads 1 when it is read 2,500 cycles after the doorbell, in both parts.
        The start is not timed
      - ``make test-top``
 
-A one-node newcomer beside four streaming 64-row jobs with 10% R stalls is timed by
-``sched_one_node_newcomer``, and it starts within 2,500 cycles at every seed run. The figures of
-``sched_fill_newcomer`` and ``sched_one_node_newcomer`` come from the runs over seeds described at
-the top of this document.
+``sched_one_node_newcomer`` rings its one-node newcomer once, 20,000 cycles after four streams
+over 1,536 tokens start, and the start is within 2,500 cycles at every seed run there. A one-node
+newcomer rung at another time, such as soon after the streams start or during a spill or a fill,
+is not timed, so the target is not shown met for one-node newcomers in general. The figures over
+seeds come from the runs described at the top of this document.
 
 The Known issues document gives the causes and the figures of a scheduler with a queue of
 taken-over contexts, which was built and taken off again.
