@@ -133,7 +133,7 @@ Start latency
    one setup or fill at a time, so a dispatched job waits for a whole running fill.
 
 CI run time
-   The last run of ``bash .ci/run`` from a clean clone passed in 1,522 s on eight cores, within
+   The last run of ``bash .ci/run`` from a clean clone passed in 1,774 s on eight cores, within
    the aim of 30 minutes. An earlier run took 2,371 s to the end of ``make
    test`` while other jobs shared the machine, so the margin depends on the load.
 
