@@ -238,11 +238,10 @@ jobs over 768 tokens share them, and the newcomer rings as soon as a fill reads 
        The start is not timed
      - ``make test-top``
 
-``sched_one_node_newcomer`` rings its one-node newcomer once, 20,000 cycles after four streams
-over 1,536 tokens start, and the start is within 2,500 cycles at every seed run there. A one-node
-newcomer rung at another time, such as soon after the streams start or during a spill or a fill,
-is not timed, so the target is not shown met for one-node newcomers in general. The figures over
-seeds come from the runs described at the top of this document.
+A one-node newcomer rung at another time than in ``sched_one_node_newcomer``, such as soon after
+the streams start or during a spill or a fill, is not timed, so the target is not shown met for
+one-node newcomers in general. The figures over seeds come from the runs described at the top of
+this document.
 
 The Known issues document gives the causes and the figures of a scheduler with a queue of
 taken-over contexts, which was built and taken off again.
