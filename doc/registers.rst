@@ -281,8 +281,9 @@ clock edges from the edge that sampled it at the port to the AR handshake of the
        response to the front end or the table cache, which grows with their load
 
 Completion entries of all rings are counted, and pass ``CQ_TAIL``, in the order in which the
-engine wrote them, so an entry waits for the B response of every entry written before it,
-whichever ring that entry belongs to.
+engine wrote them and one a clock edge, so an entry waits for the B response of every entry
+written before it, whichever ring that entry belongs to, and an entry that waited is counted one
+edge after the entry written before it.
 ``SPILL_COUNT`` and ``FILL_COUNT`` count events inside the engine, which have no single event at
 the port.
 
