@@ -43,9 +43,11 @@ Failing cases
 
 ``sched_two_newcomers``
    Two newcomers rung 100 cycles apart start 2,592 to 3,048 and 7,281 to 8,019 cycles after
-   their doorbells over seeds 1 to 16 (2,802 and 7,397 at the case's own seed) against 2,500.
-   The second waits for the first one's spill before it can take a context over (design review
-   S-4).
+   their doorbells over seeds 1 to 16 (2,802 and 7,397 at the case's own seed) against 2,500,
+   and up to 3,558 and 8,081 in copies of the case with whole bursts in order, four APPENDs a
+   prefix or a later ringing time (see the Measured results). Runs at the engine's ports outside
+   the project's cases saw the second start up to 8,810 cycles after its doorbell. The second
+   waits for the first one's spill before it can take a context over (design review S-4).
 
 ``review_blocked_newcomers``
    The measured tree reads a beat in 82.3% of its cycles against 85%, while TREEs of two other
@@ -110,8 +112,12 @@ Start latency
    pages already in the KV fetch unit. A second newcomer waits for the first one's spill, because
    one spill runs at a time and the takeover waits for the spill to start, and a running fill
    issues its reads while a new job waits. The kept descriptor tag leaves a 64-row setup (9
-   bursts) one tag fewer beside the held stream. Beside the same four streams a one-node newcomer
-   rung 20,000 cycles after they start begins within the target (``sched_one_node_newcomer``).
+   bursts) one tag fewer beside the held stream. A one-node newcomer beside the same four streams
+   misses the target as well: it starts 1,756 to 3,136 cycles after its doorbell, by when it
+   rings against the streams and by the memory's order, and above 2,500 at 20,000 cycles after
+   the streams' doorbell writes whenever whole bursts return in order (copies of
+   ``sched_one_node_newcomer``, see the Measured results). The case itself passes at its own
+   timing and seed.
 
    A running fill is never given up, and the one loader runs one setup or fill at a time, so a
    newcomer that rings as a fill starts can wait for the whole fill. In a copy of
@@ -358,11 +364,10 @@ Verification not done yet
 * No directed case reproduces the reordering that ``random_errors`` found.
 * The read path testbench prints, and does not check, its shares with whole bursts in random
   order and at 300 to 700 cycles of latency.
-* ``sched_one_node_newcomer`` times a single one-node newcomer beside four streaming 64-row
-  jobs with 10% R stalls, at 1,848 to 2,284 cycles over seeds 1 to 32 (2,120 at the case's own
-  seed). It is rung once, 20,000 cycles after the streams start, so a one-node newcomer rung
-  soon after the streams start, during a spill or during a fill is not timed, and the target is
-  not shown met for it.
+* ``sched_one_node_newcomer`` rings its one-node newcomer once, 20,000 cycles after the streams'
+  doorbell writes, with the beats of due bursts interleaved, and passes (1,848 to 2,284 cycles
+  over seeds 1 to 32). Copies of it rung later or with whole bursts in order miss the target (see
+  Start latency), and no case of ``make test`` fails on that miss.
 * No case times a FORK while every context streams a 64-row job. ``fork_latency_500`` has three
   streams beside it.
 * The run time of ``fork_latency_quiet`` has not been measured.

@@ -24,7 +24,11 @@ of its own (``TOP_BUILD``) and reused one build of the engine (``HARNESS``).
 seeds 1 to 16 and ``sched_one_node_newcomer`` over seeds 1 to 32, on the same RTL and with the
 engine built as by that command, by running its harness as ``run_top.sh`` does with
 ``+seed=n``. Their start latencies were read from the harness logs, and their outputs were not
-scored.
+scored. The same was done with copies of ``sched_two_newcomers`` and ``sched_one_node_newcomer``
+that differ from the case in one or two of these ways: ``interleave=off rorder=ready`` added to
+the ``mem`` line that sets 500 cycles (whole bursts in the order they fall due), each stream's
+prefix written by four APPENDs of 384 tokens, or the wait before the first newcomer lengthened
+from 20,000 cycles. The copies are not part of the project's cases.
 
 Read-beat share
 ---------------
@@ -202,10 +206,11 @@ Start latency
 -------------
 
 A newly backlogged tenant must have its first array cycle within 2,500 cycles of its doorbell.
-The measured cases run at 500 cycles of latency with 10% R stalls and poll every 8 cycles or
-less, so each figure is an upper bound. In the first three and in ``sched_one_node_newcomer``,
-four 64-row jobs over 1,536 tokens hold the four contexts. In ``sched_fill_newcomer`` six 64-row
-jobs over 768 tokens share them, and the newcomer rings as soon as a fill reads a save area.
+The measured cases run at 500 cycles of latency with 10% R stalls and the beats of due bursts
+interleaved (the memory's default), and poll every 8 cycles or less, so each figure is an upper
+bound. In the first three and in ``sched_one_node_newcomer``, four 64-row jobs over 1,536 tokens
+hold the four contexts. In ``sched_fill_newcomer`` six 64-row jobs over 768 tokens share them,
+and the newcomer rings as soon as a fill reads a save area.
 
 .. list-table::
    :header-rows: 1
@@ -217,9 +222,13 @@ jobs over 768 tokens share them, and the newcomer rings as soon as a fill reads 
      - 1,988 to 5,476 over seeds 1 to 16, 33 of the 48 starts above 2,500 (the first newcomer
        2,332 to 3,312), and 2,832, 4,132 and 3,732 at the case's own seed (missed)
      - ``make perf``, and seeds as above
-   * - ``sched_two_newcomers``, two newcomers rung 100 cycles apart
+   * - ``sched_two_newcomers``, two newcomers rung 100 cycles apart, the first 20,000 cycles
+       after the streams' doorbell writes
      - 2,592 to 3,048 for the first and 7,281 to 8,019 for the second over seeds 1 to 16, and
-       2,802 and 7,397 at the case's own seed (missed)
+       2,802 and 7,397 at the case's own seed. Copies over seeds 1 to 16: 3,252 to 3,558 and
+       7,597 to 7,983 with whole bursts in order, 2,586 to 3,072 and 7,321 to 7,955 with four
+       APPENDs a prefix; with four APPENDs and the first rung 20,000 to 21,500 cycles after, in
+       steps of 100 at the case's own seed, 2,586 to 3,162 and 7,457 to 8,081 (missed)
      - ``make perf``, and seeds as above
    * - ``sched_start_cold_table``, three newcomers whose first table line is not cached
      - 2,064 to 5,720 over seeds 1 to 16, 37 of the 48 starts above 2,500 (the first newcomer
@@ -228,9 +237,12 @@ jobs over 768 tokens share them, and the newcomer rings as soon as a fill reads 
    * - ``sched_fill_newcomer``, a 64-row newcomer rung as a fill starts
      - 4,644 to 4,892 over seeds 1 to 8, and 4,652 at the case's own seed (missed)
      - ``make perf``, and ``SEED=n`` as above
-   * - ``sched_one_node_newcomer``, a newcomer of one node and one head, rung once 20,000 cycles
-       after the four streams start
-     - 1,848 to 2,284 over seeds 1 to 32, and 2,120 at the case's own seed
+   * - ``sched_one_node_newcomer``, a newcomer of one node and one head, rung 20,000 cycles
+       after the streams' doorbell writes
+     - 1,848 to 2,284 over seeds 1 to 32, and 2,120 at the case's own seed. Copies: rung 20,000
+       to 23,950 cycles after, in steps of 50 at seeds 1 and 106, 1,756 to 2,652; with whole
+       bursts in order, 2,704 to 3,132 over seeds 1 to 16 and 106, and 1,992 to 3,136 rung
+       20,100 to 23,900 cycles after, in steps of 100 at the case's own seed (missed)
      - ``make perf``, and seeds as above
    * - ``review_start_latency``, a one-node TREE at 500 cycles of latency without R stalls, first
        with no context busy and then with four 64-row jobs over 1,024 tokens streaming
@@ -238,10 +250,12 @@ jobs over 768 tokens share them, and the newcomer rings as soon as a fill reads 
        The start is not timed
      - ``make test-top``
 
-A one-node newcomer rung at another time than in ``sched_one_node_newcomer``, such as soon after
-the streams start or during a spill or a fill, is not timed, so the target is not shown met for
-one-node newcomers in general. The figures over seeds come from the runs described at the top of
-this document.
+A one-node newcomer's start depends on when it rings against the streams and on the memory's
+order: ``sched_one_node_newcomer`` passes at its own timing and order, and copies rung at some
+other times or with whole bursts in order miss. Runs of the two-newcomer shapes at the engine's
+ports outside these cases, with whole bursts in order, saw the second newcomer start up to 8,810
+cycles after its doorbell, which no copy here reached. The figures over seeds and of the copies
+come from the runs described at the top of this document.
 
 The Known issues document gives the causes and the figures of a scheduler with a queue of
 taken-over contexts, which was built and taken off again.

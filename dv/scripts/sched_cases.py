@@ -201,8 +201,9 @@ def start_latency_cold_table(args):
 def one_node_newcomer(args):
     busy = busy_jobs(args, 244)
     late = Job(4, 248, 64, nodes=1, grp=1)
-    lines = ["# A newly backlogged tenant with a one-node TREE of one head starts within 2,500 cycles "
-             "while all four contexts are busy", "seed 106", "watchdog hang=1000000"]
+    lines = ["# The start of a newly backlogged tenant's one-node TREE of one head, rung 20,000 cycles after "
+             "the doorbells of four busy contexts' jobs, timed against 2,500 cycles",
+             "seed 106", "watchdog hang=1000000"]
     lines += setup(busy + [late])
     return lines + newcomers_in_turn(busy, [late])
 
