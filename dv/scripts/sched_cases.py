@@ -11,6 +11,8 @@ SAVE_BASE = 0x40_0200_0000
 SAVE_STRIDE = 0x1_0000
 SAVE_BYTES = 33 * 1024
 STINT_DEFAULT = 1536
+# Cycles from the busy jobs' doorbells to the first newcomer's
+NEWCOMER_WAIT = 20000
 
 
 # Pages a visit of a long follower streams at STINT 0
@@ -153,7 +155,7 @@ def newcomers_in_turn(busy, late, ring_after=(), tally=False):
     lines = ["", "tally mark"] if tally else [""]
     lines += ["counters mark", "mem read=500..500 write=500..500 rstall=10"]
     lines += [job.tree("expect=OK") for job in busy]
-    lines.append("wait cycles=20000")
+    lines.append(f"wait cycles={NEWCOMER_WAIT}")
     for job in late:
         lines += [f"# Tenant {job.tenant} has had no job, so it is newly backlogged", *ring_after,
                   "measure start max_cycles=2500", job.tree("expect=OK"), f"wait ten={job.tenant}",
@@ -201,8 +203,8 @@ def start_latency_cold_table(args):
 def one_node_newcomer(args):
     busy = busy_jobs(args, 244)
     late = Job(4, 248, 64, nodes=1, grp=1)
-    lines = ["# The start of a newly backlogged tenant's one-node TREE of one head, rung 20,000 cycles after "
-             "the doorbells of four busy contexts' jobs, timed against 2,500 cycles",
+    lines = [f"# The start of a newly backlogged tenant's one-node TREE of one head, rung {NEWCOMER_WAIT:,} cycles "
+             "after the doorbells of four busy contexts' jobs, timed against 2,500 cycles",
              "seed 106", "watchdog hang=1000000"]
     lines += setup(busy + [late])
     return lines + newcomers_in_turn(busy, [late])
@@ -377,7 +379,7 @@ def takeover_empty_prefix(args):
     lines += setup(busy + late)
     lines += ["", "tally mark", "counters mark", slow_memory()]
     lines += [job.tree("expect=OK") for job in busy]
-    lines.append("wait cycles=20000")
+    lines.append(f"wait cycles={NEWCOMER_WAIT}")
     for job in late:
         lines += [f"# Tenant {job.tenant}: {job.nodes} nodes of {job.grp} heads, its first page is its last",
                   job.tree("expect=OK"), f"wait ten={job.tenant}"]
@@ -395,7 +397,8 @@ def takeover_spill_error(args, victim_rows, first_seq, seed, burst, response):
     lines += ["", "counters mark", slow_memory()]
     # The victim is chosen by the engine, so its status is left to the error attribution
     lines += [job.tree() for job in busy]
-    lines += ["wait cycles=20000", "# No context has been spilled yet, so the next save-area write is the victim's",
+    lines += [f"wait cycles={NEWCOMER_WAIT}",
+              "# No context has been spilled yet, so the next save-area write is the victim's",
               "counters expect spills=zero fills=zero",
               f"error write range={SAVE_ALL} count={burst} resp={response}",
               late[0].tree("expect=OK"), "wait cycles=3000",
@@ -424,7 +427,7 @@ def takeover_malformed(args):
     lines += ["# Node 5 is a second root", f"parents addr={hex40(bad.par)} list={roots}"]
     lines += ["", "tally mark", "counters mark", slow_memory()]
     lines += [job.tree("expect=OK") for job in busy]
-    lines += ["wait cycles=20000", bad.tree("expect=MALFORMED_TREE"), "wait cycles=4000",
+    lines += [f"wait cycles={NEWCOMER_WAIT}", bad.tree("expect=MALFORMED_TREE"), "wait cycles=4000",
               "# Another newcomer, so that the victim is filled again while contexts change hands",
               late.tree("expect=OK"),
               "wait", "tally expect", "counters expect spills=moved fills=moved unfilled=0", "check"]
@@ -438,7 +441,7 @@ def takeover_rows(args, victim_rows, newcomers, first_seq, seed, text):
     lines += setup(busy + late)
     lines += ["", "tally mark", "counters mark", slow_memory()]
     lines += [job.tree("expect=OK") for job in busy]
-    lines.append("wait cycles=20000")
+    lines.append(f"wait cycles={NEWCOMER_WAIT}")
     for job in late:
         lines += [f"# Tenant {job.tenant}: {job.nodes * job.grp} query rows", job.tree("expect=OK"),
                   "wait cycles=6000"]
@@ -497,7 +500,7 @@ def two_newcomers(args):
     lines += setup(busy + late)
     lines += ["", "tally mark", "counters mark", slow_memory()]
     lines += [job.tree("expect=OK") for job in busy]
-    lines += ["wait cycles=20000",
+    lines += [f"wait cycles={NEWCOMER_WAIT}",
               "# Each start counts from the tenant's own doorbell",
               "measure start max_cycles=2500", late[0].tree("expect=OK"), "wait cycles=100",
               "measure start max_cycles=2500", late[1].tree("expect=OK"),
@@ -638,7 +641,7 @@ def reset_takeover(args):
         lines += setup(busy + [late])
         lines += [slow_memory()]
         lines += [job.tree() for job in busy]
-        lines += ["wait cycles=20000", late.tree(), f"# Reset during {what}",
+        lines += [f"wait cycles={NEWCOMER_WAIT}", late.tree(), f"# Reset during {what}",
                   f"wait {trigger} range={where} timeout=400000", "reset cycles=3", "tally zero",
                   "mem read=1..4 write=1..4 rstall=0", "# A serving step on the same sequence numbers"]
         lines += step.data()
