@@ -329,16 +329,21 @@ module yr_qk_array_issue
     end
   end
 
-  // Register the issued row
+  // Register the issued row. The busy tenant is reset too, so that every output of the array is
+  // known from reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_valid_o   <= 1'b0;
       fin_job_valid_o <= 1'b0;
       busy_valid_o    <= 1'b0;
+      busy_tenant_o   <= '0;
     end else begin
       issue_valid_o   <= issue;
       fin_job_valid_o <= start && start_fin;
       busy_valid_o    <= issue && !cur_fin;
+      if (issue && !cur_fin) begin
+        busy_tenant_o <= cur.tenant;
+      end
     end
   end
 
@@ -359,9 +364,6 @@ module yr_qk_array_issue
     end
     if (start && start_fin) begin
       fin_job_o <= fin_i;
-    end
-    if (issue && !cur_fin) begin
-      busy_tenant_o <= cur.tenant;
     end
   end
 
