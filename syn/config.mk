@@ -63,9 +63,12 @@ HOLD_MARGIN_yr_kv_write = 20
 export HOLD_SLACK_MARGIN ?= $(HOLD_MARGIN_$(YR_LAYOUT))
 ifneq ($(HOLD_BUFFERS_$(YR_LAYOUT)),)
 export HOLD_BUFFER_PERCENT = $(HOLD_BUFFERS_$(YR_LAYOUT))
-export PRE_CTS_TCL = $(SYN_DIR)/hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_buffers.tcl
 endif
+
+# Time recovery and removal at the reset pins from the clock tree on (and take the larger hold
+# buffer cap there too, where a unit has one)
+export PRE_CTS_TCL = $(SYN_DIR)/reset_checks.tcl
 
 # Slow corner for setup, fast corner for hold
 export CORNER = WC

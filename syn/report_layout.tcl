@@ -47,7 +47,11 @@ foreach net [$block getNets] {
 puts $channel "signal_nets $nets"
 puts $channel "unrouted_nets $unrouted"
 
-# Report the worst setup and hold slack at each corner, over every path group
+# Report the worst setup and hold slack at each corner, over every path group, recovery with
+# setup and removal with hold
+if {!$::sta_recovery_removal_checks_enabled} {
+  error "report_layout: recovery and removal are not timed"
+}
 foreach corner $::env(CORNERS) {
   foreach kind {max min} name {setup hold} {
     set worst ""

@@ -32,5 +32,6 @@ set_output_delay -clock io_clock -max $output_max [all_outputs]
 set_output_delay -clock io_clock -min $output_min [all_outputs]
 
 # Time data pins only. The reset net has no buffer tree before placement, so recovery and removal
-# are checked from placement on, and config.mk repeats this setting in the steps before it.
+# are left untimed here and in the layout steps before the clock tree, whose constraints carry
+# this setting on. The layout turns them on from the clock tree to the end (reset_checks.tcl).
 set ::sta_recovery_removal_checks_enabled 0
