@@ -5,7 +5,10 @@ import re
 import sys
 from pathlib import Path
 
-CONTROL = re.compile(r"(valid|ready|irq|intr|interrupt|doorbell|halt|event|busy|hold|held|restart)[a-z_]*_o$|fault_o$")
+# Outputs that qualify or pace a transfer, and the status and counts that a neighbour acts on
+CONTROL = re.compile(r"(valid|ready|irq|intr|interrupt|doorbell|halt|event|busy|hold|held|restart|fault|error"
+                     r"|written|last|credit|active|pending|live|has_job|lock|abort|loading|head|tail|used"
+                     r"|count|cfg|ring_status|release_stat|release_acc)_o$")
 RESET_CYCLES = 8
 
 
@@ -28,7 +31,7 @@ def write_testbench(ports, top, path, check_cycles):
     controls = [(width, name) for direction, width, name in ports
                 if direction == "output" and CONTROL.search(name)]
     if not controls:
-        sys.exit(f"x_start_tb: {top} has no valid, ready or interrupt output to check")
+        sys.exit(f"x_start_tb: {top} has no control output to check")
     names = {name for _, _, name in ports}
     if "clk_i" not in names or "rst_ni" not in names:
         sys.exit(f"x_start_tb: {top} lacks clk_i or rst_ni")
