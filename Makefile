@@ -170,7 +170,7 @@ synth-units:
 # of yr_pkg (define YR_REDUCED), the others at full size. A layout of a module at other parameters
 # than its defaults has a name of its own, which PNR_MODULE_ and PNR_PARAMS_ map to the module and
 # its parameters.
-PNR_UNITS ?= yr_cpl yr_axi_wr yr_count_share yr_tree_mask yr_kv_write yr_ring_fe yr_regs yr_fork_cow \
+PNR_UNITS := yr_cpl yr_axi_wr yr_count_share yr_tree_mask yr_kv_write yr_ring_fe yr_regs yr_fork_cow \
   yr_softmax yr_kv_fetch yr_seq_table yr_page_alloc yr_sched yr_qk_array_lane yr_pv_array_lane \
   yr_adder_tree_4 yr_adder_tree_128 yr_qk_array_16 yr_pv_array_8
 PNR_REDUCED_UNITS := yr_seq_table yr_page_alloc yr_sched
@@ -199,12 +199,12 @@ PNR_PARAMS = $(PNR_PARAMS_$(PNR_TOP))
 .PHONY: pnr pnr-unit pnr-x-start test-reduced
 
 pnr:
-	@status=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit PNR_TOP=$$unit || status=1; \
+	@failed=""; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_TOP=$$unit || failed="$$failed $$unit"; \
 	done; \
-	echo "pnr: all units"; \
-	python3 syn/check_layout.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) || status=1; \
-	if [ $$status -eq 0 ]; then echo "pnr: PASS"; else echo "pnr: FAIL"; fi; exit $$status
+	echo "pnr: all $(words $(PNR_UNITS)) units"; \
+	python3 syn/check_layout.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) || failed="$$failed (report check)"; \
+	if [ -z "$$failed" ]; then echo "pnr: PASS"; else echo "pnr: FAIL:$$failed"; exit 1; fi
 
 pnr-unit:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME names no flow"; exit 1; }
@@ -221,6 +221,7 @@ pnr-unit:
 	$(call EQUIV_RUN,$(PNR_MODULE),$(RTL_F),$(PNR_FINAL),$(PNR_DIR)/syn/stages,$(PNR_DIR)/equiv,$(PNR_DEFINES),$(PNR_PARAMS)) \
 	  || status=1; \
 	$(MAKE) --no-print-directory pnr-x-start PNR_TOP=$(PNR_TOP) || status=1; \
+	if [ $$status -eq 0 ]; then echo "pnr: $(PNR_TOP): PASS"; else echo "pnr: $(PNR_TOP): FAIL"; fi; \
 	exit $$status
 
 # Routed netlist from unknown values: every valid, ready and interrupt output known after reset
