@@ -17,6 +17,13 @@ FIGURE_LINES = {
     "unrouted_nets": re.compile(r"unrouted_nets (\d+)$"),
 }
 SLACK_LINE = re.compile(rf"(setup|hold)_slack (\S+) {NUMBER}$")
+CLOCK_PERIOD = 2222.0
+CLOCK_PORT = "clk_i"
+CLOCK_LINE = re.compile(rf"create_clock -name (\S+) -period {NUMBER}\b")
+DELAY_LINE = re.compile(rf"set_(input|output)_delay {NUMBER} -clock \[get_clocks {{io_clock}}\] -(min|max) "
+                        r"-add_delay \[get_ports {([^}]*)}\]$")
+EXCEPTION_LINE = re.compile(r"set_(false_path|multicycle_path|max_delay|min_delay|disable_timing|"
+                            r"case_analysis|clock_groups|timing_derate)\b")
 DRC_LINES = (
     re.compile(r"violation type: .+$"),
     re.compile(r"srcs:( .*)?$"),
@@ -76,12 +83,76 @@ def count_violations(path):
     return violations
 
 
-def read_flow_worst_setup(path):
+def read_flow_figure(path, label):
     for line in read_report(path):
-        match = re.match(rf"worst slack max {NUMBER}$", line.strip())
+        match = re.match(rf"{label} {NUMBER}$", line.strip())
         if match:
             return float(match.group(1))
-    raise ReportError(f"{path}: missing section worst slack max")
+    raise ReportError(f"{path}: missing section {label}")
+
+
+def read_design_name(path):
+    names = re.findall(r"^\s*module\s+(\S+)", "\n".join(read_report(path)), re.M)
+    if len(names) != 1:
+        raise ReportError(f"{path}: {len(names)} modules, expected one")
+    return names[0]
+
+
+def read_ports(path, design):
+    text = "\n".join(read_report(path))
+    match = re.search(rf"\bmodule\s+{re.escape(design)}\b(.*?)\bendmodule", text, re.S)
+    if not match:
+        raise ReportError(f"{path}: module {design} not found")
+    ports = {}
+    for declaration in re.finditer(r"^\s*(input|output)\s*(?:\[\s*(\d+)\s*:\s*(\d+)\s*\])?\s*([^;]+);",
+                                   match.group(1), re.M):
+        direction, high, low, names = declaration.groups()
+        for name in names.split(","):
+            name = name.strip()
+            if high is None:
+                ports[name] = direction
+            else:
+                for bit in range(min(int(high), int(low)), max(int(high), int(low)) + 1):
+                    ports[f"{name}[{bit}]"] = direction
+    if not ports:
+        raise ReportError(f"{path}: module {design} has no ports")
+    return ports
+
+
+def check_constraints(path, ports):
+    faults = []
+    periods = {}
+    delays = {}
+    for number, line in enumerate(read_report(path), 1):
+        line = line.strip()
+        if EXCEPTION_LINE.match(line):
+            faults.append(f"timing exception at {path.name}:{number}")
+            continue
+        clock = CLOCK_LINE.match(line)
+        if clock:
+            periods[clock.group(1)] = float(clock.group(2))
+            continue
+        delay = DELAY_LINE.match(line)
+        if delay:
+            kind, value, bound, names = delay.groups()
+            for name in names.split():
+                delays.setdefault((name, kind), {})[bound] = float(value)
+
+    # Require the stated clock, and a minimum and a maximum delay on every port but the clock
+    for clock in ("core_clock", "io_clock"):
+        if periods.get(clock) != CLOCK_PERIOD:
+            faults.append(f"{clock} period {periods.get(clock)}, expected {CLOCK_PERIOD}")
+    unbounded = []
+    for name, direction in sorted(ports.items()):
+        if name == CLOCK_PORT:
+            continue
+        bounds = delays.get((name, direction), {})
+        if "min" not in bounds or "max" not in bounds or bounds["min"] >= bounds["max"]:
+            unbounded.append(name)
+    if unbounded:
+        faults.append(f"{len(unbounded)} ports without separate minimum and maximum delays "
+                      f"({', '.join(unbounded[:4])})")
+    return faults
 
 
 def check_layout(work):
@@ -91,19 +162,25 @@ def check_layout(work):
     if figures["design"] != design:
         raise ReportError(f"{reports / '6_layout.rpt'}: design {figures['design']}, expected {design}")
     figures["drc"] = count_violations(reports / "5_route_drc.rpt")
+    results = work / "results" / "asap7" / design / "base"
+    ports = read_ports(results / "6_final.v", read_design_name(results / "6_final.v"))
 
     # Cross-check the worst setup slack with the flow's own final report
-    flow_setup = read_flow_worst_setup(reports / "6_finish.rpt")
+    flow_setup = read_flow_figure(reports / "6_finish.rpt", "worst slack max")
     own_setup = min(figures[f"setup_{corner}"] for corner in CORNERS)
     if abs(flow_setup - own_setup) > 0.1:
         raise ReportError(f"worst setup slack {own_setup} disagrees with {flow_setup} of 6_finish.rpt")
 
     # Judge the layout
-    faults = []
+    faults = check_constraints(results / "6_final.sdc", ports)
     if int(figures["unrouted_nets"]) != 0:
         faults.append(f"{figures['unrouted_nets']} unrouted nets")
     if figures["drc"] != 0:
         faults.append(f"{figures['drc']} DRC violations")
+    for limit in ("slew", "cap", "fanout"):
+        count = read_flow_figure(reports / "6_finish.rpt", f"max {limit} violation count")
+        if count != 0:
+            faults.append(f"{count:.0f} max {limit} violations")
     for corner in CORNERS:
         for kind in ("setup", "hold"):
             if figures[f"{kind}_{corner}"] < 0:
