@@ -233,9 +233,16 @@ Scheduler
 Synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~
 
-* ``make synth`` met with ideal clocks by 91.6 ps on the design as it stands, but a small change
-  of the RTL moves that figure by more than 100 ps, and one earlier design met by only 7.5 ps. It
-  needs about 11 GB of free memory.
+* ``make synth`` meets by 183 ps by the estimate of the layout, but with ideal clocks the
+  synthesized netlist misses by up to 126.1 ps at eight endpoints in ``u_sched.u_job``
+  (``primed_q``, ``claim_req_q``, ``prime_due_q`` and ``has_job_q`` of tenants 12 and 13). Each of
+  these paths starts at ``u_cpl.pub_tail_q`` and runs through the completion ring room compare and
+  ``tree_pending_o`` of ``u_ring_fe``. On the worst one an ``INVx1`` drives 18 loads (70.9 fF) and
+  takes 498.5 ps, which the estimate buffers. A small change of the RTL moves these figures by
+  more than 100 ps. Synthesis needs about 11 GB of free memory.
+* A path that has logic in two units, such as the one above, is timed whole by synthesis alone.
+  The unit layouts give every port a budget of 444.4 ps, and no check adds the budgets up along
+  such a path.
 * Synthesis aims at 92% of the period. Without the aim a build that just meets the estimate misses
   by up to 90 ps with ideal clocks. Layout of the whole engine has not confirmed either figure.
 * The 65 deep macros (``fakeram7_2048x39``) use 12 or 16 of their 39 columns and cost 128,565
@@ -244,10 +251,10 @@ Synthesis and layout
   point of ``target_read_beats``. Freeing a tag at the pick failed the read path and KV fetch
   testbenches and was not kept.
 * ``yr_kv_write`` passes its layout only with a hold margin of 20 ps. Without it, hold at BC
-  missed by 1.2 ps into a ``fakeram7_64x256`` write-data pin. With it, hold at BC is +18.8 ps.
+  missed by 1.2 ps into a ``fakeram7_64x256`` write-data pin. With it, hold at BC is +17.0 ps.
 * ``yr_sched`` passes its layout only with many hold buffers: 121,930 cells by synthesis and
-  234,356 after layout. The buffer count of that run was not kept; an earlier layout of the unit
-  inserted 108,974. The port clock takes its early latency from BC and its late latency
+  234,834 after layout, of which 88,915 are hold buffers (76,691 from the clock tree step and
+  12,224 from global routing). The port clock takes its early latency from BC and its late latency
   from WC, which makes port paths about 250 ps pessimistic. The stock flow keeps both corners in
   one timing mode, so they cannot be given latencies of their own. How many of the buffers pad
   port paths was not counted.
@@ -255,17 +262,26 @@ Synthesis and layout
   The script stops with an error on any other macro count, so a change of the unit's memory must
   be followed there.
 * The whole ``yr_engine`` and the full-size QK and PV arrays are not laid out. The fan-out to 128
-  lanes, the wires across a full-width array, the seven levels of a 128-input adder tree and the
-  full width of the context rows are timed by synthesis alone. The part layouts time each part
+  lanes, the wires across a full-width array, the four 128-input adder trees behind the lane
+  registers and the full width of the context rows are timed by synthesis alone. The part layouts time each part
   against the port budgets of the constraints.
 * The array layouts at fewer lanes keep the product's ports, so most input bits above the lanes
   have no load, and 30 of the 32 output writer macros of ``yr_pv_array_8`` are written with
   constant zeros.
 * The reduced sizes have selects three levels shallower and page identifiers two bits narrower,
-  whose full-size depth is timed by synthesis alone. The reduced build packs 14-bit page
+  whose full-size depth is timed by synthesis alone. At those sizes the field RAM of
+  ``yr_seq_table`` is built from flops rather than four ``fakeregfile_128x64``, and each RAM of
+  ``yr_page_alloc`` is one ``fakeram7_2048x39`` deep rather than two, so no layout contains the
+  four register files or the tile selects of those RAMs. The reduced build packs 14-bit page
   identifiers into table lines, so it serves layout and the unit testbenches only.
-* At BC the router's timer passes by the ``A`` to ``Y`` arcs of the XOR and XNOR cells, which the
-  linked fast library lacks, so hold at BC may not be timed through them.
+* The platform gives each RAM macro one Liberty view, at the typical corner (25 C, 0.7 V), so the
+  layouts time setup and hold at macro pins against those figures at both WC and BC. This touches
+  the ten layouts with macros. The tightest hold at BC of ``yr_page_alloc`` ends on a macro pin.
+* No layout contains the top level of ``yr_engine`` itself: the reset synchronizer, the two
+  dispatch queues, the record of each tenant's last table fault, the ring masks, the event sums
+  and the idle flag (3,392 flops, about 14,500 cells when synthesized apart), the reset net to
+  every unit and the wires between units. ``make synth`` times them with ideal clocks and
+  estimated wires alone.
 * Units with many port bits have dies sized by their pins (``yr_ring_fe`` at 6% utilization,
   ``yr_regs`` at 10%), so their layouts say little about their internal wires.
 * The gate-level runs cover one case on one seed, with netlists of synthesis rather than layout,

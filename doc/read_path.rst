@@ -349,7 +349,7 @@ credit was added later. The issue stage alone was then synthesized again at the 
 with 0.444 ns of delay at every port, and meets 2.222 ns with about 0.46 ns to spare by the layout
 estimate, as it did without the credit. The block alone has not been synthesized again. In the
 full-size synthesis with the command register, the worst endpoint of the KV fetch unit, which
-holds the read path, has 209.7 ps to spare with ideal clocks (``make synth``).
+holds the read path, has 199.0 ps to spare with ideal clocks (``make synth``).
 
 Verification
 ------------

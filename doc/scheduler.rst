@@ -781,14 +781,16 @@ are below. Paths that start at an input port carry the port's input delay and la
    * - Figure
      - Value
    * - Cells, registers, area
-     - 121,469, 32,434, 18,901 um\ :sup:`2`, and twelve ``fakeregfile_32x46`` tiles
+     - 122,698, 32,479, 19,049 um\ :sup:`2`, and twelve ``fakeregfile_32x46`` tiles
    * - Clock of 2,222 ps by the estimate of the layout
-     - met with 203 ps to spare
+     - met with 218 ps to spare
    * - Worst slack with ideal clocks, total negative slack
-     - +14.8 ps and 0, from the context owners through the choice of the victim ahead into
-       ``victim_owner_q``, 46 cells
-   * - Worst slack in ``yr_sched_job``, ``yr_sched_issue`` and the top of the unit
-     - +56.2 ps, +120.9 ps and +52.8 ps
+     - +81.6 ps and 0, from the current row of the issue stage into its ``credit_q``, 34 cells
+   * - Worst slack in ``yr_sched_job``, ``yr_sched_issue``, ``yr_sched_ctx`` and the top of the unit
+     - +137.2 ps, +81.6 ps, +139.4 ps and +147.0 ps
+
+Inside the whole engine, paths from the completion ring tail of ``yr_cpl`` through the ring front
+end reach the job table, and there they miss with ideal clocks (Known issues).
 
 An earlier run of the design with spills ahead and stints missed by 307.8 ps with ideal clocks
 (total -1,696 ps), from the claim choice to ``ctx_busy_q``. A later run, before the claim
