@@ -61,6 +61,7 @@ TMPDIR=/tmp gatesyn ref --top "$top" "${lib_args[@]}" -I rtl/include --ignore-as
 golden_x=free
 if grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/findings.txt"; then
   golden_x=dont_care
+  grep -E '^(x|undriven|full_case|parallel_case) ' "$work/findings.txt" | sed 's/^/equiv: finding /'
 fi
 
 quoted=$(printf "'%s', " "${libs[@]}")
