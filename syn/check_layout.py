@@ -13,8 +13,9 @@ FIGURE_LINES = {
     "macros": re.compile(r"macros (\d+)$"),
     "cell_area": re.compile(rf"cell_area {NUMBER}$"),
     "macro_area": re.compile(rf"macro_area {NUMBER}$"),
-    "signal_nets": re.compile(r"signal_nets (\d+)$"),
+    "nets": re.compile(r"nets (\d+)$"),
     "unrouted_nets": re.compile(r"unrouted_nets (\d+)$"),
+    "routed": re.compile(r"routed ([01])$"),
 }
 SLACK_LINE = re.compile(rf"(setup|hold)_slack (\S+) {NUMBER}$")
 CLOCK_PERIOD = 2222.0
@@ -22,6 +23,8 @@ CLOCK_PORT = "clk_i"
 CLOCK_LINE = re.compile(rf"create_clock -name (\S+) -period {NUMBER}\b")
 DELAY_LINE = re.compile(rf"set_(input|output)_delay {NUMBER} -clock \[get_clocks {{io_clock}}\] -(min|max) "
                         r"-add_delay \[get_ports {([^}]*)}\]$")
+LATENCY_LINE = re.compile(rf"set_clock_latency -source -(early|late) {NUMBER} \[get_clocks {{io_clock}}\]$")
+LIBRARY_CORNER = {"WC": "_SS_", "BC": "_FF_"}
 EXCEPTION_LINE = re.compile(r"set_(false_path|multicycle_path|max_delay|min_delay|disable_timing|"
                             r"case_analysis|clock_groups|timing_derate)\b")
 DRC_LINES = (
@@ -119,12 +122,41 @@ def read_ports(path, design):
     return ports
 
 
+def check_libraries(line):
+    faults = []
+    cell_libraries = {corner: 0 for corner in LIBRARY_CORNER}
+    for entry in line[len("# libraries:"):].split(","):
+        match = re.match(r"\s*(\S+) -corner (\S+)$", entry)
+        if not match:
+            raise ReportError(f"unparsed library entry: {entry}")
+        library, corner = match.groups()
+        if not library.startswith("asap7sc7p5t_"):
+            continue
+        if corner not in LIBRARY_CORNER or LIBRARY_CORNER[corner] not in library:
+            faults.append(f"{library} linked at {corner}")
+        else:
+            cell_libraries[corner] += 1
+    for corner, count in cell_libraries.items():
+        if count == 0:
+            faults.append(f"no cell library at {corner}")
+    return faults
+
+
 def check_constraints(path, ports):
     faults = []
     periods = {}
     delays = {}
+    latencies = set()
+    libraries = None
     for number, line in enumerate(read_report(path), 1):
         line = line.strip()
+        if line.startswith("# libraries:"):
+            libraries = check_libraries(line)
+            continue
+        latency = LATENCY_LINE.match(line)
+        if latency:
+            latencies.add(latency.group(1))
+            continue
         if EXCEPTION_LINE.match(line):
             faults.append(f"timing exception at {path.name}:{number}")
             continue
@@ -138,7 +170,13 @@ def check_constraints(path, ports):
             for name in names.split():
                 delays.setdefault((name, kind), {})[bound] = float(value)
 
-    # Require the stated clock, and a minimum and a maximum delay on every port but the clock
+    # Require the libraries of each corner, the port clock's latencies, the stated clock, and a
+    # minimum and a maximum delay on every port but the clock
+    if libraries is None:
+        raise ReportError(f"{path}: missing section libraries")
+    faults += libraries
+    if latencies != {"early", "late"}:
+        faults.append("port clock without its early and late latency")
     for clock in ("core_clock", "io_clock"):
         if periods.get(clock) != CLOCK_PERIOD:
             faults.append(f"{clock} period {periods.get(clock)}, expected {CLOCK_PERIOD}")
@@ -164,6 +202,7 @@ def check_layout(work):
     figures["drc"] = count_violations(reports / "5_route_drc.rpt")
     results = work / "results" / "asap7" / design / "base"
     ports = read_ports(results / "6_final.v", read_design_name(results / "6_final.v"))
+    gaps = [line for line in read_report(reports / "6_check_setup.rpt") if line.strip()]
 
     # Cross-check the worst setup slack with the flow's own final report
     flow_setup = read_flow_figure(reports / "6_finish.rpt", "worst slack max")
@@ -172,9 +211,11 @@ def check_layout(work):
         raise ReportError(f"worst setup slack {own_setup} disagrees with {flow_setup} of 6_finish.rpt")
 
     # Judge the layout
-    faults = check_constraints(results / "6_final.sdc", ports)
-    if int(figures["unrouted_nets"]) != 0:
-        faults.append(f"{figures['unrouted_nets']} unrouted nets")
+    faults = check_constraints(reports / "6_layout.sdc", ports)
+    if gaps:
+        faults.append(f"{len(gaps)} lines of constraint gaps in 6_check_setup.rpt")
+    if int(figures["unrouted_nets"]) != 0 or figures["routed"] != "1":
+        faults.append(f"{figures['unrouted_nets']} unrouted nets, routed {figures['routed']}")
     if figures["drc"] != 0:
         faults.append(f"{figures['drc']} DRC violations")
     for limit in ("slew", "cap", "fanout"):

@@ -28,11 +28,11 @@ puts $channel "macros $macros"
 puts $channel [format "cell_area %.1f" $cell_area]
 puts $channel [format "macro_area %.1f" $macro_area]
 
-# Find signal nets with two or more pins and no wire
+# Find nets other than supplies with two or more pins and no wire, and ask the router's own check
 set nets 0
 set unrouted 0
 foreach net [$block getNets] {
-  if {[$net getSigType] ne "SIGNAL"} {
+  if {[$net getSigType] in {POWER GROUND}} {
     continue
   }
   set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
@@ -44,8 +44,14 @@ foreach net [$block getNets] {
     incr unrouted
   }
 }
-puts $channel "signal_nets $nets"
+puts $channel "nets $nets"
 puts $channel "unrouted_nets $unrouted"
+puts $channel "routed [expr {[design_is_routed -verbose] ? 1 : 0}]"
+
+# Write the constraints as timed here, with the port clock's latencies of this step, and list
+# every gap in them
+write_sdc $::env(REPORTS_DIR)/6_layout.sdc
+check_setup -verbose > $::env(REPORTS_DIR)/6_check_setup.rpt
 
 # Report the worst setup and hold slack at each corner, over every path group, recovery with
 # setup and removal with hold

@@ -10,7 +10,8 @@ create_clock -name core_clock -period $clock_period [get_ports $clock_port]
 # Time the ports against a virtual clock of the same period. The layout flow gives it the arrival
 # of the clock tree at the registers as source latency, as for a neighbour with a tree like this
 # one. Against the clock port itself the 5% hold budget of an input falls far short of the tree's
-# insertion delay, and hold repair fills the unit with buffers.
+# insertion delay, and hold repair fills the unit with buffers. The latencies are taken again at
+# every layout step, and the layout report writes those of the final timing to 6_layout.sdc.
 create_clock -name io_clock -period $clock_period
 
 # Port budgets as shares of the period
