@@ -157,7 +157,7 @@ synth:
 	@$(call SYN_RUN,$(SYNTH_TOP),$(RTL_F),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_THREADS),$(SYNTH_ARRAY_BITS),$(SYNTH_DEFINES),$(SYNTH_PARAMS)) \
 	  > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/synth.log; echo "synth: FAIL"; exit 1; }
-	@$(call SYN_SUMMARY,$(SYNTH_DIR)) | tee $(SYNTH_DIR)/summary.txt
+	@set -o pipefail; $(call SYN_SUMMARY,$(SYNTH_DIR)) | tee $(SYNTH_DIR)/summary.txt
 
 # Each unit of the top level alone, from the same script and constraints
 synth-units:
@@ -242,7 +242,8 @@ pnr-x-start:
 	@/usr/bin/time -f "x_start: %e s wall, %M kB peak" \
 	  $(call GATE_SIM_RUN,$(X_START_DIR)/files.f,tb_x_start,1,$(X_START_THREADS)) > $(X_START_DIR)/sim.log 2>&1 \
 	  || { tail -20 $(X_START_DIR)/sim.log; echo "x_start: $(X_START_TOP): FAIL"; exit 1; }
-	@grep "x_start:" $(X_START_DIR)/sim.log
+	@grep "^x_start: PASS" $(X_START_DIR)/sim.log || { echo "x_start: $(X_START_TOP): FAIL"; exit 1; }
+	@grep "x_start:.*wall" $(X_START_DIR)/sim.log
 
 # Synthesized yr_engine at the reduced sizes from unknown values. Synthesis needs about 11 GB.
 ENGINE_REDUCED_DIR = $(BUILD)/syn/yr_engine_reduced
