@@ -165,11 +165,11 @@ synth-units:
 	  $(MAKE) --no-print-directory synth SYNTH_TOP=$$unit || status=1; \
 	done; exit $$status
 
-# Layout for ASAP7, outside CI: synthesis, place and route, the report check and equivalence of the
-# routed netlist, one unit at a time. The units in PNR_REDUCED_UNITS are built at the reduced sizes
-# of yr_pkg (define YR_REDUCED), the others at full size. A layout of a module at other parameters
-# than its defaults has a name of its own, which PNR_MODULE_ and PNR_PARAMS_ map to the module and
-# its parameters.
+# Layout for ASAP7, outside CI: synthesis, place and route, the report check, equivalence and the
+# reset check of the routed netlist, one unit at a time. The units in PNR_REDUCED_UNITS are built at
+# the reduced sizes of yr_pkg (define YR_REDUCED), the others at full size. A layout of a module at
+# other parameters than its defaults has a name of its own, which PNR_MODULE_ and PNR_PARAMS_ map to
+# the module and its parameters.
 PNR_UNITS := yr_cpl yr_axi_wr yr_count_share yr_tree_mask yr_kv_write yr_ring_fe yr_regs yr_fork_cow \
   yr_softmax yr_kv_fetch yr_seq_table yr_page_alloc yr_sched yr_qk_array_lane yr_pv_array_lane \
   yr_adder_tree_4 yr_adder_tree_128 yr_qk_array_16 yr_pv_array_8
@@ -224,7 +224,7 @@ pnr-unit:
 	if [ $$status -eq 0 ]; then echo "pnr: $(PNR_TOP): PASS"; else echo "pnr: $(PNR_TOP): FAIL"; fi; \
 	exit $$status
 
-# Routed netlist from unknown values: every valid, ready and interrupt output known after reset
+# Routed netlist from unknown values: every control output known after reset
 X_START_NETLIST = $(PNR_FINAL)
 X_START_TOP = $(PNR_MODULE)
 X_START_DIR = $(PNR_DIR)/x_start

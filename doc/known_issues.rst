@@ -235,11 +235,12 @@ Synthesis and layout
 
 * ``make synth`` meets by 183 ps by the estimate of the layout, but with ideal clocks the
   synthesized netlist misses by up to 126.1 ps at eight endpoints in ``u_sched.u_job``
-  (``primed_q``, ``claim_req_q``, ``prime_due_q`` and ``has_job_q`` of tenants 12 and 13). Each of
-  these paths starts at ``u_cpl.pub_tail_q`` and runs through the completion ring room compare and
+  (``primed_q`` of tenants 12 and 13, and ``claim_req_q``, ``prime_due_q``, ``has_job_q``,
+  ``spilled_q``, ``streaming_q`` and a ``state_q`` bit of tenant 13). Each of these paths starts
+  at ``u_cpl.pub_tail_q``. By the RTL it runs through the completion ring room compare and
   ``tree_pending_o`` of ``u_ring_fe``. On the worst one an ``INVx1`` drives 18 loads (70.9 fF) and
-  takes 498.5 ps, which the estimate buffers. A small change of the RTL moves these figures by
-  more than 100 ps. Synthesis needs about 11 GB of free memory.
+  takes 498.5 ps, where the estimate counts the buffers that layout adds on such a net.
+  Synthesis needs about 11 GB of free memory.
 * A path that has logic in two units, such as the one above, is timed whole by synthesis alone.
   The unit layouts give every port a budget of 444.4 ps, and no check adds the budgets up along
   such a path.
@@ -255,16 +256,24 @@ Synthesis and layout
 * ``yr_sched`` passes its layout only with many hold buffers: 121,930 cells by synthesis and
   234,834 after layout, of which 88,915 are hold buffers (76,691 from the clock tree step and
   12,224 from global routing). The port clock takes its early latency from BC and its late latency
-  from WC, which makes port paths about 250 ps pessimistic. The stock flow keeps both corners in
+  from WC, which makes port paths about 210 ps pessimistic. The stock flow keeps both corners in
   one timing mode, so they cannot be given latencies of their own. How many of the buffers pad
   port paths was not counted.
+* The port clock's early latency is the soonest arrival of the clock tree at the registers, and
+  its late latency the router's timer takes as the last early arrival rather than the last late
+  one. Taken as the last late arrival, hold at the ``release_stat_o`` outputs of ``yr_sched``
+  would miss at BC by 9.8 ps. Port timing stays a budget against a neighbour with a tree like this
+  one, which the whole engine's clock tree may not match.
+* At BC the fast cell library sets a minimum load on some outputs that many nets do not reach (for
+  example 2,209 driver pins of ``yr_seq_table``), so those delays come from below the tables. No
+  check judges minimum capacitance.
 * ``yr_fork_cow`` routes without violations only with its four register files placed by hand.
   The script stops with an error on any other macro count, so a change of the unit's memory must
   be followed there.
 * The whole ``yr_engine`` and the full-size QK and PV arrays are not laid out. The fan-out to 128
   lanes, the wires across a full-width array, the four 128-input adder trees behind the lane
-  registers and the full width of the context rows are timed by synthesis alone. The part layouts time each part
-  against the port budgets of the constraints.
+  registers and the full width of the context rows are timed by synthesis alone. The part
+  layouts time each part against the port budgets of the constraints.
 * The array layouts at fewer lanes keep the product's ports, so most input bits above the lanes
   have no load, and 30 of the 32 output writer macros of ``yr_pv_array_8`` are written with
   constant zeros.

@@ -797,16 +797,16 @@ An earlier run of the design with spills ahead and stints missed by 307.8 ps wit
 choice was kept one-hot and the job fields were registered with it, missed by 33.6 ps (total
 -107.5 ps), in ``yr_sched_issue``, and by 28.5 ps from the claim choice to ``ctx_busy_q``.
 
-The parent store (16 x 512 bits) is a ``yr_ram_1r1w``. At 8,192 bits it is above the wrapper's
-limit of 4,096 bits for flops, so the wrapper places it as twelve ``fakeregfile_32x46`` tiles in
-one row, with 16 of their 32 words used. By the outlines in ``yr_ram_pkg`` the tiles take
-2,516 um\ :sup:`2` with their halos. In flops the store would take 8,192 more flops, more than
-half as many again as the unit has, at 2,389 um\ :sup:`2` by the outline of ``DFFHQNx1`` alone,
-before the write enables and a 512-bit 16-to-1 read multiplexer. Flops are therefore not the
-smaller choice, and the wrapper's tiles are kept. The layout settings list
-``fakeregfile_32x46`` for them, and the twelve tiles come on top of the macro count in the Results
-document. The store has one write, when a setup takes the parent word, and one read, in the cycle
-a fill claims its context, and the loader never does both at once.
+The parent store (16 x 512 bits) is a ``yr_ram_1r1w``. At 8,192 bits it is above the wrapper's limit
+of 4,096 bits for flops, so the wrapper places it as twelve ``fakeregfile_32x46`` tiles in one row,
+with 16 of their 32 words used. By the outlines in ``yr_ram_pkg`` the tiles take 2,516 um\ :sup:`2`
+with their halos. In flops the store would take 8,192 more flops, more than half as many again as
+the unit has, at 2,389 um\ :sup:`2` by the outline of ``DFFHQNx1`` alone, before the write enables
+and a 512-bit 16-to-1 read multiplexer. Flops are therefore not the smaller choice, and the
+wrapper's tiles are kept. The layout settings list ``fakeregfile_32x46`` for them, and the Results
+document counts the twelve tiles among the engine's macros. The store has one write, when a setup
+takes the parent word, and one read, in the cycle a fill claims its context, and the loader never
+does both at once.
 
 Verification
 ------------
