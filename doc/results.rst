@@ -279,26 +279,24 @@ passes or fails on it. The timing with ideal clocks takes every net as the netli
      - Measured
      - Make target
    * - Worst setup slack, estimate of the layout
-     - +118 ps, met
+     - +183 ps, met
      - ``make synth``
    * - Worst setup slack, ideal clocks and unbuffered nets
-     - +91.6 ps in ``u_softmax`` (between two stages of an exp2 pipeline), 27 cells. No endpoint
-       misses
-     - ``make synth``
-   * - Worst slack in ``u_sched``, ideal clocks
-     - +140.1 ps (``u_regs`` tenant registers to ``u_ctx.drain_ctx_q``), 51 cells
+     - -126.1 ps in ``u_sched`` (``u_cpl.pub_tail_q`` through ``u_ring_fe.tree_pending_o`` to
+       ``u_sched.u_job.primed_q``), 38 cells, of which one ``INVx1`` with 18 loads takes 498.5 ps.
+       Eight endpoints miss, all in ``u_sched.u_job``, with a total of -296.5 ps
      - ``make synth``
    * - Cells
-     - 3,174,591, of them 544,175 flops
+     - 3,174,308, of them 544,175 flops
      - ``make synth``
    * - RAM macros
      - 302
      - ``make synth``
    * - Area
-     - 935,136 um\ :sup:`2`
+     - 934,722 um\ :sup:`2`
      - ``make synth``
    * - Wall time and peak memory, three threads
-     - 304 s, 10.7 GB
+     - 494 s, 10.5 GB
      - ``make synth``
 
 The RAM wrappers map every array over 4,096 bits to the macro that needs the fewest tiles, and
@@ -335,16 +333,18 @@ Layout
 Each unit is placed and routed alone for ASAP7 with ``make pnr-unit``, from ``syn/config.mk`` and
 ``syn/yr_engine.sdc`` at 2.222 ns. The README says which units are laid out at which sizes. Slack
 is taken after the final extraction at the slow (WC) and fast (BC) corners, over the paths
-between registers and those to and from the ports. Cells after layout count the standard cells
+between registers, those to and from the ports, and those to the reset pins, whose recovery is
+counted with setup and removal with hold. Cells after layout count the standard cells
 of LEF class ``CORE``, including the buffers of timing and hold repair, and the area is that of
 those cells and the macros. DRC gives the router's violations after detailed routing, and
 Equivalence the check of the routed netlist against its RTL at the same sizes.
 
-Reset from X simulates the routed netlist from unknown values with the cell models, every data
-input at 0 and the reset held for eight cycles. It passes where every valid, ready, doorbell, halt,
-event, busy, hold, restart and fault output is known during reset and for 32 cycles after it. The
-runs on units that were not laid out again for this release checked the valid, ready, doorbell,
-halt and event outputs alone.
+Reset from X simulates the routed netlist from unknown values with the cell models, every data input
+at 0 and the reset held for eight cycles. It passes where every control output is known at the end
+of reset and in each of the 32 cycles after it. ``syn/x_start_tb.py`` takes as control outputs those
+whose names end in a valid, ready, interrupt, doorbell, halt, event, busy, hold, restart, fault,
+error, written, last, credit, active, pending, live, job, lock, abort, loading, head, tail, used,
+count, configuration, ring status or release word.
 
 .. list-table::
    :header-rows: 1
@@ -366,13 +366,13 @@ halt and event outputs alone.
    * - ``yr_cpl``
      - full
      - 4,803
-     - 7,733
-     - 955.3
+     - 7,732
+     - 955.4
      - 0
-     - +590.2
-     - +38.6
-     - +960.9
-     - +37.8
+     - +586.5
+     - +38.2
+     - +963.2
+     - +37.9
      - 0
      - proved
      - passed
@@ -380,13 +380,13 @@ halt and event outputs alone.
    * - ``yr_axi_wr``
      - full
      - 4,761
-     - 7,487
-     - 856.8
+     - 7,488
+     - 856.9
      - 0
      - +1011.8
-     - +65.4
+     - +56.7
      - +1142.4
-     - +34.8
+     - +34.9
      - 0
      - proved
      - passed
@@ -397,9 +397,9 @@ halt and event outputs alone.
      - 385
      - 44.0
      - 0
-     - +1094.4
-     - +90.3
-     - +1210.1
+     - +1094.6
+     - +90.2
+     - +1210.4
      - +41.9
      - 0
      - proved
@@ -408,12 +408,12 @@ halt and event outputs alone.
    * - ``yr_tree_mask``
      - full
      - 16,392
-     - 17,935
-     - 2,594.8
+     - 17,933
+     - 2,595.0
      - 0
-     - +528.7
-     - +51.9
-     - +1191.8
+     - +540.1
+     - +52.1
+     - +1197.1
      - +33.5
      - 0
      - proved
@@ -422,13 +422,13 @@ halt and event outputs alone.
    * - ``yr_kv_write``
      - full
      - 26,622
-     - 32,263
-     - 14,021.8
+     - 32,233
+     - 14,018.6
      - 5
-     - +402.2
-     - +36.2
-     - +1006.9
-     - +18.8
+     - +402.6
+     - +35.9
+     - +1005.1
+     - +17.0
      - 0
      - proved
      - passed
@@ -436,13 +436,13 @@ halt and event outputs alone.
    * - ``yr_ring_fe``
      - full
      - 25,697
-     - 43,004
-     - 6,862.0
+     - 42,855
+     - 6,860.0
      - 8
-     - +127.7
-     - +15.9
-     - +642.6
-     - +26.8
+     - +146.5
+     - +16.1
+     - +668.7
+     - +22.7
      - 0
      - proved
      - passed
@@ -450,13 +450,13 @@ halt and event outputs alone.
    * - ``yr_regs``
      - full
      - 30,392
-     - 43,137
-     - 5,901.8
+     - 42,974
+     - 5,890.9
      - 0
-     - +517.6
-     - +24.1
-     - +1216.0
-     - +27.7
+     - +520.1
+     - +23.1
+     - +1169.0
+     - +28.7
      - 0
      - proved
      - passed
@@ -464,13 +464,13 @@ halt and event outputs alone.
    * - ``yr_fork_cow``
      - full
      - 38,408
-     - 43,045
-     - 7,237.5
+     - 43,010
+     - 7,237.1
      - 4
-     - +548.3
-     - +21.9
-     - +1029.9
-     - +17.0
+     - +547.5
+     - +21.4
+     - +1028.9
+     - +18.1
      - 0
      - proved
      - passed
@@ -478,13 +478,13 @@ halt and event outputs alone.
    * - ``yr_softmax``
      - full
      - 48,382
-     - 50,875
-     - 8,902.2
+     - 50,880
+     - 8,902.8
      - 8
-     - +314.6
-     - +45.8
-     - +1071.6
-     - +21.1
+     - +314.5
+     - +45.2
+     - +1071.4
+     - +21.2
      - 0
      - proved
      - passed
@@ -492,13 +492,13 @@ halt and event outputs alone.
    * - ``yr_kv_fetch``
      - full
      - 68,222
-     - 78,115
-     - 22,040.5
+     - 78,151
+     - 22,038.7
      - 4
-     - +430.1
-     - +49.0
-     - +881.6
-     - +10.5
+     - +426.9
+     - +43.1
+     - +869.9
+     - +11.2
      - 0
      - proved
      - passed
@@ -506,13 +506,13 @@ halt and event outputs alone.
    * - ``yr_seq_table``
      - reduced
      - 57,528
-     - 63,043
-     - 11,692.0
+     - 63,036
+     - 11,691.7
      - 1
-     - +578.8
-     - +59.0
-     - +985.1
-     - +30.2
+     - +581.7
+     - +59.9
+     - +986.5
+     - +30.5
      - 0
      - proved
      - passed
@@ -520,13 +520,13 @@ halt and event outputs alone.
    * - ``yr_page_alloc``
      - reduced
      - 84,021
-     - 98,006
-     - 121,903.4
+     - 98,123
+     - 121,883.7
      - 32
-     - +387.8
-     - +60.8
-     - +916.8
-     - +15.1
+     - +318.9
+     - +54.2
+     - +874.9
+     - +18.0
      - 0
      - proved
      - passed
@@ -534,13 +534,13 @@ halt and event outputs alone.
    * - ``yr_sched``
      - reduced
      - 121,930
-     - 234,356
-     - 28,342.0
+     - 234,834
+     - 28,387.5
      - 12
-     - +352.2
-     - +4.9
-     - +812.5
-     - +7.2
+     - +336.2
+     - +8.7
+     - +821.9
+     - +10.7
      - 0
      - proved
      - passed
@@ -552,7 +552,7 @@ halt and event outputs alone.
      - 209.9
      - 0
      - +638.5
-     - +86.7
+     - +63.4
      - +1190.7
      - +40.1
      - 0
@@ -562,13 +562,13 @@ halt and event outputs alone.
    * - ``yr_pv_array_lane``
      - full
      - 11,738
-     - 12,296
-     - 1,611.7
+     - 12,289
+     - 1,611.1
      - 0
-     - +339.0
-     - +62.2
-     - +1014.1
-     - +27.9
+     - +338.3
+     - +54.4
+     - +1012.1
+     - +28.2
      - 0
      - proved
      - passed
@@ -580,7 +580,7 @@ halt and event outputs alone.
      - 522.9
      - 0
      - +665.2
-     - +84.5
+     - +67.3
      - +1216.3
      - +38.5
      - 0
@@ -590,12 +590,12 @@ halt and event outputs alone.
    * - ``yr_adder_tree_128``
      - 128 inputs
      - 163,723
-     - 174,504
-     - 22,083.9
+     - 174,497
+     - 22,088.6
      - 0
-     - +659.7
-     - +51.4
-     - +1134.0
+     - +667.7
+     - +51.0
+     - +1138.3
      - +33.1
      - 0
      - proved
@@ -603,14 +603,14 @@ halt and event outputs alone.
      - ``make pnr-unit PNR_TOP=yr_adder_tree_128``
    * - ``yr_qk_array_16``
      - 16 lanes
-     - 179,613
-     - 199,882
-     - 32,911.1
+     - 179,710
+     - 194,754
+     - 32,544.8
      - 4
-     - +384.4
-     - +24.8
-     - +890.9
-     - +15.4
+     - +366.1
+     - +17.0
+     - +955.6
+     - +11.8
      - 0
      - proved
      - passed
@@ -618,30 +618,31 @@ halt and event outputs alone.
    * - ``yr_pv_array_8``
      - 8 lanes
      - 121,008
-     - 128,142
-     - 37,150.5
+     - 127,901
+     - 37,130.5
      - 40
-     - +443.2
-     - +42.7
-     - +934.4
-     - +17.7
+     - +433.7
+     - +53.1
+     - +929.9
+     - +18.2
      - 0
      - proved
      - passed
      - ``make pnr-unit PNR_TOP=yr_pv_array_8``
 
-Every unit passed ``make pnr-unit`` in its last run. ``yr_ring_fe``, ``yr_cpl``, ``yr_regs``,
-``yr_page_alloc``, ``yr_seq_table``, ``yr_sched`` and ``yr_adder_tree_128`` were laid out on the
-RTL of this release. The other rows come from runs on earlier RTL of units that have not changed
-since. The testbenches of the three reduced units pass at the reduced sizes with ``make
-test-reduced``.
+Every row comes from ``make pnr`` on the RTL and flow of this release. In that run the synthesis
+of ``yr_adder_tree_128``, ``yr_qk_array_16`` and ``yr_pv_array_8`` stopped on a full disk, and
+those three passed ``make pnr-unit`` on the same commit.
+The testbenches of the three reduced units pass at the reduced sizes with ``make test-reduced``.
 
-Five settings of ``syn/config.mk`` differ from the stock flow. The ports are timed against a
+These settings of the layout differ from the stock flow. Recovery and removal at the reset pins
+are left untimed before the clock tree step, and are timed and repaired from it on. The ports are
+timed against a
 virtual clock that follows the arrival of the clock tree, because against the clock port itself
 inputs with a 111 ps hold budget stood against a tree of about 300 ps. ``yr_fork_cow`` is placed
 at 25% utilization with a 6 um halo, and its four register files are placed by hand in two
 back-to-back pairs (``syn/fork_cow_macros.tcl``), because with the macro placer's arrangement the
-router left 314 violations on M4. ``yr_sched`` takes a die sized for its 14,637 port bits and a
+router left 314 violations on M4. ``yr_sched`` takes a die sized for its 14,807 port bits and a
 hold margin of 30 ps with a buffer cap of 100% of its cells. ``yr_pv_array_8`` is placed at 30%
 utilization to leave perimeter for its 9,843 port bits. ``yr_kv_write`` repairs hold to a margin
 of 20 ps, because without it the layout missed hold at BC by 1.2 ps on a register that drives a
@@ -698,30 +699,30 @@ of the TREE outputs.
    * - The twelve control units (``yr_regs``, ``yr_ring_fe``, ``yr_cpl``, ``yr_axi_wr``,
        ``yr_count_share``, ``yr_tree_mask``, ``yr_fork_cow``, ``yr_kv_write``,
        ``yr_seq_table``, ``yr_page_alloc``, ``yr_kv_fetch``, ``yr_sched``)
-     - 490,236
-     - passed after 66,829 cycles, 14 completions, 5,120 of 5,120 output elements within 2 ulps
+     - 509,109
+     - passed after 66,621 cycles, 14 completions, 5,120 of 5,120 output elements within 2 ulps
      - ``make gls-top``
    * - ``yr_softmax`` alone
      - 48,382
-     - passed after 66,576 cycles, 5,120 of 5,120 within 2 ulps (worst 0.5 ulp)
+     - passed after 66,621 cycles, 5,120 of 5,120 within 2 ulps (worst 0.5 ulp)
      - ``make gls-datapath``
    * - ``yr_qk_array`` alone
-     - 950,449
-     - passed after 66,576 cycles, 5,120 of 5,120 within 2 ulps (worst 0.5 ulp)
+     - 950,641
+     - passed after 66,621 cycles, 5,120 of 5,120 within 2 ulps (worst 0.5 ulp)
      - ``make gls-datapath``
    * - ``yr_pv_array`` alone
      - 1,667,057
-     - passed after 66,576 cycles, 5,120 of 5,120 within 2 ulps (worst 0.5 ulp)
+     - passed after 66,621 cycles, 5,120 of 5,120 within 2 ulps (worst 0.5 ulp)
      - ``make gls-datapath``
    * - The whole engine from ``make synth``
      - 3,160,604
      - not run
      - ``make gls-engine``
 
-``make gls-top`` was run on an earlier RTL, on which the case took 66,829 cycles. ``make
+``make gls-top`` and ``make gls-datapath`` were run on the RTL of this release. ``make
 gls-datapath`` refuses a run where the free memory does not cover its synthesis and harness
-build with 4 GB to spare (up to 14 GB for the PV array), and on the shared machine it needed
-three calls to pass all three runs. ``make gls-engine`` needs about 20 GB of free memory for its
+build with 4 GB to spare (up to 14 GB for the PV array). It took 1,786 s, and the case on the PV
+array's netlist peaked at 7.2 GB. ``make gls-engine`` needs about 20 GB of free memory for its
 harness build, which was stopped at 16.2 GB and still growing.
 
 To show that the case sees the gates, one cell was changed in a copy of a netlist. Replacing the
