@@ -662,20 +662,20 @@ and the read path at full size.
      - Measured
      - Make target
    * - Cells
-     - 3,117,895, of them 536,043 registers
+     - 3,137,614, of them 537,779 registers
      - ``make synth-x-start``
    * - RAM macros
      - 266
      - ``make synth-x-start``
    * - Worst setup slack, estimate of the layout
-     - +189 ps, met
+     - +275 ps, met
      - ``make synth-x-start``
-   * - Synthesis wall time and peak memory, three threads
-     - 1,029 s, 10,659 MB
+   * - Wall time of the target and peak memory of synthesis, three threads
+     - 584 s, 10,152 MB
      - ``make synth-x-start``
    * - Reset check
-     - passed. The ten valid and ready outputs of both ports were known at the end of reset and
-       in each of the 300 cycles after it
+     - passed. The eleven control outputs of both ports (valid, ready and ``m_axi_wlast_o``) were
+       known at the end of reset and in each of the 300 cycles after it
      - ``make synth-x-start``
 
 Gate-level runs
