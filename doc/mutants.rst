@@ -156,7 +156,7 @@ that output with its valid signal, and both the design and the copy are compared
 Results
 -------
 
-The table has 100 rows, M01 to M101 without M50, of which 56 are ``control`` and 44 ``data``. M25
+The table has 101 rows, M01 to M102 without M50, of which 57 are ``control`` and 44 ``data``. M25
 and M45 survive and are waived, and M34 survives and is proved equivalent. Every other row was
 killed in the last run of ``bash .ci/run``. ``dv/mutants/known_survivors.txt`` lists no row. The result column gives
 the check that kills each row. A row marked as having survived before was answered with the new
@@ -322,6 +322,8 @@ M100 ``yr_kv_write``          control  constant   ``test-kv_write``     killed (
                                                                         reservation)
 M101 ``yr_kv_write_ctx``      control  constant   ``test-kv_write``     killed (abort of a granted draft
                                                                         reservation)
+M102 ``yr_qk_array_issue``    control  constant   ``test-datapath``     killed (array-busy cycles per
+                                                                        tenant)
 ==== =======================  =======  =========  ====================  ==============================
 
 Rows M01 to M03, M06 to M08, M11, M14, M21, M24, M25, M28 and M55 to M57 were drawn with the
@@ -383,6 +385,10 @@ they ran:
   which a draw over those files did not reach.
 * M100 and M101, the abort input of the KV write unit, which releases the draft reservation of a
   TREE that fails between its grant and its switch.
+* M102, the load of the QK array's busy tenant, whose line moved into the block with the reset
+  when that output was given a reset value. The reset value itself holds no row: the output is
+  read only while its valid is high, so another value or none changes nothing that a test sees,
+  and the reset check of the routed netlist in ``make pnr`` is what finds it unknown.
 
 M50 left the table, because the free-entry search of the write-back buffer that it changed is gone
 with one entry per tenant. M13, M36, M52 and M73 were moved to the lines where their text or term

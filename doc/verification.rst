@@ -1185,9 +1185,9 @@ Planted faults
 
 Whether the testbenches notice a wrong line of RTL is measured with planted faults, as the
 Mutation testing document describes, and that document holds the table. ``make test`` runs every
-planted fault against its test. The table has 100 rows (M01 to M101, without M50). Two are waived
+planted fault against its test. The table has 101 rows (M01 to M102, without M50). Two are waived
 (M25 and M45), one is proved equivalent (M34), and ``dv/mutants/known_survivors.txt`` lists none.
-In the last run of ``bash .ci/run`` the other 97 were killed.
+In the last run of ``bash .ci/run`` the other 98 were killed.
 
 Formal proofs
 -------------
@@ -1407,38 +1407,39 @@ Concurrent assertions
 
 The concurrent forms of the proved properties run in these unit testbenches.
 
-======================  =========================  =================================================
-Unit                    Make target                Assertions
-======================  =========================  =================================================
-``yr_axi_wr``           ``test-axi_wr``            ``w_no_stall_in_burst_a``, ``aw_in_4k_a``,
-                                                   ``writes_outstanding_a``, ``aw_tag_not_open_a``
-``yr_rd_path``          ``test-rd_path``           ``a_word_of_issued_burst``,
-                                                   ``a_burst_beats_in_order``, ``a_ar_tag_not_open``
-``yr_tree_mask``        ``test-sched``, top level  ``a_bitmap_is_closure``, ``a_malformed_refused``
-``yr_cpl``              ``test-cpl``               ``a_entry_in_ring_order``,
-                                                   ``a_tail_in_ring_order``,
-                                                   ``a_published_after_write``
-``yr_ring_fe``          ``test-ring_fe``           ``a_consume_within_room``
-``yr_kv_write_move``    ``test-kv_write``          ``a_write_after_read``
-``yr_page_alloc_list``  ``test-page_alloc``        ``held_over_fresh_a``, ``fresh_over_a``,
-                                                   ``pop_queued_a``, ``pop_outside_pool_a``
-``yr_page_alloc_quota`` ``test-page_alloc``        ``held_busy_a``, ``held_grant_a``
-``yr_page_alloc``       ``test-page_alloc``        ``a_take_held``, ``a_release_held``,
-                                                   ``a_release_per_list``, ``a_pages_conserved``,
-                                                   ``a_over_limit``, ``a_count_wraps``
-``yr_bt_cache_wb``      ``test-bt_cache``          ``a_line_kept``, ``a_line_found``
-``yr_bt_cache``         ``test-bt_cache``          ``a_dirty_evicted``, ``a_drop_by_invalidate``,
-                                                   ``a_stuck_victim_dirty``
-``yr_sched``            ``test-sched``             ``a_ctx_one_owner``, ``a_ctx_two_owners``,
-                                                   ``a_ctx_owned``, ``a_ctx_freed_by_holder``,
-                                                   ``a_owner_by_claim``, ``a_busy_by_claim``,
-                                                   ``a_claim_takeover``, ``a_fin_open_drained``
-``yr_sched_ctx``        ``test-sched``             ``a_spill_drained``, ``a_claim_drained``
-``yr_sched_job``        ``test-sched``             ``a_fin_drained``, ``a_state_holds_ctx``,
-                                                   ``a_state_no_ctx``, ``a_fin_state_issued``
-``yr_sched_issue``      ``test-sched``             ``a_turn_bound``, ``a_deficit_floor``,
-                                                   ``a_credit_bound``, ``a_load_own_context``
-======================  =========================  =================================================
+=======================  =========================  ================================================
+Unit                     Make target                Assertions
+=======================  =========================  ================================================
+``yr_axi_wr``            ``test-axi_wr``            ``w_no_stall_in_burst_a``, ``aw_in_4k_a``,
+                                                    ``writes_outstanding_a``, ``aw_tag_not_open_a``
+``yr_rd_path``           ``test-rd_path``           ``a_word_of_issued_burst``,
+                                                    ``a_burst_beats_in_order``,
+                                                    ``a_ar_tag_not_open``
+``yr_tree_mask``         ``test-sched``, top level  ``a_bitmap_is_closure``, ``a_malformed_refused``
+``yr_cpl``               ``test-cpl``               ``a_entry_in_ring_order``,
+                                                    ``a_tail_in_ring_order``,
+                                                    ``a_published_after_write``
+``yr_ring_fe``           ``test-ring_fe``           ``a_consume_within_room``
+``yr_kv_write_move``     ``test-kv_write``          ``a_write_after_read``
+``yr_page_alloc_list``   ``test-page_alloc``        ``held_over_fresh_a``, ``fresh_over_a``,
+                                                    ``pop_queued_a``, ``pop_outside_pool_a``
+``yr_page_alloc_quota``  ``test-page_alloc``        ``held_busy_a``, ``held_grant_a``
+``yr_page_alloc``        ``test-page_alloc``        ``a_take_held``, ``a_release_held``,
+                                                    ``a_release_per_list``, ``a_pages_conserved``,
+                                                    ``a_over_limit``, ``a_count_wraps``
+``yr_bt_cache_wb``       ``test-bt_cache``          ``a_line_kept``, ``a_line_found``
+``yr_bt_cache``          ``test-bt_cache``          ``a_dirty_evicted``, ``a_drop_by_invalidate``,
+                                                    ``a_stuck_victim_dirty``
+``yr_sched``             ``test-sched``             ``a_ctx_one_owner``, ``a_ctx_two_owners``,
+                                                    ``a_ctx_owned``, ``a_ctx_freed_by_holder``,
+                                                    ``a_owner_by_claim``, ``a_busy_by_claim``,
+                                                    ``a_claim_takeover``, ``a_fin_open_drained``
+``yr_sched_ctx``         ``test-sched``             ``a_spill_drained``, ``a_claim_drained``
+``yr_sched_job``         ``test-sched``             ``a_fin_drained``, ``a_state_holds_ctx``,
+                                                    ``a_state_no_ctx``, ``a_fin_state_issued``
+``yr_sched_issue``       ``test-sched``             ``a_turn_bound``, ``a_deficit_floor``,
+                                                    ``a_credit_bound``, ``a_load_own_context``
+=======================  =========================  ================================================
 
 Each unit's assertions check its proved properties, with these differences:
 
