@@ -139,9 +139,10 @@ Start latency
    one setup or fill at a time, so a dispatched job waits for a whole running fill.
 
 CI run time
-   The last run of ``bash .ci/run`` from a clean clone passed in 1,774 s on eight cores, within
-   the aim of 30 minutes. An earlier run took 2,371 s to the end of ``make
-   test`` while other jobs shared the machine, so the margin depends on the load.
+   The last run of ``bash .ci/run`` from a clean clone passed in 2,081 s on eight cores with no
+   other job of its own beside it, over the aim of 30 minutes by 281 s. The top-level cases took
+   1,509 s of that as wall time. An earlier run passed in 1,774 s, and another took 2,371 s to the
+   end of ``make test`` while other jobs shared the machine, so the figure varies with the load.
 
 Weaknesses
 ----------
