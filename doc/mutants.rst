@@ -387,8 +387,8 @@ they ran:
   TREE that fails between its grant and its switch.
 * M102, the load of the QK array's busy tenant, whose line moved into the block with the reset
   when that output was given a reset value. The reset value itself holds no row: the output is
-  read only while its valid is high, so another value or none changes nothing that a test sees,
-  and the reset check of the routed netlist in ``make pnr`` is what finds it unknown.
+  read only while its valid is high, so another reset value changes nothing at the ports. A
+  missing reset is found by the reset check of the routed netlist in ``make pnr`` alone.
 
 M50 left the table, because the free-entry search of the write-back buffer that it changed is gone
 with one entry per tenant. M13, M36, M52 and M73 were moved to the lines where their text or term
